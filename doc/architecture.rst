@@ -1,0 +1,307 @@
+Architecture
+============
+
+Dittander-OFA matches every pixel of the current frame against the pyramid of
+the previous frame, which the engine itself wrote to DRAM one frame earlier.
+A front end accepts the luma stream, filters it into a pyramid, keeps the rows
+that the back end will need in on-chip line stores and writes the pyramid to
+one of two DRAM buffers. A back end runs a wavefront over all levels from the
+coarsest to level 0, solving one pixel-iteration per slot against rows of the
+previous pyramid that it prefetches into row bands, and writes one 32-bit flow
+word per level-0 pixel. The design has one clock at 575 MHz. Every scheduling
+decision depends on input timing, DRAM timing and configuration, and never on
+pixel values, so with a fixed DRAM latency the completion cycle of each output
+row is the same for any image.
+
+The arithmetic is defined bit-exactly in doc/algorithm.rst. Ports, registers,
+the frame lifecycle and error handling are defined in doc/interface.rst.
+
+Units
+-----
+
+``dof_top`` holds the ten units below and nothing else. Shared parameters,
+the configuration struct ``dof_cfg_t`` and the structs passed between units are
+in ``dof_pkg``. FIFOs, skid buffers, arbiters, the RAM wrapper ``dof_ram``,
+the reset synchronizer ``dof_reset_sync`` and the banked store
+``dof_line_store`` are generic blocks that take their payload structs as type
+parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 56 30
+
+   * - Unit
+     - Function
+     - Storage
+   * - dof_csr
+     - APB4 slave, register file, frame-start copy into ``dof_cfg_t``,
+       interrupts, counters and statistics readout
+     - register file, front and back configuration copies
+   * - dof_ingest
+     - stream checks and recovery, memory-source reads, 8- or 12-bit input
+       to 12-bit pixels, frame and line events
+     - one-line input buffer
+   * - dof_pyr
+     - 5x5 binomial filter and 2:1 decimation per level, I rows of every
+       level, pyramid row writes
+     - I stores
+   * - dof_grad
+     - central-difference Ix and Iy, running sums of Gxx, Gxy and Gyy,
+       determinant, trace and confidence
+     - Ix/Iy stores, column sums
+   * - dof_band
+     - J prefetch per level into row bands, fill and release bookkeeping
+     - J stores, fill buffer
+   * - dof_warp
+     - template reads of I, Ix and Iy, bilinear J reads at 1/64 px for
+       WARP_ROWS window rows by 11 lanes per cycle, It and the b sums
+     - none
+   * - dof_solve
+     - G side (normalization, determinant, reciprocal) ahead of the loop, b
+       side and flow update in the loop, clamps, singular and low-confidence
+       pixels
+     - divider bank
+   * - dof_sched
+     - wavefront over all levels, group issue, pixel contexts, 2x upsampling
+       of coarse flow as the guess, row release for every store
+     - pixel contexts, coarse flow stores
+   * - dof_post
+     - optional 3x3 component median, word packing, valid count and 8x8 tile
+       means
+     - median rows, flow row buffers
+   * - dof_axi
+     - the AXI4 master, arbitration of the four clients, per-row write
+       completion, error capture and abort
+     - outstanding-transaction trackers
+
+Data flow
+---------
+
+::
+
+   stream ─► ingest ─► pyr ─► I stores ─────────────► warp ◄─ band ◄─ J rows
+               ▲        └─► pyramid rows ─► axi ─► DRAM ─────────────────┘
+   source rows (memory mode) ◄──────────── axi
+                sched ─► grad ─► G, det, confidence ─► solve ◄─ b ◄─ warp
+                  ▲                                      │
+                  └────── updated flow ◄─────────────────┘
+                  └────── level-0 results ─► post ─► flow rows ─► axi
+   APB ◄─► csr ─► configuration to every unit, events and counters back
+
+The path from issue through warp and solve back to sched has a fixed latency
+and never stalls. Flow control happens only at issue, where sched issues a
+group only when every input that it needs is present and an output credit is
+free. Transfers between the front end, the back end and dof_axi use
+valid/ready with skid buffers.
+
+Frames and configuration
+------------------------
+
+The front end (ingest, pyr, pyramid writes) can hold one frame while the back
+end (grad, band, warp, solve, sched, post, flow writes) finishes the previous
+one. This is the normal case at 1080p60, because the back end ends a frame
+about 63 line periods after its last input row and the vertical blanking is
+45 lines. dof_csr copies the registers into the front configuration at each
+frame start, and the back end copies the front configuration when it takes the
+frame, so every unit works from the configuration of the frame whose data it
+holds. The rules for CFG_HOLD, pending and dropped frames, reference validity
+and the two pyramid-buffer interlocks are given in doc/interface.rst.
+
+Frame N writes its pyramid into buffer N mod 2 and serves as J for frame N+1.
+The first interlock holds a pyramid write of frame N+1 until frame N's band
+has fetched the old contents of that row. The second holds a band read until
+the write response of its row has returned. A frame without a usable
+reference marks its J rows resident without reading them and reports them to
+the first interlock as fetched, so nothing waits on rows that were never
+written.
+
+Schedule
+--------
+
+A slot is one pixel-iteration and lasts max(2, ceil(W / WARP_ROWS)) cycles,
+3 cycles at W = 11 and WARP_ROWS = 4. Sched issues groups of up to 16
+consecutive pixels of one row of one level. It issues iteration 1 of each
+pixel of the group, then iteration 2, up to K, so that the pixels of a group
+cover each other's loop latency. The loop from issue to the updated flow must
+fit in 16 slots (48 cycles at W = 11). Where a pass is too short to cover it
+(K > 1 with 2-cycle slots, or a partial group at a row end), the rest of the
+pass is left idle, as doc/algorithm.rst defines. The resulting rate is the
+LINE_CYCLES figure of doc/interface.rst. One maintenance cycle follows every
+16 slots, and in it the warp reads no store.
+
+Level l row r is ready when:
+
+* I rows up to r + h + 1 of level l are present (h = (W - 1) / 2, clamped to
+  the last row of the level)
+* for l < L - 1, the coarse flow of level l+1 rows floor(r / 2) and
+  ceil(r / 2), clamped to the last row, is complete
+* J rows r - ceil(V(l)) - h to r + ceil(V(l)) + h + 1 of level l are
+  resident, with V(l) = V_RANGE 2^-l and the row numbers clamped to the level
+* for l >= 1 the coarse flow store of level l has a free row, and for l = 0 a
+  flow row buffer is free
+
+At W = 11 and L = 4 a level-0 row y is ready once input row y + 69 has
+arrived. Among the ready rows sched takes the one whose earliest dependent
+level-0 row (r 2^l for level l row r) is oldest, the coarser level first on a
+tie. A finished level-0 pixel goes to dof_post and a finished coarse pixel to
+the coarse flow store of its level.
+
+Rows of every store are released only by sched, once no issued or future
+pixel of the frame references them. An I row is also kept until dof_axi has
+accepted all of its pyramid write data, so that a slow write path fills the I
+stores and stops the stream instead of losing pyramid rows.
+
+Storage
+-------
+
+The warp reads three kinds of store (I, Ix/Iy and J), which share one
+organization in ``dof_line_store``. Each kind is one set of 16 single-port
+banks, selected by the row mod 8 and the parity of a 16-pixel word. A window
+read of up to WARP_ROWS + 1 consecutive rows by 12 consecutive pixels touches
+each bank at most once, so it takes one cycle without conflict. All levels
+share the banks of a kind, each level in its own address region, because the
+warp reads one level per cycle. This keeps small levels in macros rather than
+flops.
+
+Each level's region is a ring of rows addressed by a row counter that runs on
+across frames. A frame starts each level at the next multiple of 8, so the
+bank of a row is always its row number mod 8. A row is written only into a
+slot that sched has released, so frame N+1 never overwrites a row that frame
+N still reads.
+
+The window port has priority. I and Ix/Iy are read at addresses fixed by
+pixel position, so their writes and the word reads of pyr and grad use the
+bank cycles that the window port leaves, and every bank is free at least once
+per slot. J fills are written in maintenance cycles and in cycles without an
+issue, so their timing never depends on which J rows the flow selects.
+
+Ring depths, in rows of each level, follow from the wavefront at the largest
+window (W = 11, h = 5). The level-l lookahead is h + 1 rows at the coarsest
+level and 2 x (that of level l+1) + 3 below it, which gives 69, 33, 15 and 6
+rows for levels 0 to 3 at L = 4. The I depth is the lookahead plus h + 3,
+rounded up to a multiple of 8. The J depth is 2 ceil(V(l)) + 2h + 4, rounded
+up to a multiple of 8, which holds the window rows, the vertical search range
+and two rows of prefetch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 30 14 20
+
+   * - Store
+     - Owner
+     - Rows per level 0 / 1 / 2 / 3, default build
+     - Data, default build
+     - Pixel
+   * - I
+     - dof_pyr
+     - 80 / 48 / 24 / 16
+     - 323 KB
+     - 12 bits
+   * - Ix/Iy
+     - dof_grad
+     - 16 / 16 / 16 / 16
+     - 187 KB
+     - 2 x 13 bits signed
+   * - J band
+     - dof_band
+     - 80 / 48 / 32 / 24
+     - 331 KB
+     - 12 bits
+   * - coarse flow
+     - dof_sched
+     - 4 rows of levels 1 and up
+     - 23 KB
+     - flow at 1/64 px
+   * - column sums Gxx, Gxy, Gyy
+     - dof_grad
+     - one row
+     - 43 KB
+     - 32 bits each
+   * - median rows, flow row buffers
+     - dof_post
+     - 2 + 2 rows of level 0
+     - 31 KB
+     - 32 bits
+   * - input line, pixel contexts, fill buffer
+     - ingest, sched, band
+     -
+     - 5 KB
+     -
+
+The default build (MAX_WIDTH 1920, MAX_LEVELS 4, V_RANGE 31, WARP_ROWS 4)
+holds about 940 KB of data. The limit that counts is macro capacity and macro
+count after mapping, which stays near 1 MB. ``dof_ram`` maps arrays above
+4,096 bits onto the single-port ASAP7 fakeram macros, which have no write
+mask, and smaller arrays onto flops. An I or J bank of about 860 words of
+192 bits maps onto 256 x 64 macros, three wide and four deep, at about 83
+percent use.
+
+Arithmetic
+----------
+
+Pixels are 12 bits (8-bit input is shifted left by 4). Every image read
+clamps its coordinates to the level, which replicates the edge pixels. dof_grad
+updates each column sum once per row (the entering row added, the leaving row
+subtracted) and each window sum by a horizontal running sum, so G costs one
+update per pixel. G stays exact in 32 bits for a full-scale 12-bit
+checkerboard at W = 11, trace(G) is kept as an unsigned 32-bit value, and the
+width of It and b is chosen so that b cannot overflow on the same image.
+
+The solver is split. The G side (block normalization, determinant by 16-bit
+partial products, reciprocal by restoring subtract-and-shift dividers working
+in rotation) depends only on G and runs when dof_grad delivers it, outside the
+iteration loop. The b side (normalization of b, the two numerators, the
+product with the reciprocal, the update and the clamp) is inside the loop.
+Every pipeline stage holds at most one 16x16 multiply or one 32-bit add. After
+each iteration the level-l flow is clamped to +-127 2^-l px horizontally and
++-V_RANGE 2^-l px vertically, so an upsampled guess never leaves the next
+level's band. A pixel below the confidence threshold or with a singular G is
+invalid at that level and keeps its guess.
+
+Memory traffic
+--------------
+
+Pixels are 16 bits in DRAM and every row starts on a 64-byte boundary. Each
+client has its own AXI ID. Band reads are 64-byte bursts with up to 16
+outstanding. Writes carry more traffic than reads, so pyramid and flow writes
+use bursts of up to 256 bytes with 16 outstanding, and source reads have their
+own limit of 8. No burst crosses a 4 KB boundary. A flow row completes when
+all its write responses have returned, and rows complete in order. The exact
+burst rules are in doc/interface.rst.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Item
+     - Figure
+   * - line period, 1080p60 at 575 MHz
+     - 8,518 cycles (8,500 used for the targets)
+   * - work per input line, L = 4, W = 11, K = 1
+     - 2,550 slots x 3 = 7,650 cycles, plus 160 maintenance cycles
+   * - solver rate
+     - one solve every 2 cycles
+   * - iteration loop
+     - at most 16 slots, 48 cycles at W = 11
+   * - level-0 row y ready
+     - after input row y + 69 (L = 4, W = 11)
+   * - back-end tail after the last input row
+     - about 63 line periods
+   * - latency target
+     - last word of row y acknowledged within 96 line periods after input row
+       y ends, DRAM latency random up to 2 us
+   * - DRAM traffic at 1080p60
+     - pyramid writes 340 MB/s, band reads 340 MB/s, flow writes 500 MB/s
+       (750 MB/s while a level-0 row is solved), source reads 250 MB/s in
+       memory mode
+   * - write capacity at 2 us latency
+     - 16 x 256 B per 2 us = 2 GB/s
+   * - band read capacity at 2 us latency
+     - 16 x 64 B per 2 us = 512 MB/s
+   * - pipeline stage at the slow corner, 1.74 ns period
+     - one 16x16 multiply (1.5 ns) or one 32-bit add (1.1 ns)
+   * - minimum vertical blanking for the targets
+     - 16 line periods (doc/interface.rst)

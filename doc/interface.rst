@@ -1,0 +1,1232 @@
+Interface
+=========
+
+Dittander-OFA is seen from outside through one block, ``dof_top``. Luma
+arrives on an AXI4-Stream port (or is read from DRAM in memory-source mode),
+the pyramid of every frame and one 32-bit flow word per pixel are written to
+DRAM through one AXI4 master, and software controls the engine through APB4
+registers and three interrupt lines. Everything runs on one clock, ``clk``.
+The method itself is defined in doc/algorithm.rst, the units and budgets in
+doc/architecture.rst. This document defines every figure and rule that can be
+observed at the ports, and it is the reference for the testbench.
+
+Ports
+-----
+
+All ports are synchronous to the rising edge of ``clk``. The APB clock is
+``clk``. AXI signals that are not listed (lock, QoS, region, user) are not
+present and must be tied off by the interconnect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 6 8 64
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - Clock, 575 MHz at the target.
+   * - ``rst_n``
+     - in
+     - 1
+     - Engine reset, active low, asynchronous to ``clk``.
+   * - ``presetn``
+     - in
+     - 1
+     - Register-file reset, active low, asynchronous to ``clk``.
+   * - ``paddr``
+     - in
+     - 12
+     - APB byte address in a 4 KB window. Bits 1:0 are ignored.
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``pwdata``
+     - in
+     - 32
+     - APB write data.
+   * - ``pstrb``
+     - in
+     - 4
+     - APB byte strobes. A byte whose strobe is low is not written.
+   * - ``pprot``
+     - in
+     - 3
+     - Ignored.
+   * - ``pready``
+     - out
+     - 1
+     - Access complete. See `APB timing`_.
+   * - ``prdata``
+     - out
+     - 32
+     - APB read data, valid when ``pready`` is high in the access phase.
+   * - ``pslverr``
+     - out
+     - 1
+     - High for an access to an unmapped offset.
+   * - ``s_axis_tvalid``
+     - in
+     - 1
+     - Stream beat valid.
+   * - ``s_axis_tready``
+     - out
+     - 1
+     - Stream beat accepted when high together with ``s_axis_tvalid``.
+   * - ``s_axis_tdata``
+     - in
+     - 16
+     - One pixel. Bits 7:0 are used in 8-bit mode and bits 11:0 in 12-bit
+       mode. The other bits are ignored.
+   * - ``s_axis_tuser``
+     - in
+     - 1
+     - First pixel of a frame.
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - Last pixel of a line.
+   * - ``m_axi_awid``
+     - out
+     - 2
+     - Write ID, 0 for pyramid rows and 1 for flow rows.
+   * - ``m_axi_awaddr``
+     - out
+     - 40
+     - Write burst address, always 64-byte aligned.
+   * - ``m_axi_awlen``
+     - out
+     - 8
+     - Beats minus one, at most 15.
+   * - ``m_axi_awsize``
+     - out
+     - 3
+     - Always 3'd4 (16 bytes).
+   * - ``m_axi_awburst``
+     - out
+     - 2
+     - Always INCR (2'b01).
+   * - ``m_axi_awcache``
+     - out
+     - 4
+     - Always 4'b0011 (normal, non-cacheable, bufferable).
+   * - ``m_axi_awprot``
+     - out
+     - 3
+     - Always 3'b000.
+   * - ``m_axi_awvalid`` / ``m_axi_awready``
+     - out / in
+     - 1 each
+     - Write address handshake.
+   * - ``m_axi_wdata``
+     - out
+     - 128
+     - Write data, little endian.
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+     - Write strobes. Low only for bytes past the end of a row.
+   * - ``m_axi_wlast``
+     - out
+     - 1
+     - Last beat of a burst.
+   * - ``m_axi_wvalid`` / ``m_axi_wready``
+     - out / in
+     - 1 each
+     - Write data handshake.
+   * - ``m_axi_bid``, ``m_axi_bresp``
+     - in
+     - 2, 2
+     - Write response ID and response.
+   * - ``m_axi_bvalid`` / ``m_axi_bready``
+     - in / out
+     - 1 each
+     - Write response handshake.
+   * - ``m_axi_arid``
+     - out
+     - 2
+     - Read ID, 2 for band reads and 3 for source reads.
+   * - ``m_axi_araddr``
+     - out
+     - 40
+     - Read burst address, always 64-byte aligned.
+   * - ``m_axi_arlen``, ``m_axi_arsize``, ``m_axi_arburst``
+     - out
+     - 8, 3, 2
+     - As for writes (at most 15, always 3'd4, always INCR).
+   * - ``m_axi_arcache``, ``m_axi_arprot``
+     - out
+     - 4, 3
+     - Always 4'b0011 and 3'b000.
+   * - ``m_axi_arvalid`` / ``m_axi_arready``
+     - out / in
+     - 1 each
+     - Read address handshake.
+   * - ``m_axi_rid``, ``m_axi_rdata``, ``m_axi_rresp``, ``m_axi_rlast``
+     - in
+     - 2, 128, 2, 1
+     - Read data channel.
+   * - ``m_axi_rvalid`` / ``m_axi_rready``
+     - in / out
+     - 1 each
+     - Read data handshake.
+   * - ``irq_frame``
+     - out
+     - 1
+     - Level, active high. INT_STATUS.FRAME and INT_ENABLE.FRAME.
+   * - ``irq_row``
+     - out
+     - 1
+     - Level, active high. INT_STATUS.ROW and INT_ENABLE.ROW.
+   * - ``irq_error``
+     - out
+     - 1
+     - Level, active high. Any enabled error bit of INT_STATUS.
+
+Each interrupt output is driven by a flop and follows INT_STATUS and
+INT_ENABLE one cycle later. It is low while the register file is in reset.
+
+Build parameters
+----------------
+
+Four parameters set the size of a build. They are readable in the BUILD
+register.
+
+============  ============  ========  ================================================
+Parameter     Range         Default   Meaning
+============  ============  ========  ================================================
+MAX_WIDTH     320 to 3840   1920      largest frame width in pixels
+MAX_LEVELS    2 to 5        4         largest number of pyramid levels
+V_RANGE       7 to 31       31        vertical flow clamp at level 0, in pixels
+WARP_ROWS     1, 2, 4       4         window rows interpolated per cycle
+============  ============  ========  ================================================
+
+The largest frame height is 4095 rows in every build.
+
+APB timing
+----------
+
+An access completes in its first access cycle (``pready`` high with
+``penable``) except while a reset is in progress. ``pready`` is held low in
+every cycle in which ``rst_n`` or ``presetn`` is low, or in which either
+internal reset is asserted, including the synchronizer cycles after a pin is
+released (see `Resets`_). An access that starts in that interval waits and
+completes, with the register values seen after both resets have ended, in the
+first cycle in which both internal resets are released.
+
+A write takes effect at the clock edge that completes its access phase. A read
+returns the value that the register holds at the start of the completing
+cycle, so a hardware update in that cycle is seen by the next read.
+``pslverr`` is high, in the completing cycle only, for an access to an offset
+that is not in the register map, including the per-level registers of levels
+at or above MAX_LEVELS. Such a read returns zero and such a write has no
+effect. A write to a read-only register or field is ignored without an error.
+Fields not listed read as zero.
+
+Register map
+------------
+
+Access types: RO read only, RW read and write, W1C write 1 to clear, WO write
+only (reads zero). Reset column values are after ``presetn`` unless the
+register is marked as engine state, in which case they are after ``rst_n``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 22 8 60
+
+   * - Offset
+     - Register
+     - Access
+     - Contents
+   * - 0x000
+     - ID
+     - RO
+     - Block code and version, 0x444F0100.
+   * - 0x004
+     - BUILD
+     - RO
+     - Build parameters.
+   * - 0x008
+     - CTRL
+     - RW
+     - Live controls ENABLE, SOURCE_MEMORY, CFG_HOLD.
+   * - 0x00C
+     - CMD
+     - WO
+     - Commands START and ABORT.
+   * - 0x010
+     - STATUS
+     - RO
+     - Engine state (engine state, reset by ``rst_n``).
+   * - 0x014
+     - ROW_PROGRESS
+     - RO
+     - Completed flow rows of the back end's frame (engine state).
+   * - 0x018
+     - LINE_CYCLES
+     - RO
+     - Schedule cycles per input line (engine state).
+   * - 0x01C
+     - BP_CYCLES
+     - RO
+     - Stream backpressure cycles of the last frame (engine state).
+   * - 0x020
+     - LAST_FRAME
+     - RO
+     - Outcome and number of the last frame that ended.
+   * - 0x024
+     - VALID_COUNT
+     - RO
+     - Valid vectors of the last frame with statistics.
+   * - 0x028
+     - STATS_FRAME
+     - RO
+     - Frame number of the statistics.
+   * - 0x030
+     - FRAMES_STARTED
+     - RO
+     - Accepted frame starts.
+   * - 0x034
+     - FRAMES_COMPLETE
+     - RO
+     - Frames ended complete.
+   * - 0x038
+     - FRAMES_TRUNCATED
+     - RO
+     - Frames ended truncated.
+   * - 0x03C
+     - FRAMES_ABORTED
+     - RO
+     - Frames ended aborted.
+   * - 0x040
+     - FRAMES_DROPPED
+     - RO
+     - Pending frames dropped.
+   * - 0x044
+     - FRAMES_NO_REF
+     - RO
+     - Frames ended without a usable reference.
+   * - 0x048
+     - FRAMES_REJECTED
+     - RO
+     - Frame starts rejected for an invalid configuration.
+   * - 0x050
+     - SHORT_LINES
+     - RO
+     - Lines shorter than the width.
+   * - 0x054
+     - LONG_LINES
+     - RO
+     - Lines longer than the width.
+   * - 0x058
+     - EXTRA_ROWS
+     - RO
+     - Lines beyond the frame height.
+   * - 0x05C
+     - STRAY_PIXELS
+     - RO
+     - Pixels dropped outside a frame.
+   * - 0x060
+     - AXI_ERR_INFO
+     - RO, W1C
+     - First AXI error: valid, client, response, and an error count.
+   * - 0x064
+     - AXI_ERR_ADDR_LO
+     - RO
+     - First AXI error, burst address bits 31:0.
+   * - 0x068
+     - AXI_ERR_ADDR_HI
+     - RO
+     - First AXI error, burst address bits 39:32.
+   * - 0x070
+     - INT_STATUS
+     - W1C
+     - Interrupt status.
+   * - 0x074
+     - INT_ENABLE
+     - RW
+     - Interrupt enable.
+   * - 0x080
+     - FRAME_SIZE
+     - RW
+     - WIDTH, HEIGHT (shadowed).
+   * - 0x084
+     - FLOW_CFG
+     - RW
+     - LEVELS, WINDOW, ITERATIONS, INPUT_12BIT, MEDIAN_EN, CONF_THRESHOLD
+       (shadowed).
+   * - 0x088
+     - ROW_IRQ
+     - RW
+     - Row-interrupt interval (shadowed).
+   * - 0x090, 0x094
+     - PYR_BASE0_LO, _HI
+     - RW
+     - Pyramid buffer 0 base (shadowed).
+   * - 0x098, 0x09C
+     - PYR_BASE1_LO, _HI
+     - RW
+     - Pyramid buffer 1 base (shadowed).
+   * - 0x0A0, 0x0A4
+     - FLOW_BASE_LO, _HI
+     - RW
+     - Flow base (shadowed).
+   * - 0x0A8
+     - FLOW_PITCH
+     - RW
+     - Flow row pitch (shadowed).
+   * - 0x0B0, 0x0B4
+     - SRC_BASE_LO, _HI
+     - RW
+     - Source frame base (shadowed).
+   * - 0x0B8
+     - SRC_PITCH
+     - RW
+     - Source row pitch (shadowed).
+   * - 0x0C0 + 4l
+     - PYR_OFFSET(l)
+     - RW
+     - Level l offset in a pyramid buffer, l < MAX_LEVELS (shadowed).
+   * - 0x0E0 + 4l
+     - PYR_PITCH(l)
+     - RW
+     - Level l row pitch, l < MAX_LEVELS (shadowed).
+   * - 0x100 + 4n
+     - TILE_MEAN(n)
+     - RO
+     - Mean flow of tile n, n = 8 x tile row + tile column, n < 64.
+
+Every other offset in the window is unmapped.
+
+Identification
+~~~~~~~~~~~~~~
+
+=========  ======  =====  ======  ==========================================
+Register   Bits    Field  Reset   Description
+=========  ======  =====  ======  ==========================================
+ID         31:16   CODE   0x444F  block code
+ID         15:8    MAJOR  0x01    major version
+ID         7:0     MINOR  0x00    minor version
+=========  ======  =====  ======  ==========================================
+
+=========  ======  ==========  ==========================================
+Register   Bits    Field       Value
+=========  ======  ==========  ==========================================
+BUILD      11:0    MAX_WIDTH   MAX_WIDTH of the build
+BUILD      15:12   MAX_LEVELS  MAX_LEVELS of the build
+BUILD      21:16   V_RANGE     V_RANGE of the build
+BUILD      27:24   WARP_ROWS   WARP_ROWS of the build
+=========  ======  ==========  ==========================================
+
+Control and commands
+~~~~~~~~~~~~~~~~~~~~
+
+CTRL and CMD are live. They are not copied at a frame start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 6 16 6 62
+
+   * - Register
+     - Bit
+     - Field
+     - Reset
+     - Description
+   * - CTRL
+     - 0
+     - ENABLE
+     - 0
+     - Frames may start. Sampled only when a frame would start, so frames in
+       flight run on after it is cleared. While ENABLE is 0 the reference
+       flag is cleared and a held start is discarded.
+   * - CTRL
+     - 1
+     - SOURCE_MEMORY
+     - 0
+     - 0 takes frames from the stream port, 1 reads them from DRAM on START.
+       Sampled only while the front end is idle.
+   * - CTRL
+     - 2
+     - CFG_HOLD
+     - 0
+     - While 1, a frame start reuses the configuration of the last accepted
+       frame instead of copying the configuration registers.
+   * - CMD
+     - 0
+     - START
+     - 0
+     - Writing 1 requests a memory-source frame. Ignored unless ENABLE and
+       SOURCE_MEMORY are both 1 at the write. Held, one deep, until taken.
+   * - CMD
+     - 1
+     - ABORT
+     - 0
+     - Writing 1 aborts every frame in flight and discards a held start.
+       Applied before a START written in the same access.
+
+Status (engine state)
+~~~~~~~~~~~~~~~~~~~~~
+
+These registers reflect the engine, are reset by ``rst_n`` and are unaffected
+by ``presetn``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 8 14 64
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - STATUS
+     - 0
+     - BUSY
+     - A frame is in flight or pending, or an abort is draining.
+   * - STATUS
+     - 1
+     - FRONT_BUSY
+     - The front end holds a frame.
+   * - STATUS
+     - 2
+     - BACK_BUSY
+     - The back end holds a frame.
+   * - STATUS
+     - 3
+     - PENDING
+     - A frame has finished its front end and waits for the back end.
+   * - STATUS
+     - 4
+     - START_HELD
+     - A START is held.
+   * - STATUS
+     - 5
+     - REF_VALID
+     - The reference flag (see `Reference validity`_).
+   * - STATUS
+     - 6
+     - DRAINING
+     - After an abort or AXI error, outstanding AXI transactions are
+       draining.
+   * - STATUS
+     - 7
+     - DROPPING
+     - Stream input is dropped until the next frame start.
+   * - STATUS
+     - 31:16
+     - NEXT_FRAME
+     - Number that the next accepted frame start will receive.
+   * - ROW_PROGRESS
+     - 11:0
+     - ROWS
+     - Flow rows completed in the back end's current frame, or in its last
+       frame while idle. Set to 0 when the back end takes a frame.
+   * - ROW_PROGRESS
+     - 31:16
+     - FRAME
+     - Number of that frame.
+   * - LINE_CYCLES
+     - 23:0
+     - CYCLES
+     - Schedule cycles per input line for the configuration of the back
+       end's frame (see `Schedule rate`_). Updated within 4,096 cycles after
+       the back end takes a frame. 0 until the first frame.
+   * - BP_CYCLES
+     - 31:0
+     - CYCLES
+     - Cycles with ``s_axis_tvalid`` high and ``s_axis_tready`` low, from the
+       cycle after the frame's first pixel is accepted up to the cycle in
+       which its last pixel is accepted, for the last frame whose front end
+       ended. Saturates at 0xFFFFFFFF. A memory-source frame reports 0.
+
+Every field resets to 0.
+
+Frame records
+~~~~~~~~~~~~~
+
+All counters are 16 bits except STRAY_PIXELS (32 bits). They are read only,
+wrap, and reset to 0 by ``presetn`` only. FRAMES_STARTED equals the sum of
+the five outcome counters plus the frames in flight, modulo 2^16, when no
+reset has intervened.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 10 66
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - LAST_FRAME
+     - 2:0
+     - OUTCOME
+     - 0 none, 1 complete, 2 truncated, 3 aborted, 4 dropped,
+       5 no reference.
+   * - LAST_FRAME
+     - 31:16
+     - FRAME
+     - Number of that frame.
+   * - VALID_COUNT
+     - 31:0
+     - COUNT
+     - Flow words with a nonzero confidence in the frame of STATS_FRAME.
+   * - STATS_FRAME
+     - 15:0
+     - FRAME
+     - Number of the frame whose statistics are held.
+   * - STATS_FRAME
+     - 16
+     - VALID
+     - Statistics are held.
+   * - FRAMES_STARTED ... FRAMES_REJECTED
+     - 15:0
+     - COUNT
+     - One count per outcome, as named.
+   * - SHORT_LINES
+     - 15:0
+     - COUNT
+     - Lines ended by ``s_axis_tlast`` before WIDTH pixels.
+   * - LONG_LINES
+     - 15:0
+     - COUNT
+     - Lines with more than WIDTH pixels before ``s_axis_tlast``.
+   * - EXTRA_ROWS
+     - 15:0
+     - COUNT
+     - Beats with ``s_axis_tlast`` accepted after the frame's last row and
+       before the next frame start.
+   * - STRAY_PIXELS
+     - 31:0
+     - COUNT
+     - Beats accepted and dropped outside a frame while ENABLE is 1, other
+       than those of extra rows.
+   * - TILE_MEAN(n)
+     - 15:0
+     - X
+     - Mean horizontal flow of tile n, signed, 1/32 px.
+   * - TILE_MEAN(n)
+     - 31:16
+     - Y
+     - Mean vertical flow of tile n, signed, 1/32 px.
+
+Frame numbers are 16 bits, start at 0 for the first accepted frame after
+``rst_n`` and increase by one for every accepted frame start.
+
+The statistics (VALID_COUNT, STATS_FRAME and all TILE_MEAN registers) are
+replaced together in one cycle at the end of every frame whose outcome is
+complete, truncated or no reference. Tile (i, j) holds the level-0 columns x
+with (8 x) div WIDTH = i and the rows y with (8 y) div HEIGHT = j, using the
+frame's received height for a truncated frame, and its means are defined in
+doc/algorithm.rst. Software reads STATS_FRAME before and after reading the
+tiles to detect a replacement.
+
+Memory error capture
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 10 8 58
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Description
+   * - AXI_ERR_INFO
+     - 0
+     - VALID
+     - W1C
+     - An error is captured. While VALID is 1 no further error is captured.
+       Writing 1 clears it and re-arms the capture.
+   * - AXI_ERR_INFO
+     - 5:4
+     - CLIENT
+     - RO
+     - AXI ID of the failed burst (0 pyramid, 1 flow, 2 band, 3 source).
+   * - AXI_ERR_INFO
+     - 9:8
+     - RESP
+     - RO
+     - Response, 2'b10 SLVERR or 2'b11 DECERR.
+   * - AXI_ERR_INFO
+     - 31:16
+     - COUNT
+     - RO
+     - Bursts that received an error response, wrapping.
+   * - AXI_ERR_ADDR_LO
+     - 31:0
+     - ADDR
+     - RO
+     - Bits 31:0 of the failed burst's start address.
+   * - AXI_ERR_ADDR_HI
+     - 7:0
+     - ADDR
+     - RO
+     - Bits 39:32 of that address.
+
+A read burst counts once however many of its beats carry an error. A write
+burst counts at its response. All fields reset to 0 by ``presetn``.
+
+Interrupts
+~~~~~~~~~~
+
+INT_STATUS and INT_ENABLE share one layout. A status bit is set by its event
+whatever the enable, and cleared by writing 1. Both reset to 0 by
+``presetn``.
+
+======  ==============  ==========  ===================================================
+Bit     Field           Output      Set when
+======  ==============  ==========  ===================================================
+0       FRAME           irq_frame   a frame ends complete, truncated, aborted or
+                                    without a reference (with its statistics in place)
+1       ROW             irq_row     ROW_PROGRESS.ROWS reaches a nonzero multiple of the
+                                    frame's ROW_IRQ interval
+8       LINE            irq_error   a short or a long line is counted
+9       TRUNCATED       irq_error   a frame is truncated
+10      EXTRA_ROWS      irq_error   an extra row is counted
+11      STRAY           irq_error   a stray pixel is counted
+12      DROPPED         irq_error   a pending frame is dropped
+13      INVALID_CONFIG  irq_error   a frame start is rejected
+14      AXI_ERROR       irq_error   an AXI response is SLVERR or DECERR
+======  ==============  ==========  ===================================================
+
+Configuration
+~~~~~~~~~~~~~
+
+The configuration registers are copied into the engine at a frame start and
+never read by a frame in flight. Every field resets to 0, which fails the
+configuration check, so no frame can start before the registers are
+programmed. Bits 5:0 of every base and pitch and of PYR_OFFSET read as zero,
+so addresses and pitches are always multiples of 64 bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 16 60
+
+   * - Register
+     - Bits
+     - Field
+     - Description
+   * - FRAME_SIZE
+     - 11:0
+     - WIDTH
+     - Level-0 width in pixels, 16 to MAX_WIDTH.
+   * - FRAME_SIZE
+     - 27:16
+     - HEIGHT
+     - Level-0 height in rows, 8 to 4095.
+   * - FLOW_CFG
+     - 2:0
+     - LEVELS
+     - Pyramid levels L, 1 to MAX_LEVELS.
+   * - FLOW_CFG
+     - 5:4
+     - WINDOW
+     - Window 5, 7, 9 or 11 for values 0 to 3.
+   * - FLOW_CFG
+     - 9:8
+     - ITERATIONS
+     - Iterations K per level, 1 to 3.
+   * - FLOW_CFG
+     - 12
+     - INPUT_12BIT
+     - 1 takes 12-bit pixels, 0 takes 8-bit pixels.
+   * - FLOW_CFG
+     - 13
+     - MEDIAN_EN
+     - Enables the 3x3 component median.
+   * - FLOW_CFG
+     - 23:16
+     - CONF_THRESHOLD
+     - Smallest confidence of a valid vector.
+   * - ROW_IRQ
+     - 11:0
+     - INTERVAL
+     - Flow rows between row interrupts, 0 for none.
+   * - PYR_BASEb_LO
+     - 31:6
+     - ADDR
+     - Bits 31:6 of the base of pyramid buffer b.
+   * - PYR_BASEb_HI
+     - 7:0
+     - ADDR
+     - Bits 39:32 of that base.
+   * - FLOW_BASE_LO, _HI
+     - 31:6, 7:0
+     - ADDR
+     - Flow base, as above.
+   * - FLOW_PITCH
+     - 15:6
+     - PITCH
+     - Bytes between flow rows.
+   * - SRC_BASE_LO, _HI
+     - 31:6, 7:0
+     - ADDR
+     - Source frame base, as above.
+   * - SRC_PITCH
+     - 15:6
+     - PITCH
+     - Bytes between source rows.
+   * - PYR_OFFSET(l)
+     - 31:6
+     - OFFSET
+     - Offset of level l from the buffer base.
+   * - PYR_PITCH(l)
+     - 15:6
+     - PITCH
+     - Bytes between level-l rows.
+
+The configuration check at a frame start rejects the frame when any of these
+holds:
+
+* WIDTH is below 16 or above MAX_WIDTH, or HEIGHT is below 8.
+* LEVELS is 0 or above MAX_LEVELS, or ITERATIONS is 0.
+* FLOW_PITCH is below 4 x WIDTH, or PYR_PITCH(l) is below 2 x W(l) for a
+  level l below LEVELS.
+* SOURCE_MEMORY is 1 and SRC_PITCH is below 2 x WIDTH.
+* Its geometry (WIDTH, HEIGHT, LEVELS) or pyramid layout (both pyramid bases,
+  and PYR_OFFSET and PYR_PITCH of the levels below LEVELS) differs from that of
+  a frame in flight or pending.
+
+Overlap of DRAM regions and address wrap past 2^40 are not checked. They can
+corrupt data but never stop the engine.
+
+Schedule rate
+~~~~~~~~~~~~~
+
+LINE_CYCLES gives the back end's cost of one input line in cycles, taking
+2^-l rows of level l per input row. With the slot length S and the slots
+slots(l) of one level-l row as defined in doc/algorithm.rst (Back-end
+schedule), the slots per row of the coarsest level are
+
+  T = sum over l < L of slots(l) 2^(L-1-l)
+
+and, with one maintenance cycle after every 16 slots,
+
+  LINE_CYCLES = ceil((S T + ceil(T / 16)) / 2^(L-1)).
+
+At 1920 x 1080, L = 4, W = 11, K = 1 and WARP_ROWS = 4, T is 20,400 slots
+and LINE_CYCLES is 7810. With K = 1 the figure does not depend on the loop
+latency. The stream sees no backpressure from the back end while LINE_CYCLES
+is below the line period of the source.
+
+Flow word and DRAM layout
+-------------------------
+
+Level sizes
+~~~~~~~~~~~
+
+Level l has width W(l) and height H(l), with W(0) = WIDTH, and
+W(l+1) = ceil(W(l) / 2), H(l+1) = ceil(H(l) / 2). H(0) is HEIGHT for a
+complete frame and the number of rows received (the padded row included) for
+a truncated one. The same rule sizes the pyramid in DRAM, the I stores and
+the schedule. Where a level-l row r needs coarse flow from level l+1, the rows
+floor(r / 2) and ceil(r / 2) are used, each clamped to H(l+1) - 1.
+
+Flow word
+~~~~~~~~~
+
+=====  =====  ==============================================================
+Bits   Field  Meaning
+=====  =====  ==============================================================
+12:0   X      horizontal motion from the previous frame, signed, 1/32 px
+23:13  Y      vertical motion from the previous frame, signed, 1/32 px
+31:24  CONF   confidence, 0 for an invalid vector, at least 1 when valid
+=====  =====  ==============================================================
+
+X lies within +-127 px (+-4064) and Y within +-V_RANGE px. An invalid word
+holds the rounded guess in X and Y. Every word of a frame without a usable
+reference is 0x00000000. The word is defined bit-exactly in
+doc/algorithm.rst.
+
+Regions
+~~~~~~~
+
+All values are little endian. Buffer b of a frame is its frame number mod 2.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 44 34
+
+   * - Region
+     - Byte address of pixel (x, y)
+     - Element
+   * - pyramid, buffer b, level l
+     - PYR_BASEb + PYR_OFFSET(l) + y PYR_PITCH(l) + 2 x
+     - 16 bits, pixel in 11:0, bits 15:12 zero
+   * - flow
+     - FLOW_BASE + y FLOW_PITCH + 4 x
+     - flow word
+   * - source frame
+     - SRC_BASE + y SRC_PITCH + 2 x
+     - 16 bits, as on ``s_axis_tdata``
+
+Level l of a buffer occupies PYR_PITCH(l) x H(l) bytes from its offset, with
+H(l) from the configured HEIGHT. Software places the levels and the two
+buffers so that they do not overlap. The flow region is written by every frame
+and is not double buffered, so software that needs a whole frame longer than
+about the frame's own latency changes FLOW_BASE between frames.
+
+AXI master
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 6 20 24 36
+
+   * - Client
+     - ID
+     - Bursts
+     - Outstanding
+     - Notes
+   * - pyramid writes
+     - 0
+     - up to 256 B
+     - 16 write bursts, shared with flow writes
+     - one DRAM row per I row and level
+   * - flow writes
+     - 1
+     - up to 256 B
+     - shared, as above
+     - one DRAM row per output row
+   * - band reads
+     - 2
+     - 64 B (4 beats), 64-byte aligned
+     - 16
+     - J rows of the previous frame's pyramid
+   * - source reads
+     - 3
+     - up to 256 B
+     - 8
+     - memory-source mode only
+
+A burst is outstanding from its address handshake until its write response or
+its last read beat. A row write starts at its row address and is cut into
+bursts that end at every 256-byte address boundary and at the row end, so no
+burst crosses a 4 KB boundary. The strobes of the last beat cover only the
+bytes of the row. Reads cover every 64-byte block that holds a byte of the row
+(band reads one block per burst, source reads cut like writes) and may
+therefore read up to 62 bytes past the row end, always inside the pitch. Write
+data is issued in the order of the write addresses, never before its address,
+and never interleaved.
+
+The master holds ``m_axi_bready`` high outside reset. It issues a read only
+when it has room for all of its beats, so ``m_axi_rready`` may fall for a few
+cycles but never waits on another transaction. It accepts
+responses in order within an ID and interleaved across IDs at any beat.
+Arbitration among the clients is free within these limits. A flow row is
+complete when every write response of the row has returned, and flow rows
+complete in raster order. ROW_PROGRESS counts completed rows.
+
+Two orderings are kept between pyramid writes and band reads of the same
+DRAM row (see `Pyramid buffers`_). No other ordering between clients is kept,
+so source frames must not overlap any region that the engine writes.
+
+Frame lifecycle
+---------------
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+A frame passes through the front end (input, pyramid filter and pyramid
+writes) and then the back end (flow, median, flow writes and
+statistics). The front end may hold a frame while the back end finishes the
+previous one, so two frames can be in flight.
+
+In stream mode a beat with ``s_axis_tuser`` is a frame start when ENABLE is
+1 and SOURCE_MEMORY is 0 as the front end takes it and no drain is in
+progress, and it then also ends a drop. The start is taken in the cycle in
+which the beat is accepted if the front end is idle. Otherwise the beat waits
+in the input buffer and the start is taken when the front end becomes idle.
+After a frame's last row the front end is idle, and beats up to the next
+``s_axis_tuser`` are extra rows.
+
+In memory-source mode a held START is taken when ENABLE and SOURCE_MEMORY are
+1, the front end is idle, no frame is pending and no drain is in progress.
+The earliest is the cycle after the CMD write. The stream port holds
+``s_axis_tready`` low in memory-source mode, and the front end reads source
+rows as fast as its stores accept them.
+
+At a frame start:
+
+1. The candidate configuration is the configuration registers as they stand
+   at the start of that cycle, or, while CFG_HOLD is 1, the front copy (the
+   configuration of the last accepted frame). After ``rst_n`` the front copy
+   holds the reset values, so a start under CFG_HOLD before any accepted frame
+   is rejected.
+2. The candidate is checked (see `Configuration`_). A rejected start leaves
+   the front copy and any pending frame unchanged, clears the reference flag,
+   counts in FRAMES_REJECTED, sets INT_STATUS.INVALID_CONFIG, and drops stream
+   input up to the next ``s_axis_tuser`` (or consumes the START).
+3. An accepted start writes the candidate into the front copy, gives the frame
+   the number NEXT_FRAME, counts in FRAMES_STARTED, records whether it has a
+   usable reference, and drops a pending frame.
+
+When the back end takes a frame it copies that frame's configuration from the
+front copy into its back copy, so each unit works from the configuration of
+the frame whose data it holds. A register write therefore reaches only frames
+that start after it, and a frame uses either all of the old or all of the new
+configuration. Software sets CFG_HOLD before changing several registers (for
+example both halves of a 40-bit base) and clears it afterwards, so that a
+frame start between two writes reuses the previous configuration.
+
+A frame ends when its last flow row is complete, or when it is dropped or
+aborted. Its outcome is recorded in LAST_FRAME and in one outcome counter. For
+complete, truncated and no-reference frames the statistics are then replaced
+and INT_STATUS.FRAME is set, in the same cycle, no later than 8,192 cycles
+after the last write response. For an aborted frame INT_STATUS.FRAME is set
+when the drain ends, and frames aborted together are recorded one per cycle in
+the order of their numbers, so LAST_FRAME ends with the newest. A dropped frame
+is recorded when it is dropped. LAST_FRAME, the outcome counter and
+INT_STATUS.FRAME change in the same cycle. Precedence when several outcomes
+apply is aborted, truncated, no reference, complete.
+
+Pending and dropped frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame whose front end has ended while the back end still holds the previous
+frame is pending. It moves to the back end when the back end becomes free.
+An accepted stream frame start while a frame is pending drops the pending
+frame: its outcome is dropped, it counts in FRAMES_DROPPED, INT_STATUS.DROPPED
+is set, and the new frame takes its place without a usable reference. A
+rejected start does not drop it. Memory-source starts wait for the pending
+frame instead, so memory-source frames are never dropped.
+
+Reference validity
+~~~~~~~~~~~~~~~~~~
+
+The search image J of a frame is the pyramid of the frame before it. The
+engine keeps a reference flag. It is set when an accepted frame's front end
+ends with all its rows, and cleared by ``rst_n``, in every cycle in which
+ENABLE is 0, by a truncation, an abort or AXI error, a dropped frame and a
+rejected frame start. A frame has a usable reference when the flag is set at
+its start and its geometry and pyramid layout equal those of the frame before
+it. A frame without one issues no band reads, runs on the normal schedule,
+writes every flow word as zero, and ends with outcome no reference (unless it
+is truncated or aborted). The next frame after it has a usable reference
+again if nothing else intervenes.
+
+Pyramid buffers
+~~~~~~~~~~~~~~~
+
+Frame N writes buffer N mod 2, which the back end of frame N-1 may still be
+reading as J. Two interlocks order these accesses at any frame size and
+blanking:
+
+* A pyramid write of level-l row r waits until every back-end frame that reads
+  the same buffer has received its reads of level-l row r, or has finished
+  level l, or has no usable reference.
+* A band read of level-l row r is issued only after the write response of
+  that row has returned.
+
+At 1920 x 1080 with the blanking below, neither interlock ever waits.
+
+Line-store release
+~~~~~~~~~~~~~~~~~~
+
+An I store row is released for reuse only when no issued or future pixel
+references it and the AXI master has accepted all of that row's pyramid write
+data. A slow write path therefore fills the I stores, and ``s_axis_tready``
+falls, instead of losing pyramid data.
+
+Minimum vertical blanking
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The targets (no stream backpressure and the latency of 96 line periods) hold
+at 1920 x 1080, L = 4, W = 11, K = 1, line periods of 8,500 cycles and DRAM
+latency random up to 2 us, for any height up to 1080, when the vertical
+blanking is at least **16 line periods**. This is a specification figure, not
+a measurement.
+
+It follows from the ring depths. When frame N's last input row arrives, its
+back end still holds the level-l I rows of its lookahead and window (75, 39,
+21 and 12 rows for levels 0 to 3 against depths of 80, 48, 24 and 16), and
+frame N+1 starts each level at the next multiple of 8, losing up to 7 rows.
+Frame N's tail of about 64 line periods releases level-l rows at
+70/64, 35/64, 17/64 and 9/64 rows per line period, while frame N+1 delivers a
+level-l row every 2^l line periods, the first after about 0, 3, 7 and 15 line
+periods. The worst level is 2 with 7 rows of padding, which needs about 8 line
+periods of blanking before frame N+1's first level-2 row finds a free slot.
+The figure is twice that estimate, to cover the uneven release under the
+scheduling policy and the DRAM latency. The band prefill of frame N+1 follows
+frame N's releases and completes before frame N+1's level-0 row 0 is ready, so
+it adds nothing. Below the figure the stream may see backpressure, but every
+word stays correct.
+
+Commands
+~~~~~~~~
+
+START is held, one deep, when ENABLE and SOURCE_MEMORY are both 1 at the
+write. A second START while one is held has no effect. A held start is
+discarded by ABORT, by ``rst_n``, and when ENABLE or SOURCE_MEMORY is 0 while
+the front end is idle.
+
+ABORT, or an SLVERR or DECERR response, aborts. From the cycle in which it
+takes effect no new AXI request is issued, every frame in flight (front,
+pending and back) ends as aborted, and the reference flag is cleared.
+Outstanding transactions drain (DRAINING is 1) and their responses are
+accepted and discarded. Stream input is dropped and counted as stray up to the
+first ``s_axis_tuser`` accepted after the drain has ended, which starts the
+next frame. In memory-source mode the next frame is the next START, which may
+be written during the drain and is then taken when the drain ends. An ABORT
+with no frame in flight only discards a held start.
+
+Errors and recovery
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 22 24
+
+   * - Event
+     - Outcome
+     - Reported
+     - Recovery
+   * - Line shorter than WIDTH (``s_axis_tlast`` early)
+     - Line padded with its last pixel
+     - SHORT_LINES, INT LINE
+     - None needed, the frame continues.
+   * - Line longer than WIDTH
+     - Pixels past WIDTH dropped up to ``s_axis_tlast``
+     - LONG_LINES, INT LINE
+     - None needed.
+   * - ``s_axis_tuser`` before HEIGHT rows
+     - The interrupted line is padded with its last pixel (no row is added if
+       no pixel of it arrived). The frame ends with the rows received as
+       outcome truncated, and its pyramid is not a usable reference.
+     - FRAMES_TRUNCATED, INT TRUNCATED
+     - The ``s_axis_tuser`` beat starts the next frame, which has no usable
+       reference. The frame after it is normal.
+   * - Frame start while a frame is pending
+     - Pending frame dropped
+     - FRAMES_DROPPED, INT DROPPED
+     - New frame runs without a usable reference.
+   * - Invalid configuration, or geometry or layout different from a frame in
+       flight
+     - Frame not started, stream input dropped to the next ``s_axis_tuser``
+     - FRAMES_REJECTED, INT INVALID_CONFIG
+     - A new geometry is accepted once no frame is in flight, without a usable
+       reference.
+   * - Rows beyond HEIGHT
+     - Dropped up to the next ``s_axis_tuser``
+     - EXTRA_ROWS, INT EXTRA_ROWS
+     - None needed.
+   * - Pixels outside a frame (before the first ``s_axis_tuser``, during a
+       drop)
+     - Dropped
+     - STRAY_PIXELS, INT STRAY
+     - The next ``s_axis_tuser`` starts a frame.
+   * - SLVERR or DECERR on any response
+     - Abort
+     - AXI_ERR_*, INT AXI_ERROR, outcomes aborted
+     - Drain, then the next ``s_axis_tuser`` or START.
+   * - ABORT command
+     - Abort
+     - outcomes aborted
+     - As above.
+
+A frame has at least one row once its ``s_axis_tuser`` beat has been taken, so
+there is no empty frame. A beat with ``s_axis_tuser`` followed at once by
+another gives a truncated frame of one row, padded from its single pixel. While ENABLE is 0 the stream port accepts and drops beats without
+counting them.
+
+Resets
+------
+
+Each reset pin drives its own synchronizer. The internal reset asserts two
+rising edges after the pin is sampled low and releases two rising edges after
+the pin is sampled high, so both edges are synchronous. The pin must stay low
+for at least two clock cycles, with the clock running. Port handshakes are
+gated directly from the pins, so no port accepts a transfer while the logic
+behind it is in reset:
+
+* While ``rst_n`` is low or the engine's internal reset is asserted,
+  ``s_axis_tready`` is low, every AXI valid and ready output is low, and
+  ``pready`` is low.
+* While ``presetn`` is low or the register file's internal reset is asserted,
+  ``pready`` and the interrupt outputs are low.
+
+Configuration copies, commands, events and status that cross between the
+register file and the engine are blocked from one cycle before either internal
+reset asserts until both have released. An event blocked there is lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Reset
+     - Lost
+     - Kept
+   * - ``rst_n`` alone
+     - Every frame in flight or pending (no outcome, no interrupt, no count), the
+       front and back configuration copies, a held start, the reference flag,
+       the frame number (restarts at 0), ring and AXI state, the engine-state
+       registers (STATUS, ROW_PROGRESS, LINE_CYCLES, BP_CYCLES).
+     - Every register of the register file: configuration, CTRL, INT_STATUS,
+       INT_ENABLE, counters, error capture, LAST_FRAME and statistics.
+   * - ``presetn`` alone
+     - Every register of the register file (CTRL returns to 0, so no new frame
+       starts), interrupt status and enables, counters, error capture,
+       LAST_FRAME, statistics, and every event that occurs while it is blocked.
+     - Frames in flight, which finish on their own configuration copies. Their
+       later events are recorded in the reset registers.
+
+Because AXI cannot cancel a transaction, ``rst_n`` must be applied together
+with the reset of the interconnect and memory behind the master. The first
+frame after ``rst_n`` has no usable reference.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - APB write to a configuration register in the cycle of a frame start
+     - The copy takes the value before the write.
+   * - CTRL write (ENABLE, SOURCE_MEMORY, CFG_HOLD) in the cycle of a frame
+       start
+     - The frame start sees the value before the write.
+   * - Frame start between two writes of one 40-bit base
+     - With CFG_HOLD set the frame reuses the previous configuration. Without
+       it the frame may run on the new low half and the old high half.
+   * - W1C of an INT_STATUS bit in the cycle its event occurs
+     - The bit is 1 afterwards. The event is not lost.
+   * - W1C of AXI_ERR_INFO.VALID in the cycle of a new error
+     - The new error is captured and VALID stays 1.
+   * - Two error responses in one cycle (B and R)
+     - The write response is captured. COUNT increases by two.
+   * - APB read in the cycle a hardware update of the same register occurs
+     - The read returns the old value.
+   * - START while the front end is busy or a frame is pending
+     - Held and taken when both are clear.
+   * - START while a start is held
+     - No effect.
+   * - START and ABORT in one write
+     - The abort takes effect and the start is held until the drain ends.
+   * - ABORT in the cycle a frame's last write response is accepted
+     - That frame ends complete. Every other frame in flight ends aborted.
+   * - ABORT and an AXI error response in one cycle
+     - One abort. The error is captured.
+   * - ABORT in the cycle an ``s_axis_tuser`` beat is accepted
+     - The beat is dropped as stray input.
+   * - Stream frame start while a frame is pending
+     - The pending frame is dropped.
+   * - Frame start while the front end is busy (``s_axis_tuser`` early)
+     - The current frame is truncated. The start waits for the front end.
+   * - Back end takes a frame in the cycle of a new frame start
+     - The back copy takes the front copy as it was before the new start.
+   * - ROW and FRAME events of one frame
+     - FRAME follows the last ROW event of the frame.
+   * - Pyramid write and band read of the same DRAM row
+     - Ordered by the interlocks.
+   * - Requests of different AXI clients
+     - Free, within the outstanding limits.
+   * - ``rst_n`` or ``presetn`` during an APB access
+     - The access waits with ``pready`` low and completes after both internal
+       resets have released.
