@@ -89,7 +89,7 @@ package dof_pkg;
   localparam int unsigned BAND_OUTSTANDING = 16;
   localparam int unsigned WRITE_OUTSTANDING = 16;
   localparam int unsigned SOURCE_OUTSTANDING = 8;
-  localparam int unsigned ROW_BYTES_W = $clog2(MAX_WIDTH * 2 + 1);
+  localparam int unsigned ROW_BYTES_W = $clog2(MAX_WIDTH * 4 + 1);
   localparam int unsigned PITCH_W = 16;
   localparam int unsigned OFFSET_W = 32;
 
