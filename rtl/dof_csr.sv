@@ -1,0 +1,647 @@
+module dof_csr
+  import dof_pkg::*;
+#(
+    parameter type cfg_t = dof_cfg_t,
+    parameter type cmd_t = dof_cmd_t,
+    parameter type axi_error_t = dof_axi_error_t,
+    parameter type stream_events_t = dof_stream_events_t
+) (
+    input  logic                                   clk,
+    // both resets are also sampled by the assertions' disable clauses
+    /* verilator lint_off SYNCASYNCNET */
+    // engine reset and its port enable
+    input  logic                                   rst_n,
+    input  logic                                   engine_enable,
+    // register-file reset and its port enable
+    input  logic                                   presetn,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                                   apb_enable,
+    // APB
+    input  logic           [           11:0]       paddr,
+    input  logic                                   psel,
+    input  logic                                   penable,
+    input  logic                                   pwrite,
+    input  logic           [           31:0]       pwdata,
+    input  logic           [            3:0]       pstrb,
+    // protection attributes are not checked
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [            2:0]       pprot,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                   pready,
+    output logic           [           31:0]       prdata,
+    output logic                                   pslverr,
+    // frame starts and configuration copies
+    input  logic                                   start_request,
+    output logic                                   start_accept,
+    output logic                                   start_reject,
+    input  logic                                   start_taken,
+    input  logic                                   back_take,
+    input  logic           [FRAME_CNT_W-1:0]       back_frame,
+    output cfg_t                                   cfg_front,
+    output cfg_t                                   cfg_back,
+    output cmd_t                                   cmd,
+    // engine status
+    input  logic                                   front_busy,
+    input  logic                                   back_busy,
+    input  logic                                   pending,
+    input  logic                                   ref_valid,
+    input  logic                                   draining,
+    input  logic                                   dropping,
+    input  logic           [FRAME_CNT_W-1:0]       next_frame,
+    input  logic           [           23:0]       line_cycles,
+    input  logic           [           31:0]       bp_cycles,
+    // events
+    input  logic                                   flow_row_done,
+    input  logic                                   frame_end_valid,
+    input  dof_outcome_e                           frame_end_outcome,
+    input  logic           [FRAME_CNT_W-1:0]       frame_end_number,
+    // rejected starts are decided here, not taken from the stream events
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  stream_events_t                         stream_events,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                   axi_error_valid,
+    input  logic           [            1:0]       axi_error_count,
+    input  axi_error_t                             axi_error,
+    input  logic                                   stats_valid,
+    input  logic           [           31:0]       stats_count,
+    input  logic           [FRAME_CNT_W-1:0]       stats_frame,
+    input  logic           [      TILES-1:0][31:0] stats_tiles,
+    // interrupts
+    output logic                                   irq_frame,
+    output logic                                   irq_row,
+    output logic                                   irq_error
+);
+
+  localparam int unsigned WORD_W = 10;
+  localparam logic [31:0] ID_VALUE = 32'h444F_0100;
+  localparam logic [31:0] BUILD_VALUE = {
+    4'd0, 4'(WARP_ROWS), 2'd0, 6'(V_RANGE), 4'(MAX_LEVELS), 12'(MAX_WIDTH)
+  };
+
+  // word offsets
+  localparam logic [WORD_W-1:0] ID = 10'h000;
+  localparam logic [WORD_W-1:0] BUILD = 10'h001;
+  localparam logic [WORD_W-1:0] CTRL = 10'h002;
+  localparam logic [WORD_W-1:0] CMD = 10'h003;
+  localparam logic [WORD_W-1:0] STATUS = 10'h004;
+  localparam logic [WORD_W-1:0] ROW_PROGRESS = 10'h005;
+  localparam logic [WORD_W-1:0] LINE_CYCLES = 10'h006;
+  localparam logic [WORD_W-1:0] BP_CYCLES = 10'h007;
+  localparam logic [WORD_W-1:0] LAST_FRAME = 10'h008;
+  localparam logic [WORD_W-1:0] VALID_COUNT = 10'h009;
+  localparam logic [WORD_W-1:0] STATS_FRAME = 10'h00A;
+  localparam logic [WORD_W-1:0] FRAMES_STARTED = 10'h00C;
+  localparam logic [WORD_W-1:0] FRAMES_COMPLETE = 10'h00D;
+  localparam logic [WORD_W-1:0] FRAMES_TRUNCATED = 10'h00E;
+  localparam logic [WORD_W-1:0] FRAMES_ABORTED = 10'h00F;
+  localparam logic [WORD_W-1:0] FRAMES_DROPPED = 10'h010;
+  localparam logic [WORD_W-1:0] FRAMES_NO_REF = 10'h011;
+  localparam logic [WORD_W-1:0] FRAMES_REJECTED = 10'h012;
+  localparam logic [WORD_W-1:0] SHORT_LINES = 10'h014;
+  localparam logic [WORD_W-1:0] LONG_LINES = 10'h015;
+  localparam logic [WORD_W-1:0] EXTRA_ROWS = 10'h016;
+  localparam logic [WORD_W-1:0] STRAY_PIXELS = 10'h017;
+  localparam logic [WORD_W-1:0] AXI_ERR_INFO = 10'h018;
+  localparam logic [WORD_W-1:0] AXI_ERR_ADDR_LO = 10'h019;
+  localparam logic [WORD_W-1:0] AXI_ERR_ADDR_HI = 10'h01A;
+  localparam logic [WORD_W-1:0] INT_STATUS = 10'h01C;
+  localparam logic [WORD_W-1:0] INT_ENABLE = 10'h01D;
+  localparam logic [WORD_W-1:0] FRAME_SIZE = 10'h020;
+  localparam logic [WORD_W-1:0] FLOW_CFG = 10'h021;
+  localparam logic [WORD_W-1:0] ROW_IRQ = 10'h022;
+  localparam logic [WORD_W-1:0] PYR_BASE0_LO = 10'h024;
+  localparam logic [WORD_W-1:0] PYR_BASE0_HI = 10'h025;
+  localparam logic [WORD_W-1:0] PYR_BASE1_LO = 10'h026;
+  localparam logic [WORD_W-1:0] PYR_BASE1_HI = 10'h027;
+  localparam logic [WORD_W-1:0] FLOW_BASE_LO = 10'h028;
+  localparam logic [WORD_W-1:0] FLOW_BASE_HI = 10'h029;
+  localparam logic [WORD_W-1:0] FLOW_PITCH = 10'h02A;
+  localparam logic [WORD_W-1:0] SRC_BASE_LO = 10'h02C;
+  localparam logic [WORD_W-1:0] SRC_BASE_HI = 10'h02D;
+  localparam logic [WORD_W-1:0] SRC_PITCH = 10'h02E;
+  localparam logic [WORD_W-1:0] PYR_OFFSET = 10'h030;
+  localparam logic [WORD_W-1:0] PYR_PITCH = 10'h038;
+  localparam logic [WORD_W-1:0] TILE_MEAN = 10'h040;
+
+  // writable bits
+  localparam logic [31:0] CTRL_MASK = 32'h0000_0007;
+  localparam logic [31:0] INT_MASK = 32'h0000_7F03;
+  localparam logic [31:0] FRAME_SIZE_MASK = 32'h0FFF_0FFF;
+  localparam logic [31:0] FLOW_CFG_MASK = 32'h00FF_3337;
+  localparam logic [31:0] ROW_IRQ_MASK = 32'h0000_0FFF;
+  localparam logic [31:0] BASE_LO_MASK = 32'hFFFF_FFC0;
+  localparam logic [31:0] BASE_HI_MASK = 32'h0000_00FF;
+  localparam logic [31:0] PITCH_MASK = 32'h0000_FFC0;
+
+  // interrupt bits
+  localparam int unsigned INT_FRAME = 0;
+  localparam int unsigned INT_ROW = 1;
+  localparam int unsigned INT_LINE = 8;
+  localparam int unsigned INT_TRUNCATED = 9;
+  localparam int unsigned INT_EXTRA_ROWS = 10;
+  localparam int unsigned INT_STRAY = 11;
+  localparam int unsigned INT_DROPPED = 12;
+  localparam int unsigned INT_INVALID_CONFIG = 13;
+  localparam int unsigned INT_AXI_ERROR = 14;
+  localparam logic [31:0] INT_ERROR_MASK = 32'h0000_7F00;
+
+  typedef logic [31:0] word_t;
+
+  // APB access
+  logic                    access;
+  logic                    write;
+  logic  [     WORD_W-1:0] word;
+  logic                    mapped;
+  word_t                   read_data;
+  word_t                   byte_mask;
+  logic                    crossing;
+
+  // register file
+  word_t                   ctrl;
+  word_t                   int_status;
+  word_t                   int_enable;
+  word_t                   frame_size;
+  word_t                   flow_cfg;
+  word_t                   row_irq;
+  word_t [            1:0] pyr_base_lo;
+  word_t [            1:0] pyr_base_hi;
+  word_t                   flow_base_lo;
+  word_t                   flow_base_hi;
+  word_t                   flow_pitch;
+  word_t                   src_base_lo;
+  word_t                   src_base_hi;
+  word_t                   src_pitch;
+  word_t [ MAX_LEVELS-1:0] pyr_offset;
+  word_t [ MAX_LEVELS-1:0] pyr_pitch;
+  word_t                   int_events;
+  logic                    irq_frame_flop;
+  logic                    irq_row_flop;
+  logic                    irq_error_flop;
+  word_t                   int_clear;
+
+  // frame records
+  logic  [            2:0] last_outcome;
+  logic  [FRAME_CNT_W-1:0] last_number;
+  logic  [           15:0] frames_started;
+  logic  [           15:0] frames_complete;
+  logic  [           15:0] frames_truncated;
+  logic  [           15:0] frames_aborted;
+  logic  [           15:0] frames_dropped;
+  logic  [           15:0] frames_no_ref;
+  logic  [           15:0] frames_rejected;
+  logic  [           15:0] short_lines;
+  logic  [           15:0] long_lines;
+  logic  [           15:0] extra_rows;
+  logic  [           31:0] stray_pixels;
+  logic                    error_held;
+  logic  [   AXI_ID_W-1:0] error_client;
+  logic  [            1:0] error_resp;
+  logic  [ AXI_ADDR_W-1:0] error_addr;
+  logic  [           15:0] error_total;
+  logic                    stats_held;
+  logic  [FRAME_CNT_W-1:0] stats_number;
+  logic  [           31:0] valid_count;
+  word_t [      TILES-1:0] tile_mean;
+
+  // engine side
+  cfg_t                    candidate;
+  cfg_t                    registers;
+  logic                    candidate_ok;
+  logic                    start_held;
+  logic  [   HEIGHT_W-1:0] rows_done;
+  logic  [FRAME_CNT_W-1:0] rows_frame;
+  logic  [   HEIGHT_W-1:0] rows_to_irq;
+  logic                    row_event;
+  logic                    start_write;
+  logic                    abort_write;
+  logic                    frame_event;
+  logic                    outcome_valid;
+
+  // accesses complete in their first access cycle once both resets are over
+  assign crossing = apb_enable && engine_enable;
+  assign access = psel && penable && crossing;
+  assign write = access && pwrite;
+  assign word = paddr[11:2];
+  assign pready = access;
+  assign pslverr = access && !mapped;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < 4; lane++) begin
+      byte_mask[8*lane+:8] = {8{pstrb[lane]}};
+    end
+  end
+
+  function automatic word_t merge(word_t current, word_t mask);
+    return ((current & ~byte_mask) | (pwdata & byte_mask)) & mask;
+  endfunction
+
+  // configuration and control registers
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      ctrl         <= '0;
+      int_enable   <= '0;
+      frame_size   <= '0;
+      flow_cfg     <= '0;
+      row_irq      <= '0;
+      pyr_base_lo  <= '0;
+      pyr_base_hi  <= '0;
+      flow_base_lo <= '0;
+      flow_base_hi <= '0;
+      flow_pitch   <= '0;
+      src_base_lo  <= '0;
+      src_base_hi  <= '0;
+      src_pitch    <= '0;
+      pyr_offset   <= '0;
+      pyr_pitch    <= '0;
+    end else if (write) begin
+      case (word)
+        CTRL: ctrl <= merge(ctrl, CTRL_MASK);
+        INT_ENABLE: int_enable <= merge(int_enable, INT_MASK);
+        FRAME_SIZE: frame_size <= merge(frame_size, FRAME_SIZE_MASK);
+        FLOW_CFG: flow_cfg <= merge(flow_cfg, FLOW_CFG_MASK);
+        ROW_IRQ: row_irq <= merge(row_irq, ROW_IRQ_MASK);
+        PYR_BASE0_LO: pyr_base_lo[0] <= merge(pyr_base_lo[0], BASE_LO_MASK);
+        PYR_BASE0_HI: pyr_base_hi[0] <= merge(pyr_base_hi[0], BASE_HI_MASK);
+        PYR_BASE1_LO: pyr_base_lo[1] <= merge(pyr_base_lo[1], BASE_LO_MASK);
+        PYR_BASE1_HI: pyr_base_hi[1] <= merge(pyr_base_hi[1], BASE_HI_MASK);
+        FLOW_BASE_LO: flow_base_lo <= merge(flow_base_lo, BASE_LO_MASK);
+        FLOW_BASE_HI: flow_base_hi <= merge(flow_base_hi, BASE_HI_MASK);
+        FLOW_PITCH: flow_pitch <= merge(flow_pitch, PITCH_MASK);
+        SRC_BASE_LO: src_base_lo <= merge(src_base_lo, BASE_LO_MASK);
+        SRC_BASE_HI: src_base_hi <= merge(src_base_hi, BASE_HI_MASK);
+        SRC_PITCH: src_pitch <= merge(src_pitch, PITCH_MASK);
+        default: begin
+          for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+            if (word == PYR_OFFSET + WORD_W'(level)) begin
+              pyr_offset[level] <= merge(pyr_offset[level], BASE_LO_MASK);
+            end
+            if (word == PYR_PITCH + WORD_W'(level)) begin
+              pyr_pitch[level] <= merge(pyr_pitch[level], PITCH_MASK);
+            end
+          end
+        end
+      endcase
+    end
+  end
+
+  // registers as a configuration
+  always_comb begin
+    registers = '0;
+    registers.width = frame_size[WIDTH_W-1:0];
+    registers.height = frame_size[16+:HEIGHT_W];
+    registers.levels = flow_cfg[LEVELS_W-1:0];
+    registers.window_sel = flow_cfg[5:4];
+    registers.iterations = flow_cfg[8+:ITER_W];
+    registers.input_12bit = flow_cfg[12];
+    registers.median_en = flow_cfg[13];
+    registers.conf_threshold = flow_cfg[16+:CONF_W];
+    for (int unsigned buffer = 0; buffer < 2; buffer++) begin
+      registers.pyr_base[buffer] = {pyr_base_hi[buffer][7:0], pyr_base_lo[buffer]};
+    end
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      registers.pyr_level_offset[level] = pyr_offset[level];
+      registers.pyr_pitch[level] = pyr_pitch[level][PITCH_W-1:0];
+    end
+    registers.flow_base = {flow_base_hi[7:0], flow_base_lo};
+    registers.flow_pitch = flow_pitch[PITCH_W-1:0];
+    registers.src_base = {src_base_hi[7:0], src_base_lo};
+    registers.src_pitch = src_pitch[PITCH_W-1:0];
+    registers.row_irq_interval = row_irq[HEIGHT_W-1:0];
+  end
+
+  // frame-start check
+  assign candidate = ctrl[2] ? cfg_front : registers;
+
+  // only geometry and pyramid layout are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic same_layout(cfg_t left, cfg_t right);
+    logic same;
+    same = left.width == right.width && left.height == right.height
+        && left.levels == right.levels && left.pyr_base == right.pyr_base;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      if (32'(level) < 32'(left.levels)) begin
+        same = same && left.pyr_level_offset[level] == right.pyr_level_offset[level]
+            && left.pyr_pitch[level] == right.pyr_pitch[level];
+      end
+    end
+    return same;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    logic [11:0] width_field;
+    logic [ 2:0] levels_field;
+    logic [17:0] pitch_floor;
+    width_field = ctrl[2] ? 12'(cfg_front.width) : frame_size[11:0];
+    levels_field = ctrl[2] ? 3'(cfg_front.levels) : flow_cfg[2:0];
+    candidate_ok = width_field >= 12'd16 && 32'(width_field) <= MAX_WIDTH
+        && candidate.height >= HEIGHT_W'(8) && levels_field != '0
+        && 32'(levels_field) <= MAX_LEVELS && candidate.iterations != '0
+        && 18'(candidate.flow_pitch) >= 18'(candidate.width) << 2
+        && (!ctrl[1] || 18'(candidate.src_pitch) >= 18'(candidate.width) << 1);
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      pitch_floor = ((18'(candidate.width) + 18'((1 << level) - 1)) >> level) << 1;
+      if (32'(level) < 32'(levels_field) && 18'(candidate.pyr_pitch[level]) < pitch_floor) begin
+        candidate_ok = 1'b0;
+      end
+    end
+    if ((front_busy || pending) && !same_layout(candidate, cfg_front)) candidate_ok = 1'b0;
+    if (back_busy && !same_layout(candidate, cfg_back)) candidate_ok = 1'b0;
+  end
+
+  // a start is blocked, and rejected, around either reset
+  assign start_accept = start_request && crossing && candidate_ok;
+  assign start_reject = start_request && !(crossing && candidate_ok);
+
+  // configuration copies
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_front <= '0;
+      cfg_back  <= '0;
+    end else begin
+      if (start_accept) begin
+        cfg_front <= candidate;
+      end
+      if (back_take) begin
+        cfg_back <= cfg_front;
+      end
+    end
+  end
+
+  // commands
+  assign start_write = write && word == CMD && pstrb[0] && pwdata[0];
+  assign abort_write = write && word == CMD && pstrb[0] && pwdata[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_held <= 1'b0;
+    end else if (start_write && ctrl[0] && ctrl[1]) begin
+      start_held <= 1'b1;
+    end else if (abort_write || start_taken || (!front_busy && !(ctrl[0] && ctrl[1] && crossing))) begin
+      start_held <= 1'b0;
+    end
+  end
+
+  assign cmd.enable = ctrl[0] && crossing;
+  assign cmd.source_memory = ctrl[1] && crossing;
+  assign cmd.start = start_held && crossing;
+  assign cmd.abort_frame = abort_write;
+
+  // row progress of the back end's frame
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_done   <= '0;
+      rows_frame  <= '0;
+      rows_to_irq <= '0;
+    end else if (back_take) begin
+      rows_done   <= '0;
+      rows_frame  <= back_frame;
+      rows_to_irq <= cfg_front.row_irq_interval;
+    end else if (flow_row_done) begin
+      rows_done <= rows_done + 1'b1;
+      if (rows_to_irq == HEIGHT_W'(1)) begin
+        rows_to_irq <= cfg_back.row_irq_interval;
+      end else if (rows_to_irq != '0) begin
+        rows_to_irq <= rows_to_irq - 1'b1;
+      end
+    end
+  end
+
+  assign row_event = flow_row_done && rows_to_irq == HEIGHT_W'(1) && crossing;
+
+  // interrupt status; an event in the cycle of its clear wins
+  assign outcome_valid = frame_end_valid && crossing;
+  assign frame_event = outcome_valid && frame_end_outcome != OUTCOME_DROPPED
+      && frame_end_outcome != OUTCOME_NONE;
+
+  always_comb begin
+    int_events = '0;
+    int_events[INT_FRAME] = frame_event;
+    int_events[INT_ROW] = row_event;
+    int_events[INT_LINE] = crossing && (stream_events.short_line || stream_events.long_line);
+    int_events[INT_TRUNCATED] = crossing && stream_events.truncated;
+    int_events[INT_EXTRA_ROWS] = crossing && stream_events.extra_rows;
+    int_events[INT_STRAY] = crossing && stream_events.early_pixels;
+    int_events[INT_DROPPED] = crossing && stream_events.dropped;
+    int_events[INT_INVALID_CONFIG] = start_request && start_reject && crossing;
+    int_events[INT_AXI_ERROR] = crossing && axi_error_valid;
+  end
+
+  assign int_clear = (write && word == INT_STATUS) ? (pwdata & byte_mask & INT_MASK) : '0;
+
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      int_status     <= '0;
+      irq_frame_flop <= 1'b0;
+      irq_row_flop   <= 1'b0;
+      irq_error_flop <= 1'b0;
+    end else begin
+      int_status     <= (int_status & ~int_clear) | int_events;
+      irq_frame_flop <= int_status[INT_FRAME] && int_enable[INT_FRAME];
+      irq_row_flop   <= int_status[INT_ROW] && int_enable[INT_ROW];
+      irq_error_flop <= (int_status & int_enable & INT_ERROR_MASK) != '0;
+    end
+  end
+
+  // outputs fall with the reset pin, ahead of the synchronized reset
+  assign irq_frame = irq_frame_flop && apb_enable;
+  assign irq_row   = irq_row_flop && apb_enable;
+  assign irq_error = irq_error_flop && apb_enable;
+
+  // frame records and counters
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      last_outcome     <= '0;
+      last_number      <= '0;
+      frames_started   <= '0;
+      frames_complete  <= '0;
+      frames_truncated <= '0;
+      frames_aborted   <= '0;
+      frames_dropped   <= '0;
+      frames_no_ref    <= '0;
+      frames_rejected  <= '0;
+      short_lines      <= '0;
+      long_lines       <= '0;
+      extra_rows       <= '0;
+      stray_pixels     <= '0;
+    end else if (crossing) begin
+      if (start_accept) frames_started <= frames_started + 1'b1;
+      if (start_request && start_reject) frames_rejected <= frames_rejected + 1'b1;
+      if (frame_end_valid) begin
+        last_outcome <= frame_end_outcome;
+        last_number  <= frame_end_number;
+        case (frame_end_outcome)
+          OUTCOME_COMPLETE: frames_complete <= frames_complete + 1'b1;
+          OUTCOME_TRUNCATED: frames_truncated <= frames_truncated + 1'b1;
+          OUTCOME_ABORTED: frames_aborted <= frames_aborted + 1'b1;
+          OUTCOME_DROPPED: frames_dropped <= frames_dropped + 1'b1;
+          OUTCOME_NO_REFERENCE: frames_no_ref <= frames_no_ref + 1'b1;
+          default: ;
+        endcase
+      end
+      if (stream_events.short_line) short_lines <= short_lines + 1'b1;
+      if (stream_events.long_line) long_lines <= long_lines + 1'b1;
+      if (stream_events.extra_rows) extra_rows <= extra_rows + 1'b1;
+      if (stream_events.early_pixels) stray_pixels <= stray_pixels + 1'b1;
+    end
+  end
+
+  // first memory error; a clear in the cycle of a new error re-arms at once
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      error_held   <= 1'b0;
+      error_client <= '0;
+      error_resp   <= '0;
+      error_addr   <= '0;
+      error_total  <= '0;
+    end else begin
+      if (crossing && axi_error_valid) begin
+        error_total <= error_total + 16'(axi_error_count);
+      end
+      if (crossing && axi_error_valid && (!error_held || int_clear_error())) begin
+        error_held   <= 1'b1;
+        error_client <= axi_error.client;
+        error_resp   <= axi_error.resp;
+        error_addr   <= axi_error.addr;
+      end else if (int_clear_error()) begin
+        error_held <= 1'b0;
+      end
+    end
+  end
+
+  function automatic logic int_clear_error();
+    return write && word == AXI_ERR_INFO && pstrb[0] && pwdata[0];
+  endfunction
+
+  // statistics, replaced together
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      stats_held   <= 1'b0;
+      stats_number <= '0;
+      valid_count  <= '0;
+      tile_mean    <= '0;
+    end else if (crossing && stats_valid) begin
+      stats_held   <= 1'b1;
+      stats_number <= stats_frame;
+      valid_count  <= stats_count;
+      tile_mean    <= stats_tiles;
+    end
+  end
+
+  // read data
+  always_comb begin
+    read_data = '0;
+    mapped = 1'b1;
+    case (word)
+      ID: read_data = ID_VALUE;
+      BUILD: read_data = BUILD_VALUE;
+      CTRL: read_data = ctrl;
+      CMD: read_data = '0;
+      STATUS: begin
+        read_data[0] = front_busy || back_busy || pending || draining;
+        read_data[1] = front_busy;
+        read_data[2] = back_busy;
+        read_data[3] = pending;
+        read_data[4] = start_held;
+        read_data[5] = ref_valid;
+        read_data[6] = draining;
+        read_data[7] = dropping;
+        read_data[31:16] = 16'(next_frame);
+      end
+      ROW_PROGRESS: read_data = {16'(rows_frame), 4'd0, 12'(rows_done)};
+      LINE_CYCLES: read_data = {8'd0, line_cycles};
+      BP_CYCLES: read_data = bp_cycles;
+      LAST_FRAME: read_data = {16'(last_number), 13'd0, last_outcome};
+      VALID_COUNT: read_data = valid_count;
+      STATS_FRAME: read_data = {15'd0, stats_held, 16'(stats_number)};
+      FRAMES_STARTED: read_data = 32'(frames_started);
+      FRAMES_COMPLETE: read_data = 32'(frames_complete);
+      FRAMES_TRUNCATED: read_data = 32'(frames_truncated);
+      FRAMES_ABORTED: read_data = 32'(frames_aborted);
+      FRAMES_DROPPED: read_data = 32'(frames_dropped);
+      FRAMES_NO_REF: read_data = 32'(frames_no_ref);
+      FRAMES_REJECTED: read_data = 32'(frames_rejected);
+      SHORT_LINES: read_data = 32'(short_lines);
+      LONG_LINES: read_data = 32'(long_lines);
+      EXTRA_ROWS: read_data = 32'(extra_rows);
+      STRAY_PIXELS: read_data = stray_pixels;
+      AXI_ERR_INFO:
+      read_data = {error_total, 6'd0, error_resp, 2'd0, 2'(error_client), 3'd0, error_held};
+      AXI_ERR_ADDR_LO: read_data = error_addr[31:0];
+      AXI_ERR_ADDR_HI: read_data = 32'(error_addr[AXI_ADDR_W-1:32]);
+      INT_STATUS: read_data = int_status;
+      INT_ENABLE: read_data = int_enable;
+      FRAME_SIZE: read_data = frame_size;
+      FLOW_CFG: read_data = flow_cfg;
+      ROW_IRQ: read_data = row_irq;
+      PYR_BASE0_LO: read_data = pyr_base_lo[0];
+      PYR_BASE0_HI: read_data = pyr_base_hi[0];
+      PYR_BASE1_LO: read_data = pyr_base_lo[1];
+      PYR_BASE1_HI: read_data = pyr_base_hi[1];
+      FLOW_BASE_LO: read_data = flow_base_lo;
+      FLOW_BASE_HI: read_data = flow_base_hi;
+      FLOW_PITCH: read_data = flow_pitch;
+      SRC_BASE_LO: read_data = src_base_lo;
+      SRC_BASE_HI: read_data = src_base_hi;
+      SRC_PITCH: read_data = src_pitch;
+      default: begin
+        mapped = 1'b0;
+        for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+          if (word == PYR_OFFSET + WORD_W'(level)) begin
+            mapped = 1'b1;
+            read_data = pyr_offset[level];
+          end
+          if (word == PYR_PITCH + WORD_W'(level)) begin
+            mapped = 1'b1;
+            read_data = pyr_pitch[level];
+          end
+        end
+        // the tile block is 64 words on a 64-word boundary
+        if (word[WORD_W-1:6] == TILE_MEAN[WORD_W-1:6]) begin
+          mapped = 1'b1;
+          read_data = tile_mean[word[5:0]];
+        end
+      end
+    endcase
+  end
+
+  assign prdata = (access && !pwrite && mapped) ? read_data : '0;
+
+`ifndef SYNTHESIS
+  a_setup_before_access :
+  assume property (@(posedge clk) disable iff (!presetn) psel && penable |-> $past(psel));
+
+  a_access_held :
+  assume property (@(posedge clk) disable iff (!presetn) psel && !pready |=> psel && $stable(
+      paddr
+  ) && $stable(
+      pwrite
+  ) && $stable(
+      pwdata
+  ) && $stable(
+      pstrb
+  ));
+
+  a_ready_in_access_only :
+  assert property (@(posedge clk) pready |-> psel && penable && apb_enable && engine_enable);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) pslverr |-> pready);
+
+  a_start_answered_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_request |-> start_accept != start_reject);
+
+  a_start_answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_accept || start_reject |-> start_request);
+
+  initial begin
+    a_tile_block : assert (TILES == 64);
+  end
+
+  a_irq_low_in_reset :
+  assert property (@(posedge clk) !presetn |-> !irq_frame && !irq_row && !irq_error);
+`endif
+
+endmodule
