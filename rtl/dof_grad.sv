@@ -1,0 +1,602 @@
+module dof_grad
+  import dof_pkg::*;
+  import dof_grad_pkg::*;
+#(
+    parameter type group_t = dof_group_t,
+    parameter type word_req_t = dof_word_req_t,
+    parameter type window_req_t = dof_window_req_t,
+    parameter type tensor_t = dof_tensor_t,
+    parameter int unsigned TENSOR_DEPTH = 16
+) (
+    input logic clk,
+    input logic rst_n,
+    // only the geometry and the window size are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dof_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic                  group_valid,
+    output logic                  group_ready,
+    input  group_t                group,
+    input  logic   [HEIGHT_W-1:0] group_height,
+    input  logic   [  SLOT_W-1:0] group_i_slot,
+
+    output logic                     i_word_valid,
+    input  logic                     i_word_ready,
+    output word_req_t                i_word_req,
+    input  logic                     i_word_rsp_valid,
+    input  logic      [I_WORD_W-1:0] i_word_rdata,
+
+    input  logic                                                       window_valid,
+    input  window_req_t                                                window_req,
+    output logic                                                       window_rsp_valid,
+    output logic        [WIN_READ_ROWS-1:0][READ_LANES-1:0][IXY_W-1:0] window_rsp,
+
+    output dof_ring_ptr_t write_ptr,
+    input  dof_ring_ptr_t release_ptr,
+
+    output logic                tensor_valid,
+    input  logic                tensor_ready,
+    output tensor_t             tensor,
+    output logic    [CTX_W-1:0] tensor_ctx
+);
+
+  localparam int unsigned GROUP_DEPTH = 2;
+  localparam int unsigned JOB_DEPTH = 8;
+  localparam int unsigned FETCH_JOB_DEPTH = 4;
+  localparam int unsigned EMIT_DEPTH = 4;
+  localparam int unsigned STEP_W = 3;
+  localparam int unsigned ROW_W = Y_W + 1;
+  localparam int unsigned CREDIT_W = $clog2(TENSOR_DEPTH + 1);
+
+  typedef struct packed {
+    logic [LEVEL_W-1:0]   level;
+    logic [Y_W-1:0]       row;
+    logic [GROUP_IDX_W:0] count;
+    logic                 row_first;
+    logic                 row_last;
+    logic                 parity;
+    logic [HEIGHT_W-1:0]  height;
+    logic [SLOT_W-1:0]    i_slot;
+  } intake_t;
+
+  typedef logic [MAX_LEVELS-1:0][SLOT_W:0] depth_table_t;
+
+  function automatic depth_table_t i_depth_table();
+    depth_table_t table_value;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      table_value[level] = (SLOT_W + 1)'(store_rows(STORE_I, level));
+    end
+    return table_value;
+  endfunction
+
+  localparam depth_table_t I_DEPTH = i_depth_table();
+
+  // groups in, numbered by parity
+  logic parity;
+  logic intake_valid;
+  logic intake_ready;
+  intake_t intake_in;
+  intake_t intake;
+
+  assign intake_in = '{
+          level: group.level,
+          row: group.row,
+          count: group.count,
+          row_first: group.row_first,
+          row_last: group.row_last,
+          parity: parity,
+          height: group_height,
+          i_slot: group_i_slot
+      };
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity <= 1'b0;
+    end else if (group_valid && group_ready) begin
+      parity <= !parity;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  dof_fifo #(
+      .DEPTH    (GROUP_DEPTH),
+      .payload_t(intake_t)
+  ) u_groups (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (group_valid),
+      .in_ready (group_ready),
+      .in_data  (intake_in),
+      .out_valid(intake_valid),
+      .out_ready(intake_ready),
+      .out_data (intake),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // level geometry
+  logic [2:0] half;
+  logic [WIDTH_W-1:0] level_width_now;
+  logic [ROW_W-1:0] last_row;
+
+  assign half = 3'd2 + 3'(cfg.window_sel);
+  assign level_width_now = WIDTH_W'((32'(cfg.width) + (32'd1 << intake.level) - 1) >> intake.level);
+  assign last_row = ROW_W'(intake.height) - 1'b1;
+
+  function automatic logic [SLOT_W-1:0] i_slot_at(
+      logic [SLOT_W-1:0] slot, logic signed [SLOT_W+1:0] offset, logic [LEVEL_W-1:0] level);
+    logic signed [SLOT_W+1:0] position;
+    position = signed'((SLOT_W + 2)'(slot)) + offset;
+    if (position < 0) position += signed'((SLOT_W + 2)'(I_DEPTH[level]));
+    else if (position >= signed'((SLOT_W + 2)'(I_DEPTH[level])))
+      position -= signed'((SLOT_W + 2)'(I_DEPTH[level]));
+    return SLOT_W'(position);
+  endfunction
+
+  // pass planning: h preload passes at the top of a level, then one per row
+  typedef logic signed [SLOT_W+1:0] offset_t;
+
+  typedef struct packed {
+    logic               preload;
+    logic               first_pass;
+    logic               enter_new;
+    logic [ROW_W-1:0]   enter_row;
+    logic [ROW_W-1:0]   leave_row;
+    logic               top;
+    logic               bottom;
+    offset_t            offset_mid;
+    offset_t            offset_up;
+    offset_t            offset_down;
+    logic [RING_W-1:0]  base;
+    logic [WIDTH_W-1:0] width;
+  } plan_t;
+
+  logic [STEP_W-1:0] preload_step;
+  logic [MAX_LEVELS-1:0][RING_W-1:0] plan_next;
+  logic [MAX_LEVELS-1:0][RING_W-1:0] row_base;
+  logic [RING_W-1:0] aligned_next;
+  logic [ROW_W-1:0] below_row;
+  offset_t rows_left;
+  logic level_start;
+  plan_t plan_in;
+  plan_t plan;
+  logic prepared;
+  dof_grad_job_t job;
+  logic job_push;
+  logic emit_push;
+  logic jobs_room;
+  logic emit_room;
+  logic i_job_room;
+  logic leave_job_room;
+  logic engine_job_room;
+
+  assign aligned_next = (plan_next[intake.level] + RING_W'(STORE_ROW_BANKS - 1)) &
+      ~RING_W'(STORE_ROW_BANKS - 1);
+  assign below_row = ROW_W'(intake.row) + ROW_W'(half);
+  // used only where the entering row is clamped, at most h rows on
+  assign rows_left = offset_t'(last_row - ROW_W'(intake.row));
+  assign level_start = intake.row_first && intake.row == '0;
+
+  // rows of the next pass, registered to keep the slot arithmetic short
+  always_comb begin
+    plan_in = '0;
+    plan_in.preload = level_start && preload_step < half;
+    plan_in.first_pass = level_start && preload_step == '0;
+    plan_in.base = plan_in.first_pass ? aligned_next : row_base[intake.level];
+    plan_in.width = level_width_now;
+    if (plan_in.preload) begin
+      plan_in.enter_new  = ROW_W'(preload_step) <= last_row;
+      plan_in.enter_row  = plan_in.enter_new ? ROW_W'(preload_step) : last_row;
+      plan_in.offset_mid = offset_t'(plan_in.enter_row);
+      plan_in.leave_row  = '0;
+    end else begin
+      plan_in.enter_new = below_row <= last_row;
+      plan_in.enter_row = plan_in.enter_new ? below_row : last_row;
+      plan_in.offset_mid = plan_in.enter_new ? offset_t'(half) : rows_left;
+      plan_in.leave_row = (ROW_W'(intake.row) > ROW_W'(half)) ?
+          ROW_W'(intake.row) - ROW_W'(half) - 1'b1 : '0;
+    end
+    plan_in.top = plan_in.enter_row == '0;
+    plan_in.bottom = plan_in.enter_row == last_row;
+    plan_in.offset_up = plan_in.offset_mid - 1'b1;
+    plan_in.offset_down = plan_in.offset_mid + 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prepared <= 1'b0;
+    end else begin
+      prepared <= intake_valid && !intake_ready && !job_push;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    plan <= plan_in;
+  end
+
+  always_comb begin
+    job = '0;
+    job.level = intake.level;
+    job.width = plan.width;
+    job.weight = plan.first_pass ? 3'd2 + half : 3'd1;
+    job.clear = plan.first_pass;
+    job.leave = !plan.preload;
+    job.emit = !plan.preload;
+    job.write = plan.enter_new;
+    job.counter = plan.base + RING_W'(plan.enter_row);
+    job.leave_counter = plan.base + RING_W'(plan.leave_row);
+    job.slot_mid = i_slot_at(intake.i_slot, plan.offset_mid, intake.level);
+    job.slot_up = plan.top ? job.slot_mid : i_slot_at(intake.i_slot, plan.offset_up, intake.level);
+    job.slot_down = plan.bottom ? job.slot_mid :
+        i_slot_at(intake.i_slot, plan.offset_down, intake.level);
+  end
+
+  assign jobs_room = i_job_room && leave_job_room && engine_job_room;
+  assign job_push = prepared && intake.row_first && jobs_room && (plan.preload || emit_room);
+  assign emit_push = prepared && !plan.preload && emit_room && (!intake.row_first || jobs_room);
+  assign intake_ready = emit_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      preload_step <= '0;
+      plan_next <= '0;
+      row_base <= '0;
+    end else begin
+      if (job_push) begin
+        preload_step <= plan.preload ? preload_step + 1'b1 : '0;
+        if (plan.first_pass) row_base[intake.level] <= plan.base;
+        if (job.write) plan_next[intake.level] <= job.counter + 1'b1;
+      end
+    end
+  end
+
+  // job queues, one per consumer
+  dof_grad_job_t i_job;
+  dof_grad_job_t leave_job;
+  dof_grad_job_t engine_job;
+  logic i_job_valid;
+  logic i_job_ready;
+  logic leave_job_valid;
+  logic leave_job_ready;
+  logic engine_job_valid;
+  logic engine_job_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  dof_fifo #(
+      .DEPTH    (FETCH_JOB_DEPTH),
+      .payload_t(dof_grad_job_t)
+  ) u_i_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (i_job_room),
+      .in_data  (job),
+      .out_valid(i_job_valid),
+      .out_ready(i_job_ready),
+      .out_data (i_job),
+      .count    ()
+  );
+
+  dof_fifo #(
+      .DEPTH    (FETCH_JOB_DEPTH),
+      .payload_t(dof_grad_job_t)
+  ) u_leave_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (leave_job_room),
+      .in_data  (job),
+      .out_valid(leave_job_valid),
+      .out_ready(leave_job_ready),
+      .out_data (leave_job),
+      .count    ()
+  );
+
+  dof_fifo #(
+      .DEPTH    (JOB_DEPTH),
+      .payload_t(dof_grad_job_t)
+  ) u_engine_jobs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (job_push),
+      .in_ready (engine_job_room),
+      .in_data  (job),
+      .out_valid(engine_job_valid),
+      .out_ready(engine_job_ready),
+      .out_data (engine_job),
+      .count    ()
+  );
+
+  // groups waiting for their window sums
+  dof_grad_emit_t emit_in;
+  dof_grad_emit_t emit_head;
+  logic emit_valid;
+  logic emit_ready;
+
+  assign emit_in = '{
+          count: intake.count,
+          parity: intake.parity,
+          row_first: intake.row_first,
+          row_last: intake.row_last
+      };
+
+  dof_fifo #(
+      .DEPTH    (EMIT_DEPTH),
+      .payload_t(dof_grad_emit_t)
+  ) u_emits (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (emit_push),
+      .in_ready (emit_room),
+      .in_data  (emit_in),
+      .out_valid(emit_valid),
+      .out_ready(emit_ready),
+      .out_data (emit_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // word fetch
+  localparam int unsigned MID_DEPTH = 4;
+  localparam int unsigned SIDE_DEPTH = 3;
+
+  logic mid_pop;
+  logic up_pop;
+  logic down_pop;
+  logic leave_pop;
+  logic [I_WORD_W-1:0] mid_head;
+  logic [I_WORD_W-1:0] mid_next;
+  logic [I_WORD_W-1:0] up_head;
+  logic [I_WORD_W-1:0] down_head;
+  logic [IXY_WORD_W-1:0] leave_head;
+  logic [$clog2(MID_DEPTH+1)-1:0] mid_count;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] up_count;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] down_count;
+  logic [$clog2(SIDE_DEPTH+1)-1:0] leave_count;
+
+  logic [1:0] store_word_valid;
+  logic [1:0] store_word_ready;
+  word_req_t [1:0] store_word_req;
+  logic [1:0][IXY_WORD_W-1:0] store_word_wdata;
+  // port 0 reads leaving rows, port 1 only writes and never responds
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] store_rsp_valid;
+  logic [1:0][IXY_WORD_W-1:0] store_rdata;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  dof_grad_fetch #(
+      .word_req_t(word_req_t),
+      .MID_DEPTH (MID_DEPTH),
+      .SIDE_DEPTH(SIDE_DEPTH)
+  ) u_fetch (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .i_job_valid         (i_job_valid),
+      .i_job_ready         (i_job_ready),
+      .i_job               (i_job),
+      .leave_job_valid     (leave_job_valid),
+      .leave_job_ready     (leave_job_ready),
+      .leave_job           (leave_job),
+      .write_ptr           (write_ptr),
+      .i_word_valid        (i_word_valid),
+      .i_word_ready        (i_word_ready),
+      .i_word_req          (i_word_req),
+      .i_word_rsp_valid    (i_word_rsp_valid),
+      .i_word_rdata        (i_word_rdata),
+      .leave_word_valid    (store_word_valid[0]),
+      .leave_word_ready    (store_word_ready[0]),
+      .leave_word_req      (store_word_req[0]),
+      .leave_word_rsp_valid(store_rsp_valid[0]),
+      .leave_word_rdata    (store_rdata[0]),
+      .mid_pop             (mid_pop),
+      .mid_head            (mid_head),
+      .mid_next            (mid_next),
+      .mid_count           (mid_count),
+      .up_pop              (up_pop),
+      .up_head             (up_head),
+      .up_count            (up_count),
+      .down_pop            (down_pop),
+      .down_head           (down_head),
+      .down_count          (down_count),
+      .leave_pop           (leave_pop),
+      .leave_head          (leave_head),
+      .leave_count         (leave_count)
+  );
+
+  assign store_word_wdata[0] = '0;
+
+  // column sums
+  logic column_valid;
+  logic column_ready;
+  dof_grad_column_t column;
+
+  dof_grad_column #(
+      .word_req_t(word_req_t),
+      .MID_DEPTH (MID_DEPTH),
+      .SIDE_DEPTH(SIDE_DEPTH)
+  ) u_column (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_valid       (engine_job_valid),
+      .job_ready       (engine_job_ready),
+      .job             (engine_job),
+      .release_ptr     (release_ptr),
+      .write_ptr       (write_ptr),
+      .mid_pop         (mid_pop),
+      .mid_head        (mid_head),
+      .mid_next        (mid_next),
+      .mid_count       (mid_count),
+      .up_pop          (up_pop),
+      .up_head         (up_head),
+      .up_count        (up_count),
+      .down_pop        (down_pop),
+      .down_head       (down_head),
+      .down_count      (down_count),
+      .leave_pop       (leave_pop),
+      .leave_head      (leave_head),
+      .leave_count     (leave_count),
+      .write_word_valid(store_word_valid[1]),
+      .write_word_ready(store_word_ready[1]),
+      .write_word_req  (store_word_req[1]),
+      .write_word_data (store_word_wdata[1]),
+      .column_valid    (column_valid),
+      .column_ready    (column_ready),
+      .column          (column)
+  );
+
+  // Ix/Iy store, window port for the warp
+  /* verilator lint_off PINCONNECTEMPTY */
+  dof_line_store #(
+      .KIND        (STORE_GRAD),
+      .PIX_W       (IXY_W),
+      .PORTS       (2),
+      .window_req_t(window_req_t),
+      .word_req_t  (word_req_t)
+  ) u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .window_valid    (window_valid),
+      .window_req      (window_req),
+      .window_rsp_valid(window_rsp_valid),
+      .window_rsp      (window_rsp),
+      .word_valid      (store_word_valid),
+      .word_ready      (store_word_ready),
+      .word_req        (store_word_req),
+      .word_wdata      (store_word_wdata),
+      .word_rsp_valid  (store_rsp_valid),
+      .word_rdata      (store_rdata)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // running window sums, gated by output credit
+  logic [CREDIT_W-1:0] credit;
+  logic sum_take;
+  logic sum_valid;
+  dof_grad_sum_t sum;
+
+  dof_grad_running u_running (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .half        (half),
+      .column_valid(column_valid),
+      .column_ready(column_ready),
+      .column      (column),
+      .group_valid (emit_valid),
+      .group_ready (emit_ready),
+      .group       (emit_head),
+      .sum_credit  (credit != '0),
+      .sum_take    (sum_take),
+      .sum_valid   (sum_valid),
+      .sum         (sum)
+  );
+
+  // determinant, trace and confidence
+  logic conf_valid;
+  dof_tensor_t conf_tensor;
+  logic [CTX_W-1:0] conf_ctx;
+
+  dof_grad_conf u_conf (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .sum_valid   (sum_valid),
+      .sum         (sum),
+      .tensor_valid(conf_valid),
+      .tensor      (conf_tensor),
+      .tensor_ctx  (conf_ctx)
+  );
+
+  typedef struct packed {
+    dof_tensor_t      tensor;
+    logic [CTX_W-1:0] ctx;
+  } output_t;
+
+  output_t output_head;
+  logic tensor_accept;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  dof_fifo #(
+      .DEPTH    (TENSOR_DEPTH),
+      .payload_t(output_t)
+  ) u_tensors (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (conf_valid),
+      .in_ready (),
+      .in_data  ('{tensor: conf_tensor, ctx: conf_ctx}),
+      .out_valid(tensor_valid),
+      .out_ready(tensor_ready),
+      .out_data (output_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign tensor = output_head.tensor;
+  assign tensor_ctx = output_head.ctx;
+  assign tensor_accept = tensor_valid && tensor_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit <= CREDIT_W'(TENSOR_DEPTH);
+    end else begin
+      credit <= credit - CREDIT_W'(sum_take) + CREDIT_W'(tensor_accept);
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_group_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_valid && !group_ready |=> group_valid && $stable(
+      group
+  ) && $stable(
+      group_height
+  ) && $stable(
+      group_i_slot
+  ));
+
+  a_tensor_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tensor_valid && !tensor_ready |=> tensor_valid && $stable(
+      tensor
+  ) && $stable(
+      tensor_ctx
+  ));
+
+  a_group_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_valid |-> group.count != '0 && 32'(group.count) <= GROUP_PIX &&
+      group_height != '0 && (group.row_first == (group.x == '0)));
+
+  a_credit_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credit) <= TENSOR_DEPTH);
+
+  a_no_tensor_without_group :
+  assert property (@(posedge clk) disable iff (!rst_n) sum_take |-> emit_valid);
+
+  logic [CTX_W-1:0] last_ctx;
+  logic first_tensor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_tensor <= 1'b1;
+    end else if (tensor_accept) begin
+      first_tensor <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tensor_accept) last_ctx <= tensor_ctx;
+  end
+
+  a_tensor_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tensor_accept && !first_tensor |->
+      tensor_ctx == last_ctx + 1'b1 && tensor_ctx[GROUP_IDX_W-1:0] != '0 ||
+      tensor_ctx == {!last_ctx[CTX_W-1], GROUP_IDX_W'(0)});
+
+  a_row_inside_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      intake_valid |-> {1'b0, intake.row} <= last_row);
+`endif
+
+endmodule

@@ -1,0 +1,250 @@
+module dof_solve
+  import dof_pkg::*;
+#(
+    parameter type tensor_t = dof_tensor_t,
+    parameter type issue_t = dof_issue_t,
+    parameter type mismatch_t = dof_mismatch_t,
+    parameter type update_t = dof_update_t,
+    parameter int unsigned DIVIDERS = 8,
+    localparam int unsigned CONTEXTS = 1 << CTX_W
+) (
+    input  logic                     clk,
+    input  logic                     rst_n,
+    // only the confidence threshold is used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dof_cfg_t                 cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     tensor_valid,
+    output logic                     tensor_ready,
+    input  tensor_t                  tensor,
+    input  logic      [   CTX_W-1:0] tensor_ctx,
+    input  logic                     issue_valid,
+    // the window slots and position of an issue are for the warp
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  issue_t                   issue,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                     mismatch_valid,
+    input  mismatch_t                mismatch,
+    output logic                     update_valid,
+    output update_t                  update,
+    output logic      [CONTEXTS-1:0] context_ready
+);
+
+  // cycles from a mismatch to its update
+  localparam int unsigned SOLVE_B_LATENCY = 12;
+  // Cycles from an accepted tensor until a mismatch of its context may
+  // arrive. Published for the scheduler, not used here.
+  /* verilator lint_off UNUSEDPARAM */
+  localparam int unsigned SOLVE_G_LATENCY = 22;
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam int unsigned NORM_W = 16;
+  localparam int unsigned RECIP_W = 16;
+  localparam int unsigned SHIFT_BIAS_W = 7;
+
+  // G side
+  logic tensor_accept;
+  logic tensor_accepted_last;
+  logic [CONTEXTS-1:0] context_loaded;
+
+  assign tensor_ready  = !tensor_accepted_last && !context_loaded[tensor_ctx];
+  assign tensor_accept = tensor_valid && tensor_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tensor_accepted_last <= 1'b0;
+    end else begin
+      tensor_accepted_last <= tensor_accept;
+    end
+  end
+
+  logic field_write;
+  logic [CTX_W-1:0] field_ctx;
+  logic [NORM_W-1:0] field_a;
+  logic signed [NORM_W-1:0] field_b;
+  logic [NORM_W-1:0] field_c;
+  logic [SHIFT_BIAS_W-1:0] field_shift_bias;
+  logic field_usable;
+  logic [CONF_W-1:0] field_conf;
+  logic recip_write;
+  logic [CTX_W-1:0] recip_ctx;
+  logic [RECIP_W-1:0] recip;
+
+  dof_solve_gside #(
+      .DIVIDERS(DIVIDERS)
+  ) u_gside (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .conf_threshold  (cfg.conf_threshold),
+      .tensor_valid    (tensor_accept),
+      .tensor          (tensor),
+      .tensor_ctx      (tensor_ctx),
+      .field_write     (field_write),
+      .field_ctx       (field_ctx),
+      .field_a         (field_a),
+      .field_b         (field_b),
+      .field_c         (field_c),
+      .field_shift_bias(field_shift_bias),
+      .field_usable    (field_usable),
+      .field_conf      (field_conf),
+      .recip_write     (recip_write),
+      .recip_ctx       (recip_ctx),
+      .recip           (recip)
+  );
+
+  // context table
+  typedef struct packed {
+    logic [NORM_W-1:0]        a;
+    logic signed [NORM_W-1:0] b;
+    logic [NORM_W-1:0]        c;
+    logic [SHIFT_BIAS_W-1:0]  shift_bias;
+    logic                     usable;
+    logic [CONF_W-1:0]        conf;
+  } g_fields_t;
+
+  typedef struct packed {
+    dof_flow_t flow;
+    logic [LEVEL_W-1:0] level;
+    logic               reference_ok;
+    logic               last_iteration;
+  } issue_fields_t;
+
+  g_fields_t g_table[CONTEXTS];
+  logic [RECIP_W-1:0] recip_table[CONTEXTS];
+  issue_fields_t issue_table[CONTEXTS];
+
+  always_ff @(posedge clk) begin
+    if (field_write) begin
+      g_table[field_ctx] <= '{
+          a: field_a,
+          b: field_b,
+          c: field_c,
+          shift_bias: field_shift_bias,
+          usable: field_usable,
+          conf: field_conf
+      };
+    end
+    if (recip_write) begin
+      recip_table[recip_ctx] <= recip;
+    end
+    if (issue_valid) begin
+      issue_table[issue.ctx] <= '{
+          flow : issue.flow,
+          level: issue.level,
+          reference_ok: issue.reference_ok,
+          last_iteration: issue.last_iteration
+      };
+    end
+  end
+
+  // context state
+  logic [CONTEXTS-1:0] context_issued;
+  logic context_retire;
+
+  assign context_retire = update_valid && issue_table[update.ctx].last_iteration;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_loaded <= '0;
+      context_ready  <= '0;
+      context_issued <= '0;
+    end else begin
+      for (int index = 0; index < CONTEXTS; index++) begin
+        if (tensor_accept && tensor_ctx == CTX_W'(index)) begin
+          context_loaded[index] <= 1'b1;
+        end else if (context_retire && update.ctx == CTX_W'(index)) begin
+          context_loaded[index] <= 1'b0;
+        end
+        if (recip_write && recip_ctx == CTX_W'(index)) begin
+          context_ready[index] <= 1'b1;
+        end else if (context_retire && update.ctx == CTX_W'(index)) begin
+          context_ready[index] <= 1'b0;
+        end
+        if (issue_valid && issue.ctx == CTX_W'(index)) begin
+          context_issued[index] <= 1'b1;
+        end else if (mismatch_valid && mismatch.ctx == CTX_W'(index)) begin
+          context_issued[index] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // b side
+  g_fields_t entry_g;
+  dof_flow_t entry_flow;
+  logic [LEVEL_W-1:0] entry_level;
+  logic entry_reference_ok;
+
+  assign entry_g = g_table[mismatch.ctx];
+  assign entry_flow = issue_table[mismatch.ctx].flow;
+  assign entry_level = issue_table[mismatch.ctx].level;
+  assign entry_reference_ok = issue_table[mismatch.ctx].reference_ok;
+
+  dof_solve_bside u_bside (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .mismatch_valid    (mismatch_valid),
+      .mismatch          (mismatch),
+      .entry_a           (entry_g.a),
+      .entry_b           (entry_g.b),
+      .entry_c           (entry_g.c),
+      .entry_shift_bias  (entry_g.shift_bias),
+      .entry_usable      (entry_g.usable),
+      .entry_conf        (entry_g.conf),
+      .entry_recip       (recip_table[mismatch.ctx]),
+      .entry_flow        (entry_flow),
+      .entry_level       (entry_level),
+      .entry_reference_ok(entry_reference_ok),
+      .update_valid      (update_valid),
+      .update            (update)
+  );
+
+`ifndef SYNTHESIS
+  a_tensor_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tensor_valid && !tensor_ready |=> tensor_valid && $stable(
+      tensor
+  ) && $stable(
+      tensor_ctx
+  ));
+
+  a_mismatch_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mismatch_valid |-> context_issued[mismatch.ctx]);
+
+  a_mismatch_after_g_side :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mismatch_valid |-> context_ready[mismatch.ctx]);
+
+  a_issue_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> context_loaded[issue.ctx]);
+
+  a_issue_one_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> !context_issued[issue.ctx]);
+
+  logic [SOLVE_B_LATENCY-1:0] expect_valid;
+  logic [SOLVE_B_LATENCY-1:0][CTX_W-1:0] expect_ctx;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      expect_valid <= '0;
+    end else begin
+      expect_valid <= {expect_valid[SOLVE_B_LATENCY-2:0], mismatch_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    expect_ctx <= {expect_ctx[SOLVE_B_LATENCY-2:0], mismatch.ctx};
+  end
+
+  a_update_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid == expect_valid[SOLVE_B_LATENCY-1] &&
+      (!update_valid || update.ctx == expect_ctx[SOLVE_B_LATENCY-1]));
+
+  a_no_reload_before_retire :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tensor_accept |-> !context_loaded[tensor_ctx]);
+`endif
+
+endmodule
