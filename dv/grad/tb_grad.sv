@@ -1,0 +1,420 @@
+module tb;
+  import dof_pkg::*;
+  import dof_grad_pkg::*;
+
+  localparam int unsigned MAX_PIXELS = 16384;
+  localparam int unsigned MAX_GROUPS = 2048;
+  localparam int unsigned MAX_TENSORS = 16384;
+  localparam int unsigned MAX_FRAMES = 4;
+  localparam int unsigned WATCHDOG = 400000;
+
+  logic clk;
+  logic rst_n;
+  dof_cfg_t cfg;
+
+  logic group_valid;
+  logic group_ready;
+  dof_group_t group;
+  logic [HEIGHT_W-1:0] group_height;
+  logic [SLOT_W-1:0] group_i_slot;
+  logic i_word_valid;
+  logic i_word_ready;
+  dof_word_req_t i_word_req;
+  logic i_word_rsp_valid;
+  logic [I_WORD_W-1:0] i_word_rdata;
+  logic window_valid;
+  dof_window_req_t window_req;
+  logic window_rsp_valid;
+  logic [WIN_READ_ROWS-1:0][READ_LANES-1:0][IXY_W-1:0] window_rsp;
+  dof_ring_ptr_t write_ptr;
+  dof_ring_ptr_t release_ptr;
+  logic tensor_valid;
+  logic tensor_ready;
+  dof_tensor_t tensor;
+  logic [CTX_W-1:0] tensor_ctx;
+
+  dof_grad dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .group_valid     (group_valid),
+      .group_ready     (group_ready),
+      .group           (group),
+      .group_height    (group_height),
+      .group_i_slot    (group_i_slot),
+      .i_word_valid    (i_word_valid),
+      .i_word_ready    (i_word_ready),
+      .i_word_req      (i_word_req),
+      .i_word_rsp_valid(i_word_rsp_valid),
+      .i_word_rdata    (i_word_rdata),
+      .window_valid    (window_valid),
+      .window_req      (window_req),
+      .window_rsp_valid(window_rsp_valid),
+      .window_rsp      (window_rsp),
+      .write_ptr       (write_ptr),
+      .release_ptr     (release_ptr),
+      .tensor_valid    (tensor_valid),
+      .tensor_ready    (tensor_ready),
+      .tensor          (tensor),
+      .tensor_ctx      (tensor_ctx)
+  );
+
+  // vectors
+  logic [31:0] header[8];
+  logic [11:0] pixels[MAX_PIXELS];
+  logic [25:0] ixy[MAX_PIXELS];
+  logic [47:0] groups[MAX_GROUPS];
+  logic [103:0] tensors[MAX_TENSORS];
+  int unsigned width;
+  int unsigned height;
+  int unsigned levels;
+  int unsigned window_sel;
+  int unsigned frames;
+  int unsigned group_total;
+  int unsigned tensor_total;
+  int unsigned half;
+  int unsigned level_w[MAX_LEVELS];
+  int unsigned level_h[MAX_LEVELS];
+  int unsigned image_base[MAX_FRAMES][MAX_LEVELS];
+  int unsigned i_base[MAX_FRAMES][MAX_LEVELS];
+  int unsigned grad_base[MAX_FRAMES][MAX_LEVELS];
+
+  int unsigned seed;
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned checked;
+  int unsigned window_checks;
+  int unsigned ready_percent;
+  int unsigned group_gaps;
+  int unsigned row_cycles;
+  int unsigned row_start_cycle[MAX_LEVELS];
+  int unsigned worst_row_cycles;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $error("watchdog: %0d of %0d tensors checked", checked, tensor_total);
+      $finish;
+    end
+  end
+
+  function automatic int unsigned round_up8(int unsigned value);
+    return (value + 7) / 8 * 8;
+  endfunction
+
+  function automatic int clamp(int value, int low, int high);
+    return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  // I store of the pyramid, slots decoded back to frame and row
+  function automatic logic [I_WORD_W-1:0] i_word(dof_word_req_t request);
+    logic [I_WORD_W-1:0] word;
+    int unsigned level;
+    int unsigned depth;
+    int found;
+    level = request.level;
+    depth = store_rows(STORE_I, level);
+    found = 0;
+    word  = 'x;
+    for (int frame = 0; frame < frames; frame++) begin
+      int unsigned row;
+      row = (int'(request.slot) - int'(i_base[frame][level]) + depth) % depth;
+      if (row < level_h[level]) begin
+        for (int pixel = 0; pixel < WORD_PIX; pixel++) begin
+          int unsigned column;
+          column = request.word * WORD_PIX + pixel;
+          word[pixel*PIX_W+:PIX_W] = (column < level_w[level]) ?
+              pixels[image_base[frame][level] + row * level_w[level] + column] : PIX_W'($urandom);
+        end
+        found++;
+      end
+    end
+    if (found != 1) begin
+      $error("I read of level %0d slot %0d matches %0d rows", level, request.slot, found);
+      errors++;
+    end
+    return word;
+  endfunction
+
+  logic i_pending;
+  logic [I_WORD_W-1:0] i_data;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      i_pending <= 1'b0;
+      i_word_rsp_valid <= 1'b0;
+      i_word_ready <= 1'b0;
+    end else begin
+      i_word_ready <= $urandom_range(99) < ready_percent;
+      i_pending <= i_word_valid && i_word_ready;
+      if (i_word_valid && i_word_ready) i_data <= i_word(i_word_req);
+      i_word_rsp_valid <= i_pending;
+      i_word_rdata <= i_data;
+    end
+  end
+
+  // groups, as the scheduler hands them over
+  int unsigned groups_sent;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      group_valid <= 1'b0;
+      groups_sent <= 0;
+    end else if (!group_valid || group_ready) begin
+      group_valid <= 1'b0;
+      if (groups_sent < group_total && (!group_gaps || $urandom_range(3) != 0)) begin
+        logic [47:0] entry;
+        int unsigned frame;
+        int unsigned level;
+        int unsigned row;
+        entry = groups[groups_sent];
+        frame = entry[47:44];
+        level = entry[43:40];
+        row   = entry[39:28];
+        group_valid <= 1'b1;
+        group.level <= LEVEL_W'(level);
+        group.row <= Y_W'(row);
+        group.x <= X_W'(entry[27:16]);
+        group.count <= (GROUP_IDX_W + 1)'(entry[15:8]);
+        group.row_first <= entry[4];
+        group.row_last <= entry[0];
+        group.level_last <= 1'b0;
+        group.frame <= '{frame: FRAME_CNT_W'(frame), buffer: frame[0], reference_ok: 1'b1};
+        group_height <= HEIGHT_W'(level_h[level]);
+        group_i_slot <= SLOT_W'((i_base[frame][level] + row) % store_rows(STORE_I, level));
+        groups_sent <= groups_sent + 1;
+      end
+    end
+  end
+
+  // tensors, checked in issue order
+  int unsigned tensor_group;
+  int unsigned tensor_in_group;
+  int unsigned rows_done[MAX_FRAMES][MAX_LEVELS];
+  logic took_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      tensor_ready <= 1'b0;
+      took_last <= 1'b0;
+    end else begin
+      took_last <= tensor_valid && tensor_ready;
+      tensor_ready <= !(tensor_valid && tensor_ready) && ($urandom_range(99) < ready_percent);
+      if (tensor_valid && tensor_ready) begin
+        logic [103:0] want;
+        logic [47:0] entry;
+        logic [CTX_W-1:0] want_ctx;
+        int unsigned frame;
+        int unsigned level;
+        int unsigned row;
+        int unsigned column;
+        want = tensors[checked];
+        entry = groups[tensor_group];
+        frame = entry[47:44];
+        level = entry[43:40];
+        row = entry[39:28];
+        column = entry[27:16] + tensor_in_group;
+        want_ctx = {tensor_group[0], GROUP_IDX_W'(tensor_in_group)};
+        if (tensor_in_group == 0 && entry[4]) begin
+          if (row != 0 && cycle - row_start_cycle[level] > worst_row_cycles) begin
+            worst_row_cycles = cycle - row_start_cycle[level];
+          end
+          row_start_cycle[level] = cycle;
+        end
+        if (tensor.gxx != want[103:72] || tensor.gxy != want[71:40] ||
+            tensor.gyy != want[39:8] || tensor.conf != want[7:0] || tensor_ctx != want_ctx) begin
+          if (errors < 20) begin
+            logic signed [31:0] want_xy;
+            want_xy = want[71:40];
+            $error(
+                "frame %0d level %0d (%0d,%0d): G %0d %0d %0d conf %0d ctx %0d, expected G %0d %0d %0d conf %0d ctx %0d",
+                frame, level, column, row, tensor.gxx, tensor.gxy, tensor.gyy, tensor.conf,
+                tensor_ctx, want[103:72], want_xy, want[39:8], want[7:0], want_ctx);
+          end
+          errors++;
+        end
+        checked++;
+        tensor_in_group++;
+        if (tensor_in_group == entry[15:8]) begin
+          tensor_in_group = 0;
+          tensor_group++;
+          if (entry[0]) begin
+            rows_done[frame][level] = row + 1;
+            if (row + 1 == level_h[level]) begin
+              release_ptr[level] <= RING_W'(grad_base[frame][level] + level_h[level]);
+            end else if (row >= half) begin
+              release_ptr[level] <= RING_W'(grad_base[frame][level] + row - half);
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // window reads of finished Ix/Iy rows, taking bank cycles from the writes
+  // requests are registered here, so the response comes three cycles later
+  logic [2:0] window_pending;
+  int unsigned window_frame[3];
+  int unsigned window_level[3];
+  int unsigned window_row[3];
+  int window_x[3];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      window_valid   <= 1'b0;
+      window_pending <= '0;
+    end else begin
+      window_valid   <= 1'b0;
+      window_pending <= {window_pending[1:0], 1'b0};
+      for (int stage = 1; stage < 3; stage++) begin
+        window_frame[stage] <= window_frame[stage-1];
+        window_level[stage] <= window_level[stage-1];
+        window_row[stage] <= window_row[stage-1];
+        window_x[stage] <= window_x[stage-1];
+      end
+      if ($urandom_range(1) == 0) begin
+        int unsigned level;
+        int unsigned low;
+        int unsigned high;
+        level = $urandom_range(levels - 1);
+        high  = write_ptr[level];
+        low   = release_ptr[level];
+        if (high > low) begin
+          int unsigned counter;
+          int frame;
+          counter = $urandom_range(high - 1, low);
+          frame   = -1;
+          for (int candidate = 0; candidate < frames; candidate++) begin
+            if (counter >= grad_base[candidate][level] &&
+                counter < grad_base[candidate][level] + level_h[level]) begin
+              frame = candidate;
+            end
+          end
+          if (frame >= 0) begin
+            int x;
+            x = $urandom_range(level_w[level] + 3) - 3;
+            window_valid <= 1'b1;
+            window_req.level <= LEVEL_W'(level);
+            for (int row = 0; row < WIN_READ_ROWS; row++) begin
+              window_req.slot[row] <= SLOT_W'(counter % GRAD_ROWS);
+            end
+            window_req.x <= SX_W'(x);
+            window_req.width <= WIDTH_W'(level_w[level]);
+            window_pending[0] <= 1'b1;
+            window_frame[0] <= frame;
+            window_level[0] <= level;
+            window_row[0] <= counter - grad_base[frame][level];
+            window_x[0] <= x;
+          end
+        end
+      end
+      if (window_rsp_valid != window_pending[2]) begin
+        $error("window response off its latency");
+        errors++;
+      end
+      if (window_pending[2]) begin
+        for (int lane = 0; lane < READ_LANES; lane++) begin
+          int column;
+          logic [25:0] want;
+          column = clamp(window_x[2] + lane, 0, level_w[window_level[2]] - 1);
+          want = ixy[image_base[window_frame[2]][window_level[2]] +
+                     window_row[2] * level_w[window_level[2]] + column];
+          for (int row = 0; row < WIN_READ_ROWS; row++) begin
+            if (window_rsp[row][lane] != want) begin
+              if (errors < 20) begin
+                $error("Ix/Iy frame %0d level %0d (%0d,%0d): %07h, expected %07h", window_frame[2],
+                       window_level[2], column, window_row[2], window_rsp[row][lane], want);
+              end
+              errors++;
+            end
+          end
+        end
+        window_checks++;
+      end
+    end
+  end
+
+  initial begin
+    string path;
+    int unsigned offset;
+    group = '0;
+    group_height = '0;
+    group_i_slot = '0;
+    errors = 0;
+    checked = 0;
+    cycle = 0;
+    window_checks = 0;
+    tensor_group = 0;
+    tensor_in_group = 0;
+    release_ptr = '0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
+    if (!$value$plusargs("gaps=%d", group_gaps)) group_gaps = 1;
+    if (!$value$plusargs("row_cycles=%d", row_cycles)) row_cycles = 0;
+    worst_row_cycles = 0;
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors given");
+    header[0] = 'x;
+    $readmemh({path, ".cfg.hex"}, header);
+    if ($isunknown(header[0])) $fatal(1, "cannot read %s.cfg.hex", path);
+    width = header[0];
+    height = header[1];
+    levels = header[2];
+    window_sel = header[3];
+    frames = header[4];
+    group_total = header[5];
+    tensor_total = header[6];
+    half = 2 + window_sel;
+    if (levels > MAX_LEVELS || frames > MAX_FRAMES) $fatal(1, "case beyond this build");
+    $readmemh({path, ".img.hex"}, pixels, 0, header[7] - 1);
+    $readmemh({path, ".ixy.hex"}, ixy, 0, header[7] - 1);
+    $readmemh({path, ".groups.hex"}, groups, 0, group_total - 1);
+    $readmemh({path, ".tensors.hex"}, tensors, 0, tensor_total - 1);
+    offset = 0;
+    for (int level = 0; level < levels; level++) begin
+      level_w[level] = level == 0 ? width : (level_w[level-1] + 1) / 2;
+      level_h[level] = level == 0 ? height : (level_h[level-1] + 1) / 2;
+    end
+    for (int frame = 0; frame < frames; frame++) begin
+      for (int level = 0; level < levels; level++) begin
+        int unsigned depth;
+        depth = store_rows(STORE_I, level);
+        image_base[frame][level] = offset;
+        offset += level_w[level] * level_h[level];
+        i_base[frame][level] = frame == 0 ? $urandom_range(depth - 1) :
+            round_up8(i_base[frame-1][level] + level_h[level]) % depth;
+        grad_base[frame][level] = frame == 0 ? 0 :
+            round_up8(grad_base[frame-1][level] + level_h[level]);
+      end
+    end
+    cfg = '0;
+    cfg.width = WIDTH_W'(width);
+    cfg.height = HEIGHT_W'(height);
+    cfg.levels = LEVELS_W'(levels);
+    cfg.window_sel = 2'(window_sel);
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    wait (checked == tensor_total);
+    repeat (40) @(posedge clk);
+    if (row_cycles != 0 && worst_row_cycles > row_cycles) begin
+      $error("a row took %0d cycles between first tensors, limit %0d", worst_row_cycles,
+             row_cycles);
+      errors++;
+    end
+    if (errors == 0 && window_checks > 0) begin
+      $display(
+          "PASS: %0d tensors of %0d groups, %0d window reads, %0d cycles, worst row %0d cycles",
+          checked, group_total, window_checks, cycle, worst_row_cycles);
+    end else begin
+      $error("FAIL: %0d errors, %0d tensors, %0d window reads", errors, checked, window_checks);
+    end
+    $finish;
+  end
+
+endmodule
