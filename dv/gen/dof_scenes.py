@@ -1,0 +1,188 @@
+"""Synthetic scenes with known motion, rendered with scipy.ndimage."""
+
+import math
+
+import numpy as np
+from scipy import ndimage
+
+FULL_WIDTH = 1920
+
+
+def texture(height, width, rng, scale):
+    """Noise over five octaves with amplitude growing with scale, as in natural images."""
+    noise = np.zeros((height, width))
+    for sigma in (1.2, 3.0, 8.0 * scale, 20.0 * scale, 50.0 * scale):
+        sigma = max(sigma, 1.2)
+        layer = ndimage.gaussian_filter(rng.standard_normal((height, width)), sigma, mode="wrap")
+        noise += sigma * layer / layer.std()
+    return 0.5 + 0.16 * noise / noise.std()
+
+
+class Scene:
+    """Frame t samples texture coordinates source(t, x, y); motion is previous -> current."""
+
+    margin = 160
+
+    def __init__(self, width, height, seed):
+        self.width = width
+        self.height = height
+        self.scale = width / FULL_WIDTH
+        self.rng = np.random.default_rng(seed)
+        self.texture = texture(height + 2 * self.margin, width + 2 * self.margin, self.rng,
+                               self.scale)
+
+    def grid(self):
+        y, x = np.mgrid[0:self.height, 0:self.width].astype(np.float64)
+        return x, y
+
+    def sample(self, image, tex_x, tex_y):
+        coords = np.stack([tex_y + self.margin, tex_x + self.margin])
+        return ndimage.map_coordinates(image, coords, order=3, mode="mirror")
+
+    def render(self, t):
+        x, y = self.grid()
+        tex_x, tex_y = self.source(t, x, y)
+        return self.sample(self.texture, tex_x, tex_y)
+
+    def motion(self, t):
+        x, y = self.grid()
+        prev_x, prev_y = self.previous(t, x, y)
+        return x - prev_x, y - prev_y
+
+
+class Translate(Scene):
+    def __init__(self, width, height, seed, velocity=(37.3, -12.6)):
+        super().__init__(width, height, seed)
+        self.velocity = (velocity[0] * self.scale, velocity[1] * self.scale)
+
+    def source(self, t, x, y):
+        return x - t * self.velocity[0], y - t * self.velocity[1]
+
+    def previous(self, t, x, y):
+        return x - self.velocity[0], y - self.velocity[1]
+
+
+class Rotate(Scene):
+    def __init__(self, width, height, seed, degrees=1.0):
+        super().__init__(width, height, seed)
+        self.angle = math.radians(degrees)
+        self.centre = ((width - 1) / 2, (height - 1) / 2)
+
+    def rotate(self, angle, x, y):
+        cx, cy = self.centre
+        cos, sin = math.cos(angle), math.sin(angle)
+        return cx + cos * (x - cx) - sin * (y - cy), cy + sin * (x - cx) + cos * (y - cy)
+
+    def source(self, t, x, y):
+        return self.rotate(-t * self.angle, x, y)
+
+    def previous(self, t, x, y):
+        return self.rotate(-self.angle, x, y)
+
+
+class Zoom(Scene):
+    def __init__(self, width, height, seed, factor=1.03):
+        super().__init__(width, height, seed)
+        self.factor = factor
+        self.centre = ((width - 1) / 2, (height - 1) / 2)
+
+    def source(self, t, x, y):
+        cx, cy = self.centre
+        return cx + (x - cx) / self.factor ** t, cy + (y - cy) / self.factor ** t
+
+    def previous(self, t, x, y):
+        return self.source(1, x, y)
+
+
+class TwoObject(Scene):
+    """A textured ellipse moving over a background that moves differently."""
+
+    def __init__(self, width, height, seed, background=(-18.0, 6.0), foreground=(52.0, -17.0)):
+        super().__init__(width, height, seed)
+        self.background = (background[0] * self.scale, background[1] * self.scale)
+        self.foreground = (foreground[0] * self.scale, foreground[1] * self.scale)
+        self.object_texture = texture(*self.texture.shape, self.rng, self.scale)
+        self.centre = (0.4 * width, 0.55 * height)
+        self.radii = (0.22 * width, 0.3 * height)
+
+    def inside(self, t, x, y):
+        ox = x - t * self.foreground[0] - self.centre[0]
+        oy = y - t * self.foreground[1] - self.centre[1]
+        return (ox / self.radii[0]) ** 2 + (oy / self.radii[1]) ** 2 <= 1.0
+
+    def render(self, t):
+        x, y = self.grid()
+        back = self.sample(self.texture, x - t * self.background[0], y - t * self.background[1])
+        fore = self.sample(self.object_texture, x - t * self.foreground[0],
+                           y - t * self.foreground[1])
+        return np.where(self.inside(t, x, y), fore, back)
+
+    def previous(self, t, x, y):
+        inside = self.inside(t, x, y)
+        vx = np.where(inside, self.foreground[0], self.background[0])
+        vy = np.where(inside, self.foreground[1], self.background[1])
+        return x - vx, y - vy
+
+
+class Stripes(Translate):
+    """Texture that varies along one direction only, so G is singular or nearly so."""
+
+    def __init__(self, width, height, seed, velocity=(30.0, 10.0), degrees=30.0):
+        super().__init__(width, height, seed, velocity)
+        angle = math.radians(degrees)
+        rows, cols = self.texture.shape
+        y, x = np.mgrid[0:rows, 0:cols].astype(np.float64)
+        along = x * math.cos(angle) + y * math.sin(angle)
+        profile = self.texture[rows // 2, :]
+        self.texture = np.interp(along, np.arange(cols), profile, period=cols)
+
+
+class Flat(Translate):
+    def __init__(self, width, height, seed):
+        super().__init__(width, height, seed)
+        self.texture = np.full(self.texture.shape, 0.47)
+
+
+class Checkerboard(Scene):
+    """Full-scale 2x2 checkerboard, then shifted by one column, then inverted."""
+
+    def render(self, t):
+        x, y = self.grid()
+        shift = 0 if t == 0 else 1
+        board = ((x.astype(int) + shift) // 2 + y.astype(int) // 2) % 2
+        if t >= 2:
+            board = 1 - board
+        return board.astype(np.float64)
+
+    def motion(self, t):
+        x, _ = self.grid()
+        return np.full(x.shape, np.nan), np.full(x.shape, np.nan)
+
+
+SCENES = {
+    "translate": Translate,
+    "rotate": Rotate,
+    "zoom": Zoom,
+    "two_object": TwoObject,
+    "stripes": Stripes,
+    "flat": Flat,
+    "checkerboard": Checkerboard,
+}
+
+
+def quantize(image, bits):
+    """Scene intensity in [0, 1] to pixel codes of the given depth."""
+    top = (1 << bits) - 1
+    return np.clip(np.round(image * top), 0, top).astype(np.int64)
+
+
+def frames(scene, count, bits, upper_seed=None):
+    """tdata values of the first count frames; ignored bits random when upper_seed is set."""
+    result = []
+    rng = np.random.default_rng(upper_seed) if upper_seed is not None else None
+    for t in range(count):
+        tdata = quantize(scene.render(t), bits)
+        if rng is not None:
+            tdata |= rng.integers(0, 1 << (16 - bits), tdata.shape) << bits
+        result.append(tdata)
+    return result

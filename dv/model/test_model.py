@@ -1,0 +1,276 @@
+#!/usr/bin/env python3
+import math
+import os
+import sys
+import unittest
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import dof_model as model  # noqa: E402
+
+
+def sine_texture(width, height, shift_x=0.0, shift_y=0.0, seed=5, waves=24):
+    """Smooth texture sampled at (x - shift_x, y - shift_y), 12-bit."""
+    rng = np.random.default_rng(seed)
+    y, x = np.mgrid[0:height, 0:width].astype(np.float64)
+    x = x - shift_x
+    y = y - shift_y
+    image = np.zeros((height, width))
+    for _ in range(waves):
+        period = rng.uniform(6.0, 24.0)
+        angle = rng.uniform(0.0, math.pi)
+        phase = rng.uniform(0.0, 2 * math.pi)
+        kx = 2 * math.pi / period * math.cos(angle)
+        ky = 2 * math.pi / period * math.sin(angle)
+        image += np.sin(kx * x + ky * y + phase)
+    image = 2048 + image * (1500 / math.sqrt(waves / 2))
+    return np.clip(np.round(image), 0, 4095).astype(np.int64)
+
+
+def checkerboard(width, height, shift=0):
+    y, x = np.mgrid[0:height, 0:width]
+    return np.where((((x + shift) // 2) + (y // 2)) % 2 == 1, 4095, 0).astype(np.int64)
+
+
+class LevelSizes(unittest.TestCase):
+    def test_full_hd(self):
+        self.assertEqual(model.level_sizes(1920, 1080, 4),
+                         [(1920, 1080), (960, 540), (480, 270), (240, 135)])
+
+    def test_odd(self):
+        self.assertEqual(model.level_sizes(65, 17, 5),
+                         [(65, 17), (33, 9), (17, 5), (9, 3), (5, 2)])
+
+    def test_clamps(self):
+        self.assertEqual(model.flow_clamps(0, 31), (8128, 1984))
+        self.assertEqual(model.flow_clamps(3, 31), (1016, 248))
+        for level in range(5):
+            coarse = model.flow_clamps(level + 1, 15)
+            fine = model.flow_clamps(level, 15)
+            self.assertEqual(fine, (2 * coarse[0], 2 * coarse[1]))
+
+
+class Confidence(unittest.TestCase):
+    def test_table(self):
+        for fraction, entry in enumerate(model.LOG_TABLE):
+            exact = 16 * math.log2(1 + fraction / 16)
+            self.assertEqual(entry, math.floor(exact + 0.5))
+
+    def test_log_small_values(self):
+        self.assertEqual(list(model.log_compress(np.array([1, 2, 3, 5, 16, 17, 31]))),
+                         [0, 16, 16 + 9, 32 + 5, 64, 64 + 1, 64 + 15])
+
+    def test_values(self):
+        self.assertEqual(int(model.confidence(0, 10)), 0)
+        self.assertEqual(int(model.confidence(10, 0)), 0)
+        self.assertEqual(int(model.confidence(1, 1)), 129)
+        self.assertEqual(int(model.confidence(1, (1 << 32) - 1)), 1)
+        self.assertEqual(int(model.confidence(1 << 40, 1 << 20)), 1 + (512 + 320) // 4)
+        full = (1 << 31) - 1
+        self.assertEqual(int(model.confidence(full * full, 2 * full)), 249)
+
+
+class Pyramid(unittest.TestCase):
+    def test_constant(self):
+        for value in (0, 1234, 4095):
+            frame = np.full((37, 70), value)
+            for level, image in enumerate(model.pyramid(frame, 4, 12)):
+                self.assertEqual(image.shape, model.level_sizes(70, 37, 4)[level][::-1])
+                self.assertTrue((image == value).all())
+
+    def test_eight_bit(self):
+        frame = np.full((16, 16), 0xAB5C)
+        self.assertTrue((model.pyramid(frame, 2, 8)[1] == 0x5C0).all())
+        self.assertTrue((model.pyramid(frame, 2, 12)[0] == 0xB5C).all())
+
+    def test_impulse(self):
+        frame = np.zeros((9, 9), dtype=np.int64)
+        frame[4, 4] = 4095
+        level = model.pyramid(frame, 2, 12)[1]
+        self.assertEqual(int(level[2, 2]), (36 * 4095 + 128) >> 8)
+        self.assertEqual(int(level[1, 2]), (6 * 4095 + 128) >> 8)
+
+
+class Checkerboard(unittest.TestCase):
+    def test_no_overflow(self):
+        cfg = model.Config(width=64, height=48, levels=2, window_sel=3, iterations=3)
+        first = checkerboard(64, 48)
+        shifted = checkerboard(64, 48, shift=1)
+        frames = [first, shifted, 4095 - shifted]
+        results = model.flow_sequence(frames, cfg)
+        ix, iy = model.gradients(results[2].pyramid[0])
+        gxx, gxy, gyy = model.tensor(ix, iy, 11)
+        self.assertEqual(int(gxx.max()), 121 * 4095 ** 2)
+        self.assertEqual(int(model.trace(gxx, gyy).max()), 2 * 121 * 4095 ** 2)
+        bx, by = model.warp_b_level(results[2].pyramid[0], ix, iy, results[1].pyramid[0],
+                                    (np.zeros_like(ix), np.zeros_like(ix)), 11)
+        largest = int(max(abs(bx).max(), abs(by).max()))
+        self.assertTrue(1 << 29 < largest <= 121 * 4095 ** 2, largest)
+        for result in results[1:]:
+            _, _, conf = model.unpack_words(result.words)
+            self.assertTrue(result.valid_count > 0)
+            self.assertTrue(conf.max() <= 255)
+
+
+class Flow(unittest.TestCase):
+    def test_identical_frames(self):
+        frame = sine_texture(96, 64)
+        cfg = model.Config(width=96, height=64, levels=3, window_sel=2, iterations=2,
+                           median_en=True)
+        result = model.flow_sequence([frame, frame], cfg)[1]
+        out_x, out_y, conf = model.unpack_words(result.words)
+        self.assertEqual(result.valid_count, 96 * 64)
+        self.assertTrue((out_x == 0).all() and (out_y == 0).all())
+        self.assertTrue((conf > 0).all())
+
+    def test_no_reference(self):
+        frame = sine_texture(64, 16)
+        cfg = model.Config(width=64, height=16, levels=2, window_sel=0)
+        result = model.flow_frame(frame, None, cfg)
+        self.assertTrue((result.words == 0).all())
+        self.assertEqual(result.valid_count, 0)
+        self.assertTrue((result.tile_x == 0).all() and (result.tile_y == 0).all())
+
+    def test_truncated_frame(self):
+        previous = sine_texture(64, 32)
+        current = sine_texture(64, 32, 0.5, 0.25)[:21]
+        cfg = model.Config(width=64, height=32, levels=3, window_sel=1)
+        reference = model.flow_frame(previous, None, cfg).pyramid
+        cfg.height = 21
+        result = model.flow_frame(current, reference, cfg)
+        self.assertEqual(result.words.shape, (21, 64))
+        self.assertTrue(result.valid_count > 0.9 * 21 * 64)
+
+    def test_subpixel_translation(self):
+        motion = (1.25, -0.5)
+        previous = sine_texture(128, 96)
+        current = sine_texture(128, 96, *motion)
+        cfg = model.Config(width=128, height=96, levels=3, window_sel=3, iterations=3)
+        result = model.flow_sequence([previous, current], cfg)[1]
+        out_x, out_y, conf = model.unpack_words(result.words)
+        inner = (slice(8, -8), slice(8, -8))
+        valid = conf[inner] > 0
+        self.assertTrue(valid.mean() > 0.95)
+        error = np.hypot(out_x[inner] / 32 - motion[0], out_y[inner] / 32 - motion[1])[valid]
+        self.assertTrue(np.percentile(error, 95) < 0.125, np.percentile(error, 95))
+        self.assertTrue(abs(np.median(out_x[inner][valid]) / 32 - motion[0]) <= 1 / 32)
+        self.assertTrue(abs(np.median(out_y[inner][valid]) / 32 - motion[1]) <= 1 / 32)
+
+    def test_warp_forms_agree(self):
+        rng = np.random.default_rng(3)
+        image = sine_texture(40, 24, seed=7)
+        search = sine_texture(40, 24, 0.7, -1.3, seed=7)
+        ix, iy = model.gradients(image)
+        y, x = np.mgrid[0:24, 0:40]
+        flow = (rng.integers(-900, 900, x.shape), rng.integers(-400, 400, x.shape))
+        for window in (5, 11):
+            fast = model.warp_b_level(image, ix, iy, search, flow, window)
+            slow = model.warp_b(image, ix, iy, search, x, y, flow, window)
+            self.assertTrue(np.array_equal(fast[0], slow[0]))
+            self.assertTrue(np.array_equal(fast[1], slow[1]))
+
+    def test_solver_against_float(self):
+        rng = np.random.default_rng(11)
+        count = 2000
+        gxx = rng.integers(1 << 20, 1 << 30, count)
+        gyy = rng.integers(1 << 20, 1 << 30, count)
+        gxy = (rng.uniform(-0.7, 0.7, count) * np.sqrt(gxx * gyy.astype(float))).astype(np.int64)
+        flow = rng.uniform(-3, 3, (2, count))
+        bx = np.round(gxx * flow[0] + gxy * flow[1]).astype(np.int64)
+        by = np.round(gxy * flow[0] + gyy * flow[1]).astype(np.int64)
+        keep = (np.abs(bx) < 2 ** 31) & (np.abs(by) < 2 ** 31)
+        g_side = model.solve_g_side(gxx[keep], gxy[keep], gyy[keep])
+        zero = np.zeros(keep.sum(), dtype=np.int64)
+        dx, dy = model.solve_b_side(g_side, bx[keep], by[keep], (zero, zero), 0, 31)
+        self.assertTrue(np.abs(dx / 64 - flow[0][keep]).max() < 0.05)
+        self.assertTrue(np.abs(dy / 64 - flow[1][keep]).max() < 0.05)
+
+    def test_rank_one_invalid(self):
+        gxx, gxy, gyy = np.array([417998025]), np.array([569965710]), np.array([777182884])
+        self.assertEqual(int(model.det(gxx, gxy, gyy)[0]), 0)
+        g_side = model.solve_g_side(gxx, gxy, gyy)
+        self.assertFalse(g_side.singular[0])
+        conf = model.confidence(model.det(gxx, gxy, gyy), model.trace(gxx, gyy))
+        self.assertEqual(int(conf[0]), 0)
+        self.assertFalse(model.validity(g_side, conf, 0)[0])
+
+    def test_clamp(self):
+        g_side = model.solve_g_side(np.array([1 << 20]), np.array([0]), np.array([1 << 20]))
+        bx = np.array([1 << 30])
+        by = np.array([-(1 << 30)])
+        for level in range(4):
+            dx, dy = model.solve_b_side(g_side, bx, by, (np.array([0]), np.array([0])), level, 15)
+            self.assertEqual((int(dx[0]), int(dy[0])), ((127 * 64) >> level, -((15 * 64) >> level)))
+
+    def test_singular_keeps_guess(self):
+        g_side = model.solve_g_side(np.array([100, 0]), np.array([100, 0]), np.array([100, 0]))
+        self.assertTrue(g_side.singular.all())
+        guess = (np.array([5, -7]), np.array([3, 2]))
+        dx, dy = model.solve_b_side(g_side, np.array([9999, 1]), np.array([-9999, 1]), guess, 0, 31)
+        self.assertEqual(list(dx), [5, -7])
+        self.assertEqual(list(dy), [3, 2])
+
+
+class FloatModel(unittest.TestCase):
+    def test_agrees_with_fixed(self):
+        import dof_float
+
+        motion = (0.75, 0.4)
+        previous = sine_texture(96, 64)
+        current = sine_texture(96, 64, *motion)
+        cfg = model.Config(width=96, height=64, levels=3, window_sel=3, iterations=2)
+        fixed = model.flow_sequence([previous, current], cfg)[1]
+        fixed_x, fixed_y, conf = model.unpack_words(fixed.words)
+        reference = dof_float.pyramid(previous, cfg.levels)
+        _, float_x, float_y, valid, _ = dof_float.flow_frame(current, reference, cfg)
+        both = valid & (conf > 0)
+        self.assertTrue(both.mean() > 0.95)
+        distance = np.hypot(fixed_x / 32 - float_x, fixed_y / 32 - float_y)[both]
+        self.assertTrue((distance <= 1 / 8).mean() > 0.99)
+        self.assertTrue(abs(np.median(float_x[both]) - motion[0]) < 0.05)
+
+
+class Output(unittest.TestCase):
+    def test_rounding(self):
+        self.assertEqual(list(model.output_flow(np.array([-3, -2, -1, 0, 1, 2, 3]))),
+                         [2, 1, 1, 0, 0, -1, -1])
+
+    def test_pack(self):
+        words = model.pack_words(np.array([-4064, 4064, -1]), np.array([-992, 992, 1]),
+                                 np.array([1, 255, 0]))
+        out_x, out_y, conf = model.unpack_words(words)
+        self.assertEqual(list(out_x), [-4064, 4064, -1])
+        self.assertEqual(list(out_y), [-992, 992, 1])
+        self.assertEqual(list(conf), [1, 255, 0])
+        self.assertEqual(int(words[2]), 0x00003FFF)
+
+    def test_median(self):
+        out_x = np.array([[1, 2, 3], [4, 50, 6], [7, 8, 9]])
+        conf = np.array([[1, 1, 1], [1, 1, 0], [0, 0, 0]])
+        words = model.pack_words(out_x, -out_x, conf)
+        filtered_x, filtered_y, filtered_conf = model.unpack_words(model.median3x3(words))
+        self.assertEqual(int(filtered_x[1, 1]), 3)
+        self.assertEqual(int(filtered_y[1, 1]), -3)
+        self.assertEqual(int(filtered_x[0, 0]), 2)
+        self.assertEqual(int(filtered_x[1, 2]), 6)
+        self.assertTrue(np.array_equal(filtered_conf, conf))
+
+    def test_stats(self):
+        out_x = np.zeros((16, 16), dtype=np.int64)
+        out_y = np.zeros((16, 16), dtype=np.int64)
+        conf = np.zeros((16, 16), dtype=np.int64)
+        out_x[0, 0], out_x[0, 1], conf[0, 0], conf[0, 1] = -1, -2, 3, 4
+        out_y[15, 15], conf[15, 15] = 7, 1
+        out_x[2, 2], out_x[3, 3], conf[2, 2], conf[3, 3] = 1, 2, 5, 5
+        count, tile_x, tile_y = model.stats(model.pack_words(out_x, out_y, conf))
+        self.assertEqual(count, 5)
+        self.assertEqual(int(tile_x[0, 0]), -1)
+        self.assertEqual(int(tile_x[1, 1]), 2)
+        self.assertEqual(int(tile_y[7, 7]), 7)
+        self.assertEqual(int(np.abs(tile_x).sum()), 3)
+
+
+if __name__ == "__main__":
+    unittest.main(verbosity=1)
