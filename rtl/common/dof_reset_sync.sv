@@ -1,0 +1,40 @@
+module dof_reset_sync #(
+    parameter int unsigned STAGES = 2
+) (
+    input  logic clk,
+    input  logic rst_n_in,
+    output logic rst_n_out,
+    output logic port_enable
+);
+
+  // both edges of rst_n_out follow the clock, so a reset of this domain alone
+  // never lands in the middle of a cycle of the logic behind it. The pin must
+  // stay asserted for at least STAGES clock cycles.
+  logic [STAGES-1:0] stages;
+
+  always_ff @(posedge clk) begin
+    stages <= {stages[STAGES-2:0], rst_n_in};
+  end
+
+  assign rst_n_out   = stages[STAGES-1];
+
+  // handshakes at the ports close as soon as the pin is asserted and open
+  // only once the synchronized reset has been released
+  assign port_enable = rst_n_in && rst_n_out;
+
+`ifndef SYNTHESIS
+  a_assert_follows_pin :
+  assert property (@(posedge clk) !rst_n_in |-> ##STAGES !rst_n_out);
+
+  a_release_follows_pin :
+  assert property (@(posedge clk) rst_n_in |-> ##STAGES rst_n_out);
+
+  a_ports_closed_in_reset :
+  assert property (@(posedge clk) !(rst_n_in && rst_n_out) |-> !port_enable);
+
+  initial begin
+    a_two_stages : assert (STAGES >= 2);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/dof_pkg.sv
+-f rtl/common.f
