@@ -1,0 +1,103 @@
+module tb_reset_sync #(
+    parameter int unsigned STAGES = 2,
+    parameter int unsigned PULSES = 400
+);
+
+  localparam int unsigned PERIOD = 10;
+  localparam int unsigned WATCHDOG_CYCLES = PULSES * 40 + 100;
+
+  logic clk;
+  logic rst_n_in;
+  logic rst_n_out;
+  logic port_enable;
+
+  logic history[$];
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned edges_checked;
+  time last_edge;
+
+  initial begin
+    clk = 1'b0;
+    forever #(PERIOD / 2) clk = ~clk;
+  end
+
+  dof_reset_sync #(
+      .STAGES(STAGES)
+  ) dut (
+      .clk        (clk),
+      .rst_n_in   (rst_n_in),
+      .rst_n_out  (rst_n_out),
+      .port_enable(port_enable)
+  );
+
+  // the output equals the pin as sampled STAGES edges before
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    last_edge = $time;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+    if (history.size() == STAGES) begin
+      edges_checked++;
+      if (rst_n_out !== history[0]) begin
+        errors++;
+        $error("rst_n_out %b, pin %0d edges before was %b", rst_n_out, STAGES, history[0]);
+      end
+      void'(history.pop_front());
+    end
+    history.push_back(rst_n_in);
+  end
+
+  // the output moves only on a clock edge
+  always @(rst_n_out) begin
+    if ($time != last_edge && $time != 0) begin
+      errors++;
+      $error("rst_n_out moved at %0t, off the clock edge at %0t", $time, last_edge);
+    end
+  end
+
+  // ports close with the pin and stay closed until the release is through
+  always @(rst_n_in or rst_n_out or port_enable) begin
+    #0;
+    if (port_enable !== (rst_n_in && rst_n_out)) begin
+      errors++;
+      $error("port_enable %b with pin %b and rst_n_out %b", port_enable, rst_n_in, rst_n_out);
+    end
+  end
+
+  task automatic wait_off_edge(input int unsigned delay);
+    if (($time + delay) % PERIOD == PERIOD / 2) begin
+      delay++;
+    end
+    #(delay);
+  endtask
+
+  initial begin
+    errors = 0;
+    cycle = 0;
+    edges_checked = 0;
+    last_edge = 0;
+    rst_n_in = 1'b0;
+    #(PERIOD * (STAGES + 1) + 3);
+
+    // pin edges at any phase of the clock but on it, where the sample is a race
+    for (int unsigned pulse = 0; pulse < PULSES; pulse++) begin
+      rst_n_in = 1'b1;
+      wait_off_edge($urandom_range(PERIOD * 12, 1));
+      rst_n_in = 1'b0;
+      wait_off_edge($urandom_range(PERIOD * 8, PERIOD * STAGES + 1));
+    end
+    rst_n_in = 1'b1;
+    #(PERIOD * (STAGES + 2));
+
+    $display("%0d edges checked, %0d errors", edges_checked, errors);
+    if (errors == 0 && rst_n_out && port_enable) begin
+      $display("TEST PASSED");
+    end else begin
+      $fatal(1, "TEST FAILED");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,282 @@
+#!/usr/bin/env python3
+"""Build and run the registered tests, in parallel, and print one line each."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+PASS_LINE = re.compile(r"^\s*(PASS\b|.*\btest\b.*\bpassed\b)", re.MULTILINE | re.IGNORECASE)
+ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:)|Assertion failed", re.MULTILINE)
+TOOLS = ("verilator", "sim")
+VERILATOR_OPTIONS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "--x-assign", "unique",
+    "--x-initial", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+]
+
+
+@dataclass
+class Test:
+    name: str
+    files: str
+    top: str
+    tools: list
+    origin: str
+    seed: int = 1
+    timeout: int = 600
+    compile_options: list = field(default_factory=list)
+    plusargs: list = field(default_factory=list)
+
+
+@dataclass
+class Result:
+    test: Test
+    tool: str
+    passed: bool
+    reason: str
+    seconds: float
+    ran: bool = True
+
+
+def parse_list(path):
+    tests = []
+    for number, line in enumerate(path.read_text().splitlines(), start=1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        origin = f"{path.relative_to(ROOT)}:{number}"
+        if len(words) < 3:
+            raise ValueError(f"{origin}: expected name, file list and top")
+        name, files, top = words[:3]
+        options = words[3:]
+        tools = ["verilator"]
+        if options and all(tool in TOOLS for tool in options[0].split(",")):
+            tools = options.pop(0).split(",")
+        test = Test(name=name, files=files, top=top, tools=tools, origin=origin)
+        for word in options:
+            if word.startswith("seed="):
+                test.seed = int(word[5:])
+            elif word.startswith("timeout="):
+                test.timeout = int(word[8:])
+            elif word.startswith("-G") or word.startswith("+define+"):
+                test.compile_options.append(word)
+            elif word.startswith("+"):
+                test.plusargs.append(word)
+            else:
+                raise ValueError(f"{origin}: unknown option '{word}'")
+        tests.append(test)
+    return tests
+
+
+def parse_known(path):
+    known = {}
+    if path is None or not path.exists():
+        return known
+    for line in path.read_text().splitlines():
+        words = line.split("#", 1)[0].split(None, 1)
+        if words:
+            known[words[0]] = words[1].strip() if len(words) > 1 else "no reason given"
+    return known
+
+
+def run_command(command, timeout, log_path):
+    start = time.monotonic()
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    try:
+        completed = subprocess.run(
+            command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+            text=True, errors="replace", timeout=timeout)
+        output = completed.stdout
+        code = completed.returncode
+    except subprocess.TimeoutExpired as expired:
+        output = expired.stdout or ""
+        if isinstance(output, bytes):
+            output = output.decode(errors="replace")
+        code = None
+    except OSError as error:
+        output = str(error)
+        code = -1
+    log_path.write_text(" ".join(shlex.quote(word) for word in command) + "\n" + output)
+    return code, output, time.monotonic() - start
+
+
+def first_error(output):
+    match = ERROR_LINE.search(output)
+    if not match:
+        return ""
+    return output[match.start():].splitlines()[0].strip()
+
+
+def judge(code, output, timeout):
+    if code is None:
+        return False, f"time-out after {timeout} s"
+    if code < 0:
+        return False, f"could not run: {output.strip() or 'killed'}"
+    if code != 0:
+        return False, first_error(output) or f"exit code {code}"
+    error = first_error(output)
+    if error:
+        return False, error
+    if not PASS_LINE.search(output):
+        return False, "no pass line"
+    return True, ""
+
+
+class Runner:
+
+    def __init__(self, arguments):
+        self.arguments = arguments
+        self.build = (ROOT / arguments.build).resolve()
+        self.builds = {}
+
+    def build_key(self, test):
+        text = "\n".join([test.files, test.top] + test.compile_options)
+        return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
+
+    def verilator_build(self, test):
+        key = self.build_key(test)
+        folder = self.build / "verilator" / key
+        command = (shlex.split(self.arguments.verilator) + VERILATOR_OPTIONS + [
+            "-j", str(self.arguments.build_jobs),
+            "-Mdir", str(folder),
+            "--top-module", test.top,
+            "-o", "simulation",
+            "-f", test.files,
+        ] + test.compile_options)
+        code, output, _ = run_command(command, self.arguments.build_timeout, folder / "build.log")
+        if code is None:
+            return key, f"build time-out after {self.arguments.build_timeout} s"
+        if code != 0:
+            return key, "build error: " + (first_error(output) or f"exit code {code}")
+        return key, ""
+
+    def run_verilator(self, test):
+        error = self.builds.get(self.build_key(test), "not built")
+        if error:
+            return False, error, 0.0
+        binary = self.build / "verilator" / self.build_key(test) / "simulation"
+        command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
+        command += test.plusargs
+        log = self.build / "logs" / f"{test.name}.verilator.log"
+        code, output, seconds = run_command(command, test.timeout, log)
+        passed, reason = judge(code, output, test.timeout)
+        return passed, reason, seconds
+
+    def run_sim(self, test):
+        template = self.arguments.sim_command
+        if not template:
+            return False, "no simulator command given", 0.0
+        words = []
+        for word in shlex.split(template):
+            if word == "{options}":
+                words += test.compile_options
+            elif word == "{plusargs}":
+                words += test.plusargs
+            else:
+                words.append(word.format(files=test.files, top=test.top, seed=test.seed))
+        log = self.build / "logs" / f"{test.name}.sim.log"
+        code, output, seconds = run_command(words, test.timeout, log)
+        passed, reason = judge(code, output, test.timeout)
+        return passed, reason, seconds
+
+    def run_one(self, test, tool):
+        if not (ROOT / test.files).exists():
+            return Result(test, tool, False, f"missing file list {test.files}", 0.0, False)
+        if tool == "verilator":
+            passed, reason, seconds = self.run_verilator(test)
+        else:
+            passed, reason, seconds = self.run_sim(test)
+        ran = not re.match(r"(build |time-out|could not run|not built|no simulator)", reason)
+        return Result(test, tool, passed, reason, seconds, ran)
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("lists", nargs="*", type=Path, help="tests.list files")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--build", default="build/tests")
+    parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_issues.txt")
+    parser.add_argument("--verilator", default="verilator")
+    parser.add_argument("--sim-command", default="")
+    parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--build-timeout", type=int, default=900)
+    arguments = parser.parse_args()
+
+    tests = []
+    try:
+        if not arguments.lists:
+            raise ValueError("no tests.list given")
+        for path in arguments.lists:
+            tests += parse_list(path.resolve())
+    except (OSError, ValueError) as error:
+        print(f"FAIL  test lists: {error}")
+        print("0 passed, 1 failed")
+        return 1
+    names = [test.name for test in tests]
+    duplicates = sorted({name for name in names if names.count(name) > 1})
+    if arguments.only:
+        tests = [test for test in tests if re.search(arguments.only, test.name)]
+    known = parse_known(arguments.known)
+    runner = Runner(arguments)
+
+    # builds, one per file list, top and compile options
+    needed = {}
+    for test in tests:
+        if "verilator" in test.tools and (ROOT / test.files).exists():
+            needed.setdefault(runner.build_key(test), test)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        for key, error in pool.map(runner.verilator_build, needed.values()):
+            runner.builds[key] = error
+
+    # runs
+    passed = failed = known_failures = 0
+    jobs = [(test, tool) for test in tests for tool in test.tools]
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        futures = [pool.submit(runner.run_one, test, tool) for test, tool in jobs]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            label = f"{result.test.name} [{result.tool}]"
+            reason = known.get(f"{result.test.name}:{result.tool}", known.get(result.test.name))
+            if result.passed and reason:
+                passed += 1
+                print(f"PASS  {label}  {result.seconds:.1f} s, listed as a known issue: {reason}")
+            elif result.passed:
+                passed += 1
+                print(f"PASS  {label}  {result.seconds:.1f} s")
+            elif reason and result.ran:
+                known_failures += 1
+                print(f"KNOWN {label}  {result.reason}  (known issue: {reason})")
+            else:
+                failed += 1
+                print(f"FAIL  {label}  {result.reason}  ({result.test.origin})")
+            sys.stdout.flush()
+
+    for name in duplicates:
+        failed += 1
+        print(f"FAIL  {name}  registered more than once")
+    if not jobs:
+        failed += 1
+        print("FAIL  no test selected")
+    if known_failures:
+        print(f"{known_failures} known failures, not counted as failed")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
