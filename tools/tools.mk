@@ -1,0 +1,15 @@
+# team tools that the flow calls
+TEAM_TOOLS := gatesyn poppy
+
+# simulator run of one registered test, with braces filled by dv/run_tests.py
+SIM_TEST_COMMAND := poppy sim -f {files} --top {top} --seed {seed} -initreg random:{seed} {options} {plusargs}
+
+# elaboration check of the module named in $$top, which refuses latches, loops
+# and undriven or multiply driven nets, with the macro models as black boxes
+ELAB_ONE = gatesyn lint --top $$top --rules chip --no-latches \
+  $(foreach model,$(MACRO_MODELS),--ours $(model)) \
+  $(foreach name,$(MACRO_NAMES),--blackbox $(name)) \
+  -f $(DESIGN_LIST)
+
+# full default build at the slow corner
+SYNTH_COMMAND = gatesyn tools/synth.tcl $(TOP) $(DESIGN_LIST) $(BUILD)/synth syn/dof.sdc $(PLATFORM_DIR) $(MACRO_NAMES)
