@@ -1,0 +1,93 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := ci
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+FLOW_HOME ?= /opt/orfs/flow
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+PYTHON ?= python3
+
+# file lists in compile order, where a list may name another with -f
+DESIGN_LIST := rtl/dof.f
+SIM_LIST := rtl/dof_sim.f
+expand_list = $(shell awk '$$1 == "-f" { while ((getline line < $$2) > 0) print line; next } { print }' $(1) | sed -e 's|//.*||' -e '/^[[:space:]]*$$/d')
+DESIGN_FILES := $(call expand_list,$(DESIGN_LIST))
+MACRO_MODELS := $(filter rtl/macros/%,$(call expand_list,$(SIM_LIST)))
+MACRO_NAMES := $(basename $(notdir $(MACRO_MODELS)))
+
+# the top level, or every module of the design list until it exists
+TOP := dof_top
+ifneq ($(filter rtl/$(TOP).sv,$(DESIGN_FILES)),)
+ELAB_TOPS := $(TOP)
+LINT_TOP := $(TOP)
+else
+ELAB_TOPS := $(filter-out %_pkg,$(basename $(notdir $(DESIGN_FILES))))
+LINT_TOP :=
+endif
+
+# shipped builds: the default and one corner per parameter
+LINT_BUILDS := default width320 width3840 levels2 levels5 vrange7 rows1 rows2
+default_DEFINES :=
+width320_DEFINES := +define+DOF_MAX_WIDTH=320
+width3840_DEFINES := +define+DOF_MAX_WIDTH=3840
+levels2_DEFINES := +define+DOF_MAX_LEVELS=2
+levels5_DEFINES := +define+DOF_MAX_LEVELS=5
+vrange7_DEFINES := +define+DOF_V_RANGE=7
+rows1_DEFINES := +define+DOF_WARP_ROWS=1
+rows2_DEFINES := +define+DOF_WARP_ROWS=2
+
+VERILATOR_LINT := verilator --quiet --lint-only -Wall $(if $(LINT_TOP),--top-module $(LINT_TOP))
+SLANG_LINT := slang -q -Werror $(if $(LINT_TOP),--top $(LINT_TOP))
+OPEN_TOOLS := verilator slang $(PYTHON)
+
+include tools/tools.mk
+
+.PHONY: ci lint test elab synth check-tools clean FORCE
+
+# test runs last, so its summary closes the log
+ci: check-tools
+	@status=0; \
+	$(MAKE) --no-print-directory lint || status=1; \
+	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory test || status=1; \
+	exit $$status
+
+check-tools:
+	@missing=0; \
+	for tool in $(OPEN_TOOLS) $(TEAM_TOOLS); do \
+	  if ! command -v $$tool > /dev/null; then echo "missing tool: $$tool"; missing=1; fi; \
+	done; \
+	exit $$missing
+
+lint: $(addprefix lint-,$(LINT_BUILDS))
+	@echo "lint: $(words $(LINT_BUILDS)) builds clean"
+
+lint-%: FORCE
+	@echo "lint $* $($*_DEFINES)"
+	@$(VERILATOR_LINT) rtl/lint_waivers.vlt -f $(SIM_LIST) $($*_DEFINES)
+	@$(SLANG_LINT) -f $(SIM_LIST) $($*_DEFINES)
+
+test:
+	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests \
+	  --sim-command '$(SIM_TEST_COMMAND)' $(if $(TESTS),--only '$(TESTS)') $(wildcard dv/*/tests.list)
+
+elab:
+	@mkdir -p $(BUILD)/elab; \
+	status=0; \
+	for top in $(ELAB_TOPS); do \
+	  if $(ELAB_ONE) > $(BUILD)/elab/$$top.log 2>&1; then \
+	    echo "elab $$top: clean"; grep -h "Warning" $(BUILD)/elab/$$top.log | sed "s/^/  /" || true; \
+	  else \
+	    echo "elab $$top: FAILED"; sed 's/^/  /' $(BUILD)/elab/$$top.log; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_COMMAND)
+
+clean:
+	rm -rf $(BUILD)
+FORCE:
