@@ -23,9 +23,11 @@ CASES = {
     "checkerboard_64x16": ("checkerboard", 64, 16, 12, 2, 3, 2, False, 0, 12),
     "flat_64x16": ("flat", 64, 16, 12, 2, 1, 1, True, 0, 13),
     "stripes_64x16": ("stripes", 64, 16, 12, 2, 0, 2, False, 0, 14),
+    "translate_64x16_l1": ("translate", 64, 16, 12, 1, 2, 1, False, 0, 15),
     "rotate_96x64": ("rotate", 96, 64, 12, 3, 2, 2, True, 218, 21),
     "two_object8_96x64": ("two_object", 96, 64, 8, 3, 3, 1, True, 0, 22),
     "zoom_160x90": ("zoom", 160, 90, 12, 4, 3, 3, False, 217, 31),
+    "translate_160x90_l4": ("translate", 160, 90, 12, 4, 2, 1, False, 0, 32),
     "translate_320x180": ("translate", 320, 180, 12, 4, 3, 1, True, 212, 41),
 }
 
