@@ -1,0 +1,459 @@
+// one package holds the testbench classes
+/* verilator lint_off DECLFILENAME */
+package dof_tb_pkg;
+
+  import dof_axi_dram_pkg::*;
+
+  localparam int unsigned MAX_TB_LEVELS = 8;
+
+  function automatic int unsigned round_up64(int unsigned value);
+    return (value + 63) / 64 * 64;
+  endfunction
+
+  function automatic int unsigned level_size(int unsigned size, int unsigned level);
+    for (int unsigned index = 0; index < level; index++) size = (size + 1) / 2;
+    return size;
+  endfunction
+
+  // hex file as written by the case generator, comment lines skipped
+  function automatic bit read_hex(string path, ref logic [31:0] values[$]);
+    int file;
+    string line;
+    logic [31:0] value;
+    values.delete();
+    file = $fopen(path, "r");
+    if (file == 0) return 1'b0;
+    while (!$feof(file)) begin
+      line = "";
+      if ($fgets(line, file) == 0) break;
+      if (line.len() < 1 || line.substr(0, 1) == "//") continue;
+      if ($sscanf(line, "%h", value) == 1) values.push_back(value);
+    end
+    $fclose(file);
+    return 1'b1;
+  endfunction
+
+  class dof_tb_frame;
+    logic [15:0] pixels[$];
+    logic [31:0] words[$];
+    logic [31:0] stats[$];
+  endclass
+
+  class dof_tb_case;
+    string name;
+    string dir;
+    int width;
+    int height;
+    int levels;
+    int window_sel;
+    int iterations;
+    int input_12bit;
+    int median_en;
+    int conf_threshold;
+    int v_range;
+    int frames;
+    dof_tb_frame frame[$];
+
+    function automatic bit load(string root, string case_name);
+      int file;
+      string line;
+      string key;
+      string value;
+      logic [31:0] values[$];
+      dof_tb_frame data;
+      name = case_name;
+      dir = {root, "/", case_name};
+      file = $fopen({dir, "/cfg"}, "r");
+      if (file == 0) begin
+        $error("case %s: no cfg in %s", name, dir);
+        return 1'b0;
+      end
+      while (!$feof(file)) begin
+        line = "";
+        if ($fgets(line, file) == 0) break;
+        if (line.len() < 3 || line.substr(0, 1) == "//") continue;
+        key = "";
+        value = "";
+        for (int index = 0; index < line.len(); index++) begin
+          if (line[index] == "=") begin
+            key = line.substr(0, index - 1);
+            value = line.substr(index + 1, line.len() - 1);
+            break;
+          end
+        end
+        case (key)
+          "width": width = value.atoi();
+          "height": height = value.atoi();
+          "levels": levels = value.atoi();
+          "window_sel": window_sel = value.atoi();
+          "iterations": iterations = value.atoi();
+          "input_12bit": input_12bit = value.atoi();
+          "median_en": median_en = value.atoi();
+          "conf_threshold": conf_threshold = value.atoi();
+          "v_range": v_range = value.atoi();
+          "frames": frames = value.atoi();
+          default: ;
+        endcase
+      end
+      $fclose(file);
+
+      for (int index = 0; index < frames; index++) begin
+        data = new();
+        if (!read_hex($sformatf("%s/frame%0d.hex", dir, index), values) ||
+            values.size() != width * height) begin
+          $error("case %s: frame%0d.hex missing or not %0d values", name, index, width * height);
+          return 1'b0;
+        end
+        foreach (values[position]) data.pixels.push_back(values[position][15:0]);
+        if (!read_hex($sformatf("%s/words%0d.hex", dir, index), data.words) ||
+            data.words.size() != width * height) begin
+          $error("case %s: words%0d.hex missing or not %0d values", name, index, width * height);
+          return 1'b0;
+        end
+        if (!read_hex($sformatf("%s/stats%0d.hex", dir, index), data.stats) ||
+            data.stats.size() != 65) begin
+          $error("case %s: stats%0d.hex missing or not 65 values", name, index);
+          return 1'b0;
+        end
+        frame.push_back(data);
+      end
+      return 1'b1;
+    endfunction
+
+    function automatic string summary();
+      return $sformatf("case %s: %0dx%0d, L %0d, W %0d, K %0d, %0d-bit, median %0d, threshold %0d, V_RANGE %0d",
+                       name, width, height, levels, 5 + 2 * window_sel, iterations,
+                       (input_12bit != 0) ? 12 : 8, median_en, conf_threshold, v_range);
+    endfunction
+  endclass
+
+  // one pyramid level of the reference
+  class dof_tb_image;
+    int width;
+    int height;
+    int pixel[$];
+
+    function new(int image_width, int image_height);
+      width = image_width;
+      height = image_height;
+      pixel.delete();
+      for (int index = 0; index < width * height; index++) pixel.push_back(0);
+    endfunction
+
+    function automatic int at(int x, int y);
+      x = (x < 0) ? 0 : (x >= width) ? width - 1 : x;
+      y = (y < 0) ? 0 : (y >= height) ? height - 1 : y;
+      return pixel[y*width+x];
+    endfunction
+  endclass
+
+  // binomial pyramid of doc/algorithm.rst, written independently of the model
+  function automatic void build_pyramid(input logic [15:0] tdata[$], input int width,
+                                        input int height, input int levels,
+                                        input bit input_12bit, output dof_tb_image pyramid[$]);
+    dof_tb_image image;
+    dof_tb_image below;
+    int weight[5] = '{1, 4, 6, 4, 1};
+    int sum;
+    pyramid.delete();
+    image = new(width, height);
+    for (int index = 0; index < width * height; index++) begin
+      image.pixel[index] = input_12bit ? int'(tdata[index][11:0]) : int'(tdata[index][7:0]) << 4;
+    end
+    pyramid.push_back(image);
+    for (int level = 1; level < levels; level++) begin
+      below = pyramid[level-1];
+      image = new((below.width + 1) / 2, (below.height + 1) / 2);
+      for (int y = 0; y < image.height; y++) begin
+        for (int x = 0; x < image.width; x++) begin
+          sum = 0;
+          for (int j = -2; j <= 2; j++) begin
+            for (int i = -2; i <= 2; i++) begin
+              sum += weight[i+2] * weight[j+2] * below.at(2 * x + i, 2 * y + j);
+            end
+          end
+          image.pixel[y*image.width+x] = (sum + 128) >> 8;
+        end
+      end
+      pyramid.push_back(image);
+    end
+  endfunction
+
+  // schedule cycles per input line of doc/interface.rst; pass is the P of the algorithm
+  function automatic int unsigned line_cycles(int unsigned width, int unsigned levels,
+                                              int unsigned window_sel, int unsigned iterations,
+                                              int unsigned warp_rows, int unsigned pass);
+    int unsigned window;
+    int unsigned slot;
+    longint unsigned total;
+    longint unsigned row_slots;
+    int unsigned level_width;
+    int unsigned group;
+    int unsigned pass_slots;
+    window = 5 + 2 * window_sel;
+    slot = (window + warp_rows - 1) / warp_rows;
+    if (slot < 2) slot = 2;
+    total = 0;
+    for (int unsigned level = 0; level < levels; level++) begin
+      level_width = level_size(width, level);
+      row_slots = 0;
+      for (int unsigned first = 0; first < level_width; first += 16) begin
+        group = (level_width - first < 16) ? level_width - first : 16;
+        pass_slots = (group > pass) ? group : pass;
+        pass_slots = (iterations - 1) * pass_slots + group;
+        row_slots += longint'(pass_slots);
+      end
+      total += row_slots << (levels - 1 - level);
+    end
+    return int'((slot * total + (total + 15) / 16 + (1 << (levels - 1)) - 1) >> (levels - 1));
+  endfunction
+
+  // DRAM placement of one geometry
+  class dof_tb_layout;
+    int width;
+    int height;
+    int levels;
+    addr_t pyr_base[2];
+    addr_t pyr_offset[MAX_TB_LEVELS];
+    int unsigned pyr_pitch[MAX_TB_LEVELS];
+    addr_t flow_base;
+    int unsigned flow_pitch;
+    addr_t src_base;
+    int unsigned src_pitch;
+
+    // bases sit 64 bytes below a 4 KB boundary so that the first rows must be cut there
+    function new(int frame_width, int frame_height, int frame_levels, int max_levels);
+      addr_t offset;
+      width = frame_width;
+      height = frame_height;
+      levels = frame_levels;
+      offset = 0;
+      for (int level = 0; level < MAX_TB_LEVELS; level++) begin
+        pyr_offset[level] = 0;
+        pyr_pitch[level] = 0;
+      end
+      for (int level = 0; level < max_levels; level++) begin
+        pyr_offset[level] = offset;
+        pyr_pitch[level] = round_up64(2 * level_size(width, level)) + 64;
+        offset += addr_t'(pyr_pitch[level]) * addr_t'(level_size(height, level)) + 'h1000;
+      end
+      pyr_base[0] = 40'h01_2345_0fc0;
+      pyr_base[1] = pyr_base[0] + ((offset + 'hfff) & ~addr_t'('hfff)) + 'h2000;
+      flow_base = 40'h80_0010_0fc0;
+      flow_pitch = round_up64(4 * width) + 64;
+      src_base = 40'h40_0001_0fc0;
+      src_pitch = round_up64(2 * width) + 128;
+    endfunction
+
+    function automatic addr_t flow_addr(int x, int y);
+      return flow_base + addr_t'(y) * addr_t'(flow_pitch) + addr_t'(4 * x);
+    endfunction
+
+    function automatic addr_t pyr_addr(int buffer, int level, int x, int y);
+      if (buffer < 0 || buffer > 1 || level < 0 || level >= MAX_TB_LEVELS) return '0;
+      return pyr_base[buffer] + pyr_offset[level] + addr_t'(y) * addr_t'(pyr_pitch[level]) +
+          addr_t'(2 * x);
+    endfunction
+
+    function automatic addr_t src_addr(int x, int y);
+      return src_base + addr_t'(y) * addr_t'(src_pitch) + addr_t'(2 * x);
+    endfunction
+
+    // written bytes of every row, so that a write past a row end is caught
+    function automatic void add_regions(dof_dram_memory memory);
+      memory.clear_regions();
+      for (int y = 0; y < height; y++) begin
+        memory.add_region(flow_addr(0, y), flow_addr(width, y), $sformatf("flow row %0d", y));
+      end
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        for (int level = 0; level < levels; level++) begin
+          for (int y = 0; y < level_size(height, level); y++) begin
+            memory.add_region(pyr_addr(buffer, level, 0, y),
+                              pyr_addr(buffer, level, level_size(width, level), y), $sformatf(
+                              "pyramid %0d level %0d row %0d", buffer, level, y));
+          end
+        end
+      end
+    endfunction
+  endclass
+
+  // frame whose flow rows the scoreboard expects next
+  typedef struct {
+    int stream;
+    int number;
+    int width;
+    int height;
+  } row_frame_t;
+
+  typedef struct {
+    int stream;
+    int number;
+    int height;
+    longint unsigned done[$];
+  } row_record_t;
+
+  class dof_tb_scoreboard;
+    dof_dram_memory memory;
+    dof_tb_layout layout;
+    int errors;
+
+    row_frame_t row_frames[$];
+    int unsigned row_bytes[int];
+    longint unsigned row_done[int];
+    int next_row;
+    row_record_t finished[$];
+
+    function new(dof_dram_memory dram_memory, dof_tb_layout frame_layout);
+      memory = dram_memory;
+      layout = frame_layout;
+      errors = 0;
+      next_row = 0;
+    endfunction
+
+    function automatic void fail(string message);
+      errors++;
+      $error("%s", message);
+    endfunction
+
+    // every flow word of one frame against the model, popped from the write log
+    function automatic int check_flow(string case_name, int frame_index, int number,
+                                      const ref logic [31:0] expected[$], input bit expect_zero);
+      logic [31:0] actual;
+      logic [31:0] want;
+      int mismatches;
+      int missing;
+      mismatches = 0;
+      missing = 0;
+      for (int y = 0; y < layout.height; y++) begin
+        for (int x = 0; x < layout.width; x++) begin
+          want = expect_zero ? 32'h0 : expected[y*layout.width+x];
+          if (!memory.pop32(layout.flow_addr(x, y), actual)) begin
+            missing++;
+            if (missing == 1) begin
+              $display("flow case %s frame %0d (number %0d): word x %0d y %0d never written",
+                       case_name, frame_index, number, x, y);
+            end
+          end else if (actual !== want) begin
+            mismatches++;
+            if (mismatches == 1) begin
+              $display(
+                  "flow case %s frame %0d (number %0d): first mismatch x %0d y %0d expected %08h actual %08h",
+                  case_name, frame_index, number, x, y, want, actual);
+            end
+          end
+        end
+      end
+      if (mismatches != 0 || missing != 0) begin
+        fail($sformatf("flow case %s frame %0d: %0d mismatching and %0d missing words of %0d",
+                       case_name, frame_index, mismatches, missing, layout.width * layout.height));
+      end else begin
+        $display("flow case %s frame %0d (number %0d): %0d words match", case_name, frame_index,
+                 number, layout.width * layout.height);
+      end
+      return mismatches + missing;
+    endfunction
+
+    // every pyramid pixel of one frame against the independent filter
+    function automatic int check_pyramid(string case_name, int frame_index, int number,
+                                         const ref logic [15:0] tdata[$], input bit input_12bit);
+      dof_tb_image pyramid[$];
+      logic [15:0] actual;
+      int mismatches;
+      int missing;
+      int buffer;
+      build_pyramid(tdata, layout.width, layout.height, layout.levels, input_12bit, pyramid);
+      buffer = number % 2;
+      mismatches = 0;
+      missing = 0;
+      foreach (pyramid[level]) begin
+        for (int y = 0; y < pyramid[level].height; y++) begin
+          for (int x = 0; x < pyramid[level].width; x++) begin
+            if (!memory.pop16(layout.pyr_addr(buffer, level, x, y), actual)) begin
+              missing++;
+              if (missing == 1) begin
+                $display("pyramid case %s frame %0d: level %0d x %0d y %0d never written",
+                         case_name, frame_index, level, x, y);
+              end
+            end else if (actual !== 16'(pyramid[level].at(x, y))) begin
+              mismatches++;
+              if (mismatches == 1) begin
+                $display(
+                    "pyramid case %s frame %0d: first mismatch level %0d x %0d y %0d expected %04h actual %04h",
+                    case_name, frame_index, level, x, y, 16'(pyramid[level].at(x, y)), actual);
+              end
+            end
+          end
+        end
+      end
+      if (mismatches != 0 || missing != 0) begin
+        fail($sformatf("pyramid case %s frame %0d: %0d mismatching and %0d missing pixels",
+                       case_name, frame_index, mismatches, missing));
+      end else begin
+        $display("pyramid case %s frame %0d (buffer %0d): %0d levels match", case_name,
+                 frame_index, buffer, layout.levels);
+      end
+      return mismatches + missing;
+    endfunction
+
+    function automatic void expect_rows(int stream, int number, int width, int height);
+      row_frame_t frame;
+      frame.stream = stream;
+      frame.number = number;
+      frame.width = width;
+      frame.height = height;
+      row_frames.push_back(frame);
+    endfunction
+
+    function automatic void reset_rows();
+      row_frames.delete();
+      row_bytes.delete();
+      row_done.delete();
+      next_row = 0;
+    endfunction
+
+    // one acknowledged flow burst
+    function automatic void note_flow(addr_t addr, int unsigned bytes, longint unsigned cycle);
+      row_frame_t frame;
+      row_record_t record;
+      longint offset;
+      int row;
+      if (row_frames.size() == 0) begin
+        fail($sformatf("flow write at 0x%010h acknowledged with no frame expected", addr));
+        return;
+      end
+      frame = row_frames[0];
+      offset = longint'(64'(addr) - 64'(layout.flow_base));
+      row = int'(offset / longint'(layout.flow_pitch));
+      if (offset < 0 || row >= frame.height) begin
+        fail($sformatf("flow write at 0x%010h lies outside the flow rows", addr));
+        return;
+      end
+      row_bytes[row] = (row_bytes.exists(row) ? row_bytes[row] : 0) + bytes;
+      if (row_bytes[row] > 4 * frame.width) begin
+        fail($sformatf("flow row %0d of frame %0d written with %0d bytes", row, frame.number,
+                       row_bytes[row]));
+      end
+      if (row_bytes[row] != 4 * frame.width) return;
+      if (row != next_row) begin
+        fail($sformatf("flow row %0d of frame %0d completed before row %0d", row, frame.number,
+                       next_row));
+      end
+      row_done[row] = cycle;
+      next_row++;
+      if (next_row < frame.height) return;
+
+      record.stream = frame.stream;
+      record.number = frame.number;
+      record.height = frame.height;
+      for (int index = 0; index < frame.height; index++) begin
+        record.done.push_back(row_done.exists(index) ? row_done[index] : 0);
+      end
+      finished.push_back(record);
+      void'(row_frames.pop_front());
+      row_bytes.delete();
+      row_done.delete();
+      next_row = 0;
+    endfunction
+  endclass
+
+endpackage

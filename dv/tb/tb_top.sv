@@ -1,0 +1,417 @@
+// the simulators are started with --top tb
+/* verilator lint_off DECLFILENAME */
+// test threads keep their own state in blocking assignments
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off PROCASSINIT */
+module tb;
+
+  import dof_regs_pkg::*;
+  import dof_axi_dram_pkg::*;
+  import dof_tb_pkg::*;
+
+  localparam int unsigned RESET_CYCLES = 4;
+
+  // clock and resets
+  logic clk;
+  logic rst_n;
+  logic presetn;
+  longint unsigned cycle = 0;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // apb
+  logic [11:0] paddr;
+  logic psel;
+  logic penable;
+  logic pwrite;
+  logic [31:0] pwdata;
+  logic [3:0] pstrb;
+  logic [2:0] pprot;
+  logic pready;
+  logic [31:0] prdata;
+  logic pslverr;
+
+  // stream
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [15:0] s_axis_tdata;
+  logic s_axis_tuser;
+  logic s_axis_tlast;
+
+  // axi
+  logic [1:0] m_axi_awid;
+  logic [39:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [127:0] m_axi_wdata;
+  logic [15:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [1:0] m_axi_arid;
+  logic [39:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [1:0] m_axi_rid;
+  logic [127:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+
+  logic irq_frame;
+  logic irq_row;
+  logic irq_error;
+
+  dof_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .presetn(presetn),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tuser(s_axis_tuser),
+      .s_axis_tlast(s_axis_tlast),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .irq_frame(irq_frame),
+      .irq_row(irq_row),
+      .irq_error(irq_error)
+  );
+
+  dof_tb_apb u_apb (
+      .clk(clk),
+      .paddr(paddr),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .pready(pready),
+      .prdata(prdata),
+      .pslverr(pslverr)
+  );
+
+  dof_tb_stream u_stream (
+      .clk(clk),
+      .tready(s_axis_tready),
+      .tvalid(s_axis_tvalid),
+      .tdata(s_axis_tdata),
+      .tuser(s_axis_tuser),
+      .tlast(s_axis_tlast)
+  );
+
+  dof_axi_dram u_dram (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .awsize(m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .awcache(m_axi_awcache),
+      .awprot(m_axi_awprot),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .wdata(m_axi_wdata),
+      .wstrb(m_axi_wstrb),
+      .wlast(m_axi_wlast),
+      .wvalid(m_axi_wvalid),
+      .wready(m_axi_wready),
+      .bid(m_axi_bid),
+      .bresp(m_axi_bresp),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready),
+      .arid(m_axi_arid),
+      .araddr(m_axi_araddr),
+      .arlen(m_axi_arlen),
+      .arsize(m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .arcache(m_axi_arcache),
+      .arprot(m_axi_arprot),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .rid(m_axi_rid),
+      .rdata(m_axi_rdata),
+      .rresp(m_axi_rresp),
+      .rlast(m_axi_rlast),
+      .rvalid(m_axi_rvalid),
+      .rready(m_axi_rready)
+  );
+
+  // run settings
+  string test_name = "flow";
+  string case_name = "translate8_64x16";
+  string case_root = "dv/tests/cases";
+  int unsigned seed = 1;
+  longint unsigned watchdog_cycles = 200000;
+  longint unsigned max_cycles = 5000000;
+  int unsigned line_period = 0;
+  int unsigned vblank_lines = 16;
+  int unsigned vblank_last_lines = 16;
+  int unsigned first_vblank_lines = 2;
+  int unsigned row_irq = 4;
+  int unsigned stall_lines = 0;
+  bit no_backpressure = 1'b0;
+  bit progress_by_apb = 1'b0;
+
+  // test state
+  int errors = 0;
+  longint unsigned last_progress = 0;
+  dof_tb_case test_case;
+  dof_tb_layout layout;
+  dof_tb_scoreboard scoreboard;
+  int next_stream = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    $error("%s", message);
+  endfunction
+
+  task automatic finish_test();
+    int total;
+    total = errors + ((scoreboard != null) ? scoreboard.errors : 0);
+    $display("cycles %0d, stream beats %0d, dram writes %0d reads %0d, apb accesses %0d (%0d wait states)",
+             cycle, u_stream.beats_accepted, u_dram.writes_accepted, u_dram.reads_accepted,
+             u_apb.accesses, u_apb.wait_states);
+    if (total == 0) $display("TEST %s PASSED", test_name);
+    else $display("TEST %s FAILED with %0d errors", test_name, total);
+    $finish;
+  endtask
+
+  function automatic void read_settings();
+    int unsigned value;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("case=%s", case_name));
+    void'($value$plusargs("cases=%s", case_root));
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("watchdog=%d", watchdog_cycles));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("line_period=%d", line_period));
+    void'($value$plusargs("vblank=%d", vblank_lines));
+    vblank_last_lines = vblank_lines;
+    void'($value$plusargs("vblank_last=%d", vblank_last_lines));
+    void'($value$plusargs("first_vblank=%d", first_vblank_lines));
+    void'($value$plusargs("row_irq=%d", row_irq));
+    void'($value$plusargs("stall_lines=%d", stall_lines));
+    no_backpressure = $test$plusargs("no_bp");
+    if ($value$plusargs("lat_min=%d", value)) u_dram.latency_min = value;
+    if ($value$plusargs("lat_max=%d", value)) u_dram.latency_max = value;
+    if ($value$plusargs("ready_pct=%d", value)) u_dram.ready_percent = value;
+    if ($value$plusargs("gap_pct=%d", value)) u_dram.gap_percent = value;
+    if ($value$plusargs("reorder=%d", value)) u_dram.reorder = value != 0;
+    if ($value$plusargs("apb_gap_pct=%d", value)) u_apb.gap_percent = value;
+    if ($value$plusargs("fixed_latency=%d", value)) begin
+      u_dram.latency_min = value;
+      u_dram.latency_max = value;
+      u_dram.ready_percent = 100;
+      u_dram.gap_percent = 0;
+      u_dram.reorder = 1'b0;
+    end
+  endfunction
+
+  // watchdog
+  always @(posedge clk) begin
+    if (u_stream.in_gap() || (s_axis_tvalid && s_axis_tready) || (m_axi_awvalid && m_axi_awready) || (m_axi_wvalid && m_axi_wready) ||
+        (m_axi_bvalid && m_axi_bready) || (m_axi_arvalid && m_axi_arready) ||
+        (m_axi_rvalid && m_axi_rready) || (progress_by_apb && psel && penable && pready)) begin
+      last_progress <= cycle;
+    end
+    if (cycle - last_progress > watchdog_cycles) begin
+      fail($sformatf("watchdog: no progress for %0d cycles", watchdog_cycles));
+      finish_test();
+    end
+    if (cycle > max_cycles) begin
+      fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
+      finish_test();
+    end
+  end
+
+  // acknowledged flow bursts to the scoreboard
+  always @(posedge clk) begin
+    completion_t completion;
+    while (u_dram.completions.size() != 0) begin
+      completion = u_dram.completions.pop_front();
+      if (scoreboard != null && completion.id == 2'(DOF_AXI_ID_FLOW) && completion.resp == 2'b00) begin
+        scoreboard.note_flow(completion.addr, completion.bytes, completion.cycle);
+      end
+    end
+  end
+
+  // Test threads drive at falling edges with blocking assignments. Two nonblocking writes to
+  // one variable in one time step from a task are not ordered reliably in every simulator.
+  task automatic engine_reset_pulse(int unsigned cycles = RESET_CYCLES);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic register_reset_pulse(int unsigned cycles = RESET_CYCLES);
+    @(negedge clk);
+    presetn = 1'b0;
+    repeat (cycles) @(negedge clk);
+    presetn = 1'b1;
+  endtask
+
+  task automatic reset_all();
+    @(negedge clk);
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    repeat (RESET_CYCLES) @(negedge clk);
+    rst_n = 1'b1;
+    presetn = 1'b1;
+    repeat (RESET_CYCLES) @(posedge clk);
+  endtask
+
+  // register access
+  task automatic reg_write(logic [31:0] offset, logic [31:0] data);
+    if (offset > 32'hffc) fail($sformatf("register offset 0x%0h outside the window", offset));
+    u_apb.write(offset[11:0], data);
+  endtask
+
+  task automatic reg_read(logic [31:0] offset, output logic [31:0] data);
+    if (offset > 32'hffc) fail($sformatf("register offset 0x%0h outside the window", offset));
+    u_apb.read(offset[11:0], data);
+  endtask
+
+  task automatic reg_expect(logic [31:0] offset, logic [31:0] expected, string what,
+                            logic [31:0] mask = 32'hffff_ffff);
+    logic [31:0] data;
+    u_apb.read(offset[11:0], data);
+    if ((data & mask) !== (expected & mask)) begin
+      fail($sformatf("%s: register 0x%03h reads 0x%08h, expected 0x%08h", what, offset, data,
+                     expected & mask));
+    end
+  endtask
+
+  function automatic logic [31:0] field(logic [31:0] value, logic [31:0] shift);
+    return value << shift;
+  endfunction
+
+  function automatic logic [31:0] extract(logic [31:0] value, logic [31:0] mask,
+                                          logic [31:0] shift);
+    return (value & mask) >> shift;
+  endfunction
+
+  `include "tb_flow.svh"
+  `include "tb_tests.svh"
+
+  initial begin
+    rst_n = 1'b0;
+    presetn = 1'b0;
+    read_settings();
+    void'($urandom(seed));
+    $display("test %s case %s seed %0d", test_name, case_name, seed);
+    repeat (2) @(posedge clk);
+    case (test_name)
+      "flow": test_flow();
+      "schedule": test_schedule();
+      "registers": test_registers();
+      "engine_reset": test_engine_reset();
+      "register_reset": test_register_reset();
+      "access_after_engine_reset": test_access_after_engine_reset();
+      "access_after_register_reset": test_access_after_register_reset();
+      "stream_after_engine_reset": test_stream_after_engine_reset();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  // ports closed while a reset pin is low
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready && !m_axi_awvalid && !m_axi_wvalid &&
+                   !m_axi_arvalid && !m_axi_bready && !m_axi_rready && !pready)
+  else
+    fail($sformatf(
+        "a port handshake is open while rst_n is low: tready %b awvalid %b wvalid %b arvalid %b bready %b rready %b pready %b",
+        s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready, m_axi_rready, pready));
+  assert property (@(posedge clk) !presetn |-> !pready && !irq_frame && !irq_row && !irq_error)
+  else fail("pready or an interrupt is high while presetn is low");
+
+  // fixed fields of the memory interface
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_awvalid |-> m_axi_awlen <= 8'd15 && m_axi_awaddr[5:0] == 6'd0 &&
+                   m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 &&
+                   (m_axi_awid == 2'(DOF_AXI_ID_PYRAMID) || m_axi_awid == 2'(DOF_AXI_ID_FLOW)))
+  else fail($sformatf("write burst id %0d addr 0x%010h len %0d breaks the interface rules",
+                      m_axi_awid, m_axi_awaddr, m_axi_awlen));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_arvalid |-> m_axi_arlen <= 8'd15 && m_axi_araddr[5:0] == 6'd0 &&
+                   m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000 &&
+                   (m_axi_arid == 2'(DOF_AXI_ID_BAND) || m_axi_arid == 2'(DOF_AXI_ID_SOURCE)))
+  else fail($sformatf("read burst id %0d addr 0x%010h len %0d breaks the interface rules",
+                      m_axi_arid, m_axi_araddr, m_axi_arlen));
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   m_axi_arvalid && m_axi_arid == 2'(DOF_AXI_ID_BAND) |-> m_axi_arlen == 8'd3)
+  else fail($sformatf("band read of %0d beats", m_axi_arlen + 1));
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n, 1
+  ) && $past(
+      rst_n, 2
+  ) && $past(
+      rst_n, 3
+  ) |-> m_axi_bready)
+  else fail("bready low outside reset");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   !$isunknown({s_axis_tready, irq_frame, irq_row, irq_error}))
+  else fail("unknown tready or interrupt output");
+
+endmodule
