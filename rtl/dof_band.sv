@@ -1,0 +1,651 @@
+module dof_band
+  import dof_pkg::*;
+#(
+    parameter type read_req_t = dof_read_req_t,
+    parameter type read_rsp_t = dof_read_rsp_t,
+    parameter type row_done_t = dof_row_done_t,
+    parameter type window_req_t = dof_window_req_t,
+    parameter type frame_t = dof_frame_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // geometry, levels and the pyramid layout are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dof_cfg_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // frames in back-end order, the oldest retired by frame_done
+    input  logic                         frame_valid,
+    output logic                         frame_ready,
+    input  frame_t                       frame,
+    input  dof_ring_ptr_t                frame_base,
+    input  logic          [HEIGHT_W-1:0] frame_rows,
+    input  logic                         frame_done,
+    input  logic                         frame_abort,
+    input  logic                         axi_drained,
+
+    // ring pointers
+    input  dof_ring_ptr_t                              j_release_ptr,
+    output dof_ring_ptr_t                              j_resident_ptr,
+    output logic          [MAX_LEVELS-1:0][SLOT_W-1:0] j_base_slot,
+
+    // rows received, for the pyramid writes of the frame after next
+    output logic          [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] received_frame,
+    output dof_ring_ptr_t                                   received_rows,
+
+    // pyramid rows written
+    input logic                        pyr_start,
+    input logic      [FRAME_CNT_W-1:0] pyr_frame,
+    input logic                        pyr_done_valid,
+    input row_done_t                   pyr_done,
+
+    // band reads
+    output logic      band_req_valid,
+    input  logic      band_req_ready,
+    output read_req_t band_req,
+    input  logic      band_rsp_valid,
+    output logic      band_rsp_ready,
+    input  read_rsp_t band_rsp,
+    input  row_done_t band_rsp_tag,
+
+    // J window port of the warp
+    input  logic                                                       j_window_valid,
+    input  window_req_t                                                j_window_req,
+    output logic                                                       j_window_rsp_valid,
+    output logic        [WIN_READ_ROWS-1:0][READ_LANES-1:0][PIX_W-1:0] j_window_rsp
+);
+
+  localparam int unsigned SEQ_W = 2;
+  localparam int unsigned ENTRIES = 2;
+  localparam int unsigned ROW_W = Y_W + 1;
+  localparam int unsigned FILL_DEPTH = 4;
+  localparam int unsigned FILL_PORTS = 2;
+  localparam int unsigned WORD_W = WORD_PIX * PIX_W;
+  localparam int unsigned BEAT_PIX = AXI_DATA_W / 16;
+  localparam int unsigned WORD_BYTES = WORD_PIX * 2;
+  localparam int unsigned PIX_SHIFT = $clog2(WORD_PIX);
+  localparam int unsigned PENDING_W = $clog2(BAND_OUTSTANDING + FILL_DEPTH + 2);
+  localparam int unsigned MOD_W = RING_W + SLOT_W;
+  localparam int unsigned STEP_W = $clog2(RING_W + 1);
+
+  typedef logic [SEQ_W-1:0] seq_t;
+  typedef logic [ROW_W-1:0] row_t;
+
+  typedef struct packed {
+    logic [FRAME_CNT_W-1:0] frame_number;
+    logic                   reference_ok;
+    logic                   buffer;
+    dof_ring_ptr_t          base;
+    logic [HEIGHT_W-1:0]    rows;
+    seq_t                   seq;
+  } entry_t;
+
+  typedef struct packed {
+    logic [LEVEL_W-1:0]    level;
+    logic [SLOT_W-1:0]     slot;
+    logic [Y_W-1:0]        row;
+    logic [WORD_IDX_W-1:0] last_word;
+  } flight_t;
+
+  typedef struct packed {
+    logic [LEVEL_W-1:0]    level;
+    logic [SLOT_W-1:0]     slot;
+    logic [WORD_IDX_W-1:0] word;
+    logic                  row_end;
+    logic [WORD_W-1:0]     data;
+  } fill_t;
+
+  function automatic logic [SLOT_W:0] ring_depth(int unsigned level);
+    return (SLOT_W + 1)'(store_rows(STORE_J, level));
+  endfunction
+
+  // frame entries, placed by sequence parity
+  entry_t [ENTRIES-1:0] entry;
+  logic [ENTRIES-1:0] entry_valid;
+  logic [ENTRIES-1:0] entry_ready;
+  logic [ENTRIES-1:0][MAX_LEVELS-1:0][SLOT_W-1:0] entry_slot;
+  seq_t alloc_seq;
+  seq_t retire_seq;
+  logic flushing;
+
+  function automatic logic present(seq_t seq);
+    return entry_valid[seq[0]] && entry_ready[seq[0]] && entry[seq[0]].seq == seq;
+  endfunction
+
+  function automatic row_t level_rows(logic index, int unsigned level);
+    if (32'(level) >= 32'(cfg.levels)) begin
+      return '0;
+    end
+    return row_t'((32'(entry[index].rows) + (1 << level) - 1) >> level);
+  endfunction
+
+  // base slots by restoring subtraction, one step a cycle
+  logic mod_busy;
+  logic [STEP_W-1:0] mod_step;
+  logic [MAX_LEVELS-1:0][RING_W-1:0] remainder;
+  logic accept_frame;
+
+  assign frame_ready  = !flushing && !mod_busy && !entry_valid[alloc_seq[0]];
+  assign accept_frame = frame_valid && frame_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= '0;
+      entry_ready <= '0;
+      alloc_seq <= '0;
+      retire_seq <= '0;
+      mod_busy <= 1'b0;
+      mod_step <= '0;
+    end else if (frame_abort) begin
+      entry_valid <= '0;
+      entry_ready <= '0;
+      retire_seq <= alloc_seq;
+      mod_busy <= 1'b0;
+    end else begin
+      if (accept_frame) begin
+        entry_valid[alloc_seq[0]] <= 1'b1;
+        entry_ready[alloc_seq[0]] <= 1'b0;
+        alloc_seq <= alloc_seq + 1'b1;
+        mod_busy <= 1'b1;
+        mod_step <= STEP_W'(RING_W);
+      end else if (mod_busy) begin
+        if (mod_step == '0) begin
+          mod_busy <= 1'b0;
+          entry_ready[alloc_seq[0]^1'b1] <= 1'b1;
+        end else begin
+          mod_step <= mod_step - 1'b1;
+        end
+      end
+      if (frame_done) begin
+        entry_valid[retire_seq[0]] <= 1'b0;
+        entry_ready[retire_seq[0]] <= 1'b0;
+        retire_seq <= retire_seq + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept_frame) begin
+      entry[alloc_seq[0]].frame_number <= frame.frame;
+      entry[alloc_seq[0]].reference_ok <= frame.reference_ok;
+      entry[alloc_seq[0]].buffer <= frame.buffer;
+      entry[alloc_seq[0]].base <= frame_base;
+      entry[alloc_seq[0]].rows <= frame_rows;
+      entry[alloc_seq[0]].seq <= alloc_seq;
+      remainder <= frame_base;
+    end else if (mod_busy) begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        if (mod_step != '0) begin
+          logic [MOD_W-1:0] divisor;
+          divisor = MOD_W'(ring_depth(level)) << (mod_step - 1'b1);
+          if (MOD_W'(remainder[level]) >= divisor) begin
+            remainder[level] <= remainder[level] - RING_W'(divisor);
+          end
+        end else begin
+          entry_slot[alloc_seq[0]^1'b1][level] <= SLOT_W'(remainder[level]);
+        end
+      end
+    end
+  end
+
+  // cursors per level: next row to request, to receive and to make resident
+  seq_t [MAX_LEVELS-1:0] request_seq;
+  row_t [MAX_LEVELS-1:0] request_row;
+  logic [MAX_LEVELS-1:0] request_loaded;
+  logic [MAX_LEVELS-1:0][SLOT_W-1:0] request_slot;
+  logic [MAX_LEVELS-1:0][AXI_ADDR_W-1:0] request_addr;
+  seq_t [MAX_LEVELS-1:0] receive_seq;
+  row_t [MAX_LEVELS-1:0] receive_row;
+  seq_t [MAX_LEVELS-1:0] resident_seq;
+  row_t [MAX_LEVELS-1:0] resident_row;
+  logic [MAX_LEVELS-1:0][PENDING_W-1:0] pending;
+
+  // row eligibility
+  logic [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] query_frame;
+  logic [MAX_LEVELS-1:0][Y_W-1:0] query_row;
+  logic [MAX_LEVELS-1:0] row_written;
+  logic [MAX_LEVELS-1:0] row_open;
+  logic [MAX_LEVELS-1:0] read_wanted;
+  logic [MAX_LEVELS-1:0] mark_row;
+
+  dof_band_written #(
+      .row_done_t(row_done_t)
+  ) u_written (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pyr_start     (pyr_start),
+      .pyr_frame     (pyr_frame),
+      .pyr_done_valid(pyr_done_valid),
+      .pyr_done      (pyr_done),
+      .query_frame   (query_frame),
+      .query_row     (query_row),
+      .query_written (row_written)
+  );
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      query_frame[level] = entry[request_seq[level][0]].frame_number - 1'b1;
+      query_row[level]   = Y_W'(request_row[level]);
+    end
+  end
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      logic [RING_W-1:0] ahead;
+      logic reference_ok;
+      reference_ok = entry[request_seq[level][0]].reference_ok;
+      ahead = entry[request_seq[level][0]].base[level] + RING_W'(request_row[level])
+          - j_release_ptr[level];
+      row_open[level] = !flushing && present(request_seq[level]) && request_loaded[level] &&
+          request_row[level] < level_rows(request_seq[level][0], level) &&
+          (RING_W + 1)'(ahead) < (RING_W + 1)'(ring_depth(level));
+      read_wanted[level] = row_open[level] && reference_ok && row_written[level];
+
+      // rows of a frame without a reference are resident at once
+      mark_row[level] = row_open[level] && !reference_ok && pending[level] == '0
+          && receive_seq[level] == request_seq[level] && receive_row[level] == request_row[level]
+          && resident_seq[level] == request_seq[level] && resident_row[level] == request_row[level];
+    end
+  end
+
+  // one read a cycle, levels in rotation
+  logic [LEVEL_W-1:0] rotate;
+  logic load_request;
+  logic [LEVEL_W-1:0] chosen;
+  logic flight_full;
+  logic [$clog2(BAND_OUTSTANDING+1)-1:0] flight_count;
+
+  assign flight_full = 32'(flight_count) >= BAND_OUTSTANDING;
+
+  always_comb begin
+    load_request = 1'b0;
+    chosen = '0;
+    for (int offset = MAX_LEVELS - 1; offset >= 0; offset--) begin
+      int unsigned level;
+      level = 32'(rotate) + 32'(offset);
+      if (level >= MAX_LEVELS) begin
+        level -= MAX_LEVELS;
+      end
+      if (level < MAX_LEVELS && read_wanted[level]) begin
+        load_request = 1'b1;
+        chosen = LEVEL_W'(level);
+      end
+    end
+    load_request = load_request && !flight_full && (!band_req_valid || band_req_ready);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_req_valid <= 1'b0;
+      rotate <= '0;
+    end else if (frame_abort) begin
+      band_req_valid <= 1'b0;
+    end else begin
+      if (load_request) begin
+        band_req_valid <= 1'b1;
+        rotate <= (32'(chosen) + 1 == MAX_LEVELS) ? '0 : chosen + 1'b1;
+      end else if (band_req_ready) begin
+        band_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_request) begin
+      logic [WIDTH_W-1:0] width;
+      width = WIDTH_W'((32'(cfg.width) + (1 << chosen) - 1) >> chosen);
+      band_req.addr  <= request_addr[chosen];
+      band_req.bytes <= ROW_BYTES_W'(((32'(width) + WORD_PIX - 1) >> PIX_SHIFT) * WORD_BYTES);
+      band_req.level <= chosen;
+      band_req.row   <= Y_W'(request_row[chosen]);
+    end
+  end
+
+  // rows in flight, in request order
+  flight_t flight_in;
+  flight_t flight_head;
+  flight_t unused_flight;
+  logic flight_pop;
+
+  always_comb begin
+    logic [WIDTH_W-1:0] width;
+    width = WIDTH_W'((32'(cfg.width) + (1 << chosen) - 1) >> chosen);
+    flight_in.level = chosen;
+    flight_in.slot = request_slot[chosen];
+    flight_in.row = Y_W'(request_row[chosen]);
+    flight_in.last_word = WORD_IDX_W'(((32'(width) + WORD_PIX - 1) >> PIX_SHIFT) - 1);
+  end
+
+  dof_band_fill #(
+      .DEPTH    (BAND_OUTSTANDING),
+      .payload_t(flight_t)
+  ) u_flight (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (frame_abort),
+      .push     (load_request),
+      .push_data(flight_in),
+      .pop      ({1'b0, flight_pop}),
+      .head     (flight_head),
+      .second   (unused_flight),
+      .count    (flight_count)
+  );
+
+  // beats to store words
+  logic beat_half;
+  logic [WORD_IDX_W-1:0] word_index;
+  logic [BEAT_PIX-1:0][PIX_W-1:0] first_half;
+  logic [BEAT_PIX-1:0][PIX_W-1:0] second_half;
+  logic beat_fire;
+  logic fill_push;
+  fill_t fill_in;
+  fill_t fill_head;
+  fill_t fill_second;
+  logic [$clog2(FILL_DEPTH+1)-1:0] fill_count;
+  logic [1:0] fill_pop;
+
+  always_comb begin
+    for (int pixel = 0; pixel < BEAT_PIX; pixel++) begin
+      second_half[pixel] = band_rsp.data[pixel*16+:PIX_W];
+    end
+  end
+
+  assign band_rsp_ready = flushing || !beat_half || 32'(fill_count) < FILL_DEPTH;
+  assign beat_fire = band_rsp_valid && band_rsp_ready && !flushing;
+  assign fill_push = beat_fire && beat_half;
+  assign flight_pop = fill_push && word_index == flight_head.last_word;
+
+  assign fill_in.level = flight_head.level;
+  assign fill_in.slot = flight_head.slot;
+  assign fill_in.word = word_index;
+  assign fill_in.row_end = word_index == flight_head.last_word;
+  assign fill_in.data = {second_half, first_half};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_half  <= 1'b0;
+      word_index <= '0;
+    end else if (frame_abort || flushing) begin
+      beat_half  <= 1'b0;
+      word_index <= '0;
+    end else if (beat_fire) begin
+      beat_half <= !beat_half;
+      if (beat_half) begin
+        word_index <= fill_in.row_end ? '0 : word_index + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (beat_fire && !beat_half) begin
+      first_half <= second_half;
+    end
+  end
+
+  // fill buffer, written to the store only while the warp reads nothing
+  dof_band_fill #(
+      .DEPTH    (FILL_DEPTH),
+      .payload_t(fill_t)
+  ) u_fill (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (frame_abort),
+      .push     (fill_push),
+      .push_data(fill_in),
+      .pop      (fill_pop),
+      .head     (fill_head),
+      .second   (fill_second),
+      .count    (fill_count)
+  );
+
+  logic [FILL_PORTS-1:0] word_valid;
+  logic [FILL_PORTS-1:0] word_ready;
+  dof_word_req_t [FILL_PORTS-1:0] word_req;
+  logic [FILL_PORTS-1:0][WORD_W-1:0] word_wdata;
+  logic [FILL_PORTS-1:0] unused_rsp_valid;
+  logic [FILL_PORTS-1:0][WORD_W-1:0] unused_rdata;
+  logic fill_free;
+
+  // A second word goes along only when the first does not end a row. The
+  // first port always wins its bank because the window port is idle.
+  assign fill_free = !j_window_valid && !flushing && !frame_abort;
+  assign word_valid[0] = fill_free && fill_count != '0;
+  assign word_valid[1] = fill_free && 32'(fill_count) >= 2 && !fill_head.row_end;
+
+  always_comb begin
+    word_req[0].write = 1'b1;
+    word_req[0].level = fill_head.level;
+    word_req[0].slot = fill_head.slot;
+    word_req[0].word = fill_head.word;
+    word_wdata[0] = fill_head.data;
+    word_req[1].write = 1'b1;
+    word_req[1].level = fill_second.level;
+    word_req[1].slot = fill_second.slot;
+    word_req[1].word = fill_second.word;
+    word_wdata[1] = fill_second.data;
+  end
+
+  assign fill_pop = (word_valid[0] && word_ready[0]) ?
+      2'(1) + 2'(word_valid[1] && word_ready[1]) : 2'(0);
+
+  dof_line_store #(
+      .KIND (STORE_J),
+      .PIX_W(PIX_W),
+      .PORTS(FILL_PORTS)
+  ) u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .window_valid    (j_window_valid),
+      .window_req      (j_window_req),
+      .window_rsp_valid(j_window_rsp_valid),
+      .window_rsp      (j_window_rsp),
+      .word_valid      (word_valid),
+      .word_ready      (word_ready),
+      .word_req        (word_req),
+      .word_wdata      (word_wdata),
+      .word_rsp_valid  (unused_rsp_valid),
+      .word_rdata      (unused_rdata)
+  );
+
+  // row events per level
+  logic [MAX_LEVELS-1:0] received_event;
+  logic [MAX_LEVELS-1:0] resident_event;
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      received_event[level] = mark_row[level] || (flight_pop && 32'(flight_head.level) == level);
+      resident_event[level] = mark_row[level]
+          || (fill_pop != '0 && fill_head.row_end && 32'(fill_head.level) == level)
+          || (fill_pop == 2'd2 && fill_second.row_end && 32'(fill_second.level) == level);
+    end
+  end
+
+  // cursor stepping
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_seq <= '0;
+      request_row <= '0;
+      request_loaded <= '0;
+      receive_seq <= '0;
+      receive_row <= '0;
+      resident_seq <= '0;
+      resident_row <= '0;
+      pending <= '0;
+    end else if (frame_abort) begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        request_seq[level]  <= alloc_seq;
+        receive_seq[level]  <= alloc_seq;
+        resident_seq[level] <= alloc_seq;
+      end
+      request_row <= '0;
+      request_loaded <= '0;
+      receive_row <= '0;
+      resident_row <= '0;
+      pending <= '0;
+    end else begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        logic request_step;
+        request_step = mark_row[level] || (load_request && 32'(chosen) == level);
+
+        if (!request_loaded[level]) begin
+          if (present(request_seq[level])) begin
+            request_loaded[level] <= 1'b1;
+            request_row[level] <= '0;
+          end
+        end else if (request_step) begin
+          request_row[level] <= request_row[level] + 1'b1;
+        end else if (request_row[level] == level_rows(
+                request_seq[level][0], level
+            ) && present(
+                request_seq[level] + 1'b1
+            )) begin
+          request_seq[level] <= request_seq[level] + 1'b1;
+          request_loaded[level] <= 1'b0;
+        end
+
+        if (received_event[level]) begin
+          receive_row[level] <= receive_row[level] + 1'b1;
+        end else if (present(
+                receive_seq[level]
+            ) && receive_row[level] == level_rows(
+                receive_seq[level][0], level
+            ) && present(
+                receive_seq[level] + 1'b1
+            )) begin
+          receive_seq[level] <= receive_seq[level] + 1'b1;
+          receive_row[level] <= '0;
+        end
+
+        if (resident_event[level]) begin
+          resident_row[level] <= resident_row[level] + 1'b1;
+        end else if (present(
+                resident_seq[level]
+            ) && resident_row[level] == level_rows(
+                resident_seq[level][0], level
+            ) && present(
+                resident_seq[level] + 1'b1
+            )) begin
+          resident_seq[level] <= resident_seq[level] + 1'b1;
+          resident_row[level] <= '0;
+        end
+
+        pending[level] <= pending[level] + PENDING_W'(load_request && 32'(chosen) == level)
+            - PENDING_W'(resident_event[level] && !mark_row[level]);
+      end
+    end
+  end
+
+  // read address and slot of the next row
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      if (!request_loaded[level]) begin
+        request_slot[level] <= entry_slot[request_seq[level][0]][level];
+        request_addr[level] <= cfg.pyr_base[!entry[request_seq[level][0]].buffer]
+            + AXI_ADDR_W'(cfg.pyr_level_offset[level]);
+      end else if ((load_request && 32'(chosen) == level) || mark_row[level]) begin
+        request_slot[level] <= (32'(request_slot[level]) + 1 == 32'(ring_depth(
+            level
+        ))) ? '0 : request_slot[level] + 1'b1;
+        request_addr[level] <= request_addr[level] + AXI_ADDR_W'(cfg.pyr_pitch[level]);
+      end
+    end
+  end
+
+  // reported pointers hold while their frame is gone
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      j_resident_ptr <= '0;
+      received_frame <= '0;
+      received_rows <= '0;
+      j_base_slot <= '0;
+      flushing <= 1'b0;
+    end else begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        if (present(resident_seq[level])) begin
+          j_resident_ptr[level] <= entry[resident_seq[level][0]].base[level]
+              + RING_W'(resident_row[level]);
+        end
+        if (present(receive_seq[level])) begin
+          if (receive_row[level] == level_rows(receive_seq[level][0], level)) begin
+            received_frame[level] <= entry[receive_seq[level][0]].frame_number;
+            received_rows[level]  <= '0;
+          end else begin
+            received_frame[level] <= entry[receive_seq[level][0]].frame_number - 1'b1;
+            received_rows[level]  <= RING_W'(receive_row[level]);
+          end
+        end
+      end
+      if (present(retire_seq)) begin
+        j_base_slot <= entry_slot[retire_seq[0]];
+      end
+      if (frame_abort) begin
+        flushing <= 1'b1;
+      end else if (axi_drained) begin
+        flushing <= 1'b0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_request_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || frame_abort)
+      band_req_valid && !band_req_ready |=> band_req_valid && $stable(
+      band_req
+  ))
+  else $error("band read request changed before acceptance");
+
+  a_response_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire |-> flight_count != '0 && band_rsp_tag.level == flight_head.level
+      && band_rsp_tag.row == flight_head.row)
+  else $error("band response for a row not in flight");
+
+  a_response_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_fire |-> band_rsp.last == (beat_half && word_index == flight_head.last_word))
+  else $error("band response last beat off the row end");
+
+  a_fill_free :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid != '0 |-> !j_window_valid)
+  else $error("fill written while the warp reads J");
+
+  a_fill_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!word_valid[0] || word_ready[0]) && (!word_valid[1] || word_ready[1]))
+  else $error("fill word refused in a free cycle");
+
+  a_flight_room :
+  assert property (@(posedge clk) disable iff (!rst_n) load_request |-> !flight_full)
+  else $error("band rows in flight overflow");
+
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_level_check
+    a_read_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        load_request && chosen == LEVEL_W'(level) |-> row_written[level])
+    else $error("band read of a pyramid row not yet written");
+
+    a_row_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (load_request && chosen == LEVEL_W'(level)) || mark_row[level]
+        |-> (RING_W + 1)'(RING_W'(entry[request_seq[level][0]].base[level]
+        + RING_W'(request_row[level]) - j_release_ptr[level])) < (RING_W + 1)'(ring_depth(
+        level
+    )))
+    else $error("row placed in a slot not yet released");
+
+    a_retire_finished :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_done |-> resident_seq[level] != retire_seq
+        || resident_row[level] == level_rows(
+        retire_seq[0], level
+    ))
+    else $error("frame retired before its rows were resident");
+  end
+
+  a_retire_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> entry_valid[retire_seq[0]])
+  else $error("frame retired with none in the band");
+`endif
+
+endmodule
