@@ -1,0 +1,518 @@
+module tb;
+  import dof_pkg::*;
+
+  localparam int unsigned LEVELS = 4;
+  localparam int unsigned MAX_FRAMES = 8;
+  localparam int unsigned MAX_WORDS = 400000;
+  localparam int unsigned WATCHDOG = 4000000;
+  localparam int unsigned LAG = 6;
+  localparam logic [MAX_FRAMES-1:0] REFERENCE = 8'b1111_1010;
+  localparam logic [AXI_ADDR_W-1:0] BUFFER_BASE0 = 40'h00_0010_0000;
+  localparam logic [AXI_ADDR_W-1:0] BUFFER_BASE1 = 40'h00_0080_0000;
+
+  typedef struct {
+    logic [LEVEL_W-1:0] level;
+    logic [Y_W-1:0]     row;
+    int unsigned        buffer;
+    int unsigned        due;
+  } done_event_t;
+
+  typedef struct {
+    dof_read_req_t request;
+    int unsigned   due;
+  } read_t;
+
+  logic clk;
+  logic rst_n;
+  dof_cfg_t cfg;
+
+  logic frame_valid;
+  logic frame_ready;
+  dof_frame_t frame;
+  dof_ring_ptr_t frame_base;
+  logic [HEIGHT_W-1:0] frame_rows;
+  logic frame_done;
+  dof_ring_ptr_t j_release_ptr;
+  dof_ring_ptr_t j_resident_ptr;
+  logic [MAX_LEVELS-1:0][SLOT_W-1:0] j_base_slot;
+  logic [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] received_frame;
+  dof_ring_ptr_t received_rows;
+  logic pyr_start;
+  logic [FRAME_CNT_W-1:0] pyr_frame;
+  logic pyr_done_valid;
+  dof_row_done_t pyr_done;
+  logic band_req_valid;
+  logic band_req_ready;
+  dof_read_req_t band_req;
+  logic band_rsp_valid;
+  logic band_rsp_ready;
+  dof_read_rsp_t band_rsp;
+  dof_row_done_t band_rsp_tag;
+  logic j_window_valid;
+  dof_window_req_t j_window_req;
+  logic j_window_rsp_valid;
+  logic [WIN_READ_ROWS-1:0][READ_LANES-1:0][PIX_W-1:0] j_window_rsp;
+
+  dof_band dut (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg               (cfg),
+      .frame_valid       (frame_valid),
+      .frame_ready       (frame_ready),
+      .frame             (frame),
+      .frame_base        (frame_base),
+      .frame_rows        (frame_rows),
+      .frame_done        (frame_done),
+      .frame_abort       (1'b0),
+      .axi_drained       (1'b1),
+      .j_release_ptr     (j_release_ptr),
+      .j_resident_ptr    (j_resident_ptr),
+      .j_base_slot       (j_base_slot),
+      .received_frame    (received_frame),
+      .received_rows     (received_rows),
+      .pyr_start         (pyr_start),
+      .pyr_frame         (pyr_frame),
+      .pyr_done_valid    (pyr_done_valid),
+      .pyr_done          (pyr_done),
+      .band_req_valid    (band_req_valid),
+      .band_req_ready    (band_req_ready),
+      .band_req          (band_req),
+      .band_rsp_valid    (band_rsp_valid),
+      .band_rsp_ready    (band_rsp_ready),
+      .band_rsp          (band_rsp),
+      .band_rsp_tag      (band_rsp_tag),
+      .j_window_valid    (j_window_valid),
+      .j_window_req      (j_window_req),
+      .j_window_rsp_valid(j_window_rsp_valid),
+      .j_window_rsp      (j_window_rsp)
+  );
+
+  // model pyramids and the memory behind the read client
+  logic [31:0] pyramid_words[MAX_WORDS];
+  int unsigned frames;
+  int unsigned width;
+  int unsigned height;
+  int unsigned frame_offset[MAX_FRAMES];
+  int unsigned level_offset[LEVELS];
+  logic [15:0] memory[logic [AXI_ADDR_W-1:0]];
+  int row_owner[2][LEVELS][$];
+  bit row_done_flag[2][LEVELS][$];
+  done_event_t done_queue[$];
+  read_t read_queue[$];
+  int unsigned cycle;
+  int unsigned errors;
+  int unsigned reads;
+  int unsigned rows_checked;
+  int unsigned prefilled;
+  int back_frame;
+  int front_frame;
+  bit check_pending;
+  dof_window_req_t check_req;
+  int unsigned seed;
+
+  function automatic int unsigned level_size(int unsigned size, int unsigned level);
+    return (size + (1 << level) - 1) >> level;
+  endfunction
+
+  function automatic int unsigned pitch(int unsigned level);
+    return (level_size(width, level) * 2 + 63) / 64 * 64;
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] row_addr(int unsigned buffer, int unsigned level,
+                                                     int unsigned row);
+    return ((buffer != 0) ? BUFFER_BASE1 : BUFFER_BASE0) + AXI_ADDR_W'(level_offset[level])
+        + AXI_ADDR_W'(row * pitch(level));
+  endfunction
+
+  function automatic int unsigned pixel(int unsigned frame_number, int unsigned level,
+                                        int unsigned row, int unsigned column);
+    return pyramid_words[
+        frame_offset[frame_number]+level_offset_pixels(level)+row*level_size(width, level)+column];
+  endfunction
+
+  function automatic int unsigned level_offset_pixels(int unsigned level);
+    int unsigned offset;
+    offset = 0;
+    for (int unsigned index = 0; index < level; index++) begin
+      offset += level_size(width, index) * level_size(height, index);
+    end
+    return offset;
+  endfunction
+
+  function automatic int unsigned base_of(int unsigned frame_number, int unsigned level);
+    return (frame_number * ((level_size(height, level) + 7) / 8 * 8)) % (1 << RING_W);
+  endfunction
+
+  function automatic bit received_ok(int unsigned level, int pyramid, int unsigned row);
+    logic signed [FRAME_CNT_W-1:0] ahead;
+    ahead = received_frame[level] - FRAME_CNT_W'(pyramid);
+    return ahead > 0 || (ahead == 0 && received_rows[level] > RING_W'(row));
+  endfunction
+
+  task automatic fail(string message);
+    errors++;
+    if (errors < 20) $error("%s", message);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // front end: pyramid rows after the first interlock, row-done events later
+  task automatic write_pyramid(int unsigned frame_number);
+    int unsigned buffer;
+    int unsigned next_row[LEVELS];
+    buffer = frame_number % 2;
+    wait (back_frame + 1 >= int'(frame_number));
+    @(negedge clk);
+    pyr_start   = 1'b1;
+    pyr_frame   = FRAME_CNT_W'(frame_number);
+    front_frame = frame_number;
+    @(negedge clk);
+    pyr_start = 1'b0;
+    next_row  = '{default: 0};
+    for (int unsigned row0 = 0; row0 < height; row0++) begin
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        while (next_row[level] < level_size(
+            height, level
+        ) && ((next_row[level] << level) <= row0 || row0 == height - 1)) begin
+          int unsigned row;
+          row = next_row[level];
+          if (frame_number >= 2) begin
+            while (!received_ok(level, int'(frame_number) - 2, row)) @(negedge clk);
+          end
+          for (int unsigned column = 0; column < pitch(level) / 2; column++) begin
+            logic [15:0] value;
+            value = 16'($urandom());
+            if (column < level_size(width, level)) begin
+              value[11:0] = 12'(pixel(frame_number, level, row, column));
+            end
+            memory[row_addr(buffer, level, row)+2*column] = value;
+          end
+          row_owner[buffer][level][row] = frame_number;
+          row_done_flag[buffer][level][row] = 1'b0;
+          done_queue.push_back('{level: LEVEL_W'(level), row: Y_W'(row), buffer: buffer,
+                               due: cycle + $urandom_range(60, 2)});
+          next_row[level]++;
+        end
+      end
+      repeat ($urandom_range(12, 1)) @(negedge clk);
+    end
+  endtask
+
+  initial begin
+    front_frame = -1;
+    @(posedge rst_n);
+    for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
+      write_pyramid(frame_number);
+    end
+  end
+
+  // row-done events in write order
+  always @(negedge clk) begin
+    pyr_done_valid <= 1'b0;
+    if (rst_n && done_queue.size() != 0 && done_queue[0].due <= cycle) begin
+      done_event_t item;
+      item = done_queue.pop_front();
+      row_done_flag[item.buffer][item.level][item.row] = 1'b1;
+      pyr_done_valid <= 1'b1;
+      pyr_done <= '{level: item.level, row: item.row};
+    end
+  end
+
+  // read client: in order, random latency and gaps
+  int unsigned beat_index;
+  bit request_taken;
+  bit beat_taken;
+  dof_read_req_t taken_request;
+
+  always @(posedge clk) begin
+    request_taken = band_req_valid && band_req_ready;
+    taken_request = band_req;
+    beat_taken = band_rsp_valid && band_rsp_ready;
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      band_req_ready <= 1'b0;
+      band_rsp_valid <= 1'b0;
+      beat_index = 0;
+    end else begin
+      if (request_taken) begin
+        int unsigned buffer;
+        int unsigned level;
+        int unsigned row;
+        level = taken_request.level;
+        row = taken_request.row;
+        buffer = (taken_request.addr >= BUFFER_BASE1) ? 1 : 0;
+        reads++;
+        if (taken_request.addr != row_addr(buffer, level, row))
+          fail($sformatf("read of level %0d row %0d at %h", level, row, taken_request.addr));
+        if (row >= row_done_flag[buffer][level].size() || !row_done_flag[buffer][level][row])
+          fail($sformatf("level %0d row %0d read before its write completed", level, row));
+        read_queue.push_back('{request: taken_request, due: cycle + $urandom_range(150, 8)});
+      end
+      band_req_ready <= $urandom_range(9) < 7;
+
+      if (beat_taken) begin
+        beat_index++;
+        if (band_rsp.last) begin
+          beat_index = 0;
+          void'(read_queue.pop_front());
+        end
+      end
+      if (band_rsp_valid && !beat_taken) begin
+        band_rsp_valid <= 1'b1;
+      end else if (read_queue.size() != 0 && read_queue[0].due <= cycle && $urandom_range(
+              9
+          ) < 8) begin
+        int unsigned beats;
+        beats = read_queue[0].request.bytes / BEAT_BYTES;
+        for (int unsigned half = 0; half < AXI_DATA_W / 16; half++) begin
+          logic [AXI_ADDR_W-1:0] address;
+          address = read_queue[0].request.addr + AXI_ADDR_W'(beat_index * BEAT_BYTES + 2 * half);
+          band_rsp.data[half*16+:16] <= memory.exists(address) ? memory[address] : 16'($urandom());
+        end
+        band_rsp.last  <= beat_index == beats - 1;
+        band_rsp_tag   <= '{level: read_queue[0].request.level, row: read_queue[0].request.row};
+        band_rsp_valid <= 1'b1;
+      end else begin
+        band_rsp_valid <= 1'b0;
+      end
+    end
+  end
+
+  // window port: row checks first, otherwise random reads that keep fills waiting
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      j_window_valid <= 1'b0;
+    end else if (check_pending) begin
+      j_window_valid <= 1'b1;
+      j_window_req   <= check_req;
+      check_pending = 1'b0;
+    end else begin
+      dof_window_req_t request;
+      int unsigned level;
+      level = $urandom_range(LEVELS - 1);
+      request.level = LEVEL_W'(level);
+      for (int unsigned row = 0; row < WIN_READ_ROWS; row++) begin
+        request.slot[row] = SLOT_W'(($urandom_range(store_rows(STORE_J, level) / 8 - 1) * 8) + row);
+      end
+      request.x = SX_W'($urandom_range(level_size(width, level) - 1));
+      request.width = WIDTH_W'(level_size(width, level));
+      j_window_valid <= $urandom_range(9) < 4;
+      j_window_req   <= request;
+    end
+  end
+
+  task automatic check_row(int unsigned frame_number, int unsigned level, int unsigned row);
+    int unsigned slot;
+    int unsigned w;
+    w = level_size(width, level);
+    slot = (base_of(frame_number, level) % store_rows(STORE_J, level) + row) %
+        store_rows(STORE_J, level);
+    for (int unsigned x = 0; x < w; x += READ_LANES) begin
+      check_req.level = LEVEL_W'(level);
+      for (int unsigned index = 0; index < WIN_READ_ROWS; index++) begin
+        check_req.slot[index] = SLOT_W'(slot);
+      end
+      check_req.x = SX_W'(x);
+      check_req.width = WIDTH_W'(w);
+      check_pending = 1'b1;
+      wait (!check_pending);
+      @(posedge clk);
+      @(posedge clk);
+      @(posedge clk);
+      #0.25;
+      if (!j_window_rsp_valid) fail("window response missing");
+      for (int unsigned index = 0; index < WIN_READ_ROWS; index++) begin
+        for (int unsigned lane = 0; lane < READ_LANES; lane++) begin
+          int unsigned column;
+          column = (x + lane < w) ? x + lane : w - 1;
+          if (j_window_rsp[index][lane] !== PIX_W'(pixel(
+                  frame_number - 1, level, row, column
+              ))) begin
+            fail($sformatf(
+                 "frame %0d level %0d row %0d column %0d: store %h, pyramid %h",
+                 frame_number,
+                 level,
+                 row,
+                 column,
+                 j_window_rsp[index][lane],
+                 pixel(
+                     frame_number - 1, level, row, column
+                 )
+                 ));
+          end
+        end
+      end
+    end
+    rows_checked++;
+  endtask
+
+  // back end: frames in order, rows checked once resident, then released
+  task automatic run_frame(int unsigned frame_number);
+    int unsigned next_row [LEVELS];
+    int unsigned finished;
+    // the base slot of a frame is ready once the band has taken it as its oldest
+    while (!(dut.present(
+        dut.retire_seq
+    ) && dut.entry[dut.retire_seq[0]].frame_number == FRAME_CNT_W'(frame_number))) begin
+      @(posedge clk);
+    end
+    repeat (2) @(posedge clk);
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      int unsigned resident;
+      if (32'(j_base_slot[level]) != base_of(frame_number, level) % store_rows(STORE_J, level))
+        fail($sformatf("frame %0d level %0d base slot %0d", frame_number, level, j_base_slot[level]
+             ));
+      resident = RING_W'(j_resident_ptr[level] - RING_W'(base_of(frame_number, level)));
+      if (resident < (1 << (RING_W - 1))) prefilled += resident;
+    end
+    next_row = '{default: 0};
+    finished = 0;
+    while (finished < LEVELS) begin
+      finished = 0;
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        int unsigned row;
+        int unsigned resident;
+        row = next_row[level];
+        if (row == level_size(height, level)) begin
+          finished++;
+          continue;
+        end
+        resident = RING_W'(j_resident_ptr[level] - RING_W'(base_of(frame_number, level)));
+        if (resident > row && resident < (1 << (RING_W - 1))) begin
+          if (REFERENCE[frame_number]) check_row(frame_number, level, row);
+          next_row[level]++;
+          if (row + 1 > LAG) begin
+            @(negedge clk);
+            j_release_ptr[level] = RING_W'(base_of(frame_number, level) + row + 1 - LAG);
+          end
+        end
+      end
+      repeat ($urandom_range(6)) @(negedge clk);
+    end
+
+    @(negedge clk);
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      j_release_ptr[level] = RING_W'(base_of(frame_number + 1, level));
+    end
+    frame_done = 1'b1;
+    @(negedge clk);
+    frame_done = 1'b0;
+  endtask
+
+  // frame descriptors, one frame ahead of the back end
+  initial begin
+    frame_valid = 1'b0;
+    @(posedge rst_n);
+    for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
+      wait (back_frame + 1 >= int'(frame_number));
+      @(negedge clk);
+      frame_valid = 1'b1;
+      frame.frame = FRAME_CNT_W'(frame_number);
+      frame.buffer = frame_number[0];
+      frame.reference_ok = REFERENCE[frame_number];
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        frame_base[level] = RING_W'(base_of(frame_number, level));
+      end
+      frame_rows = HEIGHT_W'(height);
+      @(posedge clk);
+      while (!frame_ready) @(posedge clk);
+      #0.5 frame_valid = 1'b0;
+    end
+  end
+
+  initial begin
+    int unsigned expected_reads;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    $readmemh("dv/tests/cases/band/pyramids.hex", pyramid_words);
+    frames = pyramid_words[0];
+    width  = pyramid_words[1];
+    height = pyramid_words[2];
+    if ($isunknown(pyramid_words[0]) || frames == 0 || frames > MAX_FRAMES) begin
+      $error("no band vectors");
+      $finish;
+    end
+    for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
+      frame_offset[frame_number] = 3 + frame_number * level_offset_pixels(LEVELS);
+    end
+    level_offset[0] = 0;
+    for (int unsigned level = 1; level < LEVELS; level++) begin
+      level_offset[level] = level_offset[level-1] +
+          level_size(height, level - 1) * pitch(level - 1);
+    end
+    for (int unsigned buffer = 0; buffer < 2; buffer++) begin
+      for (int unsigned level = 0; level < LEVELS; level++) begin
+        for (int unsigned row = 0; row < level_size(height, level); row++) begin
+          row_owner[buffer][level].push_back(-1);
+          row_done_flag[buffer][level].push_back(1'b0);
+        end
+      end
+    end
+
+    cfg = '0;
+    cfg.width = WIDTH_W'(width);
+    cfg.height = HEIGHT_W'(height);
+    cfg.levels = LEVELS_W'(LEVELS);
+    cfg.pyr_base[0] = BUFFER_BASE0;
+    cfg.pyr_base[1] = BUFFER_BASE1;
+    for (int unsigned level = 0; level < LEVELS; level++) begin
+      cfg.pyr_level_offset[level] = OFFSET_W'(level_offset[level]);
+      cfg.pyr_pitch[level] = PITCH_W'(pitch(level));
+    end
+    errors = 0;
+    reads = 0;
+    rows_checked = 0;
+    prefilled = 0;
+    cycle = 0;
+    back_frame = -1;
+    check_pending = 1'b0;
+    frame_done = 1'b0;
+    j_release_ptr = '0;
+    pyr_start = 1'b0;
+    pyr_frame = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+
+    for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
+      back_frame = frame_number;
+      run_frame(frame_number);
+    end
+    repeat (20) @(posedge clk);
+
+    expected_reads = 0;
+    for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
+      if (REFERENCE[frame_number]) begin
+        for (int unsigned level = 0; level < LEVELS; level++) begin
+          expected_reads += level_size(height, level);
+        end
+      end
+    end
+    if (reads != expected_reads)
+      fail($sformatf("%0d row reads, expected %0d", reads, expected_reads));
+    $display(
+        "band test: %0d frames, %0d rows checked, %0d row reads, %0d rows prefilled, %0d errors",
+        frames, rows_checked, reads, prefilled, errors);
+    if (prefilled == 0) fail("no row of a next frame was filled ahead of its start");
+    if (errors == 0) $display("band test passed");
+    else $error("band test failed");
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG) @(posedge clk);
+    $display("back frame %0d, front frame %0d, resident %p, release %p, received %p / %p",
+             back_frame, front_frame, j_resident_ptr, j_release_ptr, received_frame, received_rows);
+    $display("reads queued %0d, row-done events queued %0d", read_queue.size(), done_queue.size());
+    $error("watchdog expired");
+    $finish;
+  end
+
+endmodule
