@@ -1,2 +1,24 @@
 rtl/dof_pkg.sv
 -f rtl/common.f
+rtl/dof_axi_split.sv
+rtl/dof_axi_write.sv
+rtl/dof_axi_read.sv
+rtl/dof_axi.sv
+rtl/dof_csr.sv
+rtl/dof_grad_pkg.sv
+rtl/dof_grad_stream.sv
+rtl/dof_grad_fetch.sv
+rtl/dof_grad_column.sv
+rtl/dof_grad_running.sv
+rtl/dof_grad_conf.sv
+rtl/dof_grad.sv
+rtl/dof_solve_divider.sv
+rtl/dof_solve_gside.sv
+rtl/dof_solve_bside.sv
+rtl/dof_solve.sv
+rtl/dof_band_fill.sv
+rtl/dof_band_written.sv
+rtl/dof_band.sv
+rtl/dof_warp_bilinear.sv
+rtl/dof_warp_tree.sv
+rtl/dof_warp.sv
