@@ -1,0 +1,449 @@
+module dof_ingest
+  import dof_pkg::*;
+#(
+    parameter int unsigned LINE_DEPTH = MAX_WIDTH
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input dof_cmd_t cmd,
+    input logic     drain,
+
+    input  logic            s_axis_tvalid,
+    output logic            s_axis_tready,
+    input  logic [IN_W-1:0] s_axis_tdata,
+    input  logic            s_axis_tuser,
+    input  logic            s_axis_tlast,
+
+    output logic     frame_start,
+    input  logic     frame_accept,
+    input  logic     frame_reject,
+    input  dof_cfg_t cfg_front,
+
+    output logic          source_req_valid,
+    input  logic          source_req_ready,
+    output dof_read_req_t source_req,
+    input  logic          source_rsp_valid,
+    output logic          source_rsp_ready,
+    input  dof_read_rsp_t source_rsp,
+
+    output logic       pixel_valid,
+    input  logic       pixel_ready,
+    output dof_pixel_t pixel,
+
+    output logic                              frame_end,
+    output dof_outcome_e                      frame_outcome,
+    output logic               [HEIGHT_W-1:0] frame_rows,
+    output dof_stream_events_t                events
+);
+
+  typedef struct packed {
+    logic [IN_W-1:0] data;
+    logic            user;
+    logic            last;
+  } beat_t;
+
+  typedef enum logic [2:0] {
+    SEEK,
+    DROP,
+    START,
+    ACTIVE,
+    PAD,
+    MARK,
+    TAIL
+  } state_e;
+
+  localparam int unsigned LINE_COUNT_W = $clog2(LINE_DEPTH + 1);
+
+  state_e                        state;
+  logic                          stream_open;
+  logic                          overrun;
+  logic                          row_open;
+  logic                          truncating;
+  logic                          aborting;
+  logic       [     WIDTH_W-1:0] x;
+  logic       [    HEIGHT_W-1:0] y;
+  logic       [     WIDTH_W-1:0] width;
+  logic       [    HEIGHT_W-1:0] height;
+  logic                          input_12bit;
+  logic       [       PIX_W-1:0] pad_pixel;
+
+  beat_t                         in_beat;
+  beat_t                         head;
+  logic                          head_valid;
+  logic                          head_pop;
+  logic                          line_in_ready;
+  logic       [LINE_COUNT_W-1:0] line_count;
+
+  logic                          stage_ready;
+  logic                          emit;
+  dof_pixel_t                    emit_pixel;
+  logic                          abort_request;
+  logic                          start_allowed;
+  logic                          head_start;
+  logic                          start_late;
+  logic                          start_early;
+  logic                          early_wait;
+  logic                          early_answered;
+  logic                          early_accept;
+  logic                          answer;
+  logic                          answer_accept;
+  logic       [     WIDTH_W-1:0] early_width;
+  logic       [    HEIGHT_W-1:0] early_height;
+  logic                          early_12bit;
+  logic       [       PIX_W-1:0] head_pixel;
+  logic                          last_column;
+  logic                          last_row;
+  logic                          idle;
+
+  // stream side
+  assign in_beat.data  = s_axis_tdata;
+  assign in_beat.user  = s_axis_tuser;
+  assign in_beat.last  = s_axis_tlast;
+  assign s_axis_tready = stream_open && line_in_ready;
+
+  dof_fifo #(
+      .DEPTH    (LINE_DEPTH),
+      .payload_t(beat_t)
+  ) u_line (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (s_axis_tvalid && stream_open),
+      .in_ready (line_in_ready),
+      .in_data  (in_beat),
+      .out_valid(head_valid),
+      .out_ready(head_pop),
+      .out_data (head),
+      .count    (line_count)
+  );
+
+  // The port opens one cycle after reset and only while the front end is idle
+  // in stream mode, so a source switch never cuts a frame in half.
+  assign idle = (state == SEEK || state == DROP || state == TAIL) && !head_valid
+      && line_count == '0;
+
+  // A start beat that finds the front end idle is started as it is accepted,
+  // so the configuration is taken in that cycle. Otherwise it is started when
+  // it reaches the head of the line buffer.
+  assign start_early = s_axis_tvalid && s_axis_tready && s_axis_tuser && start_allowed && idle
+      && !early_wait && !early_answered;
+  assign frame_start = start_early || start_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      early_wait     <= 1'b0;
+      early_answered <= 1'b0;
+      early_accept   <= 1'b0;
+      early_width    <= '0;
+      early_height   <= '0;
+      early_12bit    <= 1'b0;
+    end else begin
+      if ((start_early || early_wait) && (frame_accept || frame_reject)) begin
+        early_wait     <= 1'b0;
+        early_answered <= 1'b1;
+        early_accept   <= frame_accept;
+        early_width    <= cfg_front.width;
+        early_height   <= cfg_front.height;
+        early_12bit    <= cfg_front.input_12bit;
+      end else if (start_early) begin
+        early_wait <= 1'b1;
+      end
+      if (state == START && answer) begin
+        early_answered <= 1'b0;
+      end
+    end
+  end
+
+  assign answer = early_answered || (!early_wait && (frame_accept || frame_reject));
+  assign answer_accept = early_answered ? early_accept : frame_accept;
+
+  assign head_start = head.user && (start_allowed || early_wait || early_answered);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_open <= 1'b0;
+    end else if (idle) begin
+      stream_open <= !cmd.source_memory;
+    end
+  end
+
+  // memory source reads
+  // Memory-source mode is not built yet, so the source-read client stays idle
+  // and its inputs, the start command and most configuration fields are unused.
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_inputs;
+  // verilator lint_on UNUSEDSIGNAL
+  assign unused_inputs = ^{source_req_ready, source_rsp_valid, source_rsp, cmd.start, cfg_front};
+  assign source_req_valid = 1'b0;
+  assign source_req = '0;
+  assign source_rsp_ready = 1'b0;
+
+  // normalization
+  assign head_pixel = input_12bit ? head.data[PIX_W-1:0] : {head.data[7:0], 4'b0000};
+  assign last_column = x == width - WIDTH_W'(1);
+  assign last_row = y == height - HEIGHT_W'(1);
+  assign abort_request = cmd.abort_frame || drain;
+  assign start_allowed = cmd.enable && !drain;
+
+  assign stage_ready = !pixel_valid || pixel_ready;
+
+  // beat processing
+  always_comb begin
+    emit = 1'b0;
+    emit_pixel = '0;
+    head_pop = 1'b0;
+    case (state)
+      SEEK, DROP, TAIL: begin
+        head_pop = head_valid && !head_start;
+      end
+      START: begin
+        head_pop = head_valid && answer && !answer_accept;
+      end
+      ACTIVE: begin
+        if (head_valid && stage_ready && !abort_request) begin
+          if (head.user && (x != '0 || y != '0)) begin
+            head_pop = 1'b0;
+          end else if (overrun) begin
+            head_pop = 1'b1;
+          end else begin
+            head_pop = 1'b1;
+            emit = 1'b1;
+            emit_pixel.pixel = head_pixel;
+            emit_pixel.first = head.user;
+            emit_pixel.line_end = last_column;
+            emit_pixel.frame_end = last_column && last_row;
+          end
+        end
+      end
+      PAD: begin
+        if (stage_ready) begin
+          emit = 1'b1;
+          emit_pixel.pixel = pad_pixel;
+          emit_pixel.line_end = last_column;
+          emit_pixel.frame_end = last_column && (truncating || last_row);
+          emit_pixel.truncated = last_column && truncating;
+        end
+      end
+      MARK: begin
+        if (stage_ready) begin
+          emit = 1'b1;
+          emit_pixel.frame_end = 1'b1;
+          emit_pixel.truncated = 1'b1;
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  // state
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state       <= SEEK;
+      start_late  <= 1'b0;
+      overrun     <= 1'b0;
+      row_open    <= 1'b0;
+      truncating  <= 1'b0;
+      aborting    <= 1'b0;
+      x           <= '0;
+      y           <= '0;
+      width       <= WIDTH_W'(1);
+      height      <= HEIGHT_W'(1);
+      input_12bit <= 1'b1;
+      pad_pixel   <= '0;
+    end else begin
+      start_late <= 1'b0;
+      case (state)
+        SEEK, DROP: begin
+          if (head_valid && head_start) begin
+            state      <= START;
+            start_late <= !early_wait && !early_answered;
+          end
+        end
+
+        TAIL: begin
+          if (head_valid && head_start) begin
+            state      <= START;
+            start_late <= !early_wait && !early_answered;
+            overrun    <= 1'b0;
+            row_open   <= 1'b0;
+          end else if (head_pop) begin
+            if (overrun) begin
+              overrun <= !head.last;
+            end else begin
+              row_open <= !head.last;
+            end
+          end
+          if (abort_request) begin
+            state <= DROP;
+          end
+        end
+
+        START: begin
+          if (answer && answer_accept) begin
+            state       <= abort_request ? DROP : ACTIVE;
+            width       <= early_answered ? early_width : cfg_front.width;
+            height      <= early_answered ? early_height : cfg_front.height;
+            input_12bit <= early_answered ? early_12bit : cfg_front.input_12bit;
+            x           <= '0;
+            y           <= '0;
+            overrun     <= 1'b0;
+            truncating  <= 1'b0;
+            aborting    <= 1'b0;
+          end else if (answer) begin
+            state <= DROP;
+          end
+        end
+
+        ACTIVE: begin
+          if (abort_request) begin
+            aborting   <= 1'b1;
+            truncating <= 1'b1;
+            state      <= (x == '0) ? MARK : PAD;
+          end else if (head_valid && stage_ready) begin
+            if (head.user && (x != '0 || y != '0)) begin
+              truncating <= 1'b1;
+              state      <= (x == '0) ? MARK : PAD;
+            end else if (overrun) begin
+              overrun <= !head.last;
+            end else begin
+              pad_pixel <= head_pixel;
+              if (last_column) begin
+                x       <= '0;
+                y       <= y + HEIGHT_W'(1);
+                overrun <= !head.last;
+                if (last_row) begin
+                  state    <= TAIL;
+                  row_open <= 1'b0;
+                end
+              end else begin
+                x <= x + WIDTH_W'(1);
+                if (head.last) begin
+                  state <= PAD;
+                end
+              end
+            end
+          end
+        end
+
+        PAD: begin
+          if (stage_ready) begin
+            if (last_column) begin
+              x <= '0;
+              y <= y + HEIGHT_W'(1);
+              if (truncating) begin
+                state <= aborting ? DROP : START;
+                start_late <= !aborting;
+              end else if (last_row) begin
+                state    <= TAIL;
+                row_open <= 1'b0;
+              end else begin
+                state <= ACTIVE;
+              end
+            end else begin
+              x <= x + WIDTH_W'(1);
+            end
+          end
+        end
+
+        MARK: begin
+          if (stage_ready) begin
+            state <= aborting ? DROP : START;
+            start_late <= !aborting;
+          end
+        end
+
+        default: state <= SEEK;
+      endcase
+    end
+  end
+
+  // output register
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pixel_valid <= 1'b0;
+      pixel       <= '0;
+    end else if (stage_ready) begin
+      pixel_valid <= emit;
+      if (emit) begin
+        pixel <= emit_pixel;
+      end
+    end
+  end
+
+  // frame and stream events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_end     <= 1'b0;
+      frame_outcome <= OUTCOME_NONE;
+      frame_rows    <= '0;
+      events        <= '0;
+    end else begin
+      frame_end <= emit && emit_pixel.frame_end;
+      if (emit && emit_pixel.frame_end) begin
+        frame_outcome <= aborting ? OUTCOME_ABORTED :
+            emit_pixel.truncated ? OUTCOME_TRUNCATED : OUTCOME_COMPLETE;
+        frame_rows <= emit_pixel.line_end ? y + HEIGHT_W'(1) : y;
+      end
+      events <= '0;
+      events.short_line <= state == ACTIVE && head_valid && stage_ready && !abort_request
+          && !head.user && !overrun && head.last && !last_column;
+      events.long_line <= state == ACTIVE && head_valid && stage_ready && !abort_request
+          && !head.user && !overrun && last_column && !head.last;
+      events.truncated <= state == ACTIVE && head_valid && stage_ready && !abort_request
+          && head.user && (x != '0 || y != '0);
+      events.extra_rows <= cmd.enable && state == TAIL && head_pop && !overrun && !row_open
+          && !head.user;
+      events.early_pixels <= cmd.enable && ((state == SEEK || state == DROP) && head_pop
+          || state == START && head_pop);
+      events.invalid_config <= frame_reject && !frame_accept;
+    end
+  end
+
+`ifndef SYNTHESIS
+
+  // stream port closed in reset
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
+  else $error("tready high in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pixel_valid && !pixel_ready |=> pixel_valid && $stable(
+      pixel
+  ))
+  else $error("pixel dropped or changed before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |=> !frame_start)
+  else $error("frame start longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(start_early && start_late))
+  else $error("two frame starts in one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n) early_wait || early_answered |-> !start_late)
+  else $error("frame start repeated for a started beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !(frame_accept && frame_reject))
+  else $error("frame accepted and rejected at once");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (frame_accept || frame_reject) |-> state == START && !early_answered || start_early
+      || early_wait)
+  else $error("frame answer without a frame start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pixel_valid && pixel.line_end |-> !pixel.first || width == WIDTH_W'(1))
+  else $error("line end on a first pixel of a wide frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pixel_valid && pixel.frame_end && !pixel.line_end |-> pixel.truncated)
+  else $error("end marker without truncation");
+
+  assert property (@(posedge clk) disable iff (!rst_n) x < width)
+  else $error("column beyond the frame width");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state == ACTIVE || state == PAD |-> y < height)
+  else $error("row beyond the frame height");
+
+  assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid)
+  else $error("line buffer popped while empty");
+`endif
+
+endmodule
