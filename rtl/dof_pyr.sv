@@ -1,0 +1,728 @@
+module dof_pyr
+  import dof_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // only the geometry and the pyramid layout are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input dof_cfg_t   cfg,
+    input dof_frame_t frame_info,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic       pixel_valid,
+    output logic       pixel_ready,
+    input  dof_pixel_t pixel,
+
+    input  dof_ring_ptr_t release_ptr,
+    output dof_ring_ptr_t write_ptr,
+    output dof_ring_ptr_t done_ptr,
+    output dof_ring_ptr_t written_ptr,
+
+    output logic                            frame_base_valid,
+    output dof_ring_ptr_t                   frame_base,
+    output logic          [FRAME_CNT_W-1:0] frame_base_frame,
+
+    input logic [FRAME_CNT_W-1:0]        interlock_frame,
+    input logic [ MAX_LEVELS-1:0][Y_W:0] interlock_rows,
+
+    output logic           row_write_valid,
+    input  logic           row_write_ready,
+    output dof_row_write_t row_write,
+    output logic           beat_valid,
+    input  logic           beat_ready,
+    output dof_beat_t      beat,
+    input  logic           row_done_valid,
+    input  dof_row_done_t  row_done,
+
+    input  logic                                                           window_valid,
+    input  dof_window_req_t                                                window_req,
+    output logic                                                           window_rsp_valid,
+    output logic            [WIN_READ_ROWS-1:0][READ_LANES-1:0][PIX_W-1:0] window_rsp,
+
+    input  logic                               grad_word_valid,
+    output logic                               grad_word_ready,
+    input  dof_word_req_t                      grad_word_req,
+    output logic                               grad_word_rsp_valid,
+    output logic          [WORD_PIX*PIX_W-1:0] grad_word_rdata
+);
+
+  localparam int unsigned FRAMES = 2;
+  localparam int unsigned SEQ_W = 2;
+  localparam int unsigned ENTRY_W = 1;
+  localparam int unsigned PORTS = 4;
+  localparam int unsigned PORT_WRITE = 0;
+  localparam int unsigned PORT_FILTER = 1;
+  localparam int unsigned PORT_GRAD = 2;
+  localparam int unsigned PORT_PYRAMID = 3;
+  localparam int unsigned WORD_W = WORD_PIX * PIX_W;
+  localparam int unsigned LANE_W = $clog2(WORD_PIX);
+  localparam int unsigned TAPS = 5;
+
+  typedef logic [SLOT_W-1:0] slot_t;
+  typedef logic [RING_W-1:0] count_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]     slot;
+    logic [RING_W-1:0]     count;
+    logic [WORD_IDX_W-1:0] word;
+    logic                  last;
+    logic [WORD_W-1:0]     data;
+  } store_word_t;
+
+  function automatic slot_t depth_of(int unsigned level);
+    return slot_t'(store_rows(STORE_I, level) - 1);
+  endfunction
+
+  function automatic slot_t next_slot(slot_t slot, int unsigned level);
+    return (slot == depth_of(level)) ? '0 : slot + slot_t'(1);
+  endfunction
+
+  // frames start on a multiple of eight, which every ring depth is
+  function automatic slot_t round_slot(slot_t slot, int unsigned level);
+    logic [SLOT_W:0] rounded;
+    rounded = ({1'b0, slot} + (SLOT_W + 1)'(7)) & ~(SLOT_W + 1)'(7);
+    return (rounded == (SLOT_W + 1)'(store_rows(STORE_I, level))) ? '0 : slot_t'(rounded);
+  endfunction
+
+  function automatic count_t round_count(count_t count);
+    return (count + count_t'(7)) & ~count_t'(7);
+  endfunction
+
+  function automatic logic ahead(logic [SEQ_W-1:0] later, logic [SEQ_W-1:0] earlier);
+    logic [SEQ_W-1:0] distance;
+    distance = later - earlier;
+    return distance == SEQ_W'(1) || distance == SEQ_W'(2);
+  endfunction
+
+  function automatic logic ring_free(count_t count, count_t released, int unsigned level);
+    count_t distance;
+    distance = count - released;
+    return {1'b0, distance} < (RING_W + 1)'(store_rows(STORE_I, level));
+  endfunction
+
+  function automatic count_t ring_min(count_t first, count_t second);
+    count_t distance;
+    distance = first - second;
+    return distance[RING_W-1] ? first : second;
+  endfunction
+
+  // Two frames can be in flight with every level running on its own. Each level
+  // producer and pyramid writer follows the frames by a two-bit sequence
+  // number, and an entry is freed once all of them have moved past it.
+  logic          [    FRAMES-1:0]                                entry_valid;
+  logic          [    FRAMES-1:0][      SEQ_W-1:0]               entry_seq;
+  dof_ring_ptr_t [    FRAMES-1:0]                                entry_base;
+  logic          [    FRAMES-1:0][ MAX_LEVELS-1:0][  SLOT_W-1:0] entry_slot;
+  logic          [    FRAMES-1:0][   HEIGHT_W-1:0]               entry_height;
+  logic          [    FRAMES-1:0]                                entry_height_known;
+  logic          [    FRAMES-1:0][   LEVELS_W-1:0]               entry_levels;
+  logic          [    FRAMES-1:0][    WIDTH_W-1:0]               entry_width;
+  logic          [    FRAMES-1:0][FRAME_CNT_W-1:0]               entry_frame;
+  logic          [    FRAMES-1:0][ AXI_ADDR_W-1:0]               entry_buffer_base;
+  logic          [    FRAMES-1:0][ MAX_LEVELS-1:0][OFFSET_W-1:0] entry_offset;
+  logic          [    FRAMES-1:0][ MAX_LEVELS-1:0][ PITCH_W-1:0] entry_pitch;
+  logic          [    FRAMES-1:0]                                entry_free;
+
+  logic          [     SEQ_W-1:0]                                alloc_seq;
+  dof_ring_ptr_t                                                 next_base;
+  logic                                                          base_update;
+  logic          [   ENTRY_W-1:0]                                base_entry;
+  logic          [  LEVELS_W-1:0]                                levels_q;
+
+  // level producers
+  logic          [MAX_LEVELS-1:0][      SEQ_W-1:0]               level_seq;
+  logic          [MAX_LEVELS-1:0]                                level_active;
+  logic          [MAX_LEVELS-1:0][        Y_W-1:0]               level_row;
+  dof_ring_ptr_t                                                 level_count;
+  logic          [MAX_LEVELS-1:0][     SLOT_W-1:0]               level_slot;
+  logic          [MAX_LEVELS-1:0][     SLOT_W-1:0]               source_centre;
+  dof_ring_ptr_t                                                 consumed;
+  logic          [MAX_LEVELS-1:0]                                level_start;
+  logic          [MAX_LEVELS-1:0]                                level_skip;
+  logic          [MAX_LEVELS-1:0]                                level_finish;
+  logic          [MAX_LEVELS-1:0][      SEQ_W-1:0]               writer_seq;
+  dof_ring_ptr_t                                                 sent_ptr;
+
+  // store ports
+  logic          [     PORTS-1:0]                                word_valid;
+  logic          [     PORTS-1:0]                                word_ready;
+  dof_word_req_t [     PORTS-1:0]                                word_req;
+  logic          [     PORTS-1:0][     WORD_W-1:0]               word_wdata;
+  logic          [     PORTS-1:0]                                word_rsp_valid;
+  logic          [     PORTS-1:0][     WORD_W-1:0]               word_rdata;
+
+  // level 0 assembly
+  logic                                                          assembly_active;
+  logic          [   WIDTH_W-1:0]                                assembly_x;
+  logic          [  WORD_PIX-1:0][      PIX_W-1:0]               assembly_lanes;
+  count_t                                                        assembly_count;
+  slot_t                                                         assembly_slot;
+  logic          [  HEIGHT_W-1:0]                                assembly_row;
+  logic          [   ENTRY_W-1:0]                                assembly_entry;
+
+  logic                                                          pixel_fire;
+  logic                                                          marker;
+  logic                                                          alloc_ok;
+  logic          [   ENTRY_W-1:0]                                alloc_entry;
+  logic          [   WIDTH_W-1:0]                                pixel_x;
+  count_t                                                        pixel_count;
+  slot_t                                                         pixel_slot;
+  logic          [   ENTRY_W-1:0]                                pixel_entry;
+  logic          [  WORD_PIX-1:0][      PIX_W-1:0]               pixel_lanes;
+  logic                                                          push;
+  store_word_t                                                   push_word;
+  logic                                                          queue_in_ready;
+  logic                                                          queue_valid;
+  store_word_t                                                   queue_head;
+  logic                                                          queue_ok;
+  logic                                                          queue_pop;
+  logic          [           1:0]                                queue_count;
+
+  assign alloc_entry = ENTRY_W'(alloc_seq);
+  assign marker = pixel.frame_end && !pixel.line_end;
+  assign alloc_ok = !entry_valid[alloc_entry] && !level_active[0] && !assembly_active
+      && !base_update;
+  assign pixel_ready = queue_in_ready && (pixel.first ? alloc_ok : assembly_active);
+  assign pixel_fire = pixel_valid && pixel_ready;
+
+  assign pixel_x = pixel.first ? '0 : assembly_x;
+  assign pixel_count = pixel.first ? next_base[0] : assembly_count;
+  assign pixel_slot = pixel.first ? round_slot(assembly_slot, 0) : assembly_slot;
+  assign pixel_entry = pixel.first ? alloc_entry : assembly_entry;
+
+  always_comb begin
+    pixel_lanes = assembly_lanes;
+    pixel_lanes[pixel_x[LANE_W-1:0]] = pixel.pixel;
+  end
+
+  assign push = pixel_fire && !marker && (pixel.line_end || pixel_x[LANE_W-1:0] == '1);
+  assign push_word.slot = pixel_slot;
+  assign push_word.count = pixel_count;
+  assign push_word.word = WORD_IDX_W'(pixel_x >> LANE_W);
+  assign push_word.last = pixel.line_end;
+  assign push_word.data = pixel_lanes;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      assembly_active <= 1'b0;
+      assembly_x      <= '0;
+      assembly_lanes  <= '0;
+      assembly_count  <= '0;
+      assembly_slot   <= '0;
+      assembly_row    <= '0;
+      assembly_entry  <= '0;
+    end else if (pixel_fire) begin
+      if (pixel.first) begin
+        assembly_active <= 1'b1;
+        assembly_entry  <= alloc_entry;
+      end
+      if (marker) begin
+        assembly_active <= 1'b0;
+      end else begin
+        assembly_lanes <= push ? '0 : pixel_lanes;
+        if (pixel.line_end) begin
+          assembly_x     <= '0;
+          assembly_count <= pixel_count + count_t'(1);
+          assembly_slot  <= next_slot(pixel_slot, 0);
+          assembly_row   <= (pixel.first ? '0 : assembly_row) + HEIGHT_W'(1);
+          if (pixel.frame_end) begin
+            assembly_active <= 1'b0;
+          end
+        end else begin
+          assembly_x     <= pixel_x + WIDTH_W'(1);
+          assembly_count <= pixel_count;
+          assembly_slot  <= pixel_slot;
+          if (pixel.first) begin
+            assembly_row <= '0;
+          end
+        end
+      end
+    end
+  end
+
+  dof_fifo #(
+      .DEPTH    (2),
+      .payload_t(store_word_t)
+  ) u_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push),
+      .in_ready (queue_in_ready),
+      .in_data  (push_word),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data (queue_head),
+      .count    (queue_count)
+  );
+
+  // frame table
+  for (genvar entry = 0; entry < FRAMES; entry++) begin : g_entry
+    logic [MAX_LEVELS-1:0] past;
+    for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_past
+      assign past[level] = ahead(
+          level_seq[level], entry_seq[entry]
+      ) && ahead(
+          writer_seq[level], entry_seq[entry]
+      );
+    end
+    assign entry_free[entry] = entry_valid[entry] && &past;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid        <= '0;
+      entry_seq          <= '0;
+      entry_base         <= '0;
+      entry_height       <= '0;
+      entry_height_known <= '0;
+      entry_levels       <= '0;
+      entry_width        <= '0;
+      entry_frame        <= '0;
+      entry_buffer_base  <= '0;
+      entry_offset       <= '0;
+      entry_pitch        <= '0;
+      alloc_seq          <= '0;
+      next_base          <= '0;
+      base_update        <= 1'b0;
+      base_entry         <= '0;
+      levels_q           <= LEVELS_W'(1);
+      frame_base_valid   <= 1'b0;
+      frame_base         <= '0;
+      frame_base_frame   <= '0;
+    end else begin
+      frame_base_valid <= 1'b0;
+      base_update      <= 1'b0;
+
+      for (int entry = 0; entry < FRAMES; entry++) begin
+        if (entry_free[entry]) begin
+          entry_valid[entry] <= 1'b0;
+        end
+      end
+
+      if (pixel_fire && pixel.first) begin
+        entry_valid[alloc_entry]        <= 1'b1;
+        entry_seq[alloc_entry]          <= alloc_seq;
+        entry_base[alloc_entry]         <= next_base;
+        entry_height[alloc_entry]       <= '0;
+        entry_height_known[alloc_entry] <= 1'b0;
+        entry_levels[alloc_entry]       <= cfg.levels;
+        entry_width[alloc_entry]        <= cfg.width;
+        entry_frame[alloc_entry]        <= frame_info.frame;
+        entry_pitch[alloc_entry]        <= cfg.pyr_pitch;
+        entry_buffer_base[alloc_entry]  <= cfg.pyr_base[frame_info.buffer];
+        entry_offset[alloc_entry]       <= cfg.pyr_level_offset;
+        alloc_seq                       <= alloc_seq + SEQ_W'(1);
+        levels_q                        <= cfg.levels;
+        frame_base_valid                <= 1'b1;
+        frame_base                      <= next_base;
+        frame_base_frame                <= frame_info.frame;
+      end
+
+      if (pixel_fire && pixel.frame_end) begin
+        entry_height[pixel_entry] <= pixel.first ? HEIGHT_W'(1) :
+            assembly_row + HEIGHT_W'(pixel.line_end);
+        entry_height_known[pixel_entry] <= 1'b1;
+        base_update <= 1'b1;
+        base_entry <= pixel_entry;
+      end
+
+      // the next frame starts each level on the multiple of eight after this one
+      if (base_update) begin
+        for (int level = 0; level < MAX_LEVELS; level++) begin
+          logic [HEIGHT_W:0] rows;
+          rows = ({1'b0, entry_height[base_entry]} + (HEIGHT_W + 1)'((1 << level) - 1)) >> level;
+          if (LEVELS_W'(level) >= entry_levels[base_entry]) begin
+            rows = '0;
+          end
+          next_base[level] <= round_count(entry_base[base_entry][level] + count_t'(rows));
+        end
+      end
+    end
+  end
+
+  // level producers and the filter jobs
+  logic                                                     job_valid;
+  logic                                                     job_ready;
+  logic                                                     job_done;
+  logic          [   LEVEL_W-1:0]                           job_level;
+  logic          [      TAPS-1:0][  SLOT_W-1:0]             job_source_slot;
+  logic          [   WIDTH_W-1:0]                           job_source_width;
+  logic          [MAX_LEVELS-1:0]                           job_ok;
+  logic          [   LEVEL_W-1:0]                           running_level;
+  logic                                                     filter_write_valid;
+  logic                                                     filter_write_ready;
+  dof_word_req_t                                            filter_write_req;
+  logic          [    WORD_W-1:0]                           filter_write_data;
+  dof_word_req_t                                            queue_req;
+
+  logic          [MAX_LEVELS-1:0][HEIGHT_W-1:0]             level_height;
+  logic          [MAX_LEVELS-1:0][    TAPS-1:0][SLOT_W-1:0] level_source_slot;
+  logic          [MAX_LEVELS-1:0][HEIGHT_W-1:0]             source_height;
+  logic          [MAX_LEVELS-1:0][ WIDTH_W-1:0]             source_width;
+
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_level
+    logic [ENTRY_W-1:0] entry;
+
+    assign entry = ENTRY_W'(level_seq[level]);
+    assign level_height[level] = HEIGHT_W'(({1'b0, entry_height[entry]}
+        + (HEIGHT_W + 1)'((1 << level) - 1)) >> level);
+    assign level_finish[level] = level_active[level] && entry_height_known[entry]
+        && level_row[level] == level_height[level];
+
+    if (level == 0) begin : g_input
+      assign level_start[level] = 1'b0;
+      assign level_skip[level] = 1'b0;
+      assign job_ok[level] = 1'b0;
+      assign level_source_slot[level] = '0;
+      assign source_height[level] = '0;
+      assign source_width[level] = '0;
+    end else begin : g_filtered
+      logic used;
+      logic source_done;
+      logic [Y_W+1:0] needed;
+      logic [HEIGHT_W-1:0] source_last;
+
+      assign used = LEVELS_W'(level) < entry_levels[entry];
+      assign level_start[level] = !level_active[level] && entry_valid[entry]
+          && entry_seq[entry] == level_seq[level] && used
+          && (ahead(
+          level_seq[level-1], level_seq[level]
+      ) || level_active[level-1]);
+      assign level_skip[level] = !level_active[level] && entry_valid[entry]
+          && entry_seq[entry] == level_seq[level] && !used;
+
+      // source rows 2Y-2 .. 2Y+2, clamped to the source level
+      assign source_done = ahead(level_seq[level-1], level_seq[level]);
+      assign needed = {level_row[level], 1'b0} + (Y_W + 2)'(3);
+      assign source_height[level] = HEIGHT_W'(({1'b0, entry_height[entry]}
+          + (HEIGHT_W + 1)'((1 << (level - 1)) - 1)) >> (level - 1));
+      assign source_width[level] = WIDTH_W'(({1'b0, entry_width[entry]}
+          + (WIDTH_W + 1)'((1 << (level - 1)) - 1)) >> (level - 1));
+      assign source_last = source_height[level] - HEIGHT_W'(1);
+      assign job_ok[level] = level_active[level] && !level_finish[level]
+          && (source_done || (Y_W + 2)'(level_row[level-1]) >= needed)
+          && ring_free(
+          level_count[level], release_ptr[level], level
+      );
+
+      for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
+        logic signed [SLOT_W+1:0] offset;
+        logic signed [SLOT_W+1:0] position;
+        always_comb begin
+          offset = (SLOT_W + 2)'(tap - 2);
+          if (level_row[level] == '0 && tap < 2) begin
+            offset = '0;
+          end else if (source_done && (HEIGHT_W + 2)'({level_row[level], 1'b0}) + (HEIGHT_W + 2)'(tap)
+              > (HEIGHT_W + 2)'(source_last) + (HEIGHT_W + 2)'(2)) begin
+            offset = (SLOT_W + 2)'(source_last - HEIGHT_W'({level_row[level], 1'b0}));
+          end
+          position = signed'((SLOT_W + 2)'(source_centre[level])) + offset;
+          if (position < 0) begin
+            position = position + (SLOT_W + 2)'(store_rows(STORE_I, level - 1));
+          end else if (position >= (SLOT_W + 2)'(store_rows(STORE_I, level - 1))) begin
+            position = position - (SLOT_W + 2)'(store_rows(STORE_I, level - 1));
+          end
+          level_source_slot[level][tap] = slot_t'(position);
+        end
+      end
+    end
+  end
+
+  // Readiness and source slots are registered to keep the adders off the
+  // launch path. The cycle after a row ends is skipped because its registered
+  // readiness still shows the old row.
+  logic [MAX_LEVELS-1:0]                       job_ok_q;
+  logic [MAX_LEVELS-1:0][TAPS-1:0][SLOT_W-1:0] source_slot_q;
+  logic                                        job_hold;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_ok_q      <= '0;
+      source_slot_q <= '0;
+      job_hold      <= 1'b0;
+    end else begin
+      job_ok_q      <= job_ok;
+      source_slot_q <= level_source_slot;
+      job_hold      <= job_done;
+    end
+  end
+
+  // coarse levels first
+  always_comb begin
+    job_valid = 1'b0;
+    job_level = LEVEL_W'(1);
+    for (int level = 1; level < MAX_LEVELS; level++) begin
+      if (job_ok_q[level] && !job_hold) begin
+        job_valid = 1'b1;
+        job_level = LEVEL_W'(level);
+      end
+    end
+    job_source_slot  = source_slot_q[job_level];
+    job_source_width = source_width[job_level];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_seq     <= '0;
+      level_active  <= '0;
+      level_row     <= '0;
+      level_count   <= '0;
+      level_slot    <= '0;
+      source_centre <= '0;
+      consumed      <= '0;
+      entry_slot    <= '0;
+      running_level <= '0;
+    end else begin
+      if (job_valid && job_ready) begin
+        running_level <= job_level;
+      end
+
+      // level 0 follows the input words
+      if (pixel_fire && pixel.first) begin
+        level_active[0] <= 1'b1;
+        level_row[0]    <= '0;
+        level_count[0]  <= next_base[0];
+        entry_slot[alloc_entry][0] <= round_slot(assembly_slot, 0);
+      end
+      if (queue_pop && queue_head.last) begin
+        level_row[0]   <= level_row[0] + Y_W'(1);
+        level_count[0] <= queue_head.count + count_t'(1);
+      end
+
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        logic [ENTRY_W-1:0] entry;
+        entry = ENTRY_W'(level_seq[level]);
+        if (level_finish[level]) begin
+          level_active[level] <= 1'b0;
+          level_seq[level]    <= level_seq[level] + SEQ_W'(1);
+          if (level > 0) begin
+            consumed[level-1] <= entry_base[entry][level-1] + count_t'(source_height[level]);
+          end
+        end else if (level_skip[level]) begin
+          level_seq[level] <= level_seq[level] + SEQ_W'(1);
+        end else if (level_start[level]) begin
+          level_active[level]      <= 1'b1;
+          level_row[level]         <= '0;
+          level_count[level]       <= round_count(level_count[level]);
+          level_slot[level]        <= round_slot(level_slot[level], level);
+          entry_slot[entry][level] <= round_slot(level_slot[level], level);
+          if (level > 0) begin
+            source_centre[level] <= entry_slot[entry][level-1];
+            consumed[level-1]    <= entry_base[entry][level-1];
+          end
+        end
+
+        if (level > 0 && job_done && running_level == LEVEL_W'(level)) begin
+          level_row[level] <= level_row[level] + Y_W'(1);
+          level_count[level] <= level_count[level] + count_t'(1);
+          level_slot[level] <= next_slot(level_slot[level], level);
+          source_centre[level] <= next_slot(next_slot(source_centre[level], level - 1), level - 1);
+          consumed[level-1] <= entry_base[entry][level-1] + count_t'({level_row[level], 1'b0});
+        end
+      end
+    end
+  end
+
+  dof_pyr_filter u_filter (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .job_valid       (job_valid),
+      .job_ready       (job_ready),
+      .job_level       (job_level),
+      .job_source_slot (job_source_slot),
+      .job_slot        (level_slot[job_level]),
+      .job_source_width(job_source_width),
+      .job_done        (job_done),
+      .read_valid      (word_valid[PORT_FILTER]),
+      .read_ready      (word_ready[PORT_FILTER]),
+      .read_req        (word_req[PORT_FILTER]),
+      .read_rsp_valid  (word_rsp_valid[PORT_FILTER]),
+      .read_rdata      (word_rdata[PORT_FILTER]),
+      .write_valid     (filter_write_valid),
+      .write_ready     (filter_write_ready),
+      .write_req       (filter_write_req),
+      .write_data      (filter_write_data)
+  );
+
+  // writes: level 0 words ahead of filter rows
+
+  // The release check is registered against the row it was made for, to keep
+  // the ring compare off the store request path.
+  count_t queue_free_count;
+  logic   queue_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_free_count <= '0;
+      queue_free       <= 1'b0;
+    end else begin
+      queue_free_count <= queue_head.count;
+      queue_free       <= queue_valid && ring_free(queue_head.count, release_ptr[0], 0);
+    end
+  end
+
+  assign queue_ok = queue_valid && queue_free && queue_free_count == queue_head.count;
+  assign queue_req.write = 1'b1;
+  assign queue_req.level = '0;
+  assign queue_req.slot = queue_head.slot;
+  assign queue_req.word = queue_head.word;
+
+  assign word_valid[PORT_WRITE] = queue_ok || filter_write_valid;
+  assign word_req[PORT_WRITE] = queue_ok ? queue_req : filter_write_req;
+  assign word_wdata[PORT_WRITE] = queue_ok ? queue_head.data : filter_write_data;
+  assign queue_pop = queue_ok && word_ready[PORT_WRITE];
+  assign filter_write_ready = !queue_ok && word_ready[PORT_WRITE];
+
+  assign word_wdata[PORT_FILTER] = '0;
+  assign word_wdata[PORT_PYRAMID] = '0;
+
+  // grad reads
+  assign word_valid[PORT_GRAD] = grad_word_valid;
+  assign word_req[PORT_GRAD] = grad_word_req;
+  assign word_wdata[PORT_GRAD] = '0;
+  assign grad_word_ready = word_ready[PORT_GRAD];
+  assign grad_word_rsp_valid = word_rsp_valid[PORT_GRAD];
+  assign grad_word_rdata = word_rdata[PORT_GRAD];
+
+  dof_pyr_writer #(
+      .FRAMES(FRAMES),
+      .SEQ_W (SEQ_W)
+  ) u_writer (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .entry_valid       (entry_valid),
+      .entry_seq         (entry_seq),
+      .entry_base        (entry_base),
+      .entry_slot        (entry_slot),
+      .entry_height      (entry_height),
+      .entry_height_known(entry_height_known),
+      .entry_levels      (entry_levels),
+      .entry_width       (entry_width),
+      .entry_frame       (entry_frame),
+      .entry_buffer_base (entry_buffer_base),
+      .entry_offset      (entry_offset),
+      .entry_pitch       (entry_pitch),
+      .level_seq         (level_seq),
+      .level_active      (level_active),
+      .level_row         (level_row),
+      .interlock_frame   (interlock_frame),
+      .interlock_rows    (interlock_rows),
+      .read_valid        (word_valid[PORT_PYRAMID]),
+      .read_ready        (word_ready[PORT_PYRAMID]),
+      .read_req          (word_req[PORT_PYRAMID]),
+      .read_rsp_valid    (word_rsp_valid[PORT_PYRAMID]),
+      .read_rdata        (word_rdata[PORT_PYRAMID]),
+      .row_write_valid   (row_write_valid),
+      .row_write_ready   (row_write_ready),
+      .row_write         (row_write),
+      .beat_valid        (beat_valid),
+      .beat_ready        (beat_ready),
+      .beat              (beat),
+      .row_done_valid    (row_done_valid),
+      .row_done          (row_done),
+      .writer_seq        (writer_seq),
+      .sent_ptr          (sent_ptr),
+      .written_ptr       (written_ptr)
+  );
+
+  dof_line_store #(
+      .KIND (STORE_I),
+      .PIX_W(PIX_W),
+      .PORTS(PORTS)
+  ) u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .window_valid    (window_valid),
+      .window_req      (window_req),
+      .window_rsp_valid(window_rsp_valid),
+      .window_rsp      (window_rsp),
+      .word_valid      (word_valid),
+      .word_ready      (word_ready),
+      .word_req        (word_req),
+      .word_wdata      (word_wdata),
+      .word_rsp_valid  (word_rsp_valid),
+      .word_rdata      (word_rdata)
+  );
+
+  // ring pointers
+  assign write_ptr = level_count;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      done_ptr <= '0;
+    end else begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        if (LEVELS_W'(level + 1) >= levels_q) begin
+          done_ptr[level] <= sent_ptr[level];
+        end else begin
+          done_ptr[level] <= ring_min(sent_ptr[level], consumed[level]);
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2)
+  else $error("level 0 queue count out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pixel_valid && !pixel_ready |=> pixel_valid && $stable(
+      pixel
+  ))
+  else $error("pixel dropped before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pixel_valid && !pixel.first |-> assembly_active)
+  else $error("pixel outside a frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) marker |-> assembly_x == '0)
+  else $error("end marker inside a line");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pixel_fire && pixel.first |-> level_seq[0] == alloc_seq)
+  else $error("level 0 out of step with the frame table");
+
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> queue_in_ready)
+  else $error("level 0 word dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> ring_free(
+      queue_head.count, release_ptr[0], 0
+  ))
+  else $error("level 0 row written into a slot not yet released");
+
+  assert property (@(posedge clk) disable iff (!rst_n) grad_word_valid |-> !grad_word_req.write)
+  else $error("grad port writing the I store");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grad_word_valid && !grad_word_ready |=> grad_word_valid && $stable(
+      grad_word_req
+  ))
+  else $error("grad read dropped before ready");
+
+  assert property (@(posedge clk) disable iff (!rst_n) row_done_valid |-> 32'(row_done.level) < MAX_LEVELS)
+  else $error("row completion for a level beyond the build");
+
+  for (genvar level = 1; level < MAX_LEVELS; level++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_n) level_start[level] |-> round_count(
+        level_count[level]
+    ) == entry_base[ENTRY_W'(level_seq[level])][level])
+    else $error("level %0d ring counter apart from its frame base", level);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        filter_write_valid && running_level == LEVEL_W'(level)
+        |-> ring_free(
+        level_count[level], release_ptr[level], level
+    ))
+    else $error("level %0d row written into a slot not yet released", level);
+  end
+
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_ring
+    assert property (@(posedge clk) disable iff (!rst_n)
+        count_t'(release_ptr[level] - done_ptr[level]) == '0
+        || (release_ptr[level] - done_ptr[level]) >= count_t'(1 << (RING_W - 1)))
+    else $error("level %0d released beyond the rows pyr has finished with", level);
+  end
+`endif
+
+endmodule
