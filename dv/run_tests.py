@@ -16,7 +16,7 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent
 PASS_LINE = re.compile(r"^\s*(PASS\b|.*\btest\b.*\bpassed\b)", re.MULTILINE | re.IGNORECASE)
 ERROR_LINE = re.compile(r"^(%Error|%Fatal|ERROR:|FATAL:)|Assertion failed", re.MULTILINE)
-TOOLS = ("verilator", "sim")
+TOOLS = ("verilator", "sim", "python")
 VERILATOR_OPTIONS = [
     "--binary",
     "--timing",
@@ -193,11 +193,25 @@ class Runner:
         passed, reason = judge(code, output, test.timeout)
         return passed, reason, seconds
 
+    def run_python(self, test):
+        # the file column names the script, the plusargs column its arguments
+        command = [sys.executable, test.files] + [word[1:] for word in test.plusargs]
+        log = self.build / "logs" / f"{test.name}.python.log"
+        code, output, seconds = run_command(command, test.timeout, log)
+        if code is None:
+            return False, f"time-out after {test.timeout} s", seconds
+        if code != 0:
+            lines = output.strip().splitlines()
+            return False, f"exit code {code}: {lines[-1] if lines else ''}", seconds
+        return True, "", seconds
+
     def run_one(self, test, tool):
         if not (ROOT / test.files).exists():
-            return Result(test, tool, False, f"missing file list {test.files}", 0.0, False)
+            return Result(test, tool, False, f"missing file {test.files}", 0.0, False)
         if tool == "verilator":
             passed, reason, seconds = self.run_verilator(test)
+        elif tool == "python":
+            passed, reason, seconds = self.run_python(test)
         else:
             passed, reason, seconds = self.run_sim(test)
         ran = not re.match(r"(build |time-out|could not run|not built|no simulator)", reason)
