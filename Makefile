@@ -39,9 +39,10 @@ rows2_DEFINES := +define+DOF_WARP_ROWS=2
 
 VERILATOR_LINT := verilator --quiet --lint-only -Wall $(if $(LINT_TOP),--top-module $(LINT_TOP))
 SLANG_LINT := slang -q -Werror $(if $(LINT_TOP),--top $(LINT_TOP))
-OPEN_TOOLS := verilator slang $(PYTHON)
+OPEN_TOOLS := verilator slang sby bitwuzla $(PYTHON)
 
 include tools/tools.mk
+include dv/mutants/mutants.mk
 
 .PHONY: ci lint test elab synth check-tools clean FORCE
 
@@ -50,6 +51,7 @@ ci: check-tools
 	@status=0; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory mutants-ci || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
 	exit $$status
 

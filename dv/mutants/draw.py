@@ -1,9 +1,9 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults with shuf and append them to the mutant table.
 
-Rows already in the table are never redrawn or changed. Each unit's share of
-the total is recomputed over the units whose RTL exists, and only a unit that
-holds fewer rows than its share gets new ones.
+Rows already in the table are never redrawn or changed. A unit's share of the
+total is fixed in the first draw that finds its RTL, and a later draw adds rows
+only where a unit holds fewer rows than that share.
 """
 
 import argparse
@@ -637,32 +637,37 @@ def main():
                   f"  data {len(candidates[unit]['data']):5}")
         return 0
 
-    # shares: the total over units, then half of each in control
-    shares = apportion(arguments.total, logic)
-    held = {unit: [row for row in existing if row["unit"] == unit] for unit in logic}
-    control_share = apportion(arguments.total // 2, {
-        unit: shares[unit] / 2 + len(candidates[unit]["control"]) / (
+    # shares: fixed in a unit's first draw, so later draws only refill rows that left
+    fixed = recorded_shares(arguments.table)
+    fresh = apportion(arguments.total, logic)
+    fresh_control = apportion(arguments.total // 2, {
+        unit: fresh[unit] / 2 + len(candidates[unit]["control"]) / (
             1 + 1000 * (len(candidates[unit]["control"]) + len(candidates[unit]["data"])))
         for unit in logic})
+    shares = {unit: fixed.get(unit, (fresh_control[unit], fresh[unit] - fresh_control[unit]))
+              for unit in logic}
+    held = {unit: [row for row in existing if row["unit"] == unit] for unit in logic}
     plan = {}
     for unit in logic:
         have_control = sum(row["class"] == "control" for row in held[unit])
         have_data = len(held[unit]) - have_control
-        need = max(0, shares[unit] - len(held[unit]))
-        control = min(need, max(0, control_share[unit] - have_control))
-        data = need - control
+        control = max(0, shares[unit][0] - have_control)
+        data = max(0, shares[unit][1] - have_data)
         if data > len(candidates[unit]["data"]):
             control += data - len(candidates[unit]["data"])
             data = len(candidates[unit]["data"])
         if control > len(candidates[unit]["control"]):
-            data += control - len(candidates[unit]["control"])
+            data = min(data + control - len(candidates[unit]["control"]),
+                       len(candidates[unit]["data"]))
             control = len(candidates[unit]["control"])
-        plan[unit] = (control, min(data, len(candidates[unit]["data"])), have_control, have_data)
+        plan[unit] = (control, data, have_control, have_data)
 
     # draw
     scans = {}
     new_rows = []
-    next_id = 1 + max([int(row["id"][1:]) for row in existing] or [0])
+    # ids of rows that left the table stay in its comments and are never reused
+    used = re.findall(r"\bM(\d+)\b", arguments.table.read_text()) if arguments.table.exists() else []
+    next_id = 1 + max([int(number) for number in used] or [0])
     with tempfile.TemporaryDirectory() as folder:
         for unit in UNITS:
             if unit not in plan:
@@ -691,13 +696,14 @@ def main():
                     next_id += 1
 
     for unit, (control, data, have_control, have_data) in plan.items():
-        print(f"{unit:12} logic {logic[unit]:5}  share {shares[unit]:2}  held {have_control}+"
-              f"{have_data}  drawn control {control} data {data}")
+        print(f"{unit:12} logic {logic[unit]:5}  share {shares[unit][0]}+{shares[unit][1]}"
+              f"  held {have_control}+{have_data}  drawn {control}+{data}")
     if not new_rows:
         print("no rows drawn")
         return 0
     write_rows(arguments.table, existing, new_rows, arguments.seed, arguments.date,
-               sorted(plan))
+               {unit: shares[unit] for unit in sorted(plan)
+                if unit not in fixed and sum(shares[unit])})
     print(f"{len(new_rows)} rows added to {arguments.table}")
     return 0
 
@@ -710,7 +716,20 @@ def first_test(list_path):
     return ""
 
 
-def write_rows(path, existing, rows, seed, date, units):
+DRAW_LINE = re.compile(r"^# draw seed (\d+), (\S+), shares? ?(.*)$", re.MULTILINE)
+
+
+def recorded_shares(path):
+    """Control and data shares of every unit, as its first draw fixed them."""
+    shares = {}
+    if path.exists():
+        for match in DRAW_LINE.finditer(path.read_text()):
+            for unit, control, data in re.findall(r"(\w+) (\d+)\+(\d+)", match.group(3)):
+                shares.setdefault(unit, (int(control), int(data)))
+    return shares
+
+
+def write_rows(path, existing, rows, seed, date, shares):
     if not path.exists() or not existing:
         head = [
             "# Deliberate test bugs. Every row is a fault that dv/mutants/run.py plants in a",
@@ -720,7 +739,8 @@ def write_rows(path, existing, rows, seed, date, units):
         text = "\n".join(head) + "\n"
     else:
         text = path.read_text()
-    text += f"# draw seed {seed}, {date}, units {' '.join(units)}\n"
+    listed = ", ".join(f"{unit} {control}+{data}" for unit, (control, data) in shares.items())
+    text += f"# draw seed {seed}, {date}, shares {listed}\n".replace(", shares \n", "\n")
     for row in rows:
         text += "\t".join(row[column] for column in COLUMNS) + "\n"
     path.write_text(text)

@@ -1,0 +1,23 @@
+# planted faults, run against copies of rtl/ under $(BUILD)/mutants
+PYTHON ?= python3
+BUILD ?= build
+
+# units whose own tests pass; a unit joins in the landing where they first do
+MUTANT_CI_UNITS := dof_axi dof_csr dof_grad dof_solve
+MUTANT_JOBS ?= 4
+
+MUTANT_RUN = $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
+  --sim-command '$(SIM_TEST_COMMAND)'
+
+.PHONY: mutants mutants-ci mutants-draw
+
+mutants:
+	@$(MUTANT_RUN)
+
+mutants-ci:
+	@$(MUTANT_RUN) --units '$(MUTANT_CI_UNITS)'
+
+# adds rows for units that hold fewer than their share, never touches existing rows
+mutants-draw:
+	@test -n "$(SEED)" || { echo "mutants-draw needs SEED=N"; exit 1; }
+	@$(PYTHON) dv/mutants/draw.py --seed $(SEED)
