@@ -1,0 +1,581 @@
+module dof_sched
+  import dof_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    // only the geometry, window and iteration fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dof_cfg_t                       cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           front_valid,
+    output logic                           front_ready,
+    input  dof_frame_t                     front_frame,
+    input  dof_ring_ptr_t                  front_base,
+    input  logic          [  HEIGHT_W-1:0] front_height,
+    input  logic                           front_rows_valid,
+    input  logic          [  HEIGHT_W-1:0] front_rows,
+    input  logic                           front_drop,
+    input  logic                           frame_abort,
+    output logic                           back_start,
+    output logic                           back_end,
+    output logic                           back_aborted,
+    output dof_outcome_e                   back_outcome,
+    output logic                           back_busy,
+    output logic                           back_pending,
+    output dof_frame_t                     back_frame,
+    output logic          [  HEIGHT_W-1:0] back_rows,
+    input  dof_ring_ptr_t                  i_write_ptr,
+    input  dof_ring_ptr_t                  i_saved_ptr,
+    input  dof_ring_ptr_t                  j_resident_ptr,
+    output dof_ring_ptr_t                  i_release_ptr,
+    output dof_ring_ptr_t                  grad_release_ptr,
+    output dof_ring_ptr_t                  j_release_ptr,
+    output logic                           fill_allowed,
+    output logic                           band_frame_valid,
+    input  logic                           band_frame_ready,
+    output dof_frame_t                     band_frame,
+    output dof_ring_ptr_t                  band_frame_base,
+    output logic          [  HEIGHT_W-1:0] band_frame_rows,
+    output logic                           group_valid,
+    input  logic                           group_ready,
+    output dof_group_t                     group,
+    output logic          [  HEIGHT_W-1:0] group_height,
+    output logic          [    SLOT_W-1:0] group_i_slot,
+    input  logic          [(1<<CTX_W)-1:0] context_ready,
+    output logic                           issue_valid,
+    output logic                           issue_first,
+    output dof_issue_t                     issue,
+    input  logic                           update_valid,
+    input  dof_update_t                    update,
+    output logic                           result_valid,
+    output dof_result_t                    result,
+    input  logic                           flow_credit,
+    output logic          [          23:0] line_cycles
+);
+
+  // Warp latency counts from the last cycle of a slot and solve latency from
+  // the mismatch. The issue register and the context write add one cycle each.
+  localparam int unsigned WARP_LATENCY = 19;
+  localparam int unsigned SOLVE_B_LATENCY = 12;
+  localparam int unsigned SCHED_STAGES = 2;
+  localparam int unsigned LOOP_CYCLES = WARP_LATENCY + SOLVE_B_LATENCY + SCHED_STAGES - 1;
+
+  localparam int unsigned TABLE_ROWS = SLOT_MAX * WARP_ROWS + 1;
+  localparam int unsigned GRAD_SLOT_W = $clog2(GRAD_ROWS);
+  localparam int unsigned SLOT_COUNT_W = $clog2(SLOT_MAX + 1);
+  localparam int unsigned LOOP_SLOTS_W = 6;
+  localparam int unsigned CONFIG_WAIT = 2;
+  localparam int unsigned MOD_STEPS = RING_W;
+  localparam int unsigned STEP_W = $clog2(MOD_STEPS + 1);
+
+  function automatic int unsigned loop_slots_of(logic [1:0] window_sel);
+    int unsigned cycles;
+    cycles = slot_cycles(window_sel) + LOOP_CYCLES;
+    return (cycles + slot_cycles(window_sel) - 1) / slot_cycles(window_sel);
+  endfunction
+
+  // back frame and one pending frame
+  typedef struct packed {
+    dof_frame_t          frame;
+    dof_ring_ptr_t       base;
+    logic [HEIGHT_W-1:0] rows;
+    logic                rows_final;
+  } descriptor_t;
+
+  descriptor_t       head;
+  descriptor_t       tail;
+  logic        [1:0] queued;
+  logic              push;
+  logic              pop;
+  logic              drop_tail;
+
+  typedef enum logic [2:0] {
+    BACK_IDLE,
+    BACK_CONFIG,
+    BACK_SETUP,
+    BACK_RUN,
+    BACK_ABORT,
+    BACK_END
+  } back_state_e;
+
+  back_state_e state;
+
+  // nothing is taken while in reset
+  logic running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      running <= 1'b0;
+    end else begin
+      running <= 1'b1;
+    end
+  end
+
+  assign front_ready = running && (queued != 2'd2 || front_drop);
+  assign push = front_valid && front_ready;
+  assign drop_tail = (front_drop || frame_abort) && queued == 2'd2;
+  assign pop = state == BACK_END;
+
+  // A pending frame dropped before its front end finished still reports its
+  // row count later. That report is skipped so that it cannot land on the
+  // next frame.
+  logic skip_rows;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skip_rows <= 1'b0;
+    end else if (drop_tail && !tail.rows_final && !(front_rows_valid && !skip_rows)) begin
+      skip_rows <= 1'b1;
+    end else if (front_rows_valid) begin
+      skip_rows <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head   <= '0;
+      tail   <= '0;
+      queued <= '0;
+    end else begin
+      descriptor_t next_head;
+      descriptor_t next_tail;
+      logic [1:0] next_queued;
+      next_head   = head;
+      next_tail   = tail;
+      next_queued = queued;
+
+      // final row count of the newest frame
+      if (front_rows_valid && !skip_rows) begin
+        if (queued == 2'd2) begin
+          next_tail.rows       = front_rows;
+          next_tail.rows_final = 1'b1;
+        end else begin
+          next_head.rows       = front_rows;
+          next_head.rows_final = 1'b1;
+        end
+      end
+
+      if (drop_tail) begin
+        next_queued = 2'd1;
+      end
+
+      if (pop) begin
+        next_head   = next_tail;
+        next_queued = next_queued - 1'b1;
+      end
+
+      if (push) begin
+        descriptor_t entry;
+        entry.frame      = front_frame;
+        entry.base       = front_base;
+        entry.rows       = front_height;
+        entry.rows_final = 1'b0;
+        if (next_queued == '0) begin
+          next_head = entry;
+        end else begin
+          next_tail = entry;
+        end
+        next_queued = next_queued + 1'b1;
+      end
+
+      head   <= next_head;
+      tail   <= next_tail;
+      queued <= next_queued;
+    end
+  end
+
+  // frames go to the band in front order, as they start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_frame_valid <= 1'b0;
+      band_frame       <= '0;
+      band_frame_base  <= '0;
+      band_frame_rows  <= '0;
+    end else if (push) begin
+      band_frame_valid <= 1'b1;
+      band_frame       <= front_frame;
+      band_frame_base  <= front_base;
+      band_frame_rows  <= front_height;
+    end else if (band_frame_ready) begin
+      band_frame_valid <= 1'b0;
+    end
+  end
+
+  // back frame sequence
+  logic [       1:0] wait_count;
+  logic [STEP_W-1:0] mod_step;
+  logic              frame_start;
+  logic              rate_start;
+  logic              frame_done;
+  logic              busy;
+  logic              flush;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state        <= BACK_IDLE;
+      wait_count   <= '0;
+      mod_step     <= '0;
+      back_start   <= 1'b0;
+      back_aborted <= 1'b0;
+      frame_start  <= 1'b0;
+      rate_start   <= 1'b0;
+    end else begin
+      back_start  <= 1'b0;
+      frame_start <= 1'b0;
+      rate_start  <= 1'b0;
+      case (state)
+        BACK_IDLE: begin
+          if (queued != '0 && !frame_abort) begin
+            state        <= BACK_CONFIG;
+            back_start   <= 1'b1;
+            back_aborted <= 1'b0;
+            wait_count   <= 2'(CONFIG_WAIT);
+          end
+        end
+        BACK_CONFIG: begin
+          if (wait_count != '0) begin
+            wait_count <= wait_count - 1'b1;
+          end else begin
+            state      <= BACK_SETUP;
+            mod_step   <= '0;
+            rate_start <= 1'b1;
+          end
+        end
+        BACK_SETUP: begin
+          mod_step <= mod_step + 1'b1;
+          if (mod_step == STEP_W'(MOD_STEPS)) begin
+            state       <= BACK_RUN;
+            frame_start <= 1'b1;
+          end
+        end
+        BACK_RUN: begin
+          if (frame_abort) begin
+            state        <= BACK_ABORT;
+            back_aborted <= 1'b1;
+          end else if (frame_done && !busy && head.rows_final && !frame_start) begin
+            state <= BACK_END;
+          end
+        end
+        BACK_ABORT: begin
+          if (!busy && head.rows_final) begin
+            state <= BACK_END;
+          end
+        end
+        BACK_END: begin
+          state <= BACK_IDLE;
+        end
+        default: state <= BACK_IDLE;
+      endcase
+    end
+  end
+
+  assign flush = state == BACK_ABORT || (state == BACK_RUN && frame_abort);
+  assign back_busy = state != BACK_IDLE;
+
+  // back_end is taken while the frame is still at the head of the queue
+  assign back_end = state == BACK_END;
+  assign back_pending = queued == 2'd2 || (queued == 2'd1 && state == BACK_IDLE);
+
+  // outcome reported with back_end
+  always_comb begin
+    if (back_aborted) begin
+      back_outcome = OUTCOME_ABORTED;
+    end else if (!head.frame.reference_ok) begin
+      back_outcome = OUTCOME_NO_REFERENCE;
+    end else if (head.rows != cfg.height) begin
+      back_outcome = OUTCOME_TRUNCATED;
+    end else begin
+      back_outcome = OUTCOME_COMPLETE;
+    end
+  end
+  assign back_frame = head.frame;
+
+  // geometry of the back frame
+  logic          [    LEVELS_W-1:0]               levels;
+  logic          [             2:0]               half;
+  logic          [SLOT_COUNT_W-1:0]               slot_count;
+  logic          [LOOP_SLOTS_W-1:0]               loop_slots;
+  logic          [      ITER_W-1:0]               iterations;
+  logic          [    HEIGHT_W-1:0]               height;
+  logic          [  MAX_LEVELS-1:0][ WIDTH_W-1:0] level_widths;
+  logic          [  MAX_LEVELS-1:0][HEIGHT_W-1:0] level_heights;
+  dof_ring_ptr_t                                  i_base;
+  dof_ring_ptr_t                                  j_base;
+  logic          [  MAX_LEVELS-1:0][  SLOT_W-1:0] i_base_slot;
+  logic          [  MAX_LEVELS-1:0][  RING_W-1:0] remainder;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      levels       <= LEVELS_W'(1);
+      half         <= 3'd2;
+      slot_count   <= SLOT_COUNT_W'(2);
+      loop_slots   <= '0;
+      iterations   <= ITER_W'(1);
+      level_widths <= '0;
+      i_base       <= '0;
+    end else if (state == BACK_CONFIG && wait_count == '0) begin
+      levels     <= cfg.levels;
+      half       <= 3'(window_size(cfg.window_sel) >> 1);
+      slot_count <= SLOT_COUNT_W'(slot_cycles(cfg.window_sel));
+      loop_slots <= LOOP_SLOTS_W'(loop_slots_of(cfg.window_sel));
+      iterations <= cfg.iterations;
+      i_base     <= head.base;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        level_widths[level] <= WIDTH_W'((cfg.width + WIDTH_W'((1 << level) - 1)) >> level);
+      end
+    end
+  end
+
+  // level heights follow the final row count of a truncated frame
+  assign height    = head.rows;
+  assign back_rows = height;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_heights <= '0;
+    end else begin
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        level_heights[level] <= HEIGHT_W'(({1'b0, height} + (HEIGHT_W + 1)'((1 << level) - 1)) >> level);
+      end
+    end
+  end
+
+  // ring slot of each frame base, by restoring subtraction
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      remainder   <= '0;
+      i_base_slot <= '0;
+    end else if (state == BACK_CONFIG) begin
+      remainder <= head.base;
+    end else if (state == BACK_SETUP && mod_step < STEP_W'(MOD_STEPS)) begin
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        logic [RING_W+SLOT_W-1:0] divisor;
+        divisor = (RING_W + SLOT_W)'(i_rows(level)) << (STEP_W'(MOD_STEPS - 1) - mod_step);
+        if ((RING_W + SLOT_W)'(remainder[level]) >= divisor) begin
+          remainder[level] <= remainder[level] - RING_W'(divisor);
+        end
+      end
+    end else if (state == BACK_SETUP) begin
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        i_base_slot[level] <= SLOT_W'(remainder[level]);
+      end
+    end
+  end
+
+  // search rows share the ring counters of the frame
+  assign j_base = i_base;
+
+  // units of the wavefront
+  logic                                          row_valid;
+  logic                                          row_ready;
+  logic       [    LEVEL_W-1:0]                  row_level;
+  logic       [        Y_W-1:0]                  row_index;
+  logic       [ MAX_LEVELS-1:0][   HEIGHT_W-1:0] done_rows;
+  logic       [ MAX_LEVELS-1:0]                  row_done;
+  logic       [ MAX_LEVELS-1:0]                  coarse_row_done;
+  logic                                          level0_row_done;
+  logic                                          generated_valid;
+  dof_group_t                                    generated;
+  logic       [ TABLE_ROWS-1:0][     SLOT_W-1:0] table_i_slot;
+  logic       [ TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] table_grad_slot;
+  logic                                          next_free;
+  logic                                          group_accept;
+  logic                                          accept_parity;
+  logic       [            1:0]                  guess_ready;
+  logic                                          guess_parity;
+  logic       [GROUP_IDX_W-1:0]                  guess_index;
+  dof_flow_t                                     guess_flow;
+  logic                                          coarse_valid;
+  logic       [    LEVEL_W-1:0]                  coarse_level;
+  logic       [            1:0]                  coarse_row_mod;
+  logic       [        X_W-1:0]                  coarse_x;
+  logic                                          coarse_row_last;
+  dof_flow_t                                     coarse_flow;
+
+  assign row_done = coarse_row_done | MAX_LEVELS'(level0_row_done);
+
+  dof_sched_ready u_ready (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_start   (frame_start),
+      .hold          (state != BACK_RUN || flush),
+      .credit_restore(state == BACK_END && back_aborted),
+      .levels        (levels),
+      .half          (half),
+      .level_heights (level_heights),
+      .i_base        (i_base),
+      .j_base        (j_base),
+      .i_write_ptr   (i_write_ptr),
+      .j_resident_ptr(j_resident_ptr),
+      .row_done      (row_done),
+      .flow_credit   (flow_credit),
+      .row_valid     (row_valid),
+      .row_ready     (row_ready),
+      .row_level     (row_level),
+      .row_index     (row_index),
+      .done_rows     (done_rows),
+      .frame_done    (frame_done)
+  );
+
+  dof_sched_group u_group (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_start    (frame_start),
+      .flush          (flush),
+      .half           (half),
+      .level_widths   (level_widths),
+      .level_heights  (level_heights),
+      .i_base         (i_base),
+      .i_base_slot    (i_base_slot),
+      .frame          (head.frame),
+      .row_valid      (row_valid),
+      .row_ready      (row_ready),
+      .row_level      (row_level),
+      .row_index      (row_index),
+      .group_valid    (generated_valid),
+      .group_ready    (group_accept),
+      .group          (generated),
+      .group_i_slot   (table_i_slot),
+      .group_grad_slot(table_grad_slot)
+  );
+
+  // a group is announced to grad once the issue side has room for it
+  assign group_valid  = generated_valid && next_free;
+  assign group        = generated;
+  assign group_height = level_heights[generated.level];
+  assign group_i_slot = table_i_slot[half];
+  assign group_accept = group_valid && group_ready;
+
+  dof_sched_issue u_issue (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .frame_start    (frame_start),
+      .flush          (flush),
+      .slot_length    (slot_count),
+      .loop_slots     (loop_slots),
+      .iterations     (iterations),
+      .level_widths   (level_widths),
+      .height         (height),
+      .group_accept   (group_accept),
+      .group_in       (generated),
+      .group_i_slot   (table_i_slot),
+      .group_grad_slot(table_grad_slot),
+      .next_free      (next_free),
+      .accept_parity  (accept_parity),
+      .guess_ready    (guess_ready),
+      .guess_parity   (guess_parity),
+      .guess_index    (guess_index),
+      .guess_flow     (guess_flow),
+      .context_ready  (context_ready),
+      .issue_valid    (issue_valid),
+      .issue_first    (issue_first),
+      .issue          (issue),
+      .update_valid   (update_valid),
+      .update         (update),
+      .result_valid   (result_valid),
+      .result         (result),
+      .coarse_valid   (coarse_valid),
+      .coarse_level   (coarse_level),
+      .coarse_row_mod (coarse_row_mod),
+      .coarse_x       (coarse_x),
+      .coarse_row_last(coarse_row_last),
+      .coarse_flow    (coarse_flow),
+      .row_done       (level0_row_done),
+      .busy           (busy),
+      .fill_allowed   (fill_allowed)
+  );
+
+  dof_sched_coarse u_coarse (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .frame_start   (frame_start),
+      .flush         (flush),
+      .levels        (levels),
+      .level_widths  (level_widths),
+      .level_heights (level_heights),
+      .write_valid   (coarse_valid),
+      .write_level   (coarse_level),
+      .write_row_mod (coarse_row_mod),
+      .write_x       (coarse_x),
+      .write_row_last(coarse_row_last),
+      .write_flow    (coarse_flow),
+      .prepare_valid (group_accept),
+      .prepare_parity(accept_parity),
+      .prepare_group (generated),
+      .guess_ready   (guess_ready),
+      .read_parity   (guess_parity),
+      .read_index    (guess_index),
+      .read_flow     (guess_flow),
+      .row_done      (coarse_row_done)
+  );
+
+  dof_sched_rate u_rate (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (rate_start),
+      .levels      (cfg.levels),
+      .iterations  (cfg.iterations),
+      .slot_length (SLOT_COUNT_W'(slot_cycles(cfg.window_sel))),
+      .loop_slots  (LOOP_SLOTS_W'(loop_slots_of(cfg.window_sel))),
+      .level_widths(level_widths),
+      .line_cycles (line_cycles)
+  );
+
+  dof_sched_release u_release (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_start     (frame_start),
+      .running         (state == BACK_RUN || state == BACK_ABORT || state == BACK_END),
+      .frame_end       (state == BACK_END),
+      .levels          (levels),
+      .half            (half),
+      .level_heights   (level_heights),
+      .done_rows       (done_rows),
+      .i_base          (i_base),
+      .j_base          (j_base),
+      .i_saved_ptr     (i_saved_ptr),
+      .i_release_ptr   (i_release_ptr),
+      .grad_release_ptr(grad_release_ptr),
+      .j_release_ptr   (j_release_ptr)
+  );
+
+`ifndef SYNTHESIS
+  a_front_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> queued != 2'd2 || front_drop);
+
+  a_front_held :
+  assume property (@(posedge clk) disable iff (!rst_n)
+      front_valid && !front_ready |=> front_valid && $stable(
+      {front_frame, front_base}
+  ));
+
+  a_group_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_valid && !group_ready && !flush |=> flush || group_valid && $stable(
+      group
+  ));
+
+  a_band_took_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !band_frame_valid || band_frame_ready);
+
+  a_rows_for_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_rows_valid && !skip_rows |-> queued != '0 || push);
+
+  a_start_end_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) !(back_start && back_end));
+
+  a_run_with_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) state != BACK_IDLE |-> queued != '0);
+
+  a_issue_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_first |-> issue.y < Y_W'(level_heights[issue.level]) &&
+      WIDTH_W'(issue.x) < level_widths[issue.level]);
+
+  a_result_only_running :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> state == BACK_RUN || state == BACK_ABORT);
+`endif
+
+endmodule

@@ -1,0 +1,385 @@
+module dof_sched_coarse
+  import dof_pkg::*;
+(
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       frame_start,
+    input  logic                                       flush,
+    input  logic       [   LEVELS_W-1:0]               levels,
+    input  logic       [ MAX_LEVELS-1:0][ WIDTH_W-1:0] level_widths,
+    input  logic       [ MAX_LEVELS-1:0][HEIGHT_W-1:0] level_heights,
+    input  logic                                       write_valid,
+    input  logic       [    LEVEL_W-1:0]               write_level,
+    input  logic       [            1:0]               write_row_mod,
+    input  logic       [        X_W-1:0]               write_x,
+    input  logic                                       write_row_last,
+    input  dof_flow_t                                  write_flow,
+    input  logic                                       prepare_valid,
+    input  logic                                       prepare_parity,
+    // the frame tag and row flags of the group are not needed here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dof_group_t                                 prepare_group,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic       [            1:0]               guess_ready,
+    input  logic                                       read_parity,
+    input  logic       [GROUP_IDX_W-1:0]               read_index,
+    output dof_flow_t                                  read_flow,
+    output logic       [ MAX_LEVELS-1:0]               row_done
+);
+
+  localparam int unsigned LANES = GROUP_PIX / 2;
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned FLOW_W = $bits(dof_flow_t);
+  localparam int unsigned WORD_W = LANES * FLOW_W;
+  localparam int unsigned SUM_X_W = FLOW_X_W + 2;
+  localparam int unsigned SUM_Y_W = FLOW_Y_W + 2;
+  localparam int unsigned BUILD_LATENCY = 2;
+
+  // coarse store layout, four rows of every level from 1 up
+  function automatic int unsigned row_words(int unsigned level);
+    return (level_width(level) + LANES - 1) / LANES;
+  endfunction
+
+  function automatic int unsigned region_base(int unsigned level);
+    int unsigned base;
+    base = 0;
+    for (int unsigned index = 1; index < level; index++) begin
+      base += COARSE_ROWS * row_words(index);
+    end
+    return base;
+  endfunction
+
+  // one spare word takes the read past the last row word of the last slot
+  localparam int unsigned WORDS = (MAX_LEVELS > 1) ? region_base(MAX_LEVELS) + 1 : 1;
+  localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
+
+  typedef logic [ADDR_W-1:0] addr_t;
+  typedef logic [X_W-LANE_W-1:0] word_t;
+
+  function automatic addr_t row_address(logic [LEVEL_W-1:0] level, logic [1:0] row_mod);
+    addr_t address;
+    address = '0;
+    for (int unsigned index = 1; index < MAX_LEVELS; index++) begin
+      for (int unsigned slot = 0; slot < COARSE_ROWS; slot++) begin
+        if (level == LEVEL_W'(index) && row_mod == 2'(slot)) begin
+          address = ADDR_W'(region_base(index) + slot * row_words(index));
+        end
+      end
+    end
+    return address;
+  endfunction
+
+  // result word assembly
+  dof_flow_t [  LANES-1:0] assembly;
+  logic                    store_pending;
+  logic                    store_row_last;
+  logic      [LEVEL_W-1:0] store_level;
+  addr_t                   store_base;
+  word_t                   store_word;
+  addr_t                   store_address;
+
+  always_ff @(posedge clk) begin
+    if (write_valid) begin
+      assembly[write_x[LANE_W-1:0]] <= write_flow;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_pending  <= 1'b0;
+      store_row_last <= 1'b0;
+      store_level    <= '0;
+      store_base     <= '0;
+      store_word     <= '0;
+    end else begin
+      store_pending <= write_valid && (write_x[LANE_W-1:0] == LANE_W'(LANES - 1) || write_row_last);
+      if (write_valid) begin
+        store_row_last <= write_row_last;
+        store_level    <= write_level;
+        store_base     <= row_address(write_level, write_row_mod);
+        store_word     <= write_x[X_W-1:LANE_W];
+      end
+    end
+  end
+
+  assign store_address = store_base + addr_t'(store_word);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_done <= '0;
+    end else begin
+      row_done <= '0;
+      if (store_pending && store_row_last) begin
+        row_done[store_level] <= 1'b1;
+      end
+    end
+  end
+
+  // two words of each coarse row
+  typedef enum logic [1:0] {
+    FETCH_IDLE,
+    FETCH_READ,
+    FETCH_BUILD
+  } fetch_state_e;
+
+  fetch_state_e                          fetch_state;
+  logic                                  fetch_parity;
+  addr_t                                 fetch_row0;
+  addr_t                                 fetch_row1;
+  word_t                                 fetch_word;
+  word_t                                 fetch_word_next;
+  logic         [          1:0]          read_count;
+  logic                                  read_issue;
+  logic                                  read_returned;
+  logic         [          1:0]          returned_tag;
+  logic         [GROUP_IDX_W:0]          build_index;
+  logic                                  window_complete;
+  logic         [  WIDTH_W-1:0]          coarse_last;
+  logic         [      X_W-1:0]          coarse_first;
+  dof_flow_t    [          1:0][LANES:0] window;
+  logic         [   WORD_W-1:0]          ram_rdata;
+  addr_t                                 ram_addr;
+
+  assign read_issue = fetch_state == FETCH_READ && !store_pending;
+
+  always_comb begin
+    case (read_count)
+      2'd0: ram_addr = fetch_row0 + addr_t'(fetch_word);
+      2'd1: ram_addr = fetch_row0 + addr_t'(fetch_word_next);
+      2'd2: ram_addr = fetch_row1 + addr_t'(fetch_word);
+      default: ram_addr = fetch_row1 + addr_t'(fetch_word_next);
+    endcase
+    if (store_pending) begin
+      ram_addr = store_address;
+    end
+  end
+
+  // A word past the last row word is read from the next row or the spare word
+  // and never selected, because the column clamp keeps every tap inside the row.
+  if (MAX_LEVELS > 1) begin : g_store
+    logic ram_enable;
+
+    assign ram_enable = store_pending || read_issue;
+
+    dof_ram #(
+        .WORDS(WORDS),
+        .WIDTH(WORD_W)
+    ) u_store (
+        .clk   (clk),
+        .rst_n (rst_n),
+        .enable(ram_enable),
+        .write (store_pending),
+        .addr  (ram_addr),
+        .wdata (assembly),
+        .rdata (ram_rdata)
+    );
+  end else begin : g_no_store
+    assign ram_rdata = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_state <= FETCH_IDLE;
+      fetch_parity <= 1'b0;
+      fetch_row0 <= '0;
+      fetch_row1 <= '0;
+      fetch_word <= '0;
+      fetch_word_next <= '0;
+      read_count <= '0;
+      build_index <= '0;
+      coarse_last <= '0;
+      coarse_first <= '0;
+    end else if (flush || frame_start) begin
+      fetch_state <= FETCH_IDLE;
+    end else begin
+      case (fetch_state)
+        FETCH_IDLE: begin
+          if (prepare_valid) begin
+            logic [LEVEL_W-1:0] coarse;
+            logic [Y_W-1:0] row0;
+            logic [Y_W-1:0] row1;
+            coarse = prepare_group.level + 1'b1;
+            row0   = prepare_group.row >> 1;
+            row1   = (prepare_group.row + 1'b1) >> 1;
+            if (row1 >= Y_W'(level_heights[coarse])) begin
+              row1 = row0;
+            end
+            fetch_parity <= prepare_parity;
+            fetch_row0 <= row_address(coarse, row0[1:0]);
+            fetch_row1 <= row_address(coarse, row1[1:0]);
+            fetch_word <= word_t'(prepare_group.x >> (LANE_W + 1));
+            fetch_word_next <= word_t'(prepare_group.x >> (LANE_W + 1)) + 1'b1;
+            coarse_first <= prepare_group.x >> 1;
+            coarse_last <= level_widths[coarse] - 1'b1;
+            read_count <= '0;
+            build_index <= '0;
+            fetch_state <= (LEVELS_W'(prepare_group.level) + 1'b1 >= levels) ? FETCH_IDLE : FETCH_READ;
+          end
+        end
+        FETCH_READ: begin
+          if (read_issue) begin
+            read_count <= read_count + 1'b1;
+            if (read_count == 2'd3) begin
+              fetch_state <= FETCH_BUILD;
+            end
+          end
+        end
+        FETCH_BUILD: begin
+          if (window_complete) begin
+            build_index <= build_index + 1'b1;
+          end
+          if (build_index == (GROUP_IDX_W + 1)'(GROUP_PIX + BUILD_LATENCY)) begin
+            fetch_state <= FETCH_IDLE;
+          end
+        end
+        default: fetch_state <= FETCH_IDLE;
+      endcase
+    end
+  end
+
+  // read data capture
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_returned   <= 1'b0;
+      returned_tag    <= '0;
+      window_complete <= 1'b0;
+    end else begin
+      read_returned <= read_issue;
+      returned_tag  <= read_count;
+      if (flush || frame_start || fetch_state == FETCH_IDLE) begin
+        window_complete <= 1'b0;
+      end else if (read_returned && returned_tag == 2'd3) begin
+        window_complete <= 1'b1;
+      end
+    end
+  end
+
+
+  always_ff @(posedge clk) begin
+    if (read_returned) begin
+      case (returned_tag)
+        2'd0: window[0][LANES-1:0] <= ram_rdata;
+        2'd1: window[0][LANES] <= ram_rdata[FLOW_W-1:0];
+        2'd2: window[1][LANES-1:0] <= ram_rdata;
+        default: window[1][LANES] <= ram_rdata[FLOW_W-1:0];
+      endcase
+    end
+  end
+
+  // upsampling, one pixel a cycle
+
+  logic                               build_valid;
+  logic        [GROUP_IDX_W-1:0]      build_pixel;
+  dof_flow_t   [            1:0][1:0] taps;
+  logic                               sum_valid;
+  logic        [GROUP_IDX_W-1:0]      sum_pixel;
+  logic signed [    SUM_X_W-1:0]      sum_x0;
+  logic signed [    SUM_X_W-1:0]      sum_x1;
+  logic signed [    SUM_Y_W-1:0]      sum_y0;
+  logic signed [    SUM_Y_W-1:0]      sum_y1;
+  logic                               guess_valid;
+  logic        [GROUP_IDX_W-1:0]      guess_pixel;
+  dof_flow_t                          guess_flow;
+
+  assign build_valid = fetch_state == FETCH_BUILD && window_complete &&
+      build_index < (GROUP_IDX_W + 1)'(GROUP_PIX);
+  assign build_pixel = build_index[GROUP_IDX_W-1:0];
+
+  always_comb begin
+    logic [LANE_W:0] left;
+    logic [LANE_W:0] right;
+    logic [X_W:0] right_column;
+    left = (LANE_W + 1)'(build_pixel >> 1);
+    right = (LANE_W + 1)'(({1'b0, build_pixel} + 1'b1) >> 1);
+    right_column = (X_W + 1)'(coarse_first) + (X_W + 1)'(right);
+    if (right_column > (X_W + 1)'(coarse_last)) begin
+      right = (LANE_W + 1)'((X_W + 1)'(coarse_last) - (X_W + 1)'(coarse_first));
+    end
+    for (int unsigned row = 0; row < 2; row++) begin
+      taps[row][0] = window[row][left];
+      taps[row][1] = window[row][right];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sum_valid   <= 1'b0;
+      sum_pixel   <= '0;
+      sum_x0      <= '0;
+      sum_x1      <= '0;
+      sum_y0      <= '0;
+      sum_y1      <= '0;
+      guess_valid <= 1'b0;
+      guess_pixel <= '0;
+      guess_flow  <= '0;
+    end else begin
+      sum_valid <= build_valid;
+      sum_pixel <= build_pixel;
+      sum_x0    <= SUM_X_W'(taps[0][0].x) + SUM_X_W'(taps[0][1].x);
+      sum_x1    <= SUM_X_W'(taps[1][0].x) + SUM_X_W'(taps[1][1].x);
+      sum_y0    <= SUM_Y_W'(taps[0][0].y) + SUM_Y_W'(taps[0][1].y);
+      sum_y1    <= SUM_Y_W'(taps[1][0].y) + SUM_Y_W'(taps[1][1].y);
+      guess_valid <= sum_valid;
+      guess_pixel <= sum_pixel;
+      guess_flow.x <= FLOW_X_W'((sum_x0 + sum_x1 + 1'b1) >>> 1);
+      guess_flow.y <= FLOW_Y_W'((sum_y0 + sum_y1 + 1'b1) >>> 1);
+    end
+  end
+
+  // guess buffers, one per group parity
+  dof_flow_t [1:0][GROUP_PIX-1:0] guess;
+  logic [1:0] guess_zero;
+
+  always_ff @(posedge clk) begin
+    if (guess_valid) begin
+      guess[fetch_parity][guess_pixel] <= guess_flow;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      guess_ready <= '0;
+      guess_zero  <= '0;
+    end else if (flush || frame_start) begin
+      guess_ready <= '0;
+    end else begin
+      if (prepare_valid && fetch_state == FETCH_IDLE) begin
+        guess_ready[prepare_parity] <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
+        guess_zero[prepare_parity]  <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
+      end else if (fetch_state == FETCH_BUILD &&
+                   build_index == (GROUP_IDX_W + 1)'(GROUP_PIX + BUILD_LATENCY)) begin
+        guess_ready[fetch_parity] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    read_flow = guess[read_parity][read_index];
+    if (guess_zero[read_parity]) begin
+      read_flow = '0;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_prepare_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prepare_valid && !flush && !frame_start |-> fetch_state == FETCH_IDLE);
+
+  a_write_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) store_pending |-> !write_valid);
+
+  a_write_coarse_level :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> write_level != '0 && LEVELS_W'(write_level) < levels);
+
+  a_write_row_mod :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> write_x < X_W'(level_widths[write_level]));
+
+  a_store_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_pending |-> 32'(store_address) < WORDS);
+`endif
+
+endmodule

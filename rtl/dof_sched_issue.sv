@@ -1,0 +1,357 @@
+module dof_sched_issue
+  import dof_pkg::*;
+#(
+    localparam int unsigned TABLE_ROWS   = SLOT_MAX * WARP_ROWS + 1,
+    localparam int unsigned GRAD_SLOT_W  = $clog2(GRAD_ROWS),
+    localparam int unsigned SLOT_COUNT_W = $clog2(SLOT_MAX + 1),
+    localparam int unsigned LOOP_SLOTS_W = 6
+) (
+    input  logic                                            clk,
+    input  logic                                            rst_n,
+    input  logic                                            frame_start,
+    input  logic                                            flush,
+    input  logic        [SLOT_COUNT_W-1:0]                  slot_length,
+    input  logic        [LOOP_SLOTS_W-1:0]                  loop_slots,
+    input  logic        [      ITER_W-1:0]                  iterations,
+    input  logic        [  MAX_LEVELS-1:0][    WIDTH_W-1:0] level_widths,
+    input  logic        [    HEIGHT_W-1:0]                  height,
+    input  logic                                            group_accept,
+    input  dof_group_t                                      group_in,
+    input  logic        [  TABLE_ROWS-1:0][     SLOT_W-1:0] group_i_slot,
+    input  logic        [  TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] group_grad_slot,
+    output logic                                            next_free,
+    output logic                                            accept_parity,
+    input  logic        [             1:0]                  guess_ready,
+    output logic                                            guess_parity,
+    output logic        [ GROUP_IDX_W-1:0]                  guess_index,
+    input  dof_flow_t                                       guess_flow,
+    input  logic        [  (1<<CTX_W)-1:0]                  context_ready,
+    output logic                                            issue_valid,
+    output logic                                            issue_first,
+    output dof_issue_t                                      issue,
+    input  logic                                            update_valid,
+    input  dof_update_t                                     update,
+    output logic                                            result_valid,
+    output dof_result_t                                     result,
+    output logic                                            coarse_valid,
+    output logic        [     LEVEL_W-1:0]                  coarse_level,
+    output logic        [             1:0]                  coarse_row_mod,
+    output logic        [         X_W-1:0]                  coarse_x,
+    output logic                                            coarse_row_last,
+    output dof_flow_t                                       coarse_flow,
+    output logic                                            row_done,
+    output logic                                            busy,
+    output logic                                            fill_allowed
+);
+
+  localparam int unsigned CONTEXTS = 1 << CTX_W;
+  localparam int unsigned SLOT_INDEX_W = $clog2(GROUP_PIX);
+  localparam int unsigned PASS_W = LOOP_SLOTS_W + 1;
+
+  typedef struct packed {
+    dof_group_t                             group;
+    logic                                   parity;
+    logic [TABLE_ROWS-1:0][SLOT_W-1:0]      i_slot;
+    logic [TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] grad_slot;
+  } entry_t;
+
+  // slot timeline, 16 slots then one maintenance cycle
+  logic [SLOT_COUNT_W-1:0] phase;
+  logic [SLOT_INDEX_W-1:0] slot_index;
+  logic                    maintenance;
+  logic                    slot_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase       <= '0;
+      slot_index  <= '0;
+      maintenance <= 1'b0;
+    end else if (maintenance) begin
+      maintenance <= 1'b0;
+      phase       <= '0;
+    end else if (phase >= slot_length - 1'b1) begin
+      phase      <= '0;
+      slot_index <= slot_index + 1'b1;
+      if (slot_index == SLOT_INDEX_W'(GROUP_PIX - 1)) begin
+        maintenance <= 1'b1;
+      end
+    end else begin
+      phase <= phase + 1'b1;
+    end
+  end
+
+  assign slot_start = !maintenance && phase == '0;
+
+  // announced and issuing groups
+  entry_t                   next_entry;
+  logic                     next_valid;
+  entry_t                   current;
+  logic                     current_valid;
+  logic      [  ITER_W-1:0] iteration;
+  logic      [  PASS_W-1:0] pass_slot;
+  logic      [CONTEXTS-1:0] pending;
+  logic      [CONTEXTS-1:0] final_iteration;
+  dof_flow_t [CONTEXTS-1:0] context_flow;
+  logic      [         1:0] parity_busy;
+
+  for (genvar parity = 0; parity < 2; parity++) begin : g_parity_busy
+    assign parity_busy[parity] = |pending[parity*GROUP_PIX+:GROUP_PIX];
+  end
+
+  logic                   promote;
+  logic                   selected_valid;
+  entry_t                 selected;
+  logic   [   ITER_W-1:0] selected_iteration;
+  logic   [   PASS_W-1:0] selected_pass;
+  logic   [   PASS_W-1:0] pass_length;
+  logic                   pass_end;
+  logic                   do_issue;
+  logic                   last_iteration;
+  logic   [    CTX_W-1:0] issue_context;
+  logic   [   PASS_W-1:0] count;
+
+  // every pixel of the group has its G side solved
+  logic   [GROUP_PIX-1:0] tensors_ready;
+
+  always_comb begin
+    for (int unsigned pixel = 0; pixel < GROUP_PIX; pixel++) begin
+      tensors_ready[pixel] = context_ready[{next_entry.parity, GROUP_IDX_W'(pixel)}] ||
+          pixel >= int'(next_entry.group.count);
+    end
+  end
+
+  assign promote = slot_start && !current_valid && next_valid && !flush && &tensors_ready &&
+      guess_ready[next_entry.parity] && !parity_busy[next_entry.parity];
+  assign selected_valid = slot_start && !flush && (current_valid || promote);
+  assign selected = current_valid ? current : next_entry;
+  assign selected_iteration = current_valid ? iteration : ITER_W'(1);
+  assign selected_pass = current_valid ? pass_slot : '0;
+  assign count = PASS_W'(selected.group.count);
+  assign last_iteration = selected_iteration == iterations;
+
+  // a pass that is not the last waits out the loop latency
+  always_comb begin
+    pass_length = count;
+    if (!last_iteration && PASS_W'(loop_slots) > count) begin
+      pass_length = PASS_W'(loop_slots);
+    end
+  end
+
+  assign pass_end = selected_pass + 1'b1 == pass_length;
+  assign do_issue = selected_valid && selected_pass < count;
+  assign issue_context = {selected.parity, GROUP_IDX_W'(selected_pass)};
+  assign guess_parity = selected.parity;
+  assign guess_index = GROUP_IDX_W'(selected_pass);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_valid    <= 1'b0;
+      next_entry    <= '0;
+      accept_parity <= 1'b0;
+    end else if (flush) begin
+      next_valid <= 1'b0;
+    end else if (group_accept) begin
+      next_valid           <= 1'b1;
+      next_entry.group     <= group_in;
+      next_entry.parity    <= accept_parity;
+      next_entry.i_slot    <= group_i_slot;
+      next_entry.grad_slot <= group_grad_slot;
+      accept_parity        <= !accept_parity;
+    end else if (promote) begin
+      next_valid <= 1'b0;
+    end
+  end
+
+  assign next_free = !next_valid;
+
+  // group descriptors kept per parity until its last update returns
+  dof_group_t [1:0] descriptor;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      current_valid <= 1'b0;
+      current       <= '0;
+      iteration     <= '0;
+      pass_slot     <= '0;
+      descriptor    <= '0;
+    end else if (flush || frame_start) begin
+      current_valid <= 1'b0;
+    end else if (selected_valid) begin
+      if (promote) begin
+        current                       <= next_entry;
+        descriptor[next_entry.parity] <= next_entry.group;
+      end
+      if (pass_end) begin
+        pass_slot     <= '0;
+        iteration     <= selected_iteration + 1'b1;
+        current_valid <= !last_iteration;
+      end else begin
+        pass_slot     <= selected_pass + 1'b1;
+        iteration     <= selected_iteration;
+        current_valid <= 1'b1;
+      end
+    end
+  end
+
+  // issue, held for the cycles of the slot with the rows of each cycle
+  logic [  TABLE_ROWS-1:0][     SLOT_W-1:0] slot_i_table;
+  logic [  TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] slot_grad_table;
+  logic [SLOT_COUNT_W-1:0]                  issue_cycle;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_valid     <= 1'b0;
+      issue_first     <= 1'b0;
+      issue           <= '0;
+      issue_cycle     <= '0;
+      slot_i_table    <= '0;
+      slot_grad_table <= '0;
+    end else if (do_issue) begin
+      issue_valid <= 1'b1;
+      issue_first <= 1'b1;
+      issue_cycle <= '0;
+      slot_i_table <= selected.i_slot;
+      slot_grad_table <= selected.grad_slot;
+      issue.ctx <= issue_context;
+      issue.iteration <= selected_iteration;
+      issue.last_iteration <= last_iteration;
+      issue.level <= selected.group.level;
+      issue.x <= selected.group.x + X_W'(selected_pass);
+      issue.y <= selected.group.row;
+      issue.flow <= (selected_iteration == ITER_W'(1)) ? guess_flow : context_flow[issue_context];
+      issue.reference_ok <= selected.group.frame.reference_ok;
+      for (int unsigned row = 0; row < WIN_READ_ROWS; row++) begin
+        issue.i_slot[row]    <= selected.i_slot[row];
+        issue.grad_slot[row] <= SLOT_W'(selected.grad_slot[row]);
+      end
+    end else if (issue_valid && issue_cycle + 1'b1 < slot_length) begin
+      issue_first <= 1'b0;
+      issue_cycle <= issue_cycle + 1'b1;
+      for (int unsigned row = 0; row < WIN_READ_ROWS; row++) begin
+        int unsigned entry;
+        entry = (int'(issue_cycle) + 1) * WARP_ROWS + row;
+        if (entry < TABLE_ROWS) begin
+          issue.i_slot[row]    <= slot_i_table[entry];
+          issue.grad_slot[row] <= SLOT_W'(slot_grad_table[entry]);
+        end
+      end
+    end else begin
+      issue_valid <= 1'b0;
+      issue_first <= 1'b0;
+    end
+  end
+
+  assign fill_allowed = !issue_valid;
+
+  // pixel contexts
+  logic [GROUP_IDX_W-1:0] update_index;
+  logic                   update_parity;
+  logic                   update_final;
+
+  assign update_parity = update.ctx[CTX_W-1];
+  assign update_index  = update.ctx[GROUP_IDX_W-1:0];
+  assign update_final  = final_iteration[update.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending         <= '0;
+      final_iteration <= '0;
+    end else begin
+      if (update_valid) begin
+        pending[update.ctx] <= 1'b0;
+      end
+      if (do_issue) begin
+        pending[issue_context]         <= 1'b1;
+        final_iteration[issue_context] <= last_iteration;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (update_valid && !update_final) begin
+      context_flow[update.ctx] <= update.flow;
+    end
+  end
+
+  // finished pixels
+  // the owner's count, frame tag and row flags are not needed for results
+  /* verilator lint_off UNUSEDSIGNAL */
+  dof_group_t           owner;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [X_W-1:0] update_x;
+  logic                 update_row_last;
+
+  assign owner           = descriptor[update_parity];
+  assign update_x        = owner.x + X_W'(update_index);
+  assign update_row_last = WIDTH_W'(update_x) == level_widths[owner.level] - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid    <= 1'b0;
+      result          <= '0;
+      row_done        <= 1'b0;
+      coarse_valid    <= 1'b0;
+      coarse_level    <= '0;
+      coarse_row_mod  <= '0;
+      coarse_x        <= '0;
+      coarse_row_last <= 1'b0;
+      coarse_flow     <= '0;
+    end else begin
+      result_valid <= 1'b0;
+      row_done     <= 1'b0;
+      coarse_valid <= 1'b0;
+      if (update_valid && update_final && !flush) begin
+        if (owner.level == '0) begin
+          result_valid     <= 1'b1;
+          result.flow      <= update.flow;
+          result.valid     <= update.valid;
+          result.conf      <= update.conf;
+          result.line_end  <= update_row_last;
+          result.frame_end <= update_row_last && owner.row == Y_W'(height - 1'b1);
+          row_done         <= update_row_last;
+        end else begin
+          coarse_valid    <= 1'b1;
+          coarse_level    <= owner.level;
+          coarse_row_mod  <= owner.row[1:0];
+          coarse_x        <= update_x;
+          coarse_row_last <= update_row_last;
+          coarse_flow     <= update.flow;
+        end
+      end
+    end
+  end
+
+  assign busy = current_valid || next_valid || pending != '0;
+
+`ifndef SYNTHESIS
+  a_update_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) update_valid |-> pending[update.ctx]);
+
+  a_loop_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_issue && selected_iteration != ITER_W'(1) |-> !pending[issue_context]);
+
+  a_context_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_issue && selected_iteration == ITER_W'(1) |-> !pending[issue_context]);
+
+  a_accept_into_free :
+  assert property (@(posedge clk) disable iff (!rst_n) group_accept |-> !next_valid || flush);
+
+  a_issue_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_first |-> !do_issue || slot_length == SLOT_COUNT_W'(1));
+
+  a_iteration_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_issue |-> selected_iteration != '0 && selected_iteration <= iterations);
+
+  a_update_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |=> !update_valid || slot_length == SLOT_COUNT_W'(1));
+
+  a_idle_at_frame_start :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !busy);
+`endif
+
+endmodule

@@ -1,0 +1,255 @@
+module dof_sched_ready
+  import dof_pkg::*;
+(
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         frame_start,
+    input  logic                                         hold,
+    input  logic          [  LEVELS_W-1:0]               levels,
+    input  logic          [           2:0]               half,
+    input  logic          [MAX_LEVELS-1:0][HEIGHT_W-1:0] level_heights,
+    input  dof_ring_ptr_t                                i_base,
+    input  dof_ring_ptr_t                                j_base,
+    input  dof_ring_ptr_t                                i_write_ptr,
+    input  dof_ring_ptr_t                                j_resident_ptr,
+    input  logic          [MAX_LEVELS-1:0]               row_done,
+    input  logic                                         flow_credit,
+    input  logic                                         credit_restore,
+    output logic                                         row_valid,
+    input  logic                                         row_ready,
+    output logic          [   LEVEL_W-1:0]               row_level,
+    output logic          [       Y_W-1:0]               row_index,
+    output logic          [MAX_LEVELS-1:0][HEIGHT_W-1:0] done_rows,
+    output logic                                         frame_done
+);
+
+  localparam int unsigned KEY_W = Y_W + MAX_LEVELS;
+  localparam int unsigned CREDIT_W = $clog2(POST_ROW_BUFFERS + 1);
+  localparam int unsigned HOLDOFF = 4;
+  localparam int unsigned HOLDOFF_W = $clog2(HOLDOFF + 1);
+  localparam int unsigned NEED_W = HEIGHT_W + 1;
+
+  typedef logic [HEIGHT_W-1:0] rows_t;
+  typedef logic [NEED_W-1:0] need_t;
+
+  rows_t [MAX_LEVELS-1:0] next_row;
+  logic  [  CREDIT_W-1:0] credit;
+  logic  [ HOLDOFF_W-1:0] holdoff;
+  logic                   grant;
+
+  // rows of a ring present past a frame base, saturated at zero
+  function automatic need_t ring_rows(logic [RING_W-1:0] pointer, logic [RING_W-1:0] base);
+    logic [RING_W-1:0] difference;
+    difference = pointer - base;
+    if (difference[RING_W-1]) begin
+      return '0;
+    end else if (difference >= RING_W'(1 << HEIGHT_W)) begin
+      return need_t'(1 << HEIGHT_W);
+    end
+    return need_t'(difference);
+  endfunction
+
+  function automatic need_t min_need(need_t value, rows_t limit);
+    return (value < need_t'(limit)) ? value : need_t'(limit);
+  endfunction
+
+  // thresholds of each level's next row
+  need_t [MAX_LEVELS-1:0] i_sum;
+  need_t [MAX_LEVELS-1:0] j_sum;
+  need_t [MAX_LEVELS-1:0] coarse_sum;
+  need_t [MAX_LEVELS-1:0] free_sum;
+  need_t [MAX_LEVELS-1:0] i_have;
+  need_t [MAX_LEVELS-1:0] j_have;
+  logic [MAX_LEVELS-1:0] pending;
+  logic [MAX_LEVELS-1:0][KEY_W-1:0] key;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i_sum      <= '0;
+      j_sum      <= '0;
+      coarse_sum <= '0;
+      free_sum   <= '0;
+      i_have     <= '0;
+      j_have     <= '0;
+      pending    <= '0;
+      key        <= '0;
+    end else begin
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        i_sum[level] <= need_t'(next_row[level]) + need_t'(half) + need_t'(2);
+        j_sum[level] <= need_t'(next_row[level]) + need_t'(half) + need_t'(v_rows(level) + 2);
+        coarse_sum[level] <= need_t'(next_row[level][HEIGHT_W-1:1]) + need_t'(next_row[level][0]) +
+            need_t'(1);
+        free_sum[level] <= (next_row[level] < rows_t'(COARSE_ROWS)) ? '0 :
+            need_t'({next_row[level], 1'b0}) - need_t'(2 * COARSE_ROWS - 2);
+        i_have[level] <= ring_rows(i_write_ptr[level], i_base[level]);
+        j_have[level] <= ring_rows(j_resident_ptr[level], j_base[level]);
+        pending[level] <= (level < int'(levels)) && (next_row[level] < level_heights[level]);
+        key[level] <= KEY_W'(next_row[level]) << level;
+      end
+    end
+  end
+
+  // readiness of every level
+  logic [MAX_LEVELS-1:0] ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready <= '0;
+    end else begin
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        logic i_ok;
+        logic j_ok;
+        logic coarse_ok;
+        logic free_ok;
+        i_ok = i_have[level] >= min_need(i_sum[level], level_heights[level]);
+        j_ok = j_have[level] >= min_need(j_sum[level], level_heights[level]);
+        coarse_ok = 1'b1;
+        free_ok = 1'b1;
+        if (level + 1 < MAX_LEVELS) begin
+          if (level + 1 < int'(levels)) begin
+            coarse_ok = need_t'(done_rows[level+1]) >=
+                min_need(coarse_sum[level], level_heights[level+1]);
+          end
+        end
+        if (level == 0) begin
+          free_ok = credit != '0;
+        end else begin
+          free_ok = need_t'(done_rows[level-1]) >=
+              min_need(free_sum[level], level_heights[level-1]);
+        end
+        ready[level] <= pending[level] && i_ok && j_ok && coarse_ok && free_ok;
+      end
+    end
+  end
+
+  // oldest dependent level-0 row first, coarse level on a tie
+  logic [LEVEL_W-1:0] pick;
+  logic               pick_valid;
+
+  always_comb begin
+    logic [KEY_W-1:0] best;
+    pick       = '0;
+    pick_valid = 1'b0;
+    best       = '0;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      if (ready[level] && (!pick_valid || key[level] <= best)) begin
+        pick       = LEVEL_W'(level);
+        pick_valid = 1'b1;
+        best       = key[level];
+      end
+    end
+  end
+
+  assign grant = pick_valid && !row_valid && holdoff == '0 && !hold && !frame_start;
+
+  // granted row
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_valid <= 1'b0;
+      row_level <= '0;
+      row_index <= '0;
+    end else if (frame_start || hold) begin
+      row_valid <= 1'b0;
+    end else if (grant) begin
+      row_valid <= 1'b1;
+      row_level <= pick;
+      row_index <= Y_W'(next_row[pick]);
+    end else if (row_ready) begin
+      row_valid <= 1'b0;
+    end
+  end
+
+  // the readiness pipeline still shows the granted row for a few cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      holdoff <= '0;
+    end else if (grant || frame_start) begin
+      holdoff <= HOLDOFF_W'(HOLDOFF);
+    end else if (holdoff != '0) begin
+      holdoff <= holdoff - 1'b1;
+    end
+  end
+
+  // row pointers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_row  <= '0;
+      done_rows <= '0;
+    end else if (frame_start) begin
+      next_row  <= '0;
+      done_rows <= '0;
+    end else begin
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        if (grant && pick == LEVEL_W'(level)) begin
+          next_row[level] <= next_row[level] + 1'b1;
+        end
+        if (row_done[level]) begin
+          done_rows[level] <= done_rows[level] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // flow row buffer credits
+  // An aborted frame gets back the credits of its unfinished level-0 rows,
+  // because post drops their partial rows without a credit.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      credit <= CREDIT_W'(POST_ROW_BUFFERS);
+    end else begin
+      logic [CREDIT_W-1:0] returned;
+      returned = credit_restore ? CREDIT_W'(next_row[0] - done_rows[0]) : '0;
+      credit <= credit + returned + CREDIT_W'(flow_credit) - CREDIT_W'(grant && pick == '0);
+    end
+  end
+
+  // frame completion
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_done <= 1'b0;
+    end else if (frame_start) begin
+      frame_done <= 1'b0;
+    end else begin
+      logic complete;
+      complete = 1'b1;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        if (level < int'(levels) && done_rows[level] != level_heights[level]) begin
+          complete = 1'b0;
+        end
+      end
+      frame_done <= complete;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_row_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_valid && !row_ready && !hold && !frame_start |=> row_valid && $stable(
+      {row_level, row_index}
+  ));
+
+  a_credit_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) credit <= CREDIT_W'(POST_ROW_BUFFERS));
+
+  a_credit_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_credit |-> credit < CREDIT_W'(POST_ROW_BUFFERS) || (grant && pick == '0));
+
+  a_level_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> LEVELS_W'(row_level) < levels);
+
+  a_done_behind_issue :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      row_done != '0 |-> (row_done & ~((MAX_LEVELS)'((1 << levels) - 1))) == '0);
+
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_checks
+    a_done_not_past_issue :
+    assert property (@(posedge clk) disable iff (!rst_n) done_rows[level] <= next_row[level]);
+
+    a_done_not_past_height :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        row_done[level] |-> done_rows[level] < level_heights[level]);
+  end
+`endif
+
+endmodule
