@@ -1,0 +1,313 @@
+module dof_post
+  import dof_pkg::*;
+#(
+    parameter type result_t = dof_result_t,
+    parameter type row_write_t = dof_row_write_t,
+    parameter type beat_t = dof_beat_t
+) (
+    input  logic       clk,
+    input  logic       rst_n,
+    // only the flow buffer fields are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dof_cfg_t   cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       frame_abort,
+    input  logic       result_valid,
+    input  result_t    result,
+    output logic       flow_credit,
+    output logic       flow_req_valid,
+    input  logic       flow_req_ready,
+    output row_write_t flow_req,
+    output logic       flow_beat_valid,
+    input  logic       flow_beat_ready,
+    output beat_t      flow_beat
+);
+
+  localparam int unsigned BEAT_WORDS = AXI_DATA_W / 32;
+  localparam int unsigned LANE_W = $clog2(BEAT_WORDS);
+  localparam int unsigned ROW_BEATS = (MAX_WIDTH + BEAT_WORDS - 1) / BEAT_WORDS;
+  localparam int unsigned BEAT_IDX_W = $clog2(ROW_BEATS + 1);
+  localparam int unsigned WORDS = POST_ROW_BUFFERS * ROW_BEATS;
+  localparam int unsigned ADDR_W = $clog2(WORDS);
+  localparam int unsigned BUFFER_W = $clog2(POST_ROW_BUFFERS);
+  localparam int unsigned OUT_DEPTH = 4;
+  localparam int unsigned OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
+
+  typedef logic [ADDR_W-1:0] addr_t;
+
+  // rounded output flow, 1/32 px, motion from the previous frame
+  function automatic logic signed [OUT_X_W-1:0] round_x(logic signed [FLOW_X_W-1:0] flow);
+    logic signed [FLOW_X_W+1:0] negated;
+    negated = -(FLOW_X_W + 2)'(flow) + 1'b1;
+    return OUT_X_W'(negated >>> 1);
+  endfunction
+
+  function automatic logic signed [OUT_Y_W-1:0] round_y(logic signed [FLOW_Y_W-1:0] flow);
+    logic signed [FLOW_Y_W+1:0] negated;
+    negated = -(FLOW_Y_W + 2)'(flow) + 1'b1;
+    return OUT_Y_W'(negated >>> 1);
+  endfunction
+
+  function automatic addr_t buffer_base(logic [BUFFER_W-1:0] buffer);
+    addr_t base;
+    base = '0;
+    for (int unsigned index = 0; index < POST_ROW_BUFFERS; index++) begin
+      if (buffer == BUFFER_W'(index)) base = ADDR_W'(index * ROW_BEATS);
+    end
+    return base;
+  endfunction
+
+  // packing
+  logic      packed_valid;
+  dof_word_t packed_word;
+  logic      packed_line_end;
+  logic      packed_frame_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      packed_valid     <= 1'b0;
+      packed_word      <= '0;
+      packed_line_end  <= 1'b0;
+      packed_frame_end <= 1'b0;
+    end else begin
+      packed_valid <= result_valid;
+      if (result_valid) begin
+        packed_word.x    <= round_x(result.flow.x);
+        packed_word.y    <= round_y(result.flow.y);
+        packed_word.conf <= result.valid ? result.conf : '0;
+        packed_line_end  <= result.line_end;
+        packed_frame_end <= result.frame_end;
+      end
+    end
+  end
+
+  // median stage, words pass through unchanged
+  logic      median_valid;
+  dof_word_t median_word;
+  logic      median_line_end;
+  logic      median_frame_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      median_valid     <= 1'b0;
+      median_word      <= '0;
+      median_line_end  <= 1'b0;
+      median_frame_end <= 1'b0;
+    end else begin
+      median_valid     <= packed_valid;
+      median_word      <= packed_word;
+      median_line_end  <= packed_line_end;
+      median_frame_end <= packed_frame_end;
+    end
+  end
+
+  // row assembly into the row buffers
+  typedef struct packed {
+    logic [BUFFER_W-1:0]   buffer;
+    logic [BEAT_IDX_W-1:0] beats;
+    row_write_t            request;
+  } row_t;
+
+  logic  [BEAT_WORDS-1:0][31:0] assembly;
+  logic  [    LANE_W-1:0]       lane;
+  logic  [BEAT_IDX_W-1:0]       beat_index;
+  logic  [  BUFFER_W-1:0]       fill_buffer;
+  logic  [       Y_W-1:0]       fill_row;
+  logic  [AXI_ADDR_W-1:0]       fill_address;
+  logic  [AXI_ADDR_W-1:0]       row_address;
+  logic                         beat_write;
+  addr_t                        beat_address;
+  logic                         row_push;
+  row_t                         row_in;
+  logic                         row_in_ready;
+
+  assign row_address = (fill_row == '0) ? cfg.flow_base : fill_address;
+
+  // An aborted frame drops its partial row once the words ahead of it have
+  // drained, and returns no credit for it. Complete rows are still written.
+  logic discard;
+
+  assign discard = frame_abort && !result_valid && !packed_valid && !median_valid;
+
+  always_ff @(posedge clk) begin
+    if (median_valid) begin
+      assembly[lane] <= median_word;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane         <= '0;
+      beat_index   <= '0;
+      fill_buffer  <= '0;
+      fill_row     <= '0;
+      fill_address <= '0;
+      beat_write   <= 1'b0;
+      beat_address <= '0;
+      row_push     <= 1'b0;
+      row_in       <= '0;
+    end else begin
+      beat_write <= median_valid && (lane == LANE_W'(BEAT_WORDS - 1) || median_line_end);
+      row_push   <= median_valid && median_line_end;
+      if (discard) begin
+        lane       <= '0;
+        beat_index <= '0;
+        fill_row   <= '0;
+        beat_write <= 1'b0;
+        row_push   <= 1'b0;
+      end else if (median_valid) begin
+        beat_address <= buffer_base(fill_buffer) + addr_t'(beat_index);
+        if (median_line_end) begin
+          lane <= '0;
+          beat_index <= '0;
+          fill_buffer <= (fill_buffer == BUFFER_W'(POST_ROW_BUFFERS - 1)) ? '0 : fill_buffer + 1'b1;
+          fill_row <= median_frame_end ? '0 : fill_row + 1'b1;
+          fill_address <= row_address + AXI_ADDR_W'(cfg.flow_pitch);
+          row_in.buffer <= fill_buffer;
+          row_in.beats <= beat_index + 1'b1;
+          row_in.request.addr <= row_address;
+          row_in.request.bytes <= ROW_BYTES_W'({cfg.width, 2'b00});
+          row_in.request.level <= '0;
+          row_in.request.row <= fill_row;
+        end else begin
+          lane <= lane + 1'b1;
+          if (lane == LANE_W'(BEAT_WORDS - 1)) begin
+            beat_index <= beat_index + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // completed rows waiting for the write client
+  logic row_valid;
+  row_t row_head;
+  logic row_pop;
+  logic [$clog2(POST_ROW_BUFFERS + 1)-1:0] row_count;
+
+  dof_fifo #(
+      .DEPTH    (POST_ROW_BUFFERS),
+      .payload_t(row_t)
+  ) u_rows (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (row_push),
+      .in_ready (row_in_ready),
+      .in_data  (row_in),
+      .out_valid(row_valid),
+      .out_ready(row_pop),
+      .out_data (row_head),
+      .count    (row_count)
+  );
+
+  // row request, then its beats
+  logic                   requested;
+  logic [ BEAT_IDX_W-1:0] read_index;
+  logic                   read_issue;
+  logic                   read_returned;
+  logic                   read_last;
+  logic                   returned_last;
+  logic [ AXI_DATA_W-1:0] ram_rdata;
+  logic                   out_in_ready;
+  logic [OUT_COUNT_W-1:0] out_count;
+  logic                   last_beat_sent;
+
+  assign flow_req_valid = row_valid && !requested;
+  assign flow_req = row_head.request;
+  assign read_last = read_index + 1'b1 == row_head.beats;
+  assign read_issue     = row_valid && requested && read_index != row_head.beats && !beat_write &&
+      32'(out_count) + 32'(read_returned) < OUT_DEPTH;
+  assign last_beat_sent = flow_beat_valid && flow_beat_ready && flow_beat.last;
+  assign row_pop = last_beat_sent;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requested     <= 1'b0;
+      read_index    <= '0;
+      read_returned <= 1'b0;
+      returned_last <= 1'b0;
+      flow_credit   <= 1'b0;
+    end else begin
+      read_returned <= read_issue;
+      returned_last <= read_issue && read_last;
+      flow_credit   <= last_beat_sent;
+      if (flow_req_valid && flow_req_ready) begin
+        requested <= 1'b1;
+      end
+      if (read_issue) begin
+        read_index <= read_index + 1'b1;
+      end
+      if (row_pop) begin
+        requested  <= 1'b0;
+        read_index <= '0;
+      end
+    end
+  end
+
+  dof_ram #(
+      .WORDS(WORDS),
+      .WIDTH(AXI_DATA_W)
+  ) u_buffers (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(beat_write || read_issue),
+      .write (beat_write),
+      .addr  (beat_write ? beat_address : buffer_base(row_head.buffer) + addr_t'(read_index)),
+      .wdata (assembly),
+      .rdata (ram_rdata)
+  );
+
+  beat_t beat_in;
+
+  always_comb begin
+    beat_in      = '0;
+    beat_in.data = ram_rdata;
+    beat_in.last = returned_last;
+  end
+
+  dof_fifo #(
+      .DEPTH    (OUT_DEPTH),
+      .payload_t(beat_t)
+  ) u_beats (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (read_returned),
+      .in_ready (out_in_ready),
+      .in_data  (beat_in),
+      .out_valid(flow_beat_valid),
+      .out_ready(flow_beat_ready),
+      .out_data (flow_beat),
+      .count    (out_count)
+  );
+
+`ifndef SYNTHESIS
+  a_row_room :
+  assert property (@(posedge clk) disable iff (!rst_n) row_push |-> row_in_ready);
+
+  a_rows_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(row_count) <= POST_ROW_BUFFERS);
+
+  a_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) read_returned |-> out_in_ready);
+
+  a_result_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_write |-> !median_valid);
+
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_req_valid && !flow_req_ready |=> flow_req_valid && $stable(
+      flow_req
+  ));
+
+  a_beats_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_beat_valid |-> requested);
+
+  a_row_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      median_valid |-> BEAT_IDX_W'(beat_index) < BEAT_IDX_W'(ROW_BEATS));
+
+  a_credit_for_row :
+  assert property (@(posedge clk) disable iff (!rst_n) flow_credit |-> $past(row_valid));
+`endif
+
+endmodule
