@@ -1,0 +1,600 @@
+module dof_top
+  import dof_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  presetn,
+    // APB4 slave
+    input  logic [          11:0] paddr,
+    input  logic                  psel,
+    input  logic                  penable,
+    input  logic                  pwrite,
+    input  logic [          31:0] pwdata,
+    input  logic [           3:0] pstrb,
+    input  logic [           2:0] pprot,
+    output logic                  pready,
+    output logic [          31:0] prdata,
+    output logic                  pslverr,
+    // luma stream
+    input  logic                  s_axis_tvalid,
+    output logic                  s_axis_tready,
+    input  logic [          15:0] s_axis_tdata,
+    input  logic                  s_axis_tuser,
+    input  logic                  s_axis_tlast,
+    // AXI4 master, write address
+    output logic [  AXI_ID_W-1:0] m_axi_awid,
+    output logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_awlen,
+    output logic [           2:0] m_axi_awsize,
+    output logic [           1:0] m_axi_awburst,
+    output logic [           3:0] m_axi_awcache,
+    output logic [           2:0] m_axi_awprot,
+    output logic                  m_axi_awvalid,
+    input  logic                  m_axi_awready,
+    // write data
+    output logic [AXI_DATA_W-1:0] m_axi_wdata,
+    output logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    output logic                  m_axi_wlast,
+    output logic                  m_axi_wvalid,
+    input  logic                  m_axi_wready,
+    // write response
+    input  logic [  AXI_ID_W-1:0] m_axi_bid,
+    input  logic [           1:0] m_axi_bresp,
+    input  logic                  m_axi_bvalid,
+    output logic                  m_axi_bready,
+    // read address
+    output logic [  AXI_ID_W-1:0] m_axi_arid,
+    output logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    output logic [ AXI_LEN_W-1:0] m_axi_arlen,
+    output logic [           2:0] m_axi_arsize,
+    output logic [           1:0] m_axi_arburst,
+    output logic [           3:0] m_axi_arcache,
+    output logic [           2:0] m_axi_arprot,
+    output logic                  m_axi_arvalid,
+    input  logic                  m_axi_arready,
+    // read data
+    input  logic [  AXI_ID_W-1:0] m_axi_rid,
+    input  logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input  logic [           1:0] m_axi_rresp,
+    input  logic                  m_axi_rlast,
+    input  logic                  m_axi_rvalid,
+    output logic                  m_axi_rready,
+    // interrupts
+    output logic                  irq_frame,
+    output logic                  irq_row,
+    output logic                  irq_error
+);
+
+  localparam int unsigned CONTEXTS = 1 << CTX_W;
+  localparam int unsigned GRAD_PIX_W = 2 * GRAD_W;
+
+  typedef logic [WIN_READ_ROWS-1:0][READ_LANES-1:0][PIX_W-1:0] pixel_window_t;
+  typedef logic [WIN_READ_ROWS-1:0][READ_LANES-1:0][GRAD_PIX_W-1:0] grad_window_t;
+
+  // configuration and commands
+  dof_cfg_t                                                 cfg_front;
+  dof_cfg_t                                                 cfg_back;
+  dof_cmd_t                                                 cmd;
+
+  // front end
+  logic                                                     ingest_frame_start;
+  logic                                                     frame_accept;
+  logic                                                     frame_reject;
+  logic                                                     pixel_valid;
+  logic                                                     pixel_ready;
+  dof_pixel_t                                               pixel;
+  logic                                                     front_end;
+  logic               [      HEIGHT_W-1:0]                  front_rows;
+  dof_stream_events_t                                       stream_events;
+  logic                                                     source_req_valid;
+  logic                                                     source_req_ready;
+  dof_read_req_t                                            source_req;
+  logic                                                     source_rsp_valid;
+  logic                                                     source_rsp_ready;
+  dof_read_rsp_t                                            source_rsp;
+
+  // pyramid and I store
+  dof_ring_ptr_t                                            i_write_ptr;
+  dof_ring_ptr_t                                            i_done_ptr;
+  dof_ring_ptr_t                                            i_release_ptr;
+  logic                                                     pyr_frame_valid;
+  dof_ring_ptr_t                                            pyr_frame_base;
+  logic               [   FRAME_CNT_W-1:0]                  pyr_frame_number;
+  logic                                                     pyr_req_valid;
+  logic                                                     pyr_req_ready;
+  dof_row_write_t                                           pyr_req;
+  logic                                                     pyr_beat_valid;
+  logic                                                     pyr_beat_ready;
+  dof_beat_t                                                pyr_beat;
+  logic                                                     pyr_done_valid;
+  dof_row_done_t                                            pyr_done;
+  logic                                                     i_window_valid;
+  dof_window_req_t                                          i_window_req;
+  logic                                                     i_window_rsp_valid;
+  pixel_window_t                                            i_window_rsp;
+  logic                                                     i_word_valid;
+  logic                                                     i_word_ready;
+  dof_word_req_t                                            i_word_req;
+  logic                                                     i_word_rsp_valid;
+  logic               [WORD_PIX*PIX_W-1:0]                  i_word_rdata;
+
+  // gradients and tensors
+  logic                                                     group_valid;
+  logic                                                     group_ready;
+  dof_group_t                                               group;
+  logic               [      HEIGHT_W-1:0]                  group_height;
+  logic               [        SLOT_W-1:0]                  group_i_slot;
+  logic                                                     grad_window_valid;
+  dof_window_req_t                                          grad_window_req;
+  logic                                                     grad_window_rsp_valid;
+  grad_window_t                                             grad_window_rsp;
+  dof_ring_ptr_t                                            grad_release_ptr;
+  logic                                                     tensor_valid;
+  logic                                                     tensor_ready;
+  dof_tensor_t                                              tensor;
+  logic               [         CTX_W-1:0]                  tensor_ctx;
+
+  // band
+  logic                                                     band_frame_valid;
+  logic                                                     band_frame_ready;
+  dof_frame_t                                               band_frame;
+  dof_ring_ptr_t                                            band_frame_base;
+  logic               [      HEIGHT_W-1:0]                  band_frame_rows;
+  dof_ring_ptr_t                                            j_resident_ptr;
+  dof_ring_ptr_t                                            j_release_ptr;
+  logic               [    MAX_LEVELS-1:0][     SLOT_W-1:0] j_base_slot;
+  logic                                                     band_req_valid;
+  logic                                                     band_req_ready;
+  dof_read_req_t                                            band_req;
+  logic                                                     band_rsp_valid;
+  logic                                                     band_rsp_ready;
+  dof_read_rsp_t                                            band_rsp;
+  dof_row_done_t                                            band_rsp_tag;
+  logic                                                     j_window_valid;
+  dof_window_req_t                                          j_window_req;
+  logic                                                     j_window_rsp_valid;
+  pixel_window_t                                            j_window_rsp;
+
+  // scheduler, warp and solve
+  logic                                                     back_start;
+  logic                                                     back_end;
+  dof_outcome_e                                             back_outcome;
+  logic                                                     back_busy;
+  logic                                                     back_pending;
+  logic               [      HEIGHT_W-1:0]                  back_rows;
+  logic                                                     issue_valid;
+  logic                                                     issue_first;
+  dof_issue_t                                               issue;
+  logic                                                     mismatch_valid;
+  dof_mismatch_t                                            mismatch;
+  logic                                                     update_valid;
+  dof_update_t                                              update;
+  logic               [      CONTEXTS-1:0]                  context_ready;
+  logic                                                     result_valid;
+  dof_result_t                                              result;
+  logic               [              23:0]                  line_cycles;
+
+  // flow rows
+  logic                                                     flow_credit;
+  logic                                                     flow_req_valid;
+  logic                                                     flow_req_ready;
+  dof_row_write_t                                           flow_req;
+  logic                                                     flow_beat_valid;
+  logic                                                     flow_beat_ready;
+  dof_beat_t                                                flow_beat;
+  logic                                                     flow_done_valid;
+
+  // memory errors
+  logic                                                     axi_error_valid;
+  logic               [               1:0]                  axi_error_count;
+  dof_axi_error_t                                           axi_error;
+  logic                                                     axi_halted;
+  logic                                                     axi_drained;
+
+  // Outputs that no unit consumes yet. They stay wired so that the missing
+  // consumers can be connected without touching the producers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  dof_outcome_e                                             front_outcome;
+  dof_row_done_t                                            source_rsp_tag;
+  dof_ring_ptr_t                                            i_written_ptr;
+  logic               [    MAX_LEVELS-1:0]                  pyr_accepted;
+  dof_ring_ptr_t                                            grad_write_ptr;
+  logic               [    MAX_LEVELS-1:0][FRAME_CNT_W-1:0] received_frame;
+  dof_ring_ptr_t                                            received_rows;
+  logic                                                     back_aborted;
+  logic                                                     front_ready;
+  logic                                                     fill_allowed;
+  dof_row_done_t                                            flow_done;
+  // the buffer and reference flags of the back frame are not read here
+  dof_frame_t                                               back_frame;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // reset synchronizers
+  logic                                                     engine_rst_n;
+  logic                                                     engine_enable;
+  logic                                                     engine_warning;
+  logic                                                     apb_rst_n;
+  logic                                                     apb_enable;
+  logic                                                     apb_warning;
+
+  dof_reset_sync u_engine_reset (
+      .clk          (clk),
+      .rst_n_in     (rst_n),
+      .rst_n_out    (engine_rst_n),
+      .port_enable  (engine_enable),
+      .reset_warning(engine_warning)
+  );
+
+  dof_reset_sync u_apb_reset (
+      .clk          (clk),
+      .rst_n_in     (presetn),
+      .rst_n_out    (apb_rst_n),
+      .port_enable  (apb_enable),
+      .reset_warning(apb_warning)
+  );
+
+  dof_csr u_csr (
+      .clk              (clk),
+      .rst_n            (engine_rst_n),
+      .engine_enable    (engine_enable),
+      .engine_warning   (engine_warning),
+      .presetn          (apb_rst_n),
+      .apb_enable       (apb_enable),
+      .apb_warning      (apb_warning),
+      .paddr            (paddr),
+      .psel             (psel),
+      .penable          (penable),
+      .pwrite           (pwrite),
+      .pwdata           (pwdata),
+      .pstrb            (pstrb),
+      .pprot            (pprot),
+      .pready           (pready),
+      .prdata           (prdata),
+      .pslverr          (pslverr),
+      .start_request    (ingest_frame_start),
+      .start_accept     (frame_accept),
+      .start_reject     (frame_reject),
+      .start_taken      (pyr_frame_valid),
+      .back_take        (back_start),
+      .back_frame       (back_frame.frame),
+      .cfg_front        (cfg_front),
+      .cfg_back         (cfg_back),
+      .cmd              (cmd),
+      .front_busy       (1'b0),
+      .back_busy        (back_busy),
+      .pending          (back_pending),
+      .ref_valid        (1'b0),
+      .draining         (1'b0),
+      .dropping         (1'b0),
+      .next_frame       ('0),
+      .line_cycles      (line_cycles),
+      .bp_cycles        ('0),
+      .flow_row_done    (flow_done_valid),
+      .frame_end_valid  (back_end),
+      .frame_end_outcome(back_outcome),
+      .frame_end_number (back_frame.frame),
+      .stream_events    (stream_events),
+      .axi_error_valid  (axi_error_valid),
+      .axi_error_count  (axi_error_count),
+      .axi_error        (axi_error),
+      .stats_valid      (1'b0),
+      .stats_count      ('0),
+      .stats_frame      ('0),
+      .stats_tiles      ('0),
+      .irq_frame        (irq_frame),
+      .irq_row          (irq_row),
+      .irq_error        (irq_error)
+  );
+
+  dof_ingest u_ingest (
+      .clk             (clk),
+      .rst_n           (engine_rst_n),
+      .cmd             (cmd),
+      .drain           (axi_halted),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tuser    (s_axis_tuser),
+      .s_axis_tlast    (s_axis_tlast),
+      .frame_start     (ingest_frame_start),
+      .frame_accept    (frame_accept),
+      .frame_reject    (frame_reject),
+      .cfg_front       (cfg_front),
+      .source_req_valid(source_req_valid),
+      .source_req_ready(source_req_ready),
+      .source_req      (source_req),
+      .source_rsp_valid(source_rsp_valid),
+      .source_rsp_ready(source_rsp_ready),
+      .source_rsp      (source_rsp),
+      .pixel_valid     (pixel_valid),
+      .pixel_ready     (pixel_ready),
+      .pixel           (pixel),
+      .frame_end       (front_end),
+      .frame_outcome   (front_outcome),
+      .frame_rows      (front_rows),
+      .events          (stream_events)
+  );
+
+  dof_pyr u_pyr (
+      .clk                (clk),
+      .rst_n              (engine_rst_n),
+      .cfg                (cfg_front),
+      .frame_info         ('0),
+      .pixel_valid        (pixel_valid),
+      .pixel_ready        (pixel_ready),
+      .pixel              (pixel),
+      .release_ptr        (i_release_ptr),
+      .write_ptr          (i_write_ptr),
+      .done_ptr           (i_done_ptr),
+      .written_ptr        (i_written_ptr),
+      .frame_base_valid   (pyr_frame_valid),
+      .frame_base         (pyr_frame_base),
+      .frame_base_frame   (pyr_frame_number),
+      .interlock_frame    (received_frame[0]),
+      .interlock_rows     ('0),
+      .row_write_valid    (pyr_req_valid),
+      .row_write_ready    (pyr_req_ready),
+      .row_write          (pyr_req),
+      .beat_valid         (pyr_beat_valid),
+      .beat_ready         (pyr_beat_ready),
+      .beat               (pyr_beat),
+      .row_done_valid     (pyr_done_valid),
+      .row_done           (pyr_done),
+      .window_valid       (i_window_valid),
+      .window_req         (i_window_req),
+      .window_rsp_valid   (i_window_rsp_valid),
+      .window_rsp         (i_window_rsp),
+      .grad_word_valid    (i_word_valid),
+      .grad_word_ready    (i_word_ready),
+      .grad_word_req      (i_word_req),
+      .grad_word_rsp_valid(i_word_rsp_valid),
+      .grad_word_rdata    (i_word_rdata)
+  );
+
+  dof_grad u_grad (
+      .clk             (clk),
+      .rst_n           (engine_rst_n),
+      .cfg             (cfg_back),
+      .group_valid     (group_valid),
+      .group_ready     (group_ready),
+      .group           (group),
+      .group_height    (group_height),
+      .group_i_slot    (group_i_slot),
+      .i_word_valid    (i_word_valid),
+      .i_word_ready    (i_word_ready),
+      .i_word_req      (i_word_req),
+      .i_word_rsp_valid(i_word_rsp_valid),
+      .i_word_rdata    (i_word_rdata),
+      .window_valid    (grad_window_valid),
+      .window_req      (grad_window_req),
+      .window_rsp_valid(grad_window_rsp_valid),
+      .window_rsp      (grad_window_rsp),
+      .write_ptr       (grad_write_ptr),
+      .release_ptr     (grad_release_ptr),
+      .tensor_valid    (tensor_valid),
+      .tensor_ready    (tensor_ready),
+      .tensor          (tensor),
+      .tensor_ctx      (tensor_ctx)
+  );
+
+  dof_band u_band (
+      .clk               (clk),
+      .rst_n             (engine_rst_n),
+      .cfg               (cfg_back),
+      .frame_valid       (band_frame_valid),
+      .frame_ready       (band_frame_ready),
+      .frame             (band_frame),
+      .frame_base        (band_frame_base),
+      .frame_rows        (band_frame_rows),
+      .frame_done        (back_end),
+      .frame_abort       (axi_halted),
+      .axi_drained       (axi_drained),
+      .j_release_ptr     (j_release_ptr),
+      .j_resident_ptr    (j_resident_ptr),
+      .j_base_slot       (j_base_slot),
+      .received_frame    (received_frame),
+      .received_rows     (received_rows),
+      .pyr_start         (pyr_frame_valid),
+      .pyr_frame         (pyr_frame_number),
+      .pyr_done_valid    (pyr_done_valid),
+      .pyr_done          (pyr_done),
+      .band_req_valid    (band_req_valid),
+      .band_req_ready    (band_req_ready),
+      .band_req          (band_req),
+      .band_rsp_valid    (band_rsp_valid),
+      .band_rsp_ready    (band_rsp_ready),
+      .band_rsp          (band_rsp),
+      .band_rsp_tag      (band_rsp_tag),
+      .j_window_valid    (j_window_valid),
+      .j_window_req      (j_window_req),
+      .j_window_rsp_valid(j_window_rsp_valid),
+      .j_window_rsp      (j_window_rsp)
+  );
+
+  dof_sched u_sched (
+      .clk             (clk),
+      .rst_n           (engine_rst_n),
+      .cfg             (cfg_back),
+      .front_valid     (pyr_frame_valid),
+      .front_ready     (front_ready),
+      .front_frame     ('0),
+      .front_base      (pyr_frame_base),
+      .front_height    (cfg_front.height),
+      .front_rows_valid(front_end),
+      .front_rows      (front_rows),
+      .front_drop      (1'b0),
+      .frame_abort     (axi_halted),
+      .back_start      (back_start),
+      .back_end        (back_end),
+      .back_aborted    (back_aborted),
+      .back_outcome    (back_outcome),
+      .back_busy       (back_busy),
+      .back_pending    (back_pending),
+      .back_frame      (back_frame),
+      .back_rows       (back_rows),
+      .i_write_ptr     (i_write_ptr),
+      .i_saved_ptr     (i_done_ptr),
+      .j_resident_ptr  (j_resident_ptr),
+      .i_release_ptr   (i_release_ptr),
+      .grad_release_ptr(grad_release_ptr),
+      .j_release_ptr   (j_release_ptr),
+      .fill_allowed    (fill_allowed),
+      .band_frame_valid(band_frame_valid),
+      .band_frame_ready(band_frame_ready),
+      .band_frame      (band_frame),
+      .band_frame_base (band_frame_base),
+      .band_frame_rows (band_frame_rows),
+      .group_valid     (group_valid),
+      .group_ready     (group_ready),
+      .group           (group),
+      .group_height    (group_height),
+      .group_i_slot    (group_i_slot),
+      .context_ready   (context_ready),
+      .issue_valid     (issue_valid),
+      .issue_first     (issue_first),
+      .issue           (issue),
+      .update_valid    (update_valid),
+      .update          (update),
+      .result_valid    (result_valid),
+      .result          (result),
+      .flow_credit     (flow_credit),
+      .line_cycles     (line_cycles)
+  );
+
+  dof_warp u_warp (
+      .clk                  (clk),
+      .rst_n                (engine_rst_n),
+      .cfg                  (cfg_back),
+      .frame_rows           (back_rows),
+      .j_base_slot          (j_base_slot),
+      .issue_valid          (issue_valid),
+      .issue_first          (issue_first),
+      .issue                (issue),
+      .i_window_valid       (i_window_valid),
+      .i_window_req         (i_window_req),
+      .i_window_rsp_valid   (i_window_rsp_valid),
+      .i_window_rsp         (i_window_rsp),
+      .grad_window_valid    (grad_window_valid),
+      .grad_window_req      (grad_window_req),
+      .grad_window_rsp_valid(grad_window_rsp_valid),
+      .grad_window_rsp      (grad_window_rsp),
+      .j_window_valid       (j_window_valid),
+      .j_window_req         (j_window_req),
+      .j_window_rsp_valid   (j_window_rsp_valid),
+      .j_window_rsp         (j_window_rsp),
+      .mismatch_valid       (mismatch_valid),
+      .mismatch             (mismatch)
+  );
+
+  // solve takes one issue per pixel-iteration, in the first cycle of its slot
+  dof_solve u_solve (
+      .clk           (clk),
+      .rst_n         (engine_rst_n),
+      .cfg           (cfg_back),
+      .tensor_valid  (tensor_valid),
+      .tensor_ready  (tensor_ready),
+      .tensor        (tensor),
+      .tensor_ctx    (tensor_ctx),
+      .issue_valid   (issue_first),
+      .issue         (issue),
+      .mismatch_valid(mismatch_valid),
+      .mismatch      (mismatch),
+      .update_valid  (update_valid),
+      .update        (update),
+      .context_ready (context_ready)
+  );
+
+  dof_post u_post (
+      .clk            (clk),
+      .rst_n          (engine_rst_n),
+      .cfg            (cfg_back),
+      .frame_abort    (axi_halted),
+      .result_valid   (result_valid),
+      .result         (result),
+      .flow_credit    (flow_credit),
+      .flow_req_valid (flow_req_valid),
+      .flow_req_ready (flow_req_ready),
+      .flow_req       (flow_req),
+      .flow_beat_valid(flow_beat_valid),
+      .flow_beat_ready(flow_beat_ready),
+      .flow_beat      (flow_beat)
+  );
+
+  dof_axi u_axi (
+      .clk             (clk),
+      .rst_n           (engine_rst_n),
+      .port_enable     (engine_enable),
+      .pyr_req_valid   (pyr_req_valid),
+      .pyr_req_ready   (pyr_req_ready),
+      .pyr_req         (pyr_req),
+      .pyr_beat_valid  (pyr_beat_valid),
+      .pyr_beat_ready  (pyr_beat_ready),
+      .pyr_beat        (pyr_beat),
+      .pyr_accepted    (pyr_accepted),
+      .pyr_done_valid  (pyr_done_valid),
+      .pyr_done        (pyr_done),
+      .flow_req_valid  (flow_req_valid),
+      .flow_req_ready  (flow_req_ready),
+      .flow_req        (flow_req),
+      .flow_beat_valid (flow_beat_valid),
+      .flow_beat_ready (flow_beat_ready),
+      .flow_beat       (flow_beat),
+      .flow_done_valid (flow_done_valid),
+      .flow_done       (flow_done),
+      .band_req_valid  (band_req_valid),
+      .band_req_ready  (band_req_ready),
+      .band_req        (band_req),
+      .band_rsp_valid  (band_rsp_valid),
+      .band_rsp_ready  (band_rsp_ready),
+      .band_rsp        (band_rsp),
+      .band_rsp_tag    (band_rsp_tag),
+      .source_req_valid(source_req_valid),
+      .source_req_ready(source_req_ready),
+      .source_req      (source_req),
+      .source_rsp_valid(source_rsp_valid),
+      .source_rsp_ready(source_rsp_ready),
+      .source_rsp      (source_rsp),
+      .source_rsp_tag  (source_rsp_tag),
+      .abort_frame     (cmd.abort_frame),
+      .resume          (cmd.start),
+      .error_valid     (axi_error_valid),
+      .error_count     (axi_error_count),
+      .error           (axi_error),
+      .halted          (axi_halted),
+      .drained         (axi_drained),
+      .m_axi_awid      (m_axi_awid),
+      .m_axi_awaddr    (m_axi_awaddr),
+      .m_axi_awlen     (m_axi_awlen),
+      .m_axi_awsize    (m_axi_awsize),
+      .m_axi_awburst   (m_axi_awburst),
+      .m_axi_awcache   (m_axi_awcache),
+      .m_axi_awprot    (m_axi_awprot),
+      .m_axi_awvalid   (m_axi_awvalid),
+      .m_axi_awready   (m_axi_awready),
+      .m_axi_wdata     (m_axi_wdata),
+      .m_axi_wstrb     (m_axi_wstrb),
+      .m_axi_wlast     (m_axi_wlast),
+      .m_axi_wvalid    (m_axi_wvalid),
+      .m_axi_wready    (m_axi_wready),
+      .m_axi_bid       (m_axi_bid),
+      .m_axi_bresp     (m_axi_bresp),
+      .m_axi_bvalid    (m_axi_bvalid),
+      .m_axi_bready    (m_axi_bready),
+      .m_axi_arid      (m_axi_arid),
+      .m_axi_araddr    (m_axi_araddr),
+      .m_axi_arlen     (m_axi_arlen),
+      .m_axi_arsize    (m_axi_arsize),
+      .m_axi_arburst   (m_axi_arburst),
+      .m_axi_arcache   (m_axi_arcache),
+      .m_axi_arprot    (m_axi_arprot),
+      .m_axi_arvalid   (m_axi_arvalid),
+      .m_axi_arready   (m_axi_arready),
+      .m_axi_rid       (m_axi_rid),
+      .m_axi_rdata     (m_axi_rdata),
+      .m_axi_rresp     (m_axi_rresp),
+      .m_axi_rlast     (m_axi_rlast),
+      .m_axi_rvalid    (m_axi_rvalid),
+      .m_axi_rready    (m_axi_rready)
+  );
+
+endmodule
