@@ -1,0 +1,1131 @@
+`timescale 1ns / 1ps
+
+module tb;
+  import dof_pkg::*;
+
+  // The stand-in warp answers 19 cycles after the last cycle of a slot and the
+  // stand-in solve 12 cycles later. The design needs two more cycles to reissue.
+  localparam int unsigned DATAPATH_LATENCY = 19 + 12;
+  localparam int unsigned LOOP_CYCLES = DATAPATH_LATENCY + 2 - 1;
+  localparam int unsigned CONTEXTS = 1 << CTX_W;
+  localparam int unsigned ROWS_MAX = 128;
+  localparam int unsigned COLUMNS_MAX = 128;
+  localparam int unsigned SHADOW_ROWS = 4;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  // test settings
+  int unsigned seed = 1;
+  int unsigned width = 64;
+  int unsigned height = 16;
+  int unsigned levels = 4;
+  int unsigned window = 11;
+  int unsigned iterations = 1;
+  int unsigned frames = 3;
+  int unsigned slow_j = 0;
+  int unsigned pace = 2;
+  int unsigned grad_delay = 48;
+  int unsigned rate_check = 0;
+  longint unsigned back_started;
+  int unsigned watchdog = 2000000;
+
+  int unsigned errors = 0;
+  longint unsigned cycle = 0;
+
+  function automatic void fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // design under test
+  dof_cfg_t                     cfg;
+  logic                         front_valid;
+  logic                         front_ready;
+  dof_frame_t                   front_frame;
+  dof_ring_ptr_t                front_base;
+  logic                         front_rows_valid;
+  logic          [HEIGHT_W-1:0] front_rows;
+  logic                         back_start;
+  logic                         back_end;
+  logic                         back_aborted;
+  dof_frame_t                   back_frame;
+  logic          [HEIGHT_W-1:0] back_rows;
+  dof_ring_ptr_t                i_write_ptr;
+  dof_ring_ptr_t                i_saved_ptr;
+  dof_ring_ptr_t                j_resident_ptr;
+  dof_ring_ptr_t                i_release_ptr;
+  dof_ring_ptr_t                grad_release_ptr;
+  dof_ring_ptr_t                j_release_ptr;
+  logic                         fill_allowed;
+  logic                         band_frame_valid;
+  dof_frame_t                   band_frame;
+  dof_ring_ptr_t                band_frame_base;
+  logic          [HEIGHT_W-1:0] band_frame_rows;
+  logic          [HEIGHT_W-1:0] group_height;
+  logic          [  SLOT_W-1:0] group_i_slot;
+  logic          [CONTEXTS-1:0] context_ready;
+  logic                         group_valid;
+  logic                         group_ready;
+  dof_group_t                   group;
+  logic                         issue_valid;
+  logic                         issue_first;
+  dof_issue_t                   issue;
+  logic                         update_valid;
+  dof_update_t                  update;
+  logic                         result_valid;
+  dof_result_t                  result;
+  logic                         flow_credit;
+  logic          [        23:0] line_cycles;
+  dof_outcome_e                 back_outcome;
+  logic                         back_busy;
+  logic                         back_pending;
+
+  dof_sched dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .front_valid     (front_valid),
+      .front_ready     (front_ready),
+      .front_frame     (front_frame),
+      .front_base      (front_base),
+      .front_height    (HEIGHT_W'(height)),
+      .front_rows_valid(front_rows_valid),
+      .front_rows      (front_rows),
+      .front_drop      (1'b0),
+      .frame_abort     (frame_abort),
+      .back_start      (back_start),
+      .back_end        (back_end),
+      .back_aborted    (back_aborted),
+      .back_outcome    (back_outcome),
+      .back_busy       (back_busy),
+      .back_pending    (back_pending),
+      .back_frame      (back_frame),
+      .back_rows       (back_rows),
+      .i_write_ptr     (i_write_ptr),
+      .i_saved_ptr     (i_saved_ptr),
+      .j_resident_ptr  (j_resident_ptr),
+      .i_release_ptr   (i_release_ptr),
+      .grad_release_ptr(grad_release_ptr),
+      .j_release_ptr   (j_release_ptr),
+      .fill_allowed    (fill_allowed),
+      .band_frame_valid(band_frame_valid),
+      .band_frame_ready(1'b1),
+      .band_frame      (band_frame),
+      .band_frame_base (band_frame_base),
+      .band_frame_rows (band_frame_rows),
+      .group_height    (group_height),
+      .group_i_slot    (group_i_slot),
+      .context_ready   (context_ready),
+      .group_valid     (group_valid),
+      .group_ready     (group_ready),
+      .group           (group),
+      .issue_valid     (issue_valid),
+      .issue_first     (issue_first),
+      .issue           (issue),
+      .update_valid    (update_valid),
+      .update          (update),
+      .result_valid    (result_valid),
+      .result          (result),
+      .flow_credit     (flow_credit),
+      .line_cycles     (line_cycles)
+  );
+
+  // geometry
+  int unsigned half;
+  int unsigned slot;
+  int unsigned level_w[MAX_LEVELS];
+  int unsigned level_h[MAX_LEVELS];
+  int unsigned truncate = 0;
+  int abort_frame = -1;
+  int unsigned abort_after = 500;
+  logic frame_abort = 1'b0;
+  longint unsigned abort_cycle;
+  logic aborting = 1'b0;
+  int unsigned frame_grants0;
+  int unsigned frame_lines0;
+  int unsigned frame_issued0;
+  int unsigned results_frame;
+  int unsigned frame_h[$][MAX_LEVELS];
+
+  function automatic int unsigned round8(int unsigned value);
+    return (value + 7) / 8 * 8;
+  endfunction
+
+  function automatic int clamp(int value, int low, int high);
+    return value < low ? low : value > high ? high : value;
+  endfunction
+
+  function automatic int ring_diff(logic [RING_W-1:0] a, logic [RING_W-1:0] b);
+    logic [RING_W-1:0] d;
+    d = a - b;
+    return int'($signed(d));
+  endfunction
+
+  function automatic int clamp_x(int level);
+    return (int'(H_CLAMP_PX) * 64) >>> level;
+  endfunction
+
+  function automatic int clamp_y(int level);
+    return (int'(V_RANGE) * 64) >>> level;
+  endfunction
+
+  // both rings start each frame at the next multiple of 8
+  int unsigned i_base_of[$][MAX_LEVELS];
+  int unsigned j_base_of[$][MAX_LEVELS];
+
+  // front end stand-in
+  int unsigned front_index;
+  int unsigned front_written[MAX_LEVELS];
+  int unsigned front_base_now[MAX_LEVELS];
+  logic front_active;
+  int unsigned blank_wait;
+  int unsigned front_pushed;
+  int unsigned front_stall;
+
+  // band stand-in
+  int unsigned band_index;
+  int unsigned band_filled[MAX_LEVELS];
+  int unsigned j_stall;
+  int unsigned band_stall;
+
+  // pixel bookkeeping of the back frame
+  int unsigned back_index;
+  logic back_active;
+  int unsigned issued[MAX_LEVELS][ROWS_MAX][COLUMNS_MAX];
+  int flow_x[MAX_LEVELS][ROWS_MAX][COLUMNS_MAX];
+  int flow_y[MAX_LEVELS][ROWS_MAX][COLUMNS_MAX];
+  logic finished[MAX_LEVELS][ROWS_MAX][COLUMNS_MAX];
+  int unsigned row_finished[MAX_LEVELS][ROWS_MAX];
+  int unsigned done_prefix[MAX_LEVELS];
+  int shadow[MAX_LEVELS][SHADOW_ROWS][COLUMNS_MAX];
+  int unsigned result_x;
+  int unsigned result_y;
+  int unsigned granted0 = 0;
+  int unsigned rows_issued0 = 0;
+  int unsigned credits_returned = 0;
+  int unsigned results_seen;
+  int unsigned backs_done;
+
+  typedef struct {
+    int unsigned level;
+    int unsigned row;
+    int unsigned x;
+  } group_record_t;
+  group_record_t announced[$];
+
+  typedef struct {
+    longint unsigned due;
+    dof_update_t     update;
+    int unsigned     level;
+    int unsigned     x;
+    int unsigned     y;
+    logic            last;
+  } flight_t;
+  flight_t in_flight[$];
+  logic in_flight_last[CONTEXTS];
+  longint unsigned credit_due[$];
+
+  // deterministic stand-in for warp and solve
+  function automatic void datapath(input dof_issue_t item, output dof_update_t answer);
+    int   dx;
+    int   dy;
+    int   x;
+    int   y;
+    logic valid;
+    x = int'(item.x);
+    y = int'(item.y);
+    valid = ((x + 2 * y + int'(item.iteration) + int'(item.level)) % 5) != 0 && item.reference_ok;
+    dx = ((x * 7 + y * 13 + int'(item.iteration) * 5 + int'(item.level) * 3) % 41) - 20;
+    dy = ((x * 5 + y * 3 + int'(item.iteration) * 11 + int'(item.level)) % 23) - 11;
+    answer = '0;
+    answer.ctx = item.ctx;
+    answer.valid = valid;
+    answer.conf = valid ? CONF_W'(1 + (x * 3 + y) % 200) : '0;
+    if (valid) begin
+      answer.flow.x =
+          FLOW_X_W'(clamp(int'(item.flow.x) + dx * 37, -clamp_x(item.level), clamp_x(item.level)));
+      answer.flow.y =
+          FLOW_Y_W'(clamp(int'(item.flow.y) + dy * 9, -clamp_y(item.level), clamp_y(item.level)));
+    end else begin
+      answer.flow = item.flow;
+    end
+  endfunction
+
+  // upsampled guess from the finished coarse level
+  function automatic void expected_guess(int unsigned level, int unsigned x, int unsigned y,
+                                         output int gx, output int gy);
+    int x0, x1, y0, y1, sx, sy;
+    if (level + 1 >= levels) begin
+      gx = 0;
+      gy = 0;
+      return;
+    end
+    x0 = x >> 1;
+    x1 = clamp((x + 1) >> 1, 0, level_w[level+1] - 1);
+    y0 = y >> 1;
+    y1 = clamp((y + 1) >> 1, 0, level_h[level+1] - 1);
+    sx = flow_x[level+1][y0][x0] + flow_x[level+1][y0][x1] + flow_x[level+1][y1][x0] +
+        flow_x[level+1][y1][x1];
+    sy = flow_y[level+1][y0][x0] + flow_y[level+1][y0][x1] + flow_y[level+1][y1][x0] +
+        flow_y[level+1][y1][x1];
+    gx = (sx + 1) >>> 1;
+    gy = (sy + 1) >>> 1;
+  endfunction
+
+  // readiness of a level's next row by the stated rules
+  function automatic logic row_ready_now(int unsigned level, int unsigned row);
+    int unsigned h;
+    int have_i, have_j, need_i, need_j;
+    int vl;
+    h = half;
+    if (level >= levels || row >= level_h[level] || !back_active) return 1'b0;
+    vl = v_rows(level);
+    have_i = ring_diff(i_write_ptr[level], RING_W'(i_base_of[back_index][level]));
+    have_j = ring_diff(j_resident_ptr[level], RING_W'(j_base_of[back_index][level]));
+    need_i = clamp(int'(row) + int'(h) + 1, 0, int'(level_h[level]) - 1);
+    need_j = clamp(int'(row) + vl + int'(h) + 1, 0, int'(level_h[level]) - 1);
+    if (have_i <= need_i || have_j <= need_j) return 1'b0;
+    if (level + 1 < levels) begin
+      int unsigned c1;
+      c1 = clamp((int'(row) + 1) >> 1, 0, int'(level_h[level+1]) - 1);
+      if (done_prefix[level+1] <= c1) return 1'b0;
+    end
+    if (level == 0) begin
+      if (granted0 - credits_returned >= POST_ROW_BUFFERS) return 1'b0;
+    end else if (row >= SHADOW_ROWS) begin
+      if (done_prefix[level-1] < (2 * row - 6 < level_h[level-1] ? 2 * row - 6 : level_h[level-1]))
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The design sees a finished row about six cycles after the stand-ins do, so
+  // the policy is judged against readiness eight cycles old.
+  localparam int unsigned HISTORY = 8;
+  logic [MAX_LEVELS-1:0] ready_history[HISTORY];
+  int unsigned next_history[HISTORY][MAX_LEVELS];
+
+  function automatic int unsigned total_results();
+    int unsigned total;
+    total = 0;
+    for (int unsigned frame = 0; frame < frames; frame++) total += frame_h[frame][0] * level_w[0];
+    return total;
+  endfunction
+
+  // closed-form cycles per input line
+  function automatic longint unsigned expected_line_cycles();
+    longint unsigned total;
+    longint unsigned cycles;
+    int unsigned loop_slots;
+    loop_slots = (slot + LOOP_CYCLES + slot - 1) / slot;
+    total = 0;
+    for (int unsigned level = 0; level < levels; level++) begin
+      longint unsigned row_slots;
+      row_slots = 0;
+      for (int unsigned x = 0; x < level_w[level]; x += GROUP_PIX) begin
+        int unsigned count;
+        count = (level_w[level] - x) < GROUP_PIX ? level_w[level] - x : GROUP_PIX;
+        row_slots += (iterations - 1) * (count > loop_slots ? count : loop_slots) + count;
+      end
+      total += row_slots * (1 << (levels - 1 - level));
+    end
+    cycles = total * slot + (total + 15) / 16;
+    return (cycles + (1 << (levels - 1)) - 1) / (1 << (levels - 1));
+  endfunction
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("width=%d", width));
+    void'($value$plusargs("height=%d", height));
+    void'($value$plusargs("levels=%d", levels));
+    void'($value$plusargs("window=%d", window));
+    void'($value$plusargs("iterations=%d", iterations));
+    void'($value$plusargs("frames=%d", frames));
+    void'($value$plusargs("slow_j=%d", slow_j));
+    void'($value$plusargs("pace=%d", pace));
+    void'($value$plusargs("grad_delay=%d", grad_delay));
+    void'($value$plusargs("rate_check=%d", rate_check));
+    void'($value$plusargs("truncate=%d", truncate));
+    void'($value$plusargs("abort_frame=%d", abort_frame));
+    void'($value$plusargs("abort_after=%d", abort_after));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($urandom(seed));
+    half = (window - 1) / 2;
+    slot = slot_cycles(2'((window - 5) / 2));
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      level_w[level] = (width + (1 << level) - 1) >> level;
+      level_h[level] = (height + (1 << level) - 1) >> level;
+    end
+    for (int unsigned frame = 0; frame < frames + 1; frame++) begin
+      int unsigned fh[MAX_LEVELS];
+      int unsigned rows;
+      rows = (frame == 1 && truncate != 0) ? truncate : height;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++)
+      fh[level] = (rows + (1 << level) - 1) >> level;
+      frame_h.push_back(fh);
+    end
+    for (int unsigned frame = 0; frame < frames + 1; frame++) begin
+      int unsigned ib[MAX_LEVELS];
+      int unsigned jb[MAX_LEVELS];
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        ib[level] = (frame == 0) ? 0 : i_base_of[frame-1][level] + round8(frame_h[frame-1][level]);
+        jb[level] = ib[level];
+        ib[level] = ib[level] % (1 << RING_W);
+        jb[level] = jb[level] % (1 << RING_W);
+      end
+      i_base_of.push_back(ib);
+      j_base_of.push_back(jb);
+    end
+    $display("sched test: %0dx%0d L=%0d W=%0d K=%0d frames=%0d slow_j=%0d seed=%0d", width, height,
+             levels, window, iterations, frames, slow_j, seed);
+  end
+
+  // cycles per input line of the full-size configuration, L=4, W=11, K=1
+  localparam int unsigned FULL_WIDTH = 1920;
+  localparam int unsigned FULL_LINE_CYCLES = 2550 * 3 + 160;
+
+  logic rate_start;
+  logic [23:0] full_line_cycles;
+  logic [MAX_LEVELS-1:0][WIDTH_W-1:0] full_widths;
+
+  always_comb begin
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      full_widths[level] = WIDTH_W'((FULL_WIDTH + (1 << level) - 1) >> level);
+    end
+  end
+
+  dof_sched_rate u_full_rate (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(rate_start),
+      .levels(LEVELS_W'(4)),
+      .iterations(ITER_W'(1)),
+      .slot_length(4'(slot_cycles(2'd3))),
+      .loop_slots(6'((slot_cycles(
+          2'd3
+      ) + LOOP_CYCLES + slot_cycles(
+          2'd3
+      ) - 1) / slot_cycles(
+          2'd3
+      ))),
+      .level_widths(full_widths),
+      .line_cycles(full_line_cycles)
+  );
+
+  function automatic logic rate_start_done();
+    return MAX_WIDTH >= FULL_WIDTH && MAX_LEVELS >= 4 && WARP_ROWS == 4;
+  endfunction
+
+  initial begin
+    rate_start = 1'b0;
+    wait (rst_n);
+    @(posedge clk);
+    // the budget figure holds for the default build only
+    if (MAX_WIDTH >= FULL_WIDTH && MAX_LEVELS >= 4 && WARP_ROWS == 4) begin
+      rate_start <= 1'b1;
+      @(posedge clk);
+      rate_start <= 1'b0;
+      repeat (2000) @(posedge clk);
+    end
+    if (rate_start_done() && full_line_cycles != FULL_LINE_CYCLES)
+      fail($sformatf(
+           "1920 wide, L=4, W=11, K=1: %0d cycles per line, expected %0d",
+           full_line_cycles,
+           FULL_LINE_CYCLES
+           ));
+  end
+
+  // back configuration copy, loaded one cycle after the first back frame start
+  logic cfg_loaded = 1'b0;
+
+  always @(posedge clk) begin
+    if (back_start) cfg_loaded <= 1'b1;
+  end
+
+  always_comb begin
+    cfg = '0;
+    if (cfg_loaded) begin
+      cfg.width      = WIDTH_W'(width);
+      cfg.height     = HEIGHT_W'(height);
+      cfg.levels     = LEVELS_W'(levels);
+      cfg.window_sel = 2'((window - 5) / 2);
+      cfg.iterations = ITER_W'(iterations);
+    end
+  end
+
+  // reset
+  initial begin
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog) begin
+      $display("state %0d queued %0d frame_done %0d busy %0d", dut.state, dut.queued,
+               dut.frame_done, dut.busy);
+      for (int unsigned level = 0; level < levels; level++)
+      $display(
+          "level %0d: next %0d done %0d ready %0d i_ptr %0d i_rel %0d j_ptr %0d j_rel %0d",
+          level,
+          dut.u_ready.next_row[level],
+          dut.u_ready.done_rows[level],
+          dut.u_ready.ready[level],
+          i_write_ptr[level],
+          i_release_ptr[level],
+          j_resident_ptr[level],
+          j_release_ptr[level]
+      );
+      $display("front %0d band %0d back %0d", front_index, band_index, back_index);
+      $fatal(1, "watchdog: %0d back frames of %0d finished", backs_done, frames);
+    end
+  end
+
+  // front end stand-in
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_index      <= 0;
+      front_active     <= 1'b0;
+      front_valid      <= 1'b0;
+      front_rows_valid <= 1'b0;
+      front_rows       <= '0;
+      front_frame      <= '0;
+      front_base       <= '0;
+      front_pushed     <= 0;
+      blank_wait       <= 10;
+      front_stall      <= 0;
+      i_write_ptr      <= '0;
+      i_saved_ptr      <= '0;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        front_written[level]  <= 0;
+        front_base_now[level] <= 0;
+      end
+    end else begin
+      front_rows_valid <= 1'b0;
+      if (front_valid && front_ready) begin
+        front_valid <= 1'b0;
+      end
+      if (!front_active && front_index < frames && !front_valid) begin
+        if (blank_wait != 0) begin
+          blank_wait <= blank_wait - 1;
+        end else begin
+          front_active <= 1'b1;
+          front_valid <= 1'b1;
+          front_frame.frame <= FRAME_CNT_W'(front_index);
+          front_frame.buffer <= front_index[0];
+          front_frame.reference_ok <= front_index != 0;
+          for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+            front_base[level] <= RING_W'(i_base_of[front_index][level]);
+            front_base_now[level] <= i_base_of[front_index][level];
+            front_written[level] <= 0;
+          end
+        end
+      end else if (front_active && !front_valid) begin
+        logic complete;
+        complete = 1'b1;
+        if (front_stall != 0) front_stall <= front_stall - 1;
+        else if ($urandom % 500 == 0) front_stall <= $urandom % 600;
+        for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+          if (level < levels && front_written[level] < frame_h[front_index][level]) begin
+            int unsigned row;
+            logic allowed;
+            row = front_written[level];
+            complete = 1'b0;
+            allowed = ring_diff(RING_W'(front_base_now[level] + row), i_release_ptr[level]) <
+                int'(i_rows(level));
+            if (level > 0) begin
+              allowed &= front_written[level-1] >= ((2 * row + 3 < frame_h[front_index][level-1]) ?
+                  2 * row + 3 : frame_h[front_index][level-1]);
+            end
+            if (allowed && front_stall == 0 && ($urandom % (pace * (level + 1) + 1)) == 0) begin
+              front_written[level] <= row + 1;
+              i_write_ptr[level]   <= RING_W'(front_base_now[level] + row + 1);
+            end
+          end
+        end
+        if (complete) begin
+          front_active     <= 1'b0;
+          front_rows_valid <= 1'b1;
+          front_rows       <= HEIGHT_W'(frame_h[front_index][0]);
+          front_index      <= front_index + 1;
+          blank_wait       <= $urandom % 200;
+        end
+      end
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        if ($urandom % 4 == 0) i_saved_ptr[level] <= i_write_ptr[level];
+      end
+    end
+  end
+
+  // band stand-in, with an optional long stall of level 0
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_index     <= 0;
+      j_resident_ptr <= '0;
+      j_stall        <= 0;
+      band_stall     <= 0;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) band_filled[level] <= 0;
+    end else if (band_index < frames) begin
+      logic complete;
+      complete = 1'b1;
+      if (j_stall != 0) j_stall <= j_stall - 1;
+      if (band_stall != 0) band_stall <= band_stall - 1;
+      else if ($urandom % 400 == 0) band_stall <= $urandom % 500;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        if (level < levels && band_filled[level] < frame_h[band_index][level]) begin
+          int unsigned row;
+          logic allowed;
+          row = band_filled[level];
+          complete = 1'b0;
+          allowed = ring_diff(RING_W'(j_base_of[band_index][level] + row), j_release_ptr[level]) <
+              int'(j_rows(level));
+          if (band_index > 0 && front_index < band_index) begin
+            allowed &= (front_index + 1 == band_index) && front_written[level] > row;
+          end
+          if (level == 0 && j_stall != 0) allowed = 1'b0;
+          if (band_stall != 0 && level == band_stall % levels) allowed = 1'b0;
+          if (allowed && ($urandom % (pace + 1)) == 0) begin
+            band_filled[level] <= row + 1;
+            j_resident_ptr[level] <= RING_W'(j_base_of[band_index][level] + row + 1);
+            if (slow_j != 0 && level == 0 && row == level_h[0] / 2) j_stall <= 400 * slow_j;
+          end
+        end
+      end
+      if (complete) begin
+        band_index <= band_index + 1;
+        for (int unsigned level = 0; level < MAX_LEVELS; level++) band_filled[level] <= 0;
+      end
+    end
+  end
+
+  // grad stand-in
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_ready <= 1'b0;
+    end else begin
+      group_ready <= ($urandom % 3) != 0;
+    end
+  end
+
+  // tensors of an accepted group become ready one by one
+  logic grad_parity;
+  longint unsigned tensor_due[CONTEXTS];
+  int unsigned band_frames_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grad_parity <= 1'b0;
+      context_ready <= '0;
+      band_frames_seen <= 0;
+      for (int index = 0; index < CONTEXTS; index++) tensor_due[index] = '1;
+    end else begin
+      if (group_valid && group_ready) begin
+        longint unsigned due;
+        due = cycle + 1 + $urandom % (grad_delay + 1);
+        for (int unsigned pixel = 0; pixel < group.count; pixel++) begin
+          tensor_due[{grad_parity, 4'(pixel)}] = due + pixel * ($urandom % (grad_delay / 16 + 1));
+        end
+        grad_parity <= !grad_parity;
+      end
+      for (int index = 0; index < CONTEXTS; index++) begin
+        if (tensor_due[index] <= cycle && !context_ready[index]) begin
+          context_ready[index] <= 1'b1;
+          tensor_due[index] = '1;
+        end
+      end
+      if (update_valid && in_flight_last[update.ctx]) context_ready[update.ctx] <= 1'b0;
+      if (band_frame_valid) begin
+        if (band_frame_base[0] != RING_W'(i_base_of[band_frames_seen][0]) ||
+            band_frame.frame != FRAME_CNT_W'(band_frames_seen) ||
+            band_frame_rows != HEIGHT_W'(height))
+          fail($sformatf(
+               "frame %0d handed to the band as %0d base %0d rows %0d",
+               band_frames_seen,
+               band_frame.frame,
+               band_frame_base[0],
+               band_frame_rows
+               ));
+        band_frames_seen <= band_frames_seen + 1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && group_valid && group_ready) begin
+      group_record_t record;
+      int unsigned   count;
+      record.level = group.level;
+      record.row = group.row;
+      record.x = group.x;
+      announced.push_back(record);
+      count = (level_w[group.level] - group.x) < GROUP_PIX ? level_w[group.level] - group.x :
+          GROUP_PIX;
+      if (group.count != count)
+        fail($sformatf("group count %0d, expected %0d", group.count, count));
+      if (group.row_first != (group.x == 0)) fail("group row_first");
+      if (group.row_last != (group.x + count == level_w[group.level])) fail("group row_last");
+      if (group.level_last != (group.row_last && group.row == level_h[group.level] - 1))
+        fail("group level_last");
+      if (group_height != HEIGHT_W'(level_h[group.level]) &&
+          !(truncate != 0 && group_height == HEIGHT_W'((height + (1 << group.level) - 1) >> group.level)))
+        fail("group height");
+      if (group_i_slot != SLOT_W'((i_base_of[back_index][group.level] + group.row) % i_rows(
+              group.level
+          )))
+        fail("group I slot");
+    end
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && announced.size() > 1) fail("group announced more than one group ahead");
+  end
+
+  // datapath stand-in and checks at issue
+  int unsigned issue_cycle_count;
+  dof_issue_t  held_issue;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      update_valid <= 1'b0;
+      update <= '0;
+      issue_cycle_count <= 0;
+    end else begin
+      update_valid <= 1'b0;
+      if (in_flight.size() != 0 && in_flight[0].due == cycle + 1) begin
+        flight_t item;
+        item = in_flight.pop_front();
+        update_valid <= 1'b1;
+        update <= item.update;
+        in_flight_last[item.update.ctx] = item.last;
+        if (item.last) begin
+          finished[item.level][item.y][item.x] = 1'b1;
+          row_finished[item.level][item.y]++;
+          if (item.level > 0) begin
+            shadow[item.level][item.y%SHADOW_ROWS][item.x] = int'(item.y);
+          end
+          while (done_prefix[item.level] < level_h[item.level] &&
+                 row_finished[item.level][done_prefix[item.level]] == level_w[item.level]) begin
+            done_prefix[item.level]++;
+          end
+        end
+      end
+
+      if (issue_valid) begin
+        if (issue_first) begin
+          dof_update_t answer;
+          flight_t item;
+          int unsigned level, x, y, k;
+          int expected_x, expected_y;
+          level = issue.level;
+          x = issue.x;
+          y = issue.y;
+          k = issue.iteration;
+          held_issue = issue;
+          if (issue_cycle_count != 0 && issue_cycle_count != slot)
+            fail($sformatf("slot of %0d cycles", issue_cycle_count));
+          issue_cycle_count <= 1;
+          if (!back_active) fail("issue outside a back frame");
+          if (aborting && cycle > abort_cycle + 2) fail("issue after the abort");
+          if (level >= levels || x >= level_w[level] || y >= level_h[level]) begin
+            fail($sformatf("issue outside the level: level %0d x %0d y %0d", level, x, y));
+          end else begin
+            // iteration order and interleaving
+            if (issued[level][y][x] + 1 != k)
+              fail(
+                  $sformatf(
+                  "level %0d (%0d,%0d) iteration %0d after %0d", level, x, y, k, issued[level][y][x]
+                  ));
+            if (issue.last_iteration != (k == iterations)) fail("last_iteration flag");
+            for (
+                int unsigned other = x / GROUP_PIX * GROUP_PIX;
+                other < x / GROUP_PIX * GROUP_PIX + GROUP_PIX && other < level_w[level];
+                other++
+            ) begin
+              int unsigned want;
+              want = (other < x) ? k : k - 1;
+              if (issued[level][y][other] != want)
+                fail($sformatf(
+                     "interleave: level %0d row %0d pixel %0d has %0d, pixel %0d at %0d",
+                     level,
+                     y,
+                     other,
+                     issued[level][y][other],
+                     x,
+                     k
+                     ));
+            end
+            if (x % GROUP_PIX == 0 && k == 1) begin
+              if (announced.size() == 0) begin
+                fail("group issued before it was announced");
+              end else begin
+                group_record_t record;
+                record = announced.pop_front();
+                if (record.level != level || record.row != y || record.x != x)
+                  fail($sformatf(
+                       "issued group %0d/%0d/%0d, announced %0d/%0d/%0d",
+                       level,
+                       y,
+                       x,
+                       record.level,
+                       record.row,
+                       record.x
+                       ));
+              end
+              if (x == 0) begin
+                if (level == 0) begin
+                  rows_issued0++;
+                  frame_issued0++;
+                  if (rows_issued0 - credits_returned > POST_ROW_BUFFERS)
+                    fail("level-0 row without a row buffer");
+                end
+              end
+            end
+            issued[level][y][x] = k;
+
+            // rows present and not released
+            begin
+              int have_i, have_j, rel_i, rel_g, rel_j, vl;
+              vl = v_rows(level);
+              have_i = ring_diff(i_write_ptr[level], RING_W'(i_base_of[back_index][level]));
+              have_j = ring_diff(j_resident_ptr[level], RING_W'(j_base_of[back_index][level]));
+              rel_i = ring_diff(i_release_ptr[level], RING_W'(i_base_of[back_index][level]));
+              rel_g = ring_diff(grad_release_ptr[level], RING_W'(i_base_of[back_index][level]));
+              rel_j = ring_diff(j_release_ptr[level], RING_W'(j_base_of[back_index][level]));
+              if (have_i <= clamp(y + half + 1, 0, level_h[level] - 1))
+                fail($sformatf("level %0d row %0d issued with %0d I rows", level, y, have_i));
+              if (have_j <= clamp(y + vl + half + 1, 0, level_h[level] - 1))
+                fail($sformatf("level %0d row %0d issued with %0d J rows", level, y, have_j));
+              if (rel_i > clamp(int'(y) - int'(half) - 1, 0, level_h[level]))
+                fail($sformatf("level %0d row %0d issued after I row release %0d", level, y, rel_i
+                     ));
+              if (rel_g > clamp(int'(y) - int'(half), 0, level_h[level]))
+                fail($sformatf("level %0d row %0d issued after Ix/Iy release %0d", level, y, rel_g
+                     ));
+              if (rel_j > clamp(int'(y) - vl - int'(half), 0, level_h[level]))
+                fail($sformatf("level %0d row %0d issued after J release %0d", level, y, rel_j));
+            end
+
+            // coarse rows complete, still in the coarse store, and the guess exact
+            if (level + 1 < levels) begin
+              int y0, y1, x0, x1;
+              y0 = y >> 1;
+              y1 = clamp((y + 1) >> 1, 0, level_h[level+1] - 1);
+              x0 = x >> 1;
+              x1 = clamp((x + 1) >> 1, 0, level_w[level+1] - 1);
+              if (row_finished[level+1][y0] != level_w[level+1] ||
+                  row_finished[level+1][y1] != level_w[level+1])
+                fail($sformatf(
+                     "level %0d row %0d issued before coarse rows %0d,%0d", level, y, y0, y1));
+              if (k == 1) begin
+                if (shadow[level+1][y0%SHADOW_ROWS][x0] != y0 ||
+                    shadow[level+1][y0%SHADOW_ROWS][x1] != y0 ||
+                    shadow[level+1][y1%SHADOW_ROWS][x0] != y1 ||
+                    shadow[level+1][y1%SHADOW_ROWS][x1] != y1)
+                  fail($sformatf(
+                       "coarse row of level %0d overwritten before level %0d row %0d",
+                       level + 1,
+                       level,
+                       y
+                       ));
+              end
+            end
+            if (k == 1) begin
+              expected_guess(level, x, y, expected_x, expected_y);
+            end else begin
+              expected_x = flow_x[level][y][x];
+              expected_y = flow_y[level][y][x];
+            end
+            if (int'(issue.flow.x) != expected_x || int'(issue.flow.y) != expected_y)
+              fail($sformatf(
+                   "level %0d (%0d,%0d) iteration %0d flow %0d,%0d expected %0d,%0d",
+                   level,
+                   x,
+                   y,
+                   k,
+                   issue.flow.x,
+                   issue.flow.y,
+                   expected_x,
+                   expected_y
+                   ));
+            if (issue.reference_ok != back_frame.reference_ok) fail("reference_ok of the issue");
+          end
+
+          datapath(issue, answer);
+          if (level < MAX_LEVELS && y < ROWS_MAX && x < COLUMNS_MAX) begin
+            flow_x[level][y][x] = int'(answer.flow.x);
+            flow_y[level][y][x] = int'(answer.flow.y);
+          end
+          item.due = cycle + slot - 1 + DATAPATH_LATENCY;
+          if (!context_ready[issue.ctx]) fail("issue before the G side of its context");
+          item.update = answer;
+          item.level = level;
+          item.x = x;
+          item.y = y;
+          item.last = issue.last_iteration;
+          in_flight.push_back(item);
+        end else begin
+          issue_cycle_count <= issue_cycle_count + 1;
+          if (issue.ctx != held_issue.ctx || issue.iteration != held_issue.iteration)
+            fail("issue changed inside its slot");
+        end
+
+        // window row slots of this cycle
+        for (int unsigned row = 0; row < WIN_READ_ROWS; row++) begin
+          int target;
+          int unsigned counter;
+          int unsigned cycle_in_slot;
+          cycle_in_slot = issue_first ? 0 : issue_cycle_count;
+          if (cycle_in_slot * WARP_ROWS + row > 2 * half) continue;
+          target = clamp(
+            int'(issue.y) - int'(half) + int'(cycle_in_slot * WARP_ROWS + row),
+            0,
+            level_h[issue.level] - 1
+          );
+          counter = (i_base_of[back_index][issue.level] + target) % (1 << RING_W);
+          if (issue.i_slot[row] != SLOT_W'(counter % i_rows(issue.level)))
+            fail($sformatf(
+                 "I slot of window row %0d: %0d, expected %0d",
+                 target,
+                 issue.i_slot[row],
+                 counter % i_rows(
+                     issue.level
+                 )
+                 ));
+          if (issue.grad_slot[row] != SLOT_W'(counter % GRAD_ROWS))
+            fail($sformatf("Ix/Iy slot of window row %0d", target));
+        end
+        if (fill_allowed) fail("fill allowed during an issue");
+      end else if (issue_cycle_count != 0) begin
+        if (issue_cycle_count != slot) fail($sformatf("slot of %0d cycles", issue_cycle_count));
+        issue_cycle_count <= 0;
+      end
+    end
+  end
+
+  // a maintenance cycle without issue after every 16 slots
+  int unsigned busy_run;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_run <= 0;
+    end else if (issue_valid) begin
+      busy_run <= busy_run + 1;
+      if (busy_run + 1 > GROUP_PIX * slot)
+        fail($sformatf("%0d issue cycles in a row", busy_run + 1));
+    end else begin
+      busy_run <= 0;
+      if (!fill_allowed) fail("fill not allowed in a cycle without issue");
+    end
+  end
+
+  // abort command inside one back frame
+  always @(posedge clk) begin
+    frame_abort <= 1'b0;
+    if (rst_n && back_active && !aborting && int'(back_index) == abort_frame &&
+        cycle == back_started + abort_after) begin
+      frame_abort <= 1'b1;
+      aborting = 1'b1;
+      $display("cycle %0d: abort in back frame %0d", cycle, back_index);
+      abort_cycle = cycle;
+    end
+  end
+
+  // post stand-in
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flow_credit <= 1'b0;
+      result_x <= 0;
+      result_y <= 0;
+      results_seen <= 0;
+    end else begin
+      flow_credit <= 1'b0;
+      if (credit_due.size() != 0 && credit_due[0] <= cycle) begin
+        void'(credit_due.pop_front());
+        flow_credit <= 1'b1;
+        credits_returned++;
+      end
+      if (back_start) begin
+        result_x <= 0;
+        result_y <= 0;
+      end
+      if (result_valid) begin
+        results_seen <= results_seen + 1;
+        results_frame++;
+        if (result.line_end) frame_lines0++;
+        if (!finished[0][result_y][result_x]) begin
+          fail($sformatf("result for (%0d,%0d) before its last update", result_x, result_y));
+        end
+        if (int'(result.flow.x) != flow_x[0][result_y][result_x] ||
+            int'(result.flow.y) != flow_y[0][result_y][result_x])
+          fail($sformatf(
+               "result (%0d,%0d) flow %0d,%0d expected %0d,%0d",
+               result_x,
+               result_y,
+               result.flow.x,
+               result.flow.y,
+               flow_x[0][result_y][result_x],
+               flow_y[0][result_y][result_x]
+               ));
+        if (result.line_end != (result_x == level_w[0] - 1)) fail("result line_end");
+        if (result.frame_end != (result_x == level_w[0] - 1 && result_y == level_h[0] - 1))
+          fail("result frame_end");
+        if (result_x == level_w[0] - 1) begin
+          result_x <= 0;
+          result_y <= (result_y == level_h[0] - 1) ? 0 : result_y + 1;
+          credit_due.push_back(cycle + $urandom % 300);
+        end else begin
+          result_x <= result_x + 1;
+        end
+      end
+    end
+  end
+
+  // issue policy at every row grant
+  always @(posedge clk) begin
+    if (rst_n) begin
+      logic [MAX_LEVELS-1:0] now;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        now[level] = row_ready_now(level, rows_started_or_granted(level));
+      end
+      for (int index = HISTORY - 1; index > 0; index--) begin
+        ready_history[index] = ready_history[index-1];
+        next_history[index]  = next_history[index-1];
+      end
+      ready_history[0] = now;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++)
+      next_history[0][level] = rows_started_or_granted(level);
+
+      if (dut.u_ready.grant) begin
+        int unsigned chosen;
+        int unsigned chosen_key;
+        chosen = dut.u_ready.pick;
+        chosen_key = dut.u_ready.next_row[chosen] << chosen;
+        if (!row_ready_now(chosen, dut.u_ready.next_row[chosen]))
+          fail($sformatf(
+               "level %0d row %0d granted while not ready", chosen, dut.u_ready.next_row[chosen]));
+        for (int unsigned level = 0; level < levels; level++) begin
+          int unsigned key;
+          key = next_history[HISTORY-1][level] << level;
+          if (level != chosen && ready_history[HISTORY-1][level] &&
+              next_history[HISTORY-1][level] == dut.u_ready.next_row[level] &&
+              (key < chosen_key || (key == chosen_key && level > chosen)))
+            fail($sformatf(
+                 "policy: granted level %0d row %0d while level %0d row %0d was ready",
+                 chosen,
+                 dut.u_ready.next_row[chosen],
+                 level,
+                 next_history[HISTORY-1][level]
+                 ));
+        end
+        if (chosen == 0) begin
+          granted0++;
+          frame_grants0++;
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned rows_started_or_granted(int unsigned level);
+    return dut.u_ready.next_row[level];
+  endfunction
+
+  // release never passes the frame
+  always @(posedge clk) begin
+    if (rst_n && back_active && !aborting) begin
+      for (int unsigned level = 0; level < levels; level++) begin
+        int rel_i, rel_j, limit;
+        rel_i = ring_diff(i_release_ptr[level], RING_W'(i_base_of[back_index][level]));
+        rel_j = ring_diff(j_release_ptr[level], RING_W'(j_base_of[back_index][level]));
+        limit = (done_prefix[level] == level_h[level]) ? round8(level_h[level]) :
+            clamp(int'(done_prefix[level]) - int'(half) - 1, 0, level_h[level]);
+        if (rel_i > limit) fail($sformatf("level %0d I release %0d past %0d", level, rel_i, limit));
+        limit = (done_prefix[level] == level_h[level]) ? round8(level_h[level]) :
+            clamp(int'(done_prefix[level]) - v_rows(level) - int'(half), 0, level_h[level]);
+        if (rel_j > limit) fail($sformatf("level %0d J release %0d past %0d", level, rel_j, limit));
+        if (ring_diff(i_release_ptr[level], i_saved_ptr[level]) > 0)
+          fail("I row released before its pyramid write");
+      end
+    end
+  end
+
+  // back frames
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_active <= 1'b0;
+      back_index  <= 0;
+      backs_done  <= 0;
+    end else begin
+      if (back_start) begin
+        if (back_active) fail("back frame start inside a frame");
+        back_started = cycle;
+        back_index = back_frame.frame;
+        frame_grants0 = 0;
+        frame_lines0 = 0;
+        frame_issued0 = 0;
+        results_frame = 0;
+        for (int unsigned level = 0; level < MAX_LEVELS; level++)
+        level_h[level] = frame_h[back_index][level];
+        back_active <= 1'b1;
+        for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+          done_prefix[level] = 0;
+          for (int unsigned y = 0; y < ROWS_MAX; y++) begin
+            row_finished[level][y] = 0;
+            for (int unsigned x = 0; x < COLUMNS_MAX; x++) begin
+              issued[level][y][x]   = 0;
+              finished[level][y][x] = 1'b0;
+            end
+          end
+          for (int unsigned row = 0; row < SHADOW_ROWS; row++)
+          for (int unsigned x = 0; x < COLUMNS_MAX; x++) shadow[level][row][x] = -1;
+        end
+      end
+      if (back_end) begin
+        longint unsigned expected;
+        if (!back_active) fail("back frame end outside a frame");
+        if (aborting) begin
+          // unfinished level-0 rows give their buffers back with the abort
+          if (!back_aborted || back_outcome != OUTCOME_ABORTED) fail("aborted frame outcome");
+          granted0 -= frame_grants0 - frame_lines0;
+          rows_issued0 -= frame_issued0 - frame_lines0;
+          announced.delete();
+        end else begin
+          if (back_aborted) fail("frame aborted");
+          if (back_outcome != (!back_frame.reference_ok ? OUTCOME_NO_REFERENCE :
+                               level_h[0] != height ? OUTCOME_TRUNCATED : OUTCOME_COMPLETE))
+            fail($sformatf("outcome %s", back_outcome.name()));
+          for (int unsigned level = 0; level < levels; level++)
+          for (int unsigned y = 0; y < level_h[level]; y++)
+          for (int unsigned x = 0; x < level_w[level]; x++) begin
+            if (issued[level][y][x] != iterations)
+              fail($sformatf(
+                   "level %0d (%0d,%0d) issued %0d times", level, x, y, issued[level][y][x]));
+            if (!finished[level][y][x])
+              fail($sformatf("level %0d (%0d,%0d) never finished", level, x, y));
+          end
+          if (result_x != 0 || result_y != 0) fail("frame ended inside the result raster");
+          expected = expected_line_cycles();
+          // with every input present the frame costs its rows plus the wavefront fill
+          if (rate_check != 0 && cycle - back_started > (height + 8) * expected)
+            fail($sformatf("frame took %0d cycles, %0d per line", cycle - back_started, expected));
+          if (line_cycles != expected)
+            fail($sformatf("cycles per line %0d, expected %0d", line_cycles, expected));
+          if (results_frame != level_h[0] * level_w[0])
+            fail($sformatf("%0d results in the frame", results_frame));
+        end
+        back_active <= 1'b0;
+        aborting = 1'b0;
+        backs_done <= backs_done + 1;
+        $display("cycle %0d: back frame %0d done, %0d cycles per line", cycle, back_index,
+                 line_cycles);
+        if (back_index + 1 == frames) begin
+          if (errors == 0) $display("PASS");
+          else $fatal(1, "FAIL: %0d errors", errors);
+          $finish;
+        end
+      end
+    end
+  end
+
+endmodule
