@@ -26,3 +26,12 @@ rtl/dof_ingest.sv
 rtl/dof_pyr_filter.sv
 rtl/dof_pyr_writer.sv
 rtl/dof_pyr.sv
+rtl/dof_sched_ready.sv
+rtl/dof_sched_group.sv
+rtl/dof_sched_issue.sv
+rtl/dof_sched_coarse.sv
+rtl/dof_sched_release.sv
+rtl/dof_sched_rate.sv
+rtl/dof_sched.sv
+rtl/dof_post.sv
+rtl/dof_top.sv

@@ -11,3 +11,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/dof_pkg.sv"
 // Modules that nothing instantiates yet, such as generic blocks that no unit
 // uses, are linted as tops of their own.
 lint_off -rule MULTITOP
+
+// The synchronizer's last stage is a flop that drives the asynchronous reset
+// of the logic behind it, which is the purpose of the wrapper.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/dof_reset_sync.sv" -match "*stages*"
