@@ -10,11 +10,14 @@ module tb_reset_sync #(
   logic rst_n_in;
   logic rst_n_out;
   logic port_enable;
+  logic reset_warning;
+  logic warning_expected;
 
   logic history[$];
   int unsigned errors;
   int unsigned cycle;
   int unsigned edges_checked;
+  int unsigned warnings_seen;
   time last_edge;
 
   initial begin
@@ -25,10 +28,11 @@ module tb_reset_sync #(
   dof_reset_sync #(
       .STAGES(STAGES)
   ) dut (
-      .clk        (clk),
-      .rst_n_in   (rst_n_in),
-      .rst_n_out  (rst_n_out),
-      .port_enable(port_enable)
+      .clk          (clk),
+      .rst_n_in     (rst_n_in),
+      .rst_n_out    (rst_n_out),
+      .port_enable  (port_enable),
+      .reset_warning(reset_warning)
   );
 
   // the output equals the pin as sampled STAGES edges before
@@ -44,16 +48,28 @@ module tb_reset_sync #(
         errors++;
         $error("rst_n_out %b, pin %0d edges before was %b", rst_n_out, STAGES, history[0]);
       end
+
+      // warned while a low sample is still on its way to the output
+      warning_expected = 1'b0;
+      for (int unsigned stage = 1; stage < STAGES; stage++) begin
+        if (!history[stage]) warning_expected = history[0];
+      end
+      if (reset_warning !== warning_expected) begin
+        errors++;
+        $error("reset_warning %b, expected %b", reset_warning, warning_expected);
+      end
+      if (reset_warning) warnings_seen++;
       void'(history.pop_front());
     end
     history.push_back(rst_n_in);
   end
 
-  // the output moves only on a clock edge
-  always @(rst_n_out) begin
+  // the outputs move only on a clock edge
+  always @(rst_n_out or reset_warning) begin
     if ($time != last_edge && $time != 0) begin
       errors++;
-      $error("rst_n_out moved at %0t, off the clock edge at %0t", $time, last_edge);
+      $error("rst_n_out or reset_warning moved at %0t, off the clock edge at %0t", $time,
+             last_edge);
     end
   end
 
@@ -77,6 +93,7 @@ module tb_reset_sync #(
     errors = 0;
     cycle = 0;
     edges_checked = 0;
+    warnings_seen = 0;
     last_edge = 0;
     rst_n_in = 1'b0;
     #(PERIOD * (STAGES + 1) + 3);
@@ -91,8 +108,8 @@ module tb_reset_sync #(
     rst_n_in = 1'b1;
     #(PERIOD * (STAGES + 2));
 
-    $display("%0d edges checked, %0d errors", edges_checked, errors);
-    if (errors == 0 && rst_n_out && port_enable) begin
+    $display("%0d edges checked, %0d warnings, %0d errors", edges_checked, warnings_seen, errors);
+    if (errors == 0 && rst_n_out && port_enable && !reset_warning && warnings_seen != 0) begin
       $display("TEST PASSED");
     end else begin
       $fatal(1, "TEST FAILED");

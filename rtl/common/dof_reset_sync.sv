@@ -4,7 +4,8 @@ module dof_reset_sync #(
     input  logic clk,
     input  logic rst_n_in,
     output logic rst_n_out,
-    output logic port_enable
+    output logic port_enable,
+    output logic reset_warning
 );
 
   // both edges of rst_n_out follow the clock, so a reset of this domain alone
@@ -16,11 +17,17 @@ module dof_reset_sync #(
     stages <= {stages[STAGES-2:0], rst_n_in};
   end
 
-  assign rst_n_out   = stages[STAGES-1];
+  assign rst_n_out = stages[STAGES-1];
 
   // handshakes at the ports close as soon as the pin is asserted and open
   // only once the synchronized reset has been released
   assign port_enable = rst_n_in && rst_n_out;
+
+  // A low pin sample on its way to the output raises the warning, at the
+  // latest in the cycle before rst_n_out falls. Logic that hands data to the
+  // other reset domain stops there, so no transfer starts while a reset tree
+  // is switching.
+  assign reset_warning = rst_n_out && !(&stages[STAGES-2:0]);
 
 `ifndef SYNTHESIS
   a_assert_follows_pin :
@@ -31,6 +38,12 @@ module dof_reset_sync #(
 
   a_ports_closed_in_reset :
   assert property (@(posedge clk) !(rst_n_in && rst_n_out) |-> !port_enable);
+
+  a_warning_ahead :
+  assert property (@(posedge clk) rst_n_out && !reset_warning |=> rst_n_out);
+
+  a_warning_outside_reset :
+  assert property (@(posedge clk) reset_warning |-> rst_n_out);
 
   initial begin
     a_two_stages : assert (STAGES >= 2);
