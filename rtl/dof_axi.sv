@@ -9,10 +9,12 @@ module dof_axi
     parameter type axi_error_t = dof_axi_error_t
 ) (
     input  logic                        clk,
-    // the assertions sample rst_n in their disable clauses
+    // rst_n is the synchronized engine reset, and it also closes the port
+    // handshakes, which the assertions sample in their disable clauses
     /* verilator lint_off SYNCASYNCNET */
     input  logic                        rst_n,
     /* verilator lint_on SYNCASYNCNET */
+    // low from the reset pin's edge until the synchronized reset releases
     input  logic                        port_enable,
     // pyramid writes
     input  logic                        pyr_req_valid,
@@ -133,6 +135,7 @@ module dof_axi
   typedef logic [AXI_DATA_W-1:0] data_t;
 
   // control
+  logic                                           port_open;
   logic                                           halt;
   logic                                           stop_issue;
   logic                                           port_error;
@@ -202,6 +205,11 @@ module dof_axi
   dof_axi_r_t                                     r_head;
   logic                                           r_in_ready;
   logic                                           r_head_valid;
+
+  // Every valid and ready at the port is gated by the reset pin as well as by
+  // the synchronized reset, so no transfer is offered or accepted from the
+  // pin's edge until the release has passed the synchronizer.
+  assign port_open = port_enable && rst_n;
 
   // pyramid writes
   dof_axi_write #(
@@ -334,7 +342,7 @@ module dof_axi
     end
   end
 
-  assign m_axi_awvalid = aw_valid && port_enable;
+  assign m_axi_awvalid = aw_valid && port_open;
   assign m_axi_awsize = 3'($clog2(BEAT_BYTES));
   assign m_axi_awburst = AXI_BURST_INCR;
   assign m_axi_awcache = AXI_CACHE;
@@ -385,7 +393,7 @@ module dof_axi
     end
   end
 
-  assign m_axi_wvalid = w_valid && port_enable;
+  assign m_axi_wvalid = w_valid && port_open;
 
   // bursts granted whose data is not yet all loaded
   always_ff @(posedge clk or negedge rst_n) begin
@@ -397,7 +405,7 @@ module dof_axi
   end
 
   // write responses never stall
-  assign m_axi_bready = port_enable;
+  assign m_axi_bready = port_open;
   assign b_fire = m_axi_bvalid && m_axi_bready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -526,7 +534,7 @@ module dof_axi
     end
   end
 
-  assign m_axi_arvalid = ar_valid && port_enable;
+  assign m_axi_arvalid = ar_valid && port_open;
   assign m_axi_arsize = 3'($clog2(BEAT_BYTES));
   assign m_axi_arburst = AXI_BURST_INCR;
   assign m_axi_arcache = AXI_CACHE;
@@ -537,7 +545,7 @@ module dof_axi
   assign r_in.data = m_axi_rdata;
   assign r_in.resp = m_axi_rresp;
   assign r_in.last = m_axi_rlast;
-  assign m_axi_rready = r_in_ready && port_enable;
+  assign m_axi_rready = r_in_ready && port_open;
 
   dof_fifo #(
       .DEPTH    (2),
@@ -674,11 +682,11 @@ module dof_axi
 
   // channel rules
   a_no_valid_in_reset :
-  assert property (@(posedge clk) !port_enable
+  assert property (@(posedge clk) !port_enable || !rst_n
       |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid && !m_axi_bready && !m_axi_rready);
 
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!port_enable)
+  assert property (@(posedge clk) disable iff (!port_open)
       m_axi_awvalid && !m_axi_awready |=> m_axi_awvalid && $stable(
       m_axi_awid
   ) && $stable(
@@ -688,7 +696,7 @@ module dof_axi
   ));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!port_enable)
+  assert property (@(posedge clk) disable iff (!port_open)
       m_axi_wvalid && !m_axi_wready |=> m_axi_wvalid && $stable(
       m_axi_wdata
   ) && $stable(
@@ -698,7 +706,7 @@ module dof_axi
   ));
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!port_enable)
+  assert property (@(posedge clk) disable iff (!port_open)
       m_axi_arvalid && !m_axi_arready |=> m_axi_arvalid && $stable(
       m_axi_arid
   ) && $stable(
@@ -728,10 +736,10 @@ module dof_axi
 
   // each grant is presented until taken, then never again
   a_aw_issued_once :
-  assert property (@(posedge clk) disable iff (!port_enable) aw_fire |=> !m_axi_awvalid);
+  assert property (@(posedge clk) disable iff (!port_open) aw_fire |=> !m_axi_awvalid);
 
   a_ar_issued_once :
-  assert property (@(posedge clk) disable iff (!port_enable)
+  assert property (@(posedge clk) disable iff (!port_open)
       m_axi_arvalid && m_axi_arready |=> !m_axi_arvalid);
 
   // halting

@@ -8,7 +8,11 @@ module tb;
   localparam int unsigned FLOW = 1;
 
   logic                             clk;
+  logic                             rst_pin;
   logic                             rst_n;
+  logic                             port_enable;
+  logic                             reset_seen;
+  logic                             engine_rst_n;
 
   // clients
   logic                             pyr_req_valid;
@@ -113,10 +117,24 @@ module tb;
   int unsigned                      aw_allowed;
   int unsigned                      ar_allowed;
 
+  // The memory and its interconnect are reset by the pin, and the unit and
+  // its clients by the synchronized reset. Until the pin has been sampled
+  // low, the synchronizer keeps its power-up state and may show the engine
+  // out of reset over random flop contents while the pin keeps the port
+  // closed, so the clients, the checks and the unit's assertions are held
+  // off until the synchronized reset has asserted once.
+  dof_reset_sync u_reset (
+      .clk          (clk),
+      .rst_n_in     (rst_pin),
+      .rst_n_out    (rst_n),
+      .port_enable  (port_enable),
+      .reset_warning()
+  );
+
   dof_axi u_dut (
       .clk             (clk),
       .rst_n           (rst_n),
-      .port_enable     (rst_n),
+      .port_enable     (port_enable),
       .pyr_req_valid   (pyr_req_valid),
       .pyr_req_ready   (pyr_req_ready),
       .pyr_req         (pyr_req),
@@ -192,7 +210,7 @@ module tb;
 
   tb_axi_memory u_memory (
       .clk    (clk),
-      .rst_n  (rst_n),
+      .rst_n  (rst_pin),
       .awid   (awid),
       .awaddr (awaddr),
       .awlen  (awlen),
@@ -231,7 +249,7 @@ module tb;
       .LEVELS     (MAX_LEVELS)
   ) u_pyramid (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (engine_rst_n),
       .run           (run),
       .stop          (stop),
       .phase         (phase),
@@ -252,7 +270,7 @@ module tb;
       .LEVELS     (1)
   ) u_flow (
       .clk           (clk),
-      .rst_n         (rst_n),
+      .rst_n         (engine_rst_n),
       .run           (run),
       .stop          (stop),
       .phase         (phase),
@@ -272,7 +290,7 @@ module tb;
       .BAND       (1'b1)
   ) u_band (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (engine_rst_n),
       .run               (run),
       .stop              (stop),
       .phase             (phase),
@@ -293,7 +311,7 @@ module tb;
       .BAND       (1'b0)
   ) u_source (
       .clk               (clk),
-      .rst_n             (rst_n),
+      .rst_n             (engine_rst_n),
       .run               (run),
       .stop              (stop),
       .phase             (phase),
@@ -317,6 +335,31 @@ module tb;
     errors++;
     $error("tb: %s", message);
   endfunction
+
+  // every valid and ready at the port falls with the pin and stays low until
+  // the synchronized reset has released
+  function automatic void check_port_closed(string where);
+    if (!(rst_pin && rst_n) && (awvalid || wvalid || arvalid || bready || rready)) begin
+      fail($sformatf("AXI valid or ready high in reset (%s)", where));
+    end
+  endfunction
+
+  always @(posedge clk) check_port_closed("clock edge");
+
+  assign engine_rst_n = rst_n && reset_seen;
+
+  initial begin
+    reset_seen = 1'b0;
+    $assertoff(0, tb.u_dut);
+    wait (rst_n === 1'b0);
+    reset_seen = 1'b1;
+    $asserton(0, tb.u_dut);
+  end
+
+  always @(negedge rst_pin) begin
+    #0.01;
+    check_port_closed("pin edge");
+  end
 
   // a completed row has every byte acknowledged with the data written
   function automatic void check_done(int unsigned client, dof_row_done_t done);
@@ -364,7 +407,7 @@ module tb;
 
   // row completions and acceptance, sampled between rising edges
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (engine_rst_n) begin
       cycle++;
       if (pyr_done_valid) check_done(PYRAMID, pyr_done);
       if (flow_done_valid) check_done(FLOW, flow_done);
@@ -381,7 +424,7 @@ module tb;
 
   // error capture
   always @(negedge clk) begin
-    if (rst_n && error_valid) begin
+    if (engine_rst_n && error_valid) begin
       if (error_seen) fail("second error reported");
       error_seen = 1'b1;
       $display("tb: error reported at cycle %0d: address %h, client %0d, response %0d", cycle,
@@ -406,7 +449,7 @@ module tb;
 
   // nothing new is issued once halted
   always @(negedge clk) begin
-    if (rst_n && halted) begin
+    if (engine_rst_n && halted) begin
       if (!halt_seen) begin
         aw_allowed = awvalid ? 1 : 0;
         ar_allowed = arvalid ? 1 : 0;
@@ -509,9 +552,9 @@ module tb;
     stop = 1'b0;
     phase = 0;
 
-    rst_n = 1'b0;
+    rst_pin = 1'b0;
     repeat (4) @(negedge clk);
-    #0.5 rst_n = 1'b1;
+    #0.5 rst_pin = 1'b1;
 
     start_phase(0);
 
@@ -543,7 +586,7 @@ module tb;
       while (cycle < longint'(reset_cycle)) @(negedge clk);
       stop = 1'b1;
       $display("tb: reset at cycle %0d", cycle);
-      #0.3 rst_n = 1'b0;
+      #0.3 rst_pin = 1'b0;
       repeat (3) @(negedge clk);
       settle_clients();
       run = 1'b0;
@@ -552,8 +595,9 @@ module tb;
       stop  = 1'b0;
       @(posedge clk);
       #0.5;
-      rst_n = 1'b1;
-      run   = 1'b1;
+      rst_pin = 1'b1;
+      @(posedge rst_n);
+      run = 1'b1;
       repeat (2) @(negedge clk);
     end
 
