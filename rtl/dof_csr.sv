@@ -9,13 +9,15 @@ module dof_csr
     input  logic                                   clk,
     // both resets are also sampled by the assertions' disable clauses
     /* verilator lint_off SYNCASYNCNET */
-    // engine reset and its port enable
+    // synchronized engine reset, its port enable and its warning
     input  logic                                   rst_n,
     input  logic                                   engine_enable,
-    // register-file reset and its port enable
+    input  logic                                   engine_warning,
+    // synchronized register-file reset, its port enable and its warning
     input  logic                                   presetn,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                   apb_enable,
+    input  logic                                   apb_warning,
     // APB
     input  logic           [           11:0]       paddr,
     input  logic                                   psel,
@@ -155,6 +157,7 @@ module dof_csr
   word_t                   read_data;
   word_t                   byte_mask;
   logic                    crossing;
+  logic                    ports_open;
 
   // register file
   word_t                   ctrl;
@@ -205,6 +208,7 @@ module dof_csr
 
   // engine side
   cfg_t                    candidate;
+  cfg_t                    front_copy;
   cfg_t                    registers;
   logic                    candidate_ok;
   logic                    start_held;
@@ -217,13 +221,22 @@ module dof_csr
   logic                    frame_event;
   logic                    outcome_valid;
 
-  // accesses complete in their first access cycle once both resets are over
-  assign crossing = apb_enable && engine_enable;
+  // Transfers between the register file and the engine, APB writes included,
+  // stop one cycle before either synchronized reset asserts and resume when
+  // both have released. Only synchronous signals take part, so a pin edge
+  // near the clock never splits a copy or a write.
+  assign crossing = rst_n && presetn && !engine_warning && !apb_warning;
+
+  // The pins close pready and the interrupts at once. A write in the cycle
+  // in which a pin falls still takes effect inside while pready is low, and
+  // the master repeats it after the resets, which gives the same result.
+  assign ports_open = engine_enable && apb_enable && rst_n && presetn;
+
   assign access = psel && penable && crossing;
   assign write = access && pwrite;
   assign word = paddr[11:2];
-  assign pready = access;
-  assign pslverr = access && !mapped;
+  assign pready = access && ports_open;
+  assign pslverr = pready && !mapped;
 
   always_comb begin
     for (int unsigned lane = 0; lane < 4; lane++) begin
@@ -310,7 +323,7 @@ module dof_csr
   end
 
   // frame-start check
-  assign candidate = ctrl[2] ? cfg_front : registers;
+  assign candidate = ctrl[2] ? front_copy : registers;
 
   // only geometry and pyramid layout are compared
   /* verilator lint_off UNUSEDSIGNAL */
@@ -332,8 +345,8 @@ module dof_csr
     logic [11:0] width_field;
     logic [ 2:0] levels_field;
     logic [17:0] pitch_floor;
-    width_field = ctrl[2] ? 12'(cfg_front.width) : frame_size[11:0];
-    levels_field = ctrl[2] ? 3'(cfg_front.levels) : flow_cfg[2:0];
+    width_field = ctrl[2] ? 12'(front_copy.width) : frame_size[11:0];
+    levels_field = ctrl[2] ? 3'(front_copy.levels) : flow_cfg[2:0];
     candidate_ok = width_field >= 12'd16 && 32'(width_field) <= MAX_WIDTH
         && candidate.height >= HEIGHT_W'(8) && levels_field != '0
         && 32'(levels_field) <= MAX_LEVELS && candidate.iterations != '0
@@ -345,7 +358,7 @@ module dof_csr
         candidate_ok = 1'b0;
       end
     end
-    if ((front_busy || pending) && !same_layout(candidate, cfg_front)) candidate_ok = 1'b0;
+    if ((front_busy || pending) && !same_layout(candidate, front_copy)) candidate_ok = 1'b0;
     if (back_busy && !same_layout(candidate, cfg_back)) candidate_ok = 1'b0;
   end
 
@@ -356,17 +369,21 @@ module dof_csr
   // configuration copies
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_front <= '0;
-      cfg_back  <= '0;
+      front_copy <= '0;
+      cfg_back   <= '0;
     end else begin
       if (start_accept) begin
-        cfg_front <= candidate;
+        front_copy <= candidate;
       end
       if (back_take) begin
-        cfg_back <= cfg_front;
+        cfg_back <= front_copy;
       end
     end
   end
+
+  // The front end takes its geometry in the cycle of the accept, before the
+  // copy is written, so the accepted candidate is passed straight through.
+  assign cfg_front   = start_accept ? candidate : front_copy;
 
   // commands
   assign start_write = write && word == CMD && pstrb[0] && pwdata[0];
@@ -396,7 +413,7 @@ module dof_csr
     end else if (back_take) begin
       rows_done   <= '0;
       rows_frame  <= back_frame;
-      rows_to_irq <= cfg_front.row_irq_interval;
+      rows_to_irq <= front_copy.row_irq_interval;
     end else if (flow_row_done) begin
       rows_done <= rows_done + 1'b1;
       if (rows_to_irq == HEIGHT_W'(1)) begin
@@ -443,10 +460,11 @@ module dof_csr
     end
   end
 
-  // outputs fall with the reset pin, ahead of the synchronized reset
-  assign irq_frame = irq_frame_flop && apb_enable;
-  assign irq_row   = irq_row_flop && apb_enable;
-  assign irq_error = irq_error_flop && apb_enable;
+  // outputs fall with the reset pin, ahead of the synchronized reset, and
+  // stay low until the flops have been reset
+  assign irq_frame = irq_frame_flop && apb_enable && presetn;
+  assign irq_row   = irq_row_flop && apb_enable && presetn;
+  assign irq_error = irq_error_flop && apb_enable && presetn;
 
   // frame records and counters
   always_ff @(posedge clk or negedge presetn) begin
@@ -605,7 +623,7 @@ module dof_csr
     endcase
   end
 
-  assign prdata = (access && !pwrite && mapped) ? read_data : '0;
+  assign prdata = (pready && !pwrite && mapped) ? read_data : '0;
 
 `ifndef SYNTHESIS
   a_setup_before_access :
@@ -625,6 +643,9 @@ module dof_csr
   a_ready_in_access_only :
   assert property (@(posedge clk) pready |-> psel && penable && apb_enable && engine_enable);
 
+  a_ready_outside_reset :
+  assert property (@(posedge clk) pready |-> rst_n && presetn && !engine_warning && !apb_warning);
+
   a_error_with_ready :
   assert property (@(posedge clk) pslverr |-> pready);
 
@@ -641,7 +662,37 @@ module dof_csr
   end
 
   a_irq_low_in_reset :
-  assert property (@(posedge clk) !presetn |-> !irq_frame && !irq_row && !irq_error);
+  assert property (@(posedge clk) !presetn || !apb_enable |-> !irq_frame && !irq_row && !irq_error);
+
+  // nothing crosses between the domains around a reset
+  a_no_copy_near_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !presetn || apb_warning || engine_warning |-> !start_accept);
+
+  a_front_copy_kept_near_reset :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !presetn || apb_warning || engine_warning |=> $stable(
+      front_copy
+  ));
+
+  a_no_command_near_reset :
+  assert property (@(posedge clk) !crossing
+      |-> !cmd.enable && !cmd.source_memory && !cmd.start && !cmd.abort_frame);
+
+  a_start_not_held_near_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !crossing |=> !$rose(start_held));
+
+  a_records_kept_near_reset :
+  assert property (@(posedge clk) disable iff (!presetn)
+      !rst_n || engine_warning || apb_warning |=> $stable(
+      {int_status, last_outcome, last_number, frames_started, frames_complete, frames_truncated}
+  ) && $stable(
+      {frames_aborted, frames_dropped, frames_no_ref, frames_rejected, short_lines, long_lines}
+  ) && $stable(
+      {extra_rows, stray_pixels, error_held, error_addr, error_total, stats_held, stats_number}
+  ) && $stable(
+      ctrl
+  ));
 `endif
 
 endmodule

@@ -3,6 +3,8 @@
 module tb;
   import dof_pkg::*;
 
+  localparam int unsigned STAGES = 2;
+
   logic clk;
   logic rst_pin;
   logic presetn_pin;
@@ -10,6 +12,8 @@ module tb;
   logic presetn;
   logic engine_enable;
   logic apb_enable;
+  logic engine_warning;
+  logic apb_warning;
 
   logic [11:0] paddr;
   logic psel;
@@ -43,35 +47,68 @@ module tb;
   logic [1:0] axi_error_count;
   dof_axi_error_t axi_error;
   logic stats_valid;
+  logic [15:0] stats_frame;
   logic [TILES-1:0][31:0] stats_tiles;
   logic irq_frame;
   logic irq_row;
   logic irq_error;
 
+  string test;
   int unsigned errors;
   longint unsigned cycle;
   int unsigned timeout;
 
-  dof_reset_sync u_engine_reset (
-      .clk        (clk),
-      .rst_n_in   (rst_pin),
-      .rst_n_out  (rst_n),
-      .port_enable(engine_enable)
+  // register values of one configuration
+  typedef struct {
+    logic [11:0] width;
+    logic [11:0] height;
+    logic [2:0] levels;
+    logic [1:0] window;
+    logic [1:0] iterations;
+    logic input_12bit;
+    logic median;
+    logic [7:0] threshold;
+    logic [11:0] row_interval;
+    logic [39:0] pyr_base[2];
+    logic [39:0] flow_base;
+    logic [15:0] flow_pitch;
+    logic [39:0] src_base;
+    logic [15:0] src_pitch;
+    logic [31:0] offset[MAX_LEVELS];
+    logic [15:0] pitch[MAX_LEVELS];
+  } setup_t;
+
+  setup_t setup_old;
+  setup_t setup_new;
+
+  dof_reset_sync #(
+      .STAGES(STAGES)
+  ) u_engine_reset (
+      .clk          (clk),
+      .rst_n_in     (rst_pin),
+      .rst_n_out    (rst_n),
+      .port_enable  (engine_enable),
+      .reset_warning(engine_warning)
   );
 
-  dof_reset_sync u_apb_reset (
-      .clk        (clk),
-      .rst_n_in   (presetn_pin),
-      .rst_n_out  (presetn),
-      .port_enable(apb_enable)
+  dof_reset_sync #(
+      .STAGES(STAGES)
+  ) u_apb_reset (
+      .clk          (clk),
+      .rst_n_in     (presetn_pin),
+      .rst_n_out    (presetn),
+      .port_enable  (apb_enable),
+      .reset_warning(apb_warning)
   );
 
   dof_csr u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .engine_enable    (engine_enable),
+      .engine_warning   (engine_warning),
       .presetn          (presetn),
       .apb_enable       (apb_enable),
+      .apb_warning      (apb_warning),
       .paddr            (paddr),
       .psel             (psel),
       .penable          (penable),
@@ -110,7 +147,7 @@ module tb;
       .axi_error        (axi_error),
       .stats_valid      (stats_valid),
       .stats_count      (32'd1234),
-      .stats_frame      (16'd7),
+      .stats_frame      (stats_frame),
       .stats_tiles      (stats_tiles),
       .irq_frame        (irq_frame),
       .irq_row          (irq_row),
@@ -131,6 +168,36 @@ module tb;
     errors++;
     $error("tb: %s", message);
   endfunction
+
+  // ports closed from the pin edge until the synchronized reset releases
+  function automatic void check_ports(string where);
+    if (pready && !(rst_pin && presetn_pin && rst_n && presetn)) begin
+      fail($sformatf("pready high in reset (%s)", where));
+    end
+    if ((irq_frame || irq_row || irq_error) && !(presetn_pin && presetn)) begin
+      fail($sformatf("interrupt high in register-file reset (%s)", where));
+    end
+  endfunction
+
+  always @(posedge clk) check_ports("clock edge");
+
+  // Until the pins have been sampled low, the synchronizers keep their
+  // power-up state and may show a domain out of reset over random flop
+  // contents, while the pins keep the ports closed. The unit's assertions are
+  // held off until both synchronized resets have asserted once.
+  initial begin
+    $assertoff(0, tb.u_dut);
+    fork
+      wait (rst_n === 1'b0);
+      wait (presetn === 1'b0);
+    join
+    $asserton(0, tb.u_dut);
+  end
+
+  always @(negedge rst_pin or negedge presetn_pin) begin
+    #0.01;
+    check_ports("pin edge");
+  end
 
   // APB master: driven at the falling edge, pready sampled before the rising one
   task automatic apb(input logic write, input logic [11:0] addr, input logic [31:0] data,
@@ -178,6 +245,12 @@ module tb;
     end
   endtask
 
+  task automatic read_reg(logic [11:0] addr, output logic [31:0] value);
+    logic error;
+    apb(1'b0, addr, '0, '0, value, error);
+    if (error) fail($sformatf("read of %h reported an error", addr));
+  endtask
+
   // registers that read back what was written, and their writable bits
   typedef struct {
     logic [11:0] addr;
@@ -186,44 +259,184 @@ module tb;
 
   rw_t rw_regs[$];
 
-  initial begin
-    logic [31:0] read;
-    logic error;
-    if (!$value$plusargs("timeout=%d", timeout)) timeout = 100000;
-    errors = 0;
-    cycle = 0;
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'b0;
-    paddr = '0;
-    pwdata = '0;
-    pstrb = '0;
-    pprot = '0;
-    start_request = 1'b0;
-    start_taken = 1'b0;
-    back_take = 1'b0;
-    back_frame = '0;
-    front_busy = 1'b0;
-    back_busy = 1'b0;
-    pending = 1'b0;
-    flow_row_done = 1'b0;
-    frame_end_valid = 1'b0;
-    frame_end_outcome = OUTCOME_NONE;
-    frame_end_number = '0;
-    stream_events = '0;
-    axi_error_valid = 1'b0;
-    axi_error_count = '0;
-    axi_error = '0;
-    stats_valid = 1'b0;
-    for (int tile = 0; tile < TILES; tile++) stats_tiles[tile] = 32'h1000_0000 + 32'(tile);
+  // configurations, each passing the frame-start check, that differ in
+  // every field
+  function automatic setup_t first_setup();
+    setup_t value;
+    value.width = 12'd160;
+    value.height = 12'd64;
+    value.levels = 3'd2;
+    value.window = 2'd3;
+    value.iterations = 2'd1;
+    value.input_12bit = 1'b0;
+    value.median = 1'b0;
+    value.threshold = 8'h40;
+    value.row_interval = 12'd3;
+    value.pyr_base[0] = 40'hAB_1234_5640;
+    value.pyr_base[1] = 40'h0C_0000_0000;
+    value.flow_base = 40'h11_2000_0000;
+    value.flow_pitch = 16'd640;
+    value.src_base = 40'h22_0000_0040;
+    value.src_pitch = 16'd320;
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      value.offset[level] = 32'h0001_0000 * 32'(level);
+      value.pitch[level]  = 16'd320;
+    end
+    return value;
+  endfunction
 
+  function automatic setup_t second_setup();
+    setup_t value;
+    value.width = 12'd320;
+    value.height = 12'd120;
+    value.levels = 3'd3;
+    value.window = 2'd1;
+    value.iterations = 2'd2;
+    value.input_12bit = 1'b1;
+    value.median = 1'b1;
+    value.threshold = 8'h21;
+    value.row_interval = 12'd5;
+    value.pyr_base[0] = 40'h5A_8765_4300;
+    value.pyr_base[1] = 40'h3D_0000_1000;
+    value.flow_base = 40'h66_1234_0080;
+    value.flow_pitch = 16'd1280;
+    value.src_base = 40'h77_0000_0100;
+    value.src_pitch = 16'd704;
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      value.offset[level] = 32'h0020_0040 * 32'(level + 1);
+      value.pitch[level]  = 16'd704;
+    end
+    return value;
+  endfunction
+
+  // the configuration that a frame start copies from these registers
+  function automatic dof_cfg_t expected_cfg(setup_t value);
+    dof_cfg_t cfg;
+    cfg = '0;
+    cfg.width = WIDTH_W'(value.width);
+    cfg.height = HEIGHT_W'(value.height);
+    cfg.levels = LEVELS_W'(value.levels);
+    cfg.window_sel = value.window;
+    cfg.iterations = ITER_W'(value.iterations);
+    cfg.input_12bit = value.input_12bit;
+    cfg.median_en = value.median;
+    cfg.conf_threshold = value.threshold;
+    cfg.pyr_base[0] = value.pyr_base[0];
+    cfg.pyr_base[1] = value.pyr_base[1];
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      cfg.pyr_level_offset[level] = OFFSET_W'(value.offset[level]);
+      cfg.pyr_pitch[level] = PITCH_W'(value.pitch[level]);
+    end
+    cfg.flow_base = value.flow_base;
+    cfg.flow_pitch = PITCH_W'(value.flow_pitch);
+    cfg.src_base = value.src_base;
+    cfg.src_pitch = PITCH_W'(value.src_pitch);
+    cfg.row_irq_interval = HEIGHT_W'(value.row_interval);
+    return cfg;
+  endfunction
+
+  task automatic write_setup(setup_t value);
+    write_reg(12'h080, {4'd0, value.height, 4'd0, value.width});
+    write_reg(12'h084, {
+              8'd0,
+              value.threshold,
+              2'd0,
+              value.median,
+              value.input_12bit,
+              2'd0,
+              value.iterations,
+              2'd0,
+              value.window,
+              1'b0,
+              value.levels
+              });
+    write_reg(12'h088, {20'd0, value.row_interval});
+    write_reg(12'h090, value.pyr_base[0][31:0]);
+    write_reg(12'h094, {24'd0, value.pyr_base[0][39:32]});
+    write_reg(12'h098, value.pyr_base[1][31:0]);
+    write_reg(12'h09C, {24'd0, value.pyr_base[1][39:32]});
+    write_reg(12'h0A0, value.flow_base[31:0]);
+    write_reg(12'h0A4, {24'd0, value.flow_base[39:32]});
+    write_reg(12'h0A8, {16'd0, value.flow_pitch});
+    write_reg(12'h0B0, value.src_base[31:0]);
+    write_reg(12'h0B4, {24'd0, value.src_base[39:32]});
+    write_reg(12'h0B8, {16'd0, value.src_pitch});
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      write_reg(12'h0C0 + 12'(4 * level), value.offset[level]);
+      write_reg(12'h0E0 + 12'(4 * level), {16'd0, value.pitch[level]});
+    end
+  endtask
+
+  // one-cycle frame-start request, answered before the rising edge
+  task automatic request_start(output logic accepted);
+    start_request = 1'b1;
+    #0.5;
+    accepted = start_accept;
+    if (start_accept == start_reject) fail("frame start not answered exactly once");
+    @(negedge clk);
+    start_request = 1'b0;
+
+    // the accepted candidate passes straight through to cfg_front, so the
+    // copy is read only after the request has fallen
+    #0.1;
+  endtask
+
+  task automatic accept_start(string what);
+    logic accepted;
+    request_start(accepted);
+    if (!accepted) fail($sformatf("%s: frame start rejected", what));
+  endtask
+
+  task automatic wait_released();
+    while (!(rst_pin && presetn_pin && rst_n && presetn && !engine_warning && !apb_warning)) begin
+      @(negedge clk);
+    end
+    @(negedge clk);
+  endtask
+
+  task automatic reset_both();
     rst_pin = 1'b0;
     presetn_pin = 1'b0;
     repeat (4) @(negedge clk);
     rst_pin = 1'b1;
     presetn_pin = 1'b1;
-    repeat (3) @(negedge clk);
+    wait_released();
+  endtask
 
+  function automatic string cfg_outcome(dof_cfg_t value);
+    if (value === expected_cfg(setup_old)) return "old";
+    if (value === expected_cfg(setup_new)) return "new";
+    if (value === '0) return "reset";
+    return "mixed";
+  endfunction
+
+  // tb engine: a held start is taken as soon as it is presented
+  logic take_starts;
+  int unsigned starts_taken;
+  int unsigned pin_high_edges;
+  int unsigned completion_edges;
+  int unsigned completions;
+
+  assign start_taken = take_starts && cmd.start && cmd.enable && cmd.source_memory;
+
+  // rising edges that have sampled both pins high, and that count at each
+  // completed access
+  always @(posedge clk) begin
+    if (start_taken) starts_taken <= starts_taken + 1;
+    if (psel && penable && pready) begin
+      completion_edges <= pin_high_edges;
+      completions <= completions + 1;
+    end
+    pin_high_edges <= (rst_pin && presetn_pin) ? pin_high_edges + 1 : 0;
+  end
+
+  // pin level at an offset from a reference time, for a low pulse
+  function automatic logic pin_high_at(real offset, real fall, real rise);
+    return offset < fall || offset >= rise;
+  endfunction
+
+  task automatic test_registers();
+    stats_frame = 16'd7;
     // reset values
     expect_reg(12'h000, 32'h444F_0100);
     expect_reg(12'h004, {4'd0, 4'(WARP_ROWS), 2'd0, 6'(V_RANGE), 4'(MAX_LEVELS), 12'(MAX_WIDTH)});
@@ -440,6 +653,350 @@ module tb;
     join
     expect_reg(12'h008, 32'd0);
     expect_reg(12'h034, 32'd0);
+  endtask
+
+  // A five-cycle reset pulse is placed at a series of phases around a frame
+  // start (presetn) or a frame-end event (rst_n) on the edge 25 time units
+  // after the reference negedge. The event is expected when both edges before
+  // it sampled the pin high, and the copy when no edge up to it sampled the
+  // pin low, since a register-file reset that has passed leaves a
+  // configuration that fails the check.
+  task automatic test_reset_crossing();
+    localparam int unsigned PHASES = 54;
+    localparam real PULSE = 10.0;
+    int unsigned copies;
+    int unsigned events;
+    logic [31:0] value;
+    logic [31:0] last_frame;
+    logic [15:0] complete;
+    logic [15:0] short;
+    setup_old = first_setup();
+    setup_new = second_setup();
+    copies = 0;
+    events = 0;
+    reset_both();
+
+    // presetn alone around a frame start
+    for (int unsigned phase = 0; phase < PHASES; phase++) begin
+      real   fall;
+      logic  want_new;
+      logic  accepted;
+      string outcome;
+      fall = 1.75 + 0.5 * real'(phase);
+      want_new = 1'b1;
+      for (int unsigned edge_time = 1; edge_time < 25; edge_time += 2) begin
+        if (!pin_high_at(real'(edge_time), fall, fall + PULSE)) want_new = 1'b0;
+      end
+      write_setup(setup_old);
+      accept_start("old configuration");
+      if (cfg_outcome(cfg_front) != "old") fail("front copy does not hold the old configuration");
+      write_setup(setup_new);
+      accepted = 1'b0;
+      fork
+        begin
+          #(fall);
+          presetn_pin = 1'b0;
+          #(PULSE);
+          presetn_pin = 1'b1;
+        end
+        begin
+          repeat (12) @(negedge clk);
+          request_start(accepted);
+        end
+      join
+      wait_released();
+      outcome = cfg_outcome(cfg_front);
+      if (outcome != (want_new ? "new" : "old") || accepted != want_new) begin
+        fail($sformatf(
+             "presetn falling %0.2f after the reference: front copy %s, start %s, expected %s",
+             fall,
+             outcome,
+             accepted ? "accepted" : "rejected",
+             want_new ? "new" : "old"
+             ));
+      end
+      if (want_new) copies++;
+      expect_reg(12'h080, 32'd0);
+      expect_reg(12'h030, 32'd0);
+    end
+    if (copies == 0 || copies == PHASES) fail("phases did not cover both outcomes of the copy");
+
+    // rst_n alone around a frame-end event with statistics and a line error
+    write_setup(setup_new);
+    write_reg(12'h008, 32'd1);
+    write_reg(12'h074, 32'h0000_0101);
+    last_frame = 32'd0;
+    complete = '0;
+    short = '0;
+    for (int unsigned phase = 0; phase < PHASES; phase++) begin
+      real fall;
+      logic want_event;
+      logic [15:0] number;
+      fall = 1.75 + 0.5 * real'(phase);
+      want_event = pin_high_at(23.0, fall, fall + PULSE) && pin_high_at(21.0, fall, fall + PULSE);
+      number = 16'(100 + phase);
+      accept_start("before engine reset");
+      write_reg(12'h070, 32'hFFFF_FFFF);
+      fork
+        begin
+          #(fall);
+          rst_pin = 1'b0;
+          #(PULSE);
+          rst_pin = 1'b1;
+        end
+        begin
+          repeat (12) @(negedge clk);
+          frame_end_valid = 1'b1;
+          frame_end_outcome = OUTCOME_COMPLETE;
+          frame_end_number = number;
+          stats_valid = 1'b1;
+          stats_frame = number;
+          stream_events.short_line = 1'b1;
+          @(negedge clk);
+          frame_end_valid = 1'b0;
+          stats_valid = 1'b0;
+          stream_events.short_line = 1'b0;
+        end
+      join
+      wait_released();
+      if (want_event) begin
+        events++;
+        last_frame = {number, 16'd1};
+        complete++;
+        short++;
+      end
+      read_reg(12'h070, value);
+      if (value !== (want_event ? 32'h0000_0101 : 32'd0)) begin
+        fail($sformatf(
+             "rst_n falling %0.2f after the reference: INT_STATUS %h, event %s",
+             fall,
+             value,
+             want_event ? "expected" : "not expected"
+             ));
+      end
+      expect_reg(12'h020, last_frame);
+      expect_reg(12'h034, 32'(complete));
+      expect_reg(12'h050, 32'(short));
+      if (want_event) expect_reg(12'h028, {15'd0, 1'b1, number});
+      if (irq_frame !== want_event || irq_error !== want_event) begin
+        fail($sformatf("interrupts %b%b after rst_n falling %0.2f", irq_frame, irq_error, fall));
+      end
+      if (cfg_front !== '0) fail("front copy kept through rst_n");
+      expect_reg(12'h008, 32'd1);
+      expect_reg(12'h080, {4'd0, setup_new.height, 4'd0, setup_new.width});
+    end
+    if (events == 0 || events == PHASES) fail("phases did not cover both outcomes of the event");
+    $display("tb: %0d of %0d copies and %0d of %0d events went through", copies, PHASES, events,
+             PHASES);
+  endtask
+
+  // accesses whose setup phase starts in the first cycle after a pin rises,
+  // or while it is low, complete at the first edge after both synchronized
+  // resets release
+  task automatic expect_completion(string what, int unsigned completed_earlier);
+    if (completions != completed_earlier + 1) begin
+      fail($sformatf("%s: %0d accesses completed", what, completions - completed_earlier));
+    end else if (completion_edges != STAGES) begin
+      fail($sformatf(
+           "%s: completed after %0d edges sampled the pins high, expected %0d",
+           what,
+           completion_edges,
+           STAGES
+           ));
+    end
+  endtask
+
+  task automatic test_access_after_reset();
+    int unsigned completed_earlier;
+    setup_new   = second_setup();
+    take_starts = 1'b1;
+    reset_both();
+    write_setup(setup_new);
+    write_reg(12'h008, 32'd3);
+
+    // START in the first cycle after rst_n rises
+    rst_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    @(posedge clk);
+    #0.3;
+    completed_earlier = completions;
+    rst_pin = 1'b1;
+    @(negedge clk);
+    write_reg(12'h00C, 32'd1);
+    expect_completion("START after rst_n", completed_earlier);
+    repeat (4) @(negedge clk);
+    if (starts_taken != 1) fail($sformatf("START after rst_n taken %0d times", starts_taken));
+    expect_reg(12'h010, 32'h0123_0000);
+
+    // STATUS read in the first cycle after rst_n rises
+    rst_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    @(posedge clk);
+    #0.3;
+    completed_earlier = completions;
+    rst_pin = 1'b1;
+    @(negedge clk);
+    expect_reg(12'h010, 32'h0123_0000);
+    expect_completion("STATUS after rst_n", completed_earlier);
+    expect_reg(12'h008, 32'd3);
+
+    // START presented while rst_n is low
+    rst_pin = 1'b0;
+    @(negedge clk);
+    completed_earlier = completions;
+    fork
+      write_reg(12'h00C, 32'd1);
+      begin
+        repeat (4) @(negedge clk);
+        #0.3 rst_pin = 1'b1;
+      end
+    join
+    expect_completion("START during rst_n", completed_earlier);
+    repeat (4) @(negedge clk);
+    if (starts_taken != 2) fail($sformatf("START during rst_n: %0d starts taken", starts_taken));
+
+    // ID read and CTRL write in the first cycle after presetn rises
+    presetn_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    @(posedge clk);
+    #0.3;
+    completed_earlier = completions;
+    presetn_pin = 1'b1;
+    @(negedge clk);
+    expect_reg(12'h000, 32'h444F_0100);
+    expect_completion("ID after presetn", completed_earlier);
+    expect_reg(12'h008, 32'd0);
+    write_reg(12'h008, 32'd1);
+    expect_reg(12'h008, 32'd1);
+    expect_reg(12'h080, 32'd0);
+    if (starts_taken != 2) fail("start taken after presetn");
+  endtask
+
+  // a frame start between the two halves of a 40-bit base
+  task automatic test_cfg_hold();
+    logic accepted;
+    dof_cfg_t want;
+    setup_old = first_setup();
+    setup_new = second_setup();
+    reset_both();
+    write_setup(setup_old);
+
+    // nothing accepted since rst_n, so the held copy fails the check
+    write_reg(12'h008, 32'd5);
+    request_start(accepted);
+    if (accepted) fail("start under CFG_HOLD accepted before any frame");
+    expect_reg(12'h048, 32'd1);
+    expect_reg(12'h070, 32'h0000_2000);
+    if (cfg_front !== '0) fail("rejected start changed the front copy");
+    write_reg(12'h008, 32'd1);
+    accept_start("first frame");
+    want = expected_cfg(setup_old);
+    if (cfg_front !== want) fail("first frame did not copy the registers");
+
+    // CFG_HOLD set around the pair: the start keeps the old base
+    write_reg(12'h008, 32'd5);
+    write_reg(12'h090, setup_new.pyr_base[0][31:0]);
+    accept_start("start between halves under CFG_HOLD");
+    if (cfg_front !== want) fail("start under CFG_HOLD did not keep the old configuration");
+    write_reg(12'h094, {24'd0, setup_new.pyr_base[0][39:32]});
+    write_reg(12'h008, 32'd1);
+    if (cfg_front !== want) fail("front copy followed a register write");
+    accept_start("start after the pair");
+    want.pyr_base[0] = setup_new.pyr_base[0];
+    if (cfg_front !== want) fail("start after the pair did not take the new base");
+
+    // without CFG_HOLD the start takes the new low half and the old high half
+    write_reg(12'h090, setup_old.pyr_base[0][31:0]);
+    accept_start("start between halves without CFG_HOLD");
+    want.pyr_base[0] = {setup_new.pyr_base[0][39:32], setup_old.pyr_base[0][31:0]};
+    if (cfg_front !== want) begin
+      fail($sformatf(
+           "start between halves copied base %h, expected %h",
+           cfg_front.pyr_base[0],
+           want.pyr_base[0]
+           ));
+    end
+    write_reg(12'h094, {24'd0, setup_old.pyr_base[0][39:32]});
+    accept_start("start after the second pair");
+    want = expected_cfg(setup_old);
+    if (cfg_front !== want) fail("start after the second pair did not take the old base");
+
+    // a CTRL write in the cycle of a start is seen only by later starts
+    write_reg(12'h090, setup_new.pyr_base[0][31:0]);
+    fork
+      write_reg(12'h008, 32'd5);
+      begin
+        @(negedge clk);
+        request_start(accepted);
+      end
+    join
+    want.pyr_base[0] = {setup_old.pyr_base[0][39:32], setup_new.pyr_base[0][31:0]};
+    if (!accepted || cfg_front !== want) fail("start in the cycle of a CFG_HOLD set held the copy");
+    write_reg(12'h090, setup_old.pyr_base[0][31:0]);
+    fork
+      write_reg(12'h008, 32'd1);
+      begin
+        @(negedge clk);
+        request_start(accepted);
+      end
+    join
+    if (!accepted || cfg_front !== want) fail("start in the cycle of a CFG_HOLD clear copied");
+    accept_start("start after CFG_HOLD cleared");
+    want = expected_cfg(setup_old);
+    if (cfg_front !== want) fail("start after CFG_HOLD cleared did not copy the registers");
+    expect_reg(12'h030, 32'd8);
+    expect_reg(12'h048, 32'd1);
+  endtask
+
+  initial begin
+    if (!$value$plusargs("timeout=%d", timeout)) timeout = 100000;
+    if (!$value$plusargs("test=%s", test)) test = "registers";
+    errors = 0;
+    cycle = 0;
+    take_starts = 1'b0;
+    starts_taken = 0;
+    pin_high_edges = 0;
+    completion_edges = 0;
+    completions = 0;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    start_request = 1'b0;
+    back_take = 1'b0;
+    back_frame = '0;
+    front_busy = 1'b0;
+    back_busy = 1'b0;
+    pending = 1'b0;
+    flow_row_done = 1'b0;
+    frame_end_valid = 1'b0;
+    frame_end_outcome = OUTCOME_NONE;
+    frame_end_number = '0;
+    stream_events = '0;
+    axi_error_valid = 1'b0;
+    axi_error_count = '0;
+    axi_error = '0;
+    stats_valid = 1'b0;
+    stats_frame = '0;
+    for (int tile = 0; tile < TILES; tile++) stats_tiles[tile] = 32'h1000_0000 + 32'(tile);
+
+    rst_pin = 1'b0;
+    presetn_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_pin = 1'b1;
+    presetn_pin = 1'b1;
+    repeat (3) @(negedge clk);
+
+    case (test)
+      "registers": test_registers();
+      "reset_crossing": test_reset_crossing();
+      "access_after_reset": test_access_after_reset();
+      "cfg_hold": test_cfg_hold();
+      default: $fatal(1, "tb: unknown test %s", test);
+    endcase
 
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "FAIL: %0d errors", errors);
