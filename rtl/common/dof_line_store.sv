@@ -53,25 +53,8 @@ module dof_line_store
   localparam int unsigned ADDR_W = $clog2(BANK_WORDS);
 
   typedef logic [ADDR_W-1:0] address_t;
-  typedef logic [MAX_LEVELS-1:0][ADDR_W-1:0] level_table_t;
   typedef logic [MAX_LEVELS-1:0][SLOT_W:0] depth_table_t;
   typedef logic [MAX_LEVELS-1:0][WORD_IDX_W:0] words_table_t;
-
-  function automatic level_table_t base_table();
-    level_table_t table_value;
-    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-      table_value[level] = ADDR_W'(level_base(level));
-    end
-    return table_value;
-  endfunction
-
-  function automatic level_table_t stride_table();
-    level_table_t table_value;
-    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-      table_value[level] = ADDR_W'(level_stride(level));
-    end
-    return table_value;
-  endfunction
 
   function automatic depth_table_t depth_table();
     depth_table_t table_value;
@@ -89,8 +72,6 @@ module dof_line_store
     return table_value;
   endfunction
 
-  localparam level_table_t LEVEL_BASE = base_table();
-  localparam level_table_t LEVEL_STRIDE = stride_table();
   localparam depth_table_t LEVEL_DEPTH = depth_table();
   localparam words_table_t LEVEL_WORDS = words_table();
 
@@ -98,16 +79,28 @@ module dof_line_store
     $error("dof_line_store is built for a read latency of two cycles");
   end
 
-  // start of one ring slot inside its bank
-  function automatic address_t row_address(logic [LEVEL_W-1:0] level, logic [GROUP_W-1:0] row_group);
-    address_t address;
-    address = '0;
-    for (int unsigned index = 0; index < MAX_LEVELS; index++) begin
-      if (level == LEVEL_W'(index)) begin
-        address = LEVEL_BASE[index] + address_t'(row_group * LEVEL_STRIDE[index]);
+  // start of every ring slot, as a constant table per level
+  localparam int unsigned LEVEL_CODES = 1 << LEVEL_W;
+  localparam int unsigned GROUPS = 1 << GROUP_W;
+
+  typedef address_t [LEVEL_CODES-1:0][GROUPS-1:0] slot_table_t;
+
+  function automatic slot_table_t slot_table();
+    slot_table_t table_value;
+    table_value = '0;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      for (int unsigned group = 0; group < GROUPS; group++) begin
+        table_value[level][group] = ADDR_W'(level_base(level) + group * level_stride(level));
       end
     end
-    return address;
+    return table_value;
+  endfunction
+
+  localparam slot_table_t SLOT_START = slot_table();
+
+  function automatic address_t row_address(logic [LEVEL_W-1:0] level,
+                                           logic [GROUP_W-1:0] row_group);
+    return SLOT_START[level][row_group];
   endfunction
 
   // window columns, clamped per lane
@@ -151,21 +144,22 @@ module dof_line_store
     end
   end
 
-  // Addresses are formed per window row and parity and then picked per bank
-  // with an AND-OR select. Rows that share a bank share their slot, so the
-  // OR of their addresses is that address.
+  // The window spans at most two words, the low one and the next, so the odd
+  // bank always holds word_low/2 and the even bank that or the one after. The
+  // row start is looked up while the column is clamped, and the clamp feeds
+  // only a short add.
+  logic [WORD_IDX_W-2:0] half_word;
   address_t [WIN_READ_ROWS-1:0][PARITIES-1:0] row_word_address;
   address_t [STORE_BANKS-1:0] window_address;
+
+  assign half_word = word_low[WORD_IDX_W-1:1];
 
   always_comb begin
     for (int row = 0; row < WIN_READ_ROWS; row++) begin
       address_t base;
       base = row_address(window_req.level, window_req.slot[row][SLOT_W-1:ROW_BANK_W]);
-      for (int parity = 0; parity < PARITIES; parity++) begin
-        logic [WORD_IDX_W-1:0] word;
-        word = (1'(parity) == word_low[0]) ? word_low : word_high;
-        row_word_address[row][parity] = base + (address_t'(word) >> 1);
-      end
+      row_word_address[row][0] = base + address_t'(half_word) + address_t'(word_low[0]);
+      row_word_address[row][1] = base + address_t'(half_word);
     end
     for (int bank = 0; bank < STORE_BANKS; bank++) begin
       window_address[bank] = '0;
@@ -177,36 +171,49 @@ module dof_line_store
     end
   end
 
-  // word ports take the banks left free, lower port first
+  // Word ports take the banks left free, lower port first. The owner of a
+  // bank among the ports and its address are settled apart from the window,
+  // which only gates the result, to keep the column clamp off the port path.
   logic [PORTS-1:0][BANK_W-1:0] port_bank;
+  logic [PORTS-1:0] port_blocked;
   logic [PORTS-1:0] port_accept;
+  logic [STORE_BANKS-1:0] port_request;
   logic [STORE_BANKS-1:0] port_bank_use;
   logic [STORE_BANKS-1:0][PORT_W-1:0] port_owner;
   address_t [PORTS-1:0] port_address;
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
+      port_bank[port] = {word_req[port].slot[ROW_BANK_W-1:0], word_req[port].word[0]};
       port_address[port] =
           row_address(word_req[port].level, word_req[port].slot[SLOT_W-1:ROW_BANK_W]) +
-          (address_t'(word_req[port].word) >> 1);
+          address_t'(word_req[port].word[WORD_IDX_W-1:1]);
     end
   end
 
   always_comb begin
-    logic [STORE_BANKS-1:0] used;
-    used = window_bank_use;
-    port_bank_use = '0;
-    port_owner = '0;
     for (int port = 0; port < PORTS; port++) begin
-      port_bank[port]   = {word_req[port].slot[ROW_BANK_W-1:0], word_req[port].word[0]};
-      word_ready[port]  = !used[port_bank[port]];
+      port_blocked[port] = 1'b0;
+      for (int other = 0; other < port; other++) begin
+        if (word_valid[other] && port_bank[other] == port_bank[port]) begin
+          port_blocked[port] = 1'b1;
+        end
+      end
+      word_ready[port]  = !port_blocked[port] && !window_bank_use[port_bank[port]];
       port_accept[port] = word_valid[port] && word_ready[port];
-      if (port_accept[port]) begin
-        used[port_bank[port]] = 1'b1;
-        port_bank_use[port_bank[port]] = 1'b1;
-        port_owner[port_bank[port]] = PORT_W'(port);
+    end
+  end
+
+  always_comb begin
+    port_request = '0;
+    port_owner   = '0;
+    for (int port = PORTS - 1; port >= 0; port--) begin
+      if (word_valid[port]) begin
+        port_request[port_bank[port]] = 1'b1;
+        port_owner[port_bank[port]]   = PORT_W'(port);
       end
     end
+    port_bank_use = port_request & ~window_bank_use;
   end
 
   // banks
@@ -327,6 +334,10 @@ module dof_line_store
       window_valid |-> 32'(window_req.level) < MAX_LEVELS && window_req.width != '0
       && 32'(window_req.width) <= 32'(LEVEL_WORDS[window_req.level]) * WORD_PIX)
   else $error("window level or width out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      window_valid && two_words |-> word_high == word_low + WORD_IDX_W'(1))
+  else $error("window spans more than two words");
 
   assert property (@(posedge clk) disable iff (!rst_n) window_rsp_valid == $past(
       window_valid, STORE_READ_LATENCY
