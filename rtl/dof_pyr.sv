@@ -23,8 +23,8 @@ module dof_pyr
     output dof_ring_ptr_t                   frame_base,
     output logic          [FRAME_CNT_W-1:0] frame_base_frame,
 
-    input logic [FRAME_CNT_W-1:0]        interlock_frame,
-    input logic [ MAX_LEVELS-1:0][Y_W:0] interlock_rows,
+    input logic          [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] interlock_frame,
+    input dof_ring_ptr_t                                   interlock_rows,
 
     output logic           row_write_valid,
     input  logic           row_write_ready,
@@ -177,7 +177,6 @@ module dof_pyr
   store_word_t                                                   queue_head;
   logic                                                          queue_ok;
   logic                                                          queue_pop;
-  logic          [           1:0]                                queue_count;
 
   assign alloc_entry = ENTRY_W'(alloc_seq);
   assign marker = pixel.frame_end && !pixel.line_end;
@@ -241,8 +240,8 @@ module dof_pyr
     end
   end
 
-  dof_fifo #(
-      .DEPTH    (2),
+  // two words, the head in flops to keep the store request short
+  dof_skid #(
       .payload_t(store_word_t)
   ) u_queue (
       .clk      (clk),
@@ -252,8 +251,7 @@ module dof_pyr
       .in_data  (push_word),
       .out_valid(queue_valid),
       .out_ready(queue_pop),
-      .out_data (queue_head),
-      .count    (queue_count)
+      .out_data (queue_head)
   );
 
   // frame table
@@ -547,22 +545,20 @@ module dof_pyr
 
   // writes: level 0 words ahead of filter rows
 
-  // The release check is registered against the row it was made for, to keep
-  // the ring compare off the store request path.
-  count_t queue_free_count;
-  logic   queue_free;
+  // The release check is registered to keep the ring compare off the store
+  // request path. It holds for the head it was made for, so it is dropped for
+  // a cycle after every pop, which costs one idle cycle per word.
+  logic queue_free;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_free_count <= '0;
-      queue_free       <= 1'b0;
+      queue_free <= 1'b0;
     end else begin
-      queue_free_count <= queue_head.count;
-      queue_free       <= queue_valid && ring_free(queue_head.count, release_ptr[0], 0);
+      queue_free <= queue_valid && !queue_pop && ring_free(queue_head.count, release_ptr[0], 0);
     end
   end
 
-  assign queue_ok = queue_valid && queue_free && queue_free_count == queue_head.count;
+  assign queue_ok = queue_valid && queue_free;
   assign queue_req.write = 1'b1;
   assign queue_req.level = '0;
   assign queue_req.slot = queue_head.slot;
@@ -663,9 +659,6 @@ module dof_pyr
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count <= 2'd2)
-  else $error("level 0 queue count out of range");
-
   assert property (@(posedge clk) disable iff (!rst_n)
       pixel_valid && !pixel_ready |=> pixel_valid && $stable(
       pixel

@@ -60,16 +60,20 @@ module dof_pyr_filter
 
   assign job_ready = !busy;
   assign last_lane = LANE_W'(source_width - WIDTH_W'(1));
-  assign issue_last_word = WORDS_W'(issue_word) == source_words - WORDS_W'(1);
   assign issue_needs_credit = issue_tap == '0 && (issue_word[0] || issue_last_word);
 
   assign read_valid = issue_active && (!issue_needs_credit || credit != '0);
   assign read_req.write = 1'b0;
   assign read_req.level = level - LEVEL_W'(1);
+
+  // The slot of the next tap and the last word flag are kept in registers
+  // to keep the tap select and the word compare off the store request.
+  logic [SLOT_W-1:0] next_tap_slot;
+
   always_comb begin
-    issue_slot = source_slot[0];
-    for (int tap = 1; tap < TAPS; tap++) begin
-      if (issue_tap == TAP_W'(tap)) issue_slot = source_slot[tap];
+    next_tap_slot = source_slot[0];
+    for (int tap = 0; tap < TAPS - 1; tap++) begin
+      if (issue_tap == TAP_W'(tap)) next_tap_slot = source_slot[tap+1];
     end
   end
 
@@ -88,33 +92,39 @@ module dof_pyr_filter
   // job and read issue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      busy         <= 1'b0;
-      issue_active <= 1'b0;
-      issue_word   <= '0;
-      issue_tap    <= '0;
-      level        <= '0;
-      source_slot  <= '0;
-      slot         <= '0;
-      source_width <= WIDTH_W'(1);
-      source_words <= WORDS_W'(1);
-      writes_left  <= '0;
+      busy            <= 1'b0;
+      issue_active    <= 1'b0;
+      issue_word      <= '0;
+      issue_tap       <= '0;
+      issue_slot      <= '0;
+      issue_last_word <= 1'b0;
+      level           <= '0;
+      source_slot     <= '0;
+      slot            <= '0;
+      source_width    <= WIDTH_W'(1);
+      source_words    <= WORDS_W'(1);
+      writes_left     <= '0;
     end else begin
       if (job_valid && job_ready) begin
-        busy         <= 1'b1;
+        busy <= 1'b1;
         issue_active <= 1'b1;
-        issue_word   <= '0;
-        issue_tap    <= '0;
-        level        <= job_level;
-        source_slot  <= job_source_slot;
-        slot         <= job_slot;
+        issue_word <= '0;
+        issue_tap <= '0;
+        issue_slot <= job_source_slot[0];
+        issue_last_word <= (job_source_width <= WIDTH_W'(WORD_PIX));
+        level <= job_level;
+        source_slot <= job_source_slot;
+        slot <= job_slot;
         source_width <= job_source_width;
         source_words <= WORDS_W'((job_source_width + WIDTH_W'(WORD_PIX - 1)) >> $clog2(WORD_PIX));
-        writes_left  <= WORDS_W'((job_source_width + WIDTH_W'(2 * WORD_PIX - 1)) >> (LANE_W + 1));
+        writes_left <= WORDS_W'((job_source_width + WIDTH_W'(2 * WORD_PIX - 1)) >> (LANE_W + 1));
       end
       if (issue_fire) begin
+        issue_slot <= next_tap_slot;
         if (issue_tap == TAP_W'(TAPS - 1)) begin
-          issue_tap  <= '0;
+          issue_tap <= '0;
           issue_word <= issue_word + WORD_IDX_W'(1);
+          issue_last_word <= (WORDS_W'(issue_word) + WORDS_W'(2) == source_words);
           if (issue_last_word) begin
             issue_active <= 1'b0;
           end

@@ -25,8 +25,8 @@ module dof_pyr_writer
     input logic [MAX_LEVELS-1:0]            level_active,
     input logic [MAX_LEVELS-1:0][  Y_W-1:0] level_row,
 
-    input logic [FRAME_CNT_W-1:0]        interlock_frame,
-    input logic [ MAX_LEVELS-1:0][Y_W:0] interlock_rows,
+    input logic          [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] interlock_frame,
+    input dof_ring_ptr_t                                   interlock_rows,
 
     output logic                               read_valid,
     input  logic                               read_ready,
@@ -76,6 +76,17 @@ module dof_pyr_writer
     return distance == SEQ_W'(1) || distance == SEQ_W'(2);
   endfunction
 
+  // Frame f overwrites the pyramid of frame f-2. The band names per level the
+  // pyramid it reads and the rows received from it, and a pyramid it has
+  // moved past is free.
+  function automatic logic band_clear(logic [FRAME_CNT_W-1:0] frame, logic [Y_W-1:0] row,
+                                      logic [FRAME_CNT_W-1:0] band_frame,
+                                      logic [RING_W-1:0] band_rows);
+    logic [FRAME_CNT_W-1:0] lead;
+    lead = band_frame - (frame - FRAME_CNT_W'(2));
+    return lead == '0 ? RING_W'(row) < band_rows : !lead[FRAME_CNT_W-1];
+  endfunction
+
   function automatic slot_t next_slot(slot_t slot, int unsigned level);
     return ({1'b0, slot} == (SLOT_W + 1)'(store_rows(STORE_I, level) - 1)) ? '0 : slot + slot_t'(1);
   endfunction
@@ -104,6 +115,7 @@ module dof_pyr_writer
 
   state_e                                   state;
   logic   [                    LEVEL_W-1:0] current;
+  logic   [                     SLOT_W-1:0] current_slot;
   logic   [                    WORDS_W-1:0] words;
   logic   [                    WORDS_W-1:0] issued;
   logic                                     single_last;
@@ -138,8 +150,9 @@ module dof_pyr_writer
         >> SHIFT);
     assign used = LEVELS_W'(level) < entry_levels[entry];
     assign present = ahead(level_seq[level], writer_seq[level]) || row[level] < level_row[level];
-    assign cleared = entry_frame[entry] == interlock_frame
-        && {1'b0, row[level]} < interlock_rows[level];
+    assign cleared = band_clear(
+        entry_frame[entry], row[level], interlock_frame[level], interlock_rows[level]
+    );
     assign start[level] = !active[level] && entry_valid[entry]
         && entry_seq[entry] == writer_seq[level] && used
         && (ahead(
@@ -225,18 +238,20 @@ module dof_pyr_writer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= IDLE;
-      current     <= '0;
-      words       <= '0;
-      issued      <= '0;
-      single_last <= 1'b0;
-      row_write   <= '0;
+      state        <= IDLE;
+      current      <= '0;
+      current_slot <= '0;
+      words        <= '0;
+      issued       <= '0;
+      single_last  <= 1'b0;
+      row_write    <= '0;
     end else begin
       case (state)
         IDLE: begin
           if (choice_valid && track_in_ready) begin
             state <= REQUEST;
             current <= choice;
+            current_slot <= slot[choice];
             words <= WORDS_W'((choice_width + WIDTH_W'(WORD_PIX - 1)) >> $clog2(WORD_PIX));
             issued <= '0;
             single_last <= choice_width[$clog2(
@@ -276,7 +291,7 @@ module dof_pyr_writer
   assign read_valid = state == DATA && issued != words && credit != '0;
   assign read_req.write = 1'b0;
   assign read_req.level = current;
-  assign read_req.slot = slot[current];
+  assign read_req.slot = current_slot;
   assign read_req.word = WORD_IDX_W'(issued);
   assign read_fire = read_valid && read_ready;
 
@@ -407,8 +422,12 @@ module dof_pyr_writer
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_check
     assert property (@(posedge clk) disable iff (!rst_n)
         state == IDLE && choice_valid && track_in_ready && choice == LEVEL_W'(level)
-        |-> {1'b0, row[level]} < interlock_rows[level]
-        && entry_frame[ENTRY_W'(writer_seq[level])] == interlock_frame)
+        |-> band_clear(
+        entry_frame[ENTRY_W'(writer_seq[level])],
+        row[level],
+        interlock_frame[level],
+        interlock_rows[level]
+    ))
     else $error("pyramid row %0d of level %0d started ahead of the band", row[level], level);
 
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -43,6 +43,17 @@ module tb;
   logic [FRAME_CNT_W-1:0] frame_base_frame;
   logic [FRAME_CNT_W-1:0] interlock_frame;
   logic [MAX_LEVELS-1:0][Y_W:0] interlock_rows;
+
+  // the band names the pyramid it reads, two frames before the writer
+  logic [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] band_frame;
+  dof_ring_ptr_t band_rows;
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      band_frame[level] = interlock_frame - FRAME_CNT_W'(2);
+      band_rows[level]  = RING_W'(interlock_rows[level]);
+    end
+  end
   logic row_write_valid;
   logic row_write_ready;
   dof_row_write_t row_write;
@@ -76,8 +87,8 @@ module tb;
       .frame_base_valid   (frame_base_valid),
       .frame_base         (frame_base),
       .frame_base_frame   (frame_base_frame),
-      .interlock_frame    (interlock_frame),
-      .interlock_rows     (interlock_rows),
+      .interlock_frame    (band_frame),
+      .interlock_rows     (band_rows),
       .row_write_valid    (row_write_valid),
       .row_write_ready    (row_write_ready),
       .row_write          (row_write),
