@@ -67,7 +67,7 @@ module dof_band
   localparam int unsigned PIX_SHIFT = $clog2(WORD_PIX);
   localparam int unsigned PENDING_W = $clog2(BAND_OUTSTANDING + FILL_DEPTH + 2);
   localparam int unsigned MOD_W = RING_W + SLOT_W;
-  localparam int unsigned STEP_W = $clog2(RING_W + 1);
+  localparam int unsigned STEP_W = $clog2(RING_W + 2);
 
   typedef logic [SEQ_W-1:0] seq_t;
   typedef logic [ROW_W-1:0] row_t;
@@ -120,10 +120,15 @@ module dof_band
     return row_t'((32'(entry[index].rows) + (1 << level) - 1) >> level);
   endfunction
 
-  // base slots by restoring subtraction, one step a cycle
+  // Base slots are kept beside the counters, as the slot of the last base
+  // plus the rows since, reduced by restoring subtraction one step a cycle.
+  // Ring counters wrap at 2^16, which no ring depth divides, so taking the
+  // base counter modulo the depth would move the slots at the wrap.
   logic mod_busy;
   logic [STEP_W-1:0] mod_step;
-  logic [MAX_LEVELS-1:0][RING_W-1:0] remainder;
+  logic [MAX_LEVELS-1:0][RING_W:0] remainder;
+  dof_ring_ptr_t last_base;
+  logic [MAX_LEVELS-1:0][SLOT_W-1:0] last_slot;
   logic accept_frame;
 
   assign frame_ready  = !flushing && !mod_busy && !entry_valid[alloc_seq[0]];
@@ -148,7 +153,7 @@ module dof_band
         entry_ready[alloc_seq[0]] <= 1'b0;
         alloc_seq <= alloc_seq + 1'b1;
         mod_busy <= 1'b1;
-        mod_step <= STEP_W'(RING_W);
+        mod_step <= STEP_W'(RING_W + 1);
       end else if (mod_busy) begin
         if (mod_step == '0) begin
           mod_busy <= 1'b0;
@@ -173,18 +178,35 @@ module dof_band
       entry[alloc_seq[0]].base <= frame_base;
       entry[alloc_seq[0]].rows <= frame_rows;
       entry[alloc_seq[0]].seq <= alloc_seq;
-      remainder <= frame_base;
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        remainder[level] <= (RING_W + 1)'(last_slot[level]) +
+            (RING_W + 1)'(RING_W'(frame_base[level] - last_base[level]));
+      end
     end else if (mod_busy) begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
         if (mod_step != '0) begin
           logic [MOD_W-1:0] divisor;
           divisor = MOD_W'(ring_depth(level)) << (mod_step - 1'b1);
           if (MOD_W'(remainder[level]) >= divisor) begin
-            remainder[level] <= remainder[level] - RING_W'(divisor);
+            remainder[level] <= remainder[level] - (RING_W + 1)'(divisor);
           end
         end else begin
           entry_slot[alloc_seq[0]^1'b1][level] <= SLOT_W'(remainder[level]);
         end
+      end
+    end
+  end
+
+  // last base and its slot, taken once the reduction is done so that an abort
+  // part way leaves the pair as it was
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_base <= '0;
+      last_slot <= '0;
+    end else if (!frame_abort && !accept_frame && mod_busy && mod_step == '0) begin
+      last_base <= entry[alloc_seq[0]^1'b1].base;
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        last_slot[level] <= SLOT_W'(remainder[level]);
       end
     end
   end
@@ -200,6 +222,8 @@ module dof_band
   seq_t [MAX_LEVELS-1:0] resident_seq;
   row_t [MAX_LEVELS-1:0] resident_row;
   logic [MAX_LEVELS-1:0][PENDING_W-1:0] pending;
+  logic [MAX_LEVELS-1:0] start_pending;
+  logic [MAX_LEVELS-1:0] address_carry;
 
   // row eligibility
   logic [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] query_frame;
@@ -230,20 +254,51 @@ module dof_band
     end
   end
 
+  // Eligibility of the next row is registered and used a cycle later. It
+  // only grows while the row stays the same (the release pointer and the
+  // written rows only advance), so it is dropped for the cycle after a level
+  // steps to its next row, and a flush gates it at once.
+  logic [MAX_LEVELS-1:0] request_step;
+  logic [MAX_LEVELS-1:0] open_next;
+  logic [MAX_LEVELS-1:0] wanted_next;
+  logic [MAX_LEVELS-1:0] row_open_q;
+  logic [MAX_LEVELS-1:0] wanted_q;
+
   always_comb begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
       logic [RING_W-1:0] ahead;
-      logic reference_ok;
-      reference_ok = entry[request_seq[level][0]].reference_ok;
       ahead = entry[request_seq[level][0]].base[level] + RING_W'(request_row[level])
           - j_release_ptr[level];
-      row_open[level] = !flushing && present(request_seq[level]) && request_loaded[level] &&
+      open_next[level] = present(request_seq[level]) && request_loaded[level] &&
+          !start_pending[level] && !address_carry[level] &&
           request_row[level] < level_rows(request_seq[level][0], level) &&
-          (RING_W + 1)'(ahead) < (RING_W + 1)'(ring_depth(level));
-      read_wanted[level] = row_open[level] && reference_ok && row_written[level];
+          (RING_W + 1)'(ahead) < (RING_W + 1)'(ring_depth(level)) && !request_step[level];
+      wanted_next[level] = open_next[level] && entry[request_seq[level][0]].reference_ok
+          && row_written[level];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_open_q <= '0;
+      wanted_q   <= '0;
+    end else if (frame_abort) begin
+      row_open_q <= '0;
+      wanted_q   <= '0;
+    end else begin
+      row_open_q <= open_next;
+      wanted_q   <= wanted_next;
+    end
+  end
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      row_open[level] = row_open_q[level] && !flushing;
+      read_wanted[level] = wanted_q[level] && !flushing;
 
       // rows of a frame without a reference are resident at once
-      mark_row[level] = row_open[level] && !reference_ok && pending[level] == '0
+      mark_row[level] = row_open[level] && !entry[request_seq[level][0]].reference_ok
+          && pending[level] == '0
           && receive_seq[level] == request_seq[level] && receive_row[level] == request_row[level]
           && resident_seq[level] == request_seq[level] && resident_row[level] == request_row[level];
     end
@@ -275,6 +330,12 @@ module dof_band
     load_request = load_request && !flight_full && (!band_req_valid || band_req_ready);
   end
 
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      request_step[level] = mark_row[level] || (load_request && 32'(chosen) == level);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       band_req_valid <= 1'b0;
@@ -291,12 +352,23 @@ module dof_band
     end
   end
 
+  // row length of every level, from the static configuration
+  logic [MAX_LEVELS-1:0][ROW_BYTES_W-1:0] level_bytes;
+  logic [MAX_LEVELS-1:0][ WORD_IDX_W-1:0] level_last_word;
+
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      logic [WIDTH_W-1:0] width;
+      width = WIDTH_W'((32'(cfg.width) + (1 << level) - 1) >> level);
+      level_bytes[level] <= ROW_BYTES_W'(((32'(width) + WORD_PIX - 1) >> PIX_SHIFT) * WORD_BYTES);
+      level_last_word[level] <= WORD_IDX_W'(((32'(width) + WORD_PIX - 1) >> PIX_SHIFT) - 1);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (load_request) begin
-      logic [WIDTH_W-1:0] width;
-      width = WIDTH_W'((32'(cfg.width) + (1 << chosen) - 1) >> chosen);
       band_req.addr  <= request_addr[chosen];
-      band_req.bytes <= ROW_BYTES_W'(((32'(width) + WORD_PIX - 1) >> PIX_SHIFT) * WORD_BYTES);
+      band_req.bytes <= level_bytes[chosen];
       band_req.level <= chosen;
       band_req.row   <= Y_W'(request_row[chosen]);
     end
@@ -309,12 +381,10 @@ module dof_band
   logic flight_pop;
 
   always_comb begin
-    logic [WIDTH_W-1:0] width;
-    width = WIDTH_W'((32'(cfg.width) + (1 << chosen) - 1) >> chosen);
     flight_in.level = chosen;
     flight_in.slot = request_slot[chosen];
     flight_in.row = Y_W'(request_row[chosen]);
-    flight_in.last_word = WORD_IDX_W'(((32'(width) + WORD_PIX - 1) >> PIX_SHIFT) - 1);
+    flight_in.last_word = level_last_word[chosen];
   end
 
   dof_band_fill #(
@@ -485,15 +555,12 @@ module dof_band
       pending <= '0;
     end else begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
-        logic request_step;
-        request_step = mark_row[level] || (load_request && 32'(chosen) == level);
-
         if (!request_loaded[level]) begin
           if (present(request_seq[level])) begin
             request_loaded[level] <= 1'b1;
             request_row[level] <= '0;
           end
-        end else if (request_step) begin
+        end else if (request_step[level]) begin
           request_row[level] <= request_row[level] + 1'b1;
         end else if (request_row[level] == level_rows(
                 request_seq[level][0], level
@@ -536,18 +603,56 @@ module dof_band
     end
   end
 
-  // read address and slot of the next row
+  // Read address and slot of the next row. The buffer base of a new frame is
+  // picked a cycle before the offset is added, and the upper address bits
+  // take the carry of the lower 32 a cycle after that. A level opens no row
+  // while either is pending, which costs a cycle per row and two per frame.
+  logic [MAX_LEVELS-1:0][AXI_ADDR_W-1:0] start_base;
+  logic [MAX_LEVELS-1:0][OFFSET_W:0] low_sum;
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      if (start_pending[level]) begin
+        low_sum[level] = {1'b0, start_base[level][OFFSET_W-1:0]}
+            + {1'b0, cfg.pyr_level_offset[level]};
+      end else begin
+        low_sum[level] = {1'b0, request_addr[level][OFFSET_W-1:0]}
+            + (OFFSET_W + 1)'(cfg.pyr_pitch[level]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_pending <= '0;
+      address_carry <= '0;
+    end else begin
+      start_pending <= ~request_loaded;
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        address_carry[level] <= (start_pending[level] || request_step[level])
+            && low_sum[level][OFFSET_W];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
+      start_base[level] <= cfg.pyr_base[!entry[request_seq[level][0]].buffer];
       if (!request_loaded[level]) begin
         request_slot[level] <= entry_slot[request_seq[level][0]][level];
-        request_addr[level] <= cfg.pyr_base[!entry[request_seq[level][0]].buffer]
-            + AXI_ADDR_W'(cfg.pyr_level_offset[level]);
-      end else if ((load_request && 32'(chosen) == level) || mark_row[level]) begin
+      end
+      if (start_pending[level]) begin
+        request_addr[level] <= {
+          start_base[level][AXI_ADDR_W-1:OFFSET_W], low_sum[level][OFFSET_W-1:0]
+        };
+      end else if (request_step[level]) begin
         request_slot[level] <= (32'(request_slot[level]) + 1 == 32'(ring_depth(
             level
         ))) ? '0 : request_slot[level] + 1'b1;
-        request_addr[level] <= request_addr[level] + AXI_ADDR_W'(cfg.pyr_pitch[level]);
+        request_addr[level][OFFSET_W-1:0] <= low_sum[level][OFFSET_W-1:0];
+      end else if (address_carry[level]) begin
+        request_addr[level][AXI_ADDR_W-1:OFFSET_W] <= request_addr[level][AXI_ADDR_W-1:OFFSET_W]
+            + (AXI_ADDR_W - OFFSET_W)'(1);
       end
     end
   end
@@ -567,7 +672,10 @@ module dof_band
               + RING_W'(resident_row[level]);
         end
         if (present(receive_seq[level])) begin
-          if (receive_row[level] == level_rows(receive_seq[level][0], level)) begin
+          // a frame without a reference reads nothing, so it holds no writer
+          if (receive_row[level] == level_rows(
+                  receive_seq[level][0], level
+              ) || !entry[receive_seq[level][0]].reference_ok) begin
             received_frame[level] <= entry[receive_seq[level][0]].frame_number;
             received_rows[level]  <= '0;
           end else begin
@@ -588,6 +696,28 @@ module dof_band
   end
 
 `ifndef SYNTHESIS
+  // bases run forward from the first one after reset
+  logic base_taken;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_taken <= 1'b0;
+    end else if (accept_frame) begin
+      base_taken <= 1'b1;
+    end
+  end
+
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_base_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        accept_frame && base_taken
+        |-> RING_W'(frame_base[level] - last_base[level]) < RING_W'(1 << (RING_W - 1)))
+    else $error("level %0d frame base behind the last one", level);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_request |-> !start_pending[chosen] && !address_carry[chosen])
+  else $error("row read issued before its address was complete");
+
   a_request_hold :
   assert property (@(posedge clk) disable iff (!rst_n || frame_abort)
       band_req_valid && !band_req_ready |=> band_req_valid && $stable(

@@ -26,8 +26,19 @@ module dof_band_fill #(
     return INDEX_W'((next >= DEPTH) ? next - DEPTH : next);
   endfunction
 
-  assign head   = entry[read_index];
-  assign second = entry[step(read_index, 1)];
+  // The head and the word behind it are held in registers, taken after this
+  // cycle's pops with a bypass for this cycle's push, so no read pointer mux
+  // lies ahead of the store request.
+  logic [INDEX_W-1:0] next_read;
+  logic [INDEX_W-1:0] next_second;
+
+  assign next_read   = step(read_index, 32'(pop));
+  assign next_second = step(read_index, 32'(pop) + 1);
+
+  always_ff @(posedge clk) begin
+    head   <= (push && write_index == next_read) ? push_data : entry[next_read];
+    second <= (push && write_index == next_second) ? push_data : entry[next_second];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

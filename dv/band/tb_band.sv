@@ -90,6 +90,7 @@ module tb;
   // model pyramids and the memory behind the read client
   logic [31:0] pyramid_words[MAX_WORDS];
   int unsigned frames;
+  int unsigned ring_start;
   int unsigned width;
   int unsigned height;
   int unsigned frame_offset[MAX_FRAMES];
@@ -139,8 +140,13 @@ module tb;
     return offset;
   endfunction
 
+  // row count of a frame base without the wrap of the ring counters
+  function automatic int unsigned full_base(int unsigned frame_number, int unsigned level);
+    return ring_start + frame_number * ((level_size(height, level) + 7) / 8 * 8);
+  endfunction
+
   function automatic int unsigned base_of(int unsigned frame_number, int unsigned level);
-    return (frame_number * ((level_size(height, level) + 7) / 8 * 8)) % (1 << RING_W);
+    return full_base(frame_number, level) % (1 << RING_W);
   endfunction
 
   function automatic bit received_ok(int unsigned level, int pyramid, int unsigned row);
@@ -312,7 +318,7 @@ module tb;
     int unsigned slot;
     int unsigned w;
     w = level_size(width, level);
-    slot = (base_of(frame_number, level) % store_rows(STORE_J, level) + row) %
+    slot = (full_base(frame_number, level) % store_rows(STORE_J, level) + row) %
         store_rows(STORE_J, level);
     for (int unsigned x = 0; x < w; x += READ_LANES) begin
       check_req.level = LEVEL_W'(level);
@@ -366,7 +372,7 @@ module tb;
     repeat (2) @(posedge clk);
     for (int unsigned level = 0; level < LEVELS; level++) begin
       int unsigned resident;
-      if (32'(j_base_slot[level]) != base_of(frame_number, level) % store_rows(STORE_J, level))
+      if (32'(j_base_slot[level]) != full_base(frame_number, level) % store_rows(STORE_J, level))
         fail($sformatf("frame %0d level %0d base slot %0d", frame_number, level, j_base_slot[level]
              ));
       resident = RING_W'(j_resident_ptr[level] - RING_W'(base_of(frame_number, level)));
@@ -430,6 +436,7 @@ module tb;
   initial begin
     int unsigned expected_reads;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("ring_start=%d", ring_start)) ring_start = 0;
     void'($urandom(seed));
     $readmemh("dv/tests/cases/band/pyramids.hex", pyramid_words);
     frames = pyramid_words[0];
@@ -474,7 +481,9 @@ module tb;
     back_frame = -1;
     check_pending = 1'b0;
     frame_done = 1'b0;
-    j_release_ptr = '0;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      j_release_ptr[level] = RING_W'(ring_start);
+    end
     pyr_start = 1'b0;
     pyr_frame = '0;
     rst_n = 1'b0;
