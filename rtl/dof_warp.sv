@@ -379,11 +379,11 @@ module dof_warp
   logic [WARP_ROWS-1:0][WIN_LANES-1:0][PIX_W-1:0] warped;
 
   dof_warp_bilinear u_bilinear (
-      .clk    (clk),
-      .samples(j_window_rsp),
-      .fx     (meta[J_DATA_CYCLE].fx),
-      .fy_late(meta[VERTICAL_CYCLE].fy),
-      .warped (warped)
+      .clk     (clk),
+      .samples (j_window_rsp),
+      .fx_early(meta[J_DATA_CYCLE-1].fx),
+      .fy_early(meta[VERTICAL_CYCLE-1].fy),
+      .warped  (warped)
   );
 
   // temporal difference, zero outside the window and without a reference

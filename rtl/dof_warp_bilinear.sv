@@ -6,8 +6,8 @@ module dof_warp_bilinear
 ) (
     input  logic                                                clk,
     input  logic [WIN_READ_ROWS-1:0][READ_LANES-1:0][PIX_W-1:0] samples,
-    input  logic [       FRAC_W-1:0]                            fx,
-    input  logic [       FRAC_W-1:0]                            fy_late,
+    input  logic [       FRAC_W-1:0]                            fx_early,
+    input  logic [       FRAC_W-1:0]                            fy_early,
     output logic [    WARP_ROWS-1:0][ WIN_LANES-1:0][PIX_W-1:0] warped
 );
 
@@ -25,10 +25,14 @@ module dof_warp_bilinear
   logic [WEIGHT_W-1:0] y_top;
   logic [WEIGHT_W-1:0] y_bottom;
 
-  assign x_left = WEIGHT_W'(ONE) - WEIGHT_W'(fx);
-  assign x_right = WEIGHT_W'(fx);
-  assign y_top = WEIGHT_W'(ONE) - WEIGHT_W'(fy_late);
-  assign y_bottom = WEIGHT_W'(fy_late);
+  // Weights are formed a cycle ahead of their products and registered, so the
+  // subtract and the wide fan-out to the multipliers sit in a stage of their own.
+  always_ff @(posedge clk) begin
+    x_left   <= WEIGHT_W'(ONE) - WEIGHT_W'(fx_early);
+    x_right  <= WEIGHT_W'(fx_early);
+    y_top    <= WEIGHT_W'(ONE) - WEIGHT_W'(fy_early);
+    y_bottom <= WEIGHT_W'(fy_early);
+  end
 
   // horizontal products
   logic [WIN_READ_ROWS-1:0][WIN_LANES-1:0][HORIZONTAL_W-1:0] left_product;
