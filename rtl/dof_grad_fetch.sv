@@ -70,6 +70,7 @@ module dof_grad_fetch
   logic [WORDS_W-1:0] i_word;
   logic i_accept;
   logic [2:0] stream_credit;
+  logic i_word_credit;
   logic [1:0] inflight_valid;
   stream_e inflight_stream[LATENCY];
   logic [2:0][1:0] inflight_count;
@@ -84,7 +85,9 @@ module dof_grad_fetch
     stream_credit[STREAM_DOWN] = 32'(down_count) + 32'(inflight_count[STREAM_DOWN]) < SIDE_DEPTH;
   end
 
-  assign i_word_valid = i_job_valid && stream_credit[stream];
+  // the fourth stream code is never reached, and the guard gives it a defined read
+  assign i_word_credit = (stream <= STREAM_DOWN) ? stream_credit[stream] : 1'b0;
+  assign i_word_valid = i_job_valid && i_word_credit;
   assign i_accept = i_word_valid && i_word_ready;
   assign i_job_ready = i_accept && stream == STREAM_DOWN && i_word == words_of(
       i_job.width
@@ -242,6 +245,9 @@ module dof_grad_fetch
 
   a_i_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) i_word_rsp_valid == inflight_valid[1]);
+
+  a_stream_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) stream <= STREAM_DOWN);
 
   a_leave_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) leave_word_rsp_valid == leave_inflight[1]);

@@ -77,7 +77,13 @@ module dof_grad_running
   assign column_ready = step && (state == ROW_IDLE || state == ROW_BODY);
   assign sum_take = step && emitting;
   assign group_ready = sum_take && 32'(emit_index) == 32'(group.count) - 1;
-  assign leaving = (element > window_full) ? history[history_tap] : '0;
+  // half stays within HALF_MAX, and the guard gives the spare codes a defined read
+  always_comb begin
+    leaving = '0;
+    if (element > window_full) begin
+      if (32'(history_tap) < HISTORY) leaving = history[history_tap];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,6 +199,9 @@ module dof_grad_running
   assign sum = '{gxx: total_xx, gxy: total_xy, gyy: total_yy, ctx: total_ctx};
 
 `ifndef SYNTHESIS
+  a_half_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) half <= 3'(HALF_MAX));
+
   a_row_starts_at_first_column :
   assert property (@(posedge clk) disable iff (!rst_n)
       column_ready && state == ROW_IDLE |-> column.first);

@@ -24,9 +24,11 @@ module dof_grad_stream #(
     return (index == INDEX_W'(DEPTH - 1)) ? '0 : index + 1'b1;
   endfunction
 
+  // the pointers never pass DEPTH - 1, but with DEPTH not a power of two the
+  // spare codes must still read a defined value for synthesis
   assign next_index = advance(read_index);
-  assign head = entries[read_index];
-  assign next = entries[next_index];
+  assign head = (32'(read_index) < DEPTH) ? entries[read_index] : '0;
+  assign next = (32'(next_index) < DEPTH) ? entries[next_index] : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,6 +52,12 @@ module dof_grad_stream #(
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);
+
+  a_read_index_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(read_index) < DEPTH);
+
+  a_write_index_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(write_index) < DEPTH);
 `endif
 
 endmodule
