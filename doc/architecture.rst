@@ -118,16 +118,94 @@ written.
 Schedule
 --------
 
-A slot is one pixel-iteration and lasts max(2, ceil(W / WARP_ROWS)) cycles,
-3 cycles at W = 11 and WARP_ROWS = 4. Sched issues groups of up to 16
+A slot is one pixel-iteration and lasts S = max(2, ceil(W / WARP_ROWS))
+cycles, 3 cycles at W = 11 and WARP_ROWS = 4. Sched issues groups of up to 16
 consecutive pixels of one row of one level. It issues iteration 1 of each
 pixel of the group, then iteration 2, up to K, so that the pixels of a group
-cover each other's loop latency. The loop from issue to the updated flow must
-fit in 16 slots (48 cycles at W = 11). Where a pass is too short to cover it
-(K > 1 with 2-cycle slots, or a partial group at a row end), the rest of the
-pass is left idle, as doc/algorithm.rst defines. The resulting rate is the
-LINE_CYCLES figure of doc/interface.rst. One maintenance cycle follows every
-16 slots, and in it the warp reads no store.
+cover each other's loop latency. One maintenance cycle follows every 16 slots,
+and in it the warp reads no store.
+
+The iteration loop runs from the start of a slot to the first slot start at
+which the updated flow can be issued. The warp delivers the mismatch
+WARP_LATENCY cycles after the last cycle of the slot, the b side of the solver
+delivers the update SOLVE_B_LATENCY cycles after the mismatch, and sched needs
+its own two stages (the context write and the issue register) before it can
+issue the pixel again. With the figures below the loop is S + 32 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 36 26
+
+   * - Latency
+     - Cycles
+     - Counted
+     - Checked by
+   * - STORE_READ_LATENCY (``dof_pkg``)
+     - 2
+     - from an accepted window or word request to its data
+     - line_store_random
+   * - WARP_LATENCY (``dof_warp``)
+     - 19, 18, 17 at WARP_ROWS 4, 2, 1
+     - from the last cycle of a slot to the mismatch
+     - warp_rows4, warp_rows2, warp_rows1
+   * - SOLVE_B_LATENCY (``dof_solve``)
+     - 12
+     - from the mismatch to the update
+     - every solve test
+   * - SOLVE_G_LATENCY (``dof_solve``)
+     - 22
+     - from an accepted tensor until a mismatch of its context may arrive
+     -
+   * - SCHED_STAGES (``dof_sched``)
+     - 2
+     - from the update to the next issue of its context
+     -
+
+Sched uses a WARP_LATENCY of 19 in every build, so at WARP_ROWS 2 and 1 the
+loop holds one or two cycles of margin. Every pass of a group but the last
+occupies P = max(16, ceil((S + 32) / S)) slots, and the slots beyond the
+group's pixels are left idle, as doc/algorithm.rst defines. The loop therefore
+fits in a 16-slot pass with 3-cycle slots and needs one extra slot per pass
+with 2-cycle slots.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 18 14 36
+
+   * - Window, WARP_ROWS = 4
+     - S
+     - Loop
+     - P
+     - Pass of a full group, K > 1
+   * - W = 11 or 9
+     - 3
+     - 35 cycles, 12 slots
+     - 16
+     - fits in 12 of 16 slots (36 of 48 cycles)
+   * - W = 7 or 5
+     - 2
+     - 34 cycles, 17 slots
+     - 17
+     - does not fit, so the pass takes 17 slots with one idle
+
+These figures follow from the latencies above through ``loop_slots_of`` in
+``dof_sched``. The sched tests with K > 1 (sched_64x16_l1_w11_k2,
+sched_64x16_l2_w7_k3 and sched_64x16_l1_w5_k3 among them) answer every issue
+through stand-ins at exactly these latencies and fail if a pixel is issued
+before its update or with a stale flow. sched_rate_128x64_l3_w5_k2 checks
+LINE_CYCLES and the length of a W = 5, K = 2 frame with P = 17. The real warp
+and solver close the loop only in the top-level tests, which run K > 1 at
+W = 11 (top_flow_l4_w11_k3 and top_checkerboard), W = 9
+(top_statistics_rotate) and W = 7 (top_statistics_median). The resulting rate
+is the LINE_CYCLES figure of doc/interface.rst, 7810 cycles at 1920 x 1080,
+L = 4, W = 11 and K = 1, which every sched test of the default build checks.
+
+Pixel contexts are numbered {group parity, pixel index}, 32 in all. The
+parity alternates with every group that sched accepts. A group is issued only
+when no context of its parity is still in flight and the G side of each of its
+pixels is solved, so one group can drain while the next one starts. dof_grad
+tags each tensor with the same context number, and dof_solve keeps the G-side
+results of each context until its last iteration.
 
 Level l row r is ready when:
 
@@ -172,8 +250,68 @@ N still reads.
 The window port has priority. I and Ix/Iy are read at addresses fixed by
 pixel position, so their writes and the word reads of pyr and grad use the
 bank cycles that the window port leaves, and every bank is free at least once
-per slot. J fills are written in maintenance cycles and in cycles without an
-issue, so their timing never depends on which J rows the flow selects.
+per slot. J fills are written only in cycles in which the warp requests no J
+window, so their timing never depends on which J rows the flow selects.
+
+Each store has numbered word ports behind the window port. A word port is
+accepted only in a cycle in which its bank is used neither by the window port
+nor by a lower-numbered word port, so the port number is its priority. Both
+the window port and the word ports return read data STORE_READ_LATENCY (2)
+cycles after acceptance.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 14 18 52
+
+   * - Store
+     - Port
+     - Unit
+     - Use
+   * - I
+     - window
+     - dof_warp
+     - template rows of the window
+   * -
+     - 0
+     - dof_pyr
+     - row writes, level-0 input words ahead of filtered words of levels 1
+       and up
+   * -
+     - 1
+     - dof_pyr
+     - filter reads of the level below
+   * -
+     - 2
+     - dof_grad
+     - I rows for the gradients
+   * -
+     - 3
+     - dof_pyr
+     - pyramid rows for the DRAM writes
+   * - Ix/Iy
+     - window
+     - dof_warp
+     - gradient rows of the window
+   * -
+     - 0
+     - dof_grad
+     - reads of the row that leaves the column sums
+   * -
+     - 1
+     - dof_grad
+     - Ix/Iy row writes
+   * - J
+     - window
+     - dof_warp
+     - bilinear source rows
+   * -
+     - 0
+     - dof_band
+     - fill writes, first word of the cycle
+   * -
+     - 1
+     - dof_band
+     - fill writes, a second word when the first does not end its row
 
 Ring depths, in rows of each level, follow from the wavefront at the largest
 window (W = 11, h = 5). The level-l lookahead is h + 1 rows at the coarsest
@@ -200,41 +338,112 @@ and two rows of prefetch.
    * - Ix/Iy
      - dof_grad
      - 16 / 16 / 16 / 16
-     - 187 KB
+     - 188 KB
      - 2 x 13 bits signed
    * - J band
      - dof_band
      - 80 / 48 / 32 / 24
-     - 331 KB
+     - 332 KB
      - 12 bits
    * - coarse flow
      - dof_sched
      - 4 rows of levels 1 and up
-     - 23 KB
+     - 22 KB
      - flow at 1/64 px
    * - column sums Gxx, Gxy, Gyy
      - dof_grad
-     - one row
-     - 43 KB
-     - 32 bits each
-   * - median rows, flow row buffers
+     - one row per level
+     - 38 KB
+     - 28, 29 and 28 bits
+   * - flow row buffers
      - dof_post
-     - 2 + 2 rows of level 0
-     - 31 KB
+     - 2 rows of level 0
+     - 15 KB
      - 32 bits
-   * - input line, pixel contexts, fill buffer
-     - ingest, sched, band
-     -
-     - 5 KB
+   * - input line
+     - dof_ingest
+     - one line
+     - 2 KB
      -
 
 The default build (MAX_WIDTH 1920, MAX_LEVELS 4, V_RANGE 31, WARP_ROWS 4)
-holds about 940 KB of data. The limit that counts is macro capacity and macro
-count after mapping, which stays near 1 MB. ``dof_ram`` maps arrays above
-4,096 bits onto the single-port ASAP7 fakeram macros, which have no write
-mask, and smaller arrays onto flops. An I or J bank of about 860 words of
-192 bits maps onto 256 x 64 macros, three wide and four deep, at about 83
-percent use.
+holds about 920 KB of data in macros, including the two read-data FIFOs of
+dof_axi. Pixel contexts, the band's fill buffer and the smaller FIFOs are
+flops. The limit that counts is macro capacity and macro count after mapping.
+``dof_ram`` maps arrays above 4,096 bits onto the
+single-port ASAP7 fakeram macros, which have no write mask, and smaller arrays
+onto flops. For each array it takes the macro with the least capacity plus a
+fixed charge of 4,096 bits per macro, tiled as deep and as wide as needed.
+An I or J bank maps onto 256 x 64 macros, three wide and four deep, at about
+83 percent use. The default build maps as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 18 20 12 14
+
+   * - Array
+     - Arrays
+     - Words x bits
+     - Macro
+     - Deep x wide
+     - Macros
+   * - I bank
+     - 16
+     - 841 x 192
+     - fakeram_256x64
+     - 4 x 3
+     - 192
+   * - Ix/Iy bank
+     - 16
+     - 226 x 416
+     - fakeram7_256x256
+     - 1 x 2
+     - 32
+   * - J bank
+     - 16
+     - 864 x 192
+     - fakeram_256x64
+     - 4 x 3
+     - 192
+   * - column sums
+     - 1
+     - 3,600 x 85
+     - fakeram7_2048x39
+     - 2 x 3
+     - 6
+   * - coarse flow store
+     - 1
+     - 841 x 208
+     - fakeram7_256x256
+     - 4 x 1
+     - 4
+   * - flow row buffers
+     - 1
+     - 960 x 128
+     - fakeram_256x128
+     - 4 x 1
+     - 4
+   * - input line
+     - 1
+     - 960 x 18
+     - fakeram_512x8
+     - 2 x 3
+     - 6
+   * - band read data FIFO (dof_axi)
+     - 1
+     - 32 x 143
+     - fakeram7_128x64
+     - 1 x 3
+     - 3
+   * - source read data FIFO (dof_axi)
+     - 1
+     - 64 x 143
+     - fakeram7_128x64
+     - 1 x 3
+     - 3
+
+That is 442 macros with a capacity of about 1.17 MB, 79 percent of it used.
+The test ram_macros checks the choice for an 860 x 192 array.
 
 Arithmetic
 ----------
@@ -252,6 +461,13 @@ partial products, reciprocal by restoring subtract-and-shift dividers working
 in rotation) depends only on G and runs when dof_grad delivers it, outside the
 iteration loop. The b side (normalization of b, the two numerators, the
 product with the reciprocal, the update and the clamp) is inside the loop.
+
+The G side accepts at most one tensor every 2 cycles and starts its
+reciprocal on the next of 8 dividers in turn. The top quotient bit is resolved
+when a divider starts, because the normalized divisor lies in [2^30, 2^31),
+so each divider is busy for 15 cycles and is free again when its turn comes
+back 16 cycles later. This gives one reciprocal every 2 cycles, which matches
+the solver rate.
 Every pipeline stage holds at most one 16x16 multiply or one 32-bit add. After
 each iteration the level-l flow is clamped to +-127 2^-l px horizontally and
 +-V_RANGE 2^-l px vertically, so an upsampled guess never leaves the next
@@ -284,8 +500,9 @@ Budgets
      - 2,550 slots x 3 = 7,650 cycles, plus 160 maintenance cycles
    * - solver rate
      - one solve every 2 cycles
-   * - iteration loop
-     - at most 16 slots, 48 cycles at W = 11
+   * - iteration loop, WARP_ROWS = 4
+     - S + 32 cycles, which is 12 slots at W = 11 (within 16 slots and 48
+       cycles) and 17 slots at W = 5 and 7 (one extra slot per pass for K > 1)
    * - level-0 row y ready
      - after input row y + 69 (L = 4, W = 11)
    * - back-end tail after the last input row

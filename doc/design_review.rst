@@ -5,8 +5,9 @@ Each row below is a fault found in the plan before design started, worked
 through as a concrete failing case, and the change that removed it. DR-1 to
 DR-11 come from the review of the first plan. DR-12 to DR-16 come from a
 second pass over the revised plan and are settled in doc/interface.rst. The
-covering tests are listed in doc/test_plan.rst. A test marked planned does
-not exist yet.
+last column names the registered tests that check each fix and what they
+check, and doc/test_plan.rst gives the full test list. A test marked planned
+does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -16,7 +17,7 @@ not exist yet.
      - Severity
      - Failing case
      - Fix
-     - Covered by
+     - Tests
    * - DR-1
      - high
      - The first frame after enable has no J in DRAM. The band waits for
@@ -25,8 +26,13 @@ not exist yet.
        after every abort.
      - A frame without a usable reference marks each J row resident without a
        read and reports it to the first interlock as fetched.
-     - planned: top_first_frame, top_abort_then_clean,
-       formal_no_reference_progress
+     - top_smoke (test exists, fails: listed as a known issue) and the other
+       top-level flow tests run the first frame after ``rst_n`` without a
+       reference and check its outcome, its zero words and its completion.
+       Planned: top_first_frame (after ENABLE, no band reads),
+       formal_no_reference_progress. top_abort_then_clean (test exists, fails:
+       listed as a known issue) aborts a frame in mid-flight and checks the two
+       clean frames after it
    * - DR-2
      - high
      - I slots addressed as row mod depth. At level 0, 1080 mod 88 = 24, so
@@ -36,7 +42,11 @@ not exist yet.
      - Each level is a ring whose row counter runs on across frames, each frame
        starts at the next multiple of 8, and rows are written only into
        released slots.
-     - planned: top_back_to_back_frames, formal_ring_two_frames
+     - top_back_to_back_frames (test exists, fails: listed as a known issue)
+       and top_back_to_back_96x64 (test exists, fails: listed as a known issue)
+       check every word and pyramid row of three frames at 0 and 2 lines of
+       blanking (heights 90 and 64). band_ring_wrap runs the band across the
+       wrap of the ring counter. Planned: formal_ring_two_frames
    * - DR-3
      - high
      - A frame cut after 10 rows was used as the next reference, so a clean
@@ -47,7 +57,11 @@ not exist yet.
        frame, ended with all rows and without abort, with equal geometry and
        layout. A rejected start, a drop, a truncation and an abort clear the
        reference flag.
-     - planned: top_truncated_then_clean, top_rejected_between_frames
+     - top_truncated_then_clean (test exists, fails: listed as a known issue),
+       top_truncated_first_frame (test exists, fails: listed as a known issue)
+       and top_rejected_between_frames (test exists, fails: listed as a known
+       issue) check that the frame after a cut or a rejected start runs without
+       a reference and the one after it is valid
    * - DR-4
      - high
      - Frame N+1 cut short during frame N's tail. Frame N+2 would put the
@@ -55,7 +69,10 @@ not exist yet.
        line periods or frame N+2 overwrites frame N+1's configuration copy.
      - A frame start while a frame is pending drops the pending frame, and the
        new frame runs without a usable reference.
-     - planned: top_truncated_in_tail
+     - top_truncated_in_tail (test exists, fails: listed as a known issue) cuts
+       a frame in the tail of the one before, starts the next while it is
+       pending, and checks the drop, the outcomes and the absence of
+       backpressure
    * - DR-5
      - high
      - Height changed between frames in flight (1080 to 1066 rows in memory
@@ -64,7 +81,10 @@ not exist yet.
      - A start whose geometry or layout differs from a frame in flight is
        rejected. With nothing in flight it is accepted without a usable
        reference.
-     - planned: top_geometry_change
+     - csr_registers checks that a start with a changed geometry is rejected
+       while a frame is in flight (unit level). top_geometry_change (test
+       exists, fails: listed as a known issue) changes the geometry with a
+       frame in flight and while idle
    * - DR-6
      - high
      - Source select changed from memory to stream: the shadowed copy keeps
@@ -73,7 +93,11 @@ not exist yet.
        ``s_axis_tuser`` that never comes. Both hang until reset.
      - ENABLE, SOURCE_MEMORY, START and ABORT are live commands. In memory
        mode the drop after an abort ends at the next START.
-     - planned: top_mode_switch, top_source_error_restart
+     - top_mode_switch (test exists, fails: listed as a known issue) switches
+       SOURCE_MEMORY during a stream frame, during a memory frame and while
+       idle. top_source_error_restart (test exists, fails: listed as a known
+       issue) returns DECERR on a source read and restarts with corrected
+       STARTs
    * - DR-7
      - high
      - Level-0 row 57 waits on a slow J read while level-1 rows 29 to 32 are
@@ -81,7 +105,12 @@ not exist yet.
        57 still needs it.
      - A level-l row (l >= 1) is ready only when its coarse flow store has a
        free row. The proofs include the condition.
-     - planned: top_coarse_store_stall, formal_coarse_store
+     - The sched tests check at every issue that the coarse rows it reads are
+       complete and not overwritten, with slow J rows in
+       sched_slow_j_96x64_l4_w11_k1, sched_slow_j_96x64_l4_w5_k2 and
+       sched_slow_j_96x64_l2_w9_k1. top_coarse_store_stall (test exists, fails:
+       listed as a known issue) holds band reads for 12 line periods at L = 4.
+       Planned: formal_coarse_store
    * - DR-8
      - medium
      - Writes were not budgeted. Flow and pyramid writes average 828 MB/s and
@@ -90,7 +119,9 @@ not exist yet.
        schedule slips. Source reads in the band pool need 579 MB/s.
      - Writes use bursts up to 256 B with 16 outstanding. Source reads have
        their own limit of 8.
-     - planned: top_full_hd_latency
+     - axi_random_latency and axi_random_latency_seed2 check that 16 writes, 16
+       band reads and 8 source reads are outstanding at the peak (unit level).
+       Planned: top_full_hd_latency
    * - DR-9
      - medium
      - The 1 MB figure counted data bits. With 16 banks per level the stores
@@ -99,7 +130,8 @@ not exist yet.
      - One set of 16 banks per store kind shared by all levels, trimmed ring
        depths (I 80/48/24/16, J 80/48/32/24), bank shapes from the macro
        list. The budget is macro capacity and count.
-     - planned: syn_default_macros, syn_layout_flops
+     - ram_macros checks the macro choice for an 860 x 192 array, the shape of
+       an I or J bank. Planned: syn_default_macros, syn_layout_flops
    * - DR-10
      - medium
      - The next frame's band prefill waited for the current frame's tail. At
@@ -108,7 +140,8 @@ not exist yet.
        stalls for about 10 line periods.
      - Frame N+1's band fills each level's rows as frame N releases them. The
        minimum vertical blanking is specified as 16 line periods.
-     - planned: top_min_blanking
+     - band_sequence and band_sequence_seed5 check that rows of the next frame
+       are filled before it starts (unit level). Planned: top_min_blanking
    * - DR-11
      - low
      - Full-scale 12-bit checkerboard at W = 11. trace(G) = 4,058,104,050
@@ -116,7 +149,11 @@ not exist yet.
        overflows 32 bits once It keeps fraction bits.
      - trace(G) is unsigned 32-bit, It is an integer and b is 32-bit signed,
        which holds the largest sum.
-     - planned: top_checkerboard
+     - grad_checkerboard_w11 checks G and the confidence of the full-scale
+       checkerboard at W = 11 against the model, and solve_checkerboard_w11 its
+       solution. top_checkerboard (test exists, fails: listed as a known issue)
+       runs it through the top level in 12-bit mode, and the 8-bit mode is
+       planned
    * - DR-12
      - high
      - Software writes the low half of a 40-bit pyramid base, a ``tuser``
@@ -125,7 +162,10 @@ not exist yet.
      - CTRL.CFG_HOLD (reset 0). While it is set a frame start reuses the
        previous configuration, so a frame runs on the old or the new
        configuration, never a mix.
-     - planned: csr_cfg_hold, top_cfg_hold
+     - csr_cfg_hold checks a frame start between the two halves of a base
+       write, with and without CFG_HOLD, and before any accepted frame.
+       top_cfg_hold (test exists, fails: listed as a known issue) rewrites the
+       flow base under CFG_HOLD with a frame start between its two halves
    * - DR-13
      - high
      - An I row released once no pixel references it, before dof_axi has
@@ -146,8 +186,14 @@ not exist yet.
        ``dof_reset_sync``. Copies, commands, events and status between the
        domains are blocked from one cycle before either internal reset
        asserts. Port handshakes are gated directly from the pins.
-     - planned: top_engine_reset_mid_traffic,
-       top_register_reset_mid_traffic
+     - top_engine_reset_mid_traffic (test exists, fails: listed as a known
+       issue), top_register_reset_mid_traffic (test exists, fails: listed as a
+       known issue) and top_stream_after_engine_reset (test exists, fails:
+       listed as a known issue) reset each domain alone in mid-traffic, or
+       present a frame start across the release of ``rst_n``.
+       csr_reset_crossing places each reset at a series of phases around a
+       frame start and a frame-end event, and axi_reset_mid_traffic resets
+       dof_axi with bursts outstanding (unit level)
    * - DR-15
      - medium
      - Level sizes were not defined for odd sizes. Halving rounded down drops
@@ -157,7 +203,9 @@ not exist yet.
      - Each level is half the level below, rounded up, for configured and
        truncated frames. Coarse row indices are clamped to the last row. The
        DRAM space per level follows the same rule.
-     - planned: top_odd_sizes
+     - pyr_noise_75x37_l4, pyr_noise_17x5_l4 and pyr_cut_33x20_l3 check the
+       pyramid rows of odd sizes and of a frame cut after 7 rows (unit level).
+       Planned: top_odd_sizes
    * - DR-16
      - medium
      - An APB access completes while the engine's reset is still in its
@@ -166,5 +214,8 @@ not exist yet.
      - ``pready`` is held low while either internal reset is asserted,
        including the release cycles, so the access completes only when the
        engine can act on it.
-     - planned: top_access_after_engine_reset,
-       top_access_after_register_reset
+     - top_access_after_engine_reset (test exists, fails: listed as a known
+       issue) and top_access_after_register_reset (test exists, fails: listed
+       as a known issue) and top_reset_release (test exists, fails: listed as a
+       known issue) start accesses in the first cycle after each reset rises.
+       csr_access_after_reset checks the same at the unit level

@@ -9,306 +9,478 @@ master. Expected flow words, pyramids and statistics come from the bit-exact
 model written from doc/algorithm.rst and doc/interface.rst, never from the
 design. Every test runs on a fixed seed with assertions enabled, starts from a
 random register state where the simulator allows it, and fails on a cycle
-watchdog. Unit testbenches exist for dof_csr, dof_ingest, dof_axi and
-dof_line_store, and the proofs run at 64 x 16 frames, two levels and W = 5.
+watchdog. The system proofs of the table run at 64 x 16 frames, two levels
+and W = 5.
 
 Unless a row says otherwise, a top-level test compares every flow word, every
 pyramid row written to DRAM, LAST_FRAME, the counters and the statistics of
 every frame with the model, and checks that the stream sees no backpressure
 where the configuration's LINE_CYCLES is below the line period. Names starting
 with ``cp_`` are cover points, which must be hit by the tests of the same
-area.
+area. The Test column names the registered tests that exist for a row. A
+row marked planned has no test yet, and a unit-level test named there checks
+only part of the row.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 32 32 16
+   :widths: 16 26 26 20 12
 
    * - Name
      - Drives
      - Checks
+     - Test
      - Covers
    * - top_smoke
      - Three 64 x 16 frames, L = 2, W = 5, K = 1, stream mode
      - Flow words, pyramid rows, outcomes complete after the first
+     - top_smoke (test exists, fails: listed as a known issue)
      -
    * - top_first_frame
      - First frame after ``rst_n``, and first frame after ENABLE rises, small
        frames
      - No band reads, every word zero, outcome no reference, every row
        completes within the latency bound
+     - frame 0 of top_smoke (test exists, fails: listed as a known issue) and
+       of the other flow tests, after rst_n only. The band-read check and the
+       frame after ENABLE are planned
      - DR-1
    * - top_abort_then_clean
      - ABORT in mid-frame (front only, front and back, pending), then three
        clean frames
      - Outcomes aborted, drain ends, next frame no reference and completes,
        the one after is valid
+     - top_abort_then_clean (test exists, fails: listed as a known issue),
+       ABORT in mid-frame and two clean frames
      - DR-1, DR-3
    * - formal_no_reference_progress
      - Proof, first frame and frame after an abort
      - Every row of a no-reference frame completes within its bound
+     - planned
      - DR-1
    * - top_back_to_back_frames
      - Five frames with vertical blanking of 0 and 2 line periods at heights
        that are not multiples of 8 or of a ring depth
      - Every word and pyramid row, no slot overwritten while referenced
        (backpressure allowed)
+     - top_back_to_back_frames (test exists, fails: listed as a known issue),
+       top_back_to_back_96x64 (test exists, fails: listed as a known issue),
+       three frames each
      - DR-2
    * - formal_ring_two_frames
      - Proof over two frames
      - No row written into a slot that is not released
+     - planned
      - DR-2
    * - top_truncated_then_clean
      - Frame cut after 10 rows, then two clean frames
      - Outcome truncated with 10 rows, next frame no reference, the third
        valid
+     - top_truncated_then_clean (test exists, fails: listed as a known issue),
+       top_truncated_first_frame (test exists, fails: listed as a known issue)
      - DR-3
    * - top_rejected_between_frames
      - A valid frame, a start with an invalid configuration, two valid frames
      - FRAMES_REJECTED, INT INVALID_CONFIG, input dropped to the next
        ``s_axis_tuser``, next frame no reference
+     - top_rejected_between_frames (test exists, fails: listed as a known
+       issue)
      - DR-3
    * - top_truncated_in_tail
      - Frame N+1 cut short during frame N's tail, 1080p-like blanking scaled
        to a small frame
      - Pending frame dropped and reported, new frame no reference, no
        backpressure
+     - top_truncated_in_tail (test exists, fails: listed as a known issue)
      - DR-4
    * - top_pending_drop
      - Stream frame starts while a frame is pending, and a rejected start while
        pending
      - Drop only on an accepted start, outcome dropped in LAST_FRAME
+     - top_truncated_in_tail (test exists, fails: listed as a known issue)
+       drops a pending frame on an accepted start. The rejected start while
+       pending is planned
      - DR-4
    * - top_geometry_change
      - WIDTH, HEIGHT, LEVELS, a base, an offset and a pitch changed with frames
        in flight and while idle, both source modes
      - Rejected while in flight, accepted when idle without a reference
+     - top_geometry_change (test exists, fails: listed as a known issue)
      - DR-5
    * - top_mode_switch
      - SOURCE_MEMORY switched both ways between frames and during a frame
      - ``s_axis_tready`` follows the live select when the front end is idle,
        the frame in progress is unaffected, no hang
+     - top_mode_switch (test exists, fails: listed as a known issue)
      - DR-6
    * - top_source_error_restart
      - DECERR on a source read, then a corrected START
      - Error captured with client 3, abort, next START runs
+     - top_source_error_restart (test exists, fails: listed as a known issue)
      - DR-6
    * - top_coarse_store_stall
      - DRAM latency stall on level-0 band reads while coarse rows are ready
      - Every word, no coarse row overwritten while referenced
+     - top_coarse_store_stall (test exists, fails: listed as a known issue).
+       sched_slow_j_96x64_l4_w11_k1 and two more sched tests at the unit level
      - DR-7
    * - formal_coarse_store
      - Proof
      - No coarse-store row overwritten before its last reader
+     - planned
      - DR-7
    * - top_full_hd_latency
      - 1920 x 1080, L = 4, W = 11, K = 1, 45-line blanking, DRAM latency random
        up to 2 us, four frames
      - No backpressure, every row acknowledged within 96 line periods of its
        input row, LINE_CYCLES = 7810
+     - planned
      - DR-8
    * - syn_default_macros
      - Synthesis of the default build
      - Macro count and capacity near 1 MB
+     - planned. ram_macros checks the macro choice for one bank shape
      - DR-9
    * - syn_layout_flops
      - Synthesis of the MAX_WIDTH 640, V_RANGE 15 build
      - No store mapped to flops except those under 4,096 bits
+     - planned
      - DR-9
    * - top_min_blanking
      - 1920 x 1080 back-to-back frames at 16 line periods of blanking, heights
        1080 and 1077, random DRAM latency up to 2 us
      - No backpressure, latency target held
+     - planned
      - DR-10
    * - top_checkerboard
      - Full-scale 12-bit checkerboard at W = 11, both input modes
      - Confidence byte and flow against the model
+     - top_checkerboard (test exists, fails: listed as a known issue), 12-bit
+       mode only. grad_checkerboard_w11 and solve_checkerboard_w11 at the unit
+       level
      - DR-11
    * - csr_cfg_hold
      - Unit: frame starts between the two halves of a base write, with and
        without CFG_HOLD, and CFG_HOLD set before any accepted frame
      - Copy is entirely old or entirely new with CFG_HOLD, rejected when no
        frame was accepted
+     - csr_cfg_hold
      - DR-12
    * - top_cfg_hold
      - Stream frames while software rewrites all bases under CFG_HOLD
      - Every frame writes to the old or the new layout as a whole
+     - top_cfg_hold (test exists, fails: listed as a known issue)
      - DR-12
    * - top_slow_pyramid_writes
      - AW and W backpressure on ID 0 long enough to fill the I stores
      - ``s_axis_tready`` falls, every pyramid row and flow word correct
+     - planned
      - DR-13
    * - top_engine_reset_mid_traffic
      - ``rst_n`` alone during a frame, with AXI bursts outstanding, a pending
        frame and an APB access in progress, then three frames
      - Ports closed from the pin edge, register file kept, STATUS cleared,
        frame number 0, first frame no reference, then valid
+     - top_engine_reset_mid_traffic (test exists, fails: listed as a known
+       issue)
      - DR-14
    * - top_register_reset_mid_traffic
      - ``presetn`` alone during a frame, with interrupts pending and an APB
        access in progress
      - Frames in flight complete with correct words, registers at reset values,
        ENABLE 0 stops new frames, later events recorded
+     - top_register_reset_mid_traffic (test exists, fails: listed as a known
+       issue)
      - DR-14
    * - top_access_after_engine_reset
      - APB write of CMD.START and a read of STATUS in the first cycle after
        ``rst_n`` rises
      - ``pready`` low until the internal reset releases, the START is acted
        on, the read returns the reset state
+     - top_access_after_engine_reset (test exists, fails: listed as a known
+       issue)
      - DR-16
    * - top_access_after_register_reset
      - APB read of ID and write of CTRL in the first cycle after ``presetn``
        rises
      - ``pready`` low until the internal reset releases, then reset values and
        the write takes effect
+     - top_access_after_register_reset (test exists, fails: listed as a known
+       issue), top_reset_release (test exists, fails: listed as a known issue)
      - DR-16
    * - top_stream_after_engine_reset
      - Stream beat with ``s_axis_tuser`` presented in the first cycle after
        ``rst_n`` rises
      - Not accepted before the internal reset releases, then starts a frame
+     - top_stream_after_engine_reset (test exists, fails: listed as a known
+       issue)
      - DR-14
    * - top_odd_sizes
      - Widths and heights of 17, 33 and 63 at L = 3 and 4, and frames
        truncated at an odd row
      - Level sizes rounded up, pyramid rows in DRAM at the level rule, every
        word against the model
+     - planned. pyr_noise_75x37_l4, pyr_noise_17x5_l4 and pyr_cut_33x20_l3
+       check the pyramid rows at the unit level
      - DR-15
    * - csr_registers
      - Unit: every offset read and written with all strobe patterns, unmapped
        offsets, reads of read-only fields
      - Reset values, access types, ``pslverr`` only on unmapped offsets
+     - csr_registers, with one partial strobe pattern
      -
    * - csr_w1c_race
      - Unit: W1C of each INT_STATUS bit and of AXI_ERR_INFO.VALID in the cycle
        of its event
      - Bit stays set, new error captured
+     - csr_registers, for the LINE event only
      -
    * - csr_copy_race
      - Unit: configuration and CTRL writes in the cycle of a frame start
      - Copy takes the old value
+     - planned
      -
    * - csr_commands
      - Unit: START while busy, while held, while disabled, START with ABORT,
        ABORT while idle
      - Held one deep, ignored as specified, abort before start
+     - csr_registers: START while disabled and while busy, ABORT of a held
+       START
      -
    * - top_line_cycles
      - LINE_CYCLES read after frames with every window, K and level count, at
        several widths, in each WARP_ROWS build
      - Value equals the formula of doc/interface.rst
+     - every sched test (every window, K 1 to 3, WARP_ROWS 1, 2 and 4) at the
+       unit level, and the top-level flow tests with K = 1
      -
    * - csr_interrupts
      - Unit: every source with enables on and off
      - Each output one cycle after status and enable, ``irq_error`` is the OR
        of the error bits
+     - planned. csr_registers checks irq_error for the LINE event
      -
    * - ingest_line_errors
      - Unit: short and long lines, ``s_axis_tuser`` with ``s_axis_tlast``,
        early ``s_axis_tuser`` on an empty line
      - Padding, dropping, SHORT_LINES, LONG_LINES, rows received
+     - ingest_malformed, ingest_malformed_seed5, ingest_malformed_seed9.
+       top_malformed_stream (test exists, fails: listed as a known issue) at
+       the top level
      -
    * - ingest_extra_and_stray
      - Unit: rows past HEIGHT, beats before the first ``s_axis_tuser``,
        beats during a drop and while disabled
      - EXTRA_ROWS, STRAY_PIXELS, no count while disabled
+     - ingest_malformed, ingest_malformed_seed5, ingest_malformed_seed9
      -
    * - ingest_backpressure_count
      - Unit: downstream stalls inside and outside a frame
      - BP_CYCLES counts only inside the frame and saturates
+     - planned. ingest_backpressure stalls the output but does not check
+       BP_CYCLES
      -
    * - axi_bursts
      - Unit: rows at every 64-byte offset within 4 KB, lengths not multiples
        of 16 bytes
      - Cuts at 256-byte boundaries, no 4 KB crossing, strobes, 64-byte read
        blocks
+     - every axi test, in which the memory model checks alignment, length,
+       wlast and 4 KB crossings. The 256-byte cut is not checked
      -
    * - axi_outstanding
      - Unit: AW, W, B, AR and R stalls with every client busy
      - At most 16 writes, 16 band reads and 8 source reads outstanding,
        ``m_axi_bready`` high, W in AW order, read data always drains
+     - axi_random_latency, axi_random_latency_seed2 (peak of 16, 16 and 8
+       outstanding), axi_heavy_backpressure
      - DR-8
    * - axi_error_drain
      - Unit: SLVERR and DECERR for each ID, two in one cycle, during a drain
      - First error captured, no request after the abort, drain completes
+     - axi_write_slverr, axi_read_decerr, axi_abort. top_flow_write_error (test
+       exists, fails: listed as a known issue) and top_pyramid_write_error
+       (test exists, fails: listed as a known issue) at the top level
      -
    * - top_abort_at_frame_end
      - ABORT timed to the last write response of a frame, one cycle before,
        in and after
      - Complete when the response is in or before the abort cycle, aborted
        otherwise, exactly one outcome per frame
+     - planned
      -
    * - top_memory_source
      - Memory-source frames back to back with START written while busy
      - ``s_axis_tready`` low, no drop, source reads at most 8 outstanding
+     - planned. top_access_after_engine_reset runs one memory-source frame
      -
    * - top_statistics
      - Frames with known motion, with and without median
      - VALID_COUNT, all 64 tile means, STATS_FRAME, FRAME interrupt after
        statistics
+     - top_statistics_median (test exists, fails: listed as a known issue),
+       top_statistics_rotate (test exists, fails: listed as a known issue),
+       top_statistics_two_object (test exists, fails: listed as a known issue)
      -
    * - top_row_interrupts
      - ROW_IRQ intervals 0, 1, 7 and HEIGHT
      - ROW set at each multiple, ROW_PROGRESS in order
+     - planned. The top-level flow tests check INT_STATUS.ROW and ROW_PROGRESS
+       at ROW_IRQ 4
      -
    * - top_random
      - Random legal configurations, blanking, latency and backpressure over
        20 seeds
      - Every word, outcome and counter against the model
+     - planned
      -
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs
+     - planned
      - DR-4
    * - cp_interlock_wait
      - Cover point
      - Each interlock waits at least once (small frames, slow band reads or
        slow writes)
+     - planned
      - DR-2
    * - cp_i_store_full
      - Cover point
      - ``s_axis_tready`` low because the I stores are full
+     - planned
      - DR-13
    * - cp_abort_in_state
      - Cover point
      - Abort with front only, front and back, pending, and idle
+     - planned
      - DR-1
    * - cp_event_clear_same_cycle
      - Cover point
      - W1C and event in one cycle, for FRAME, ROW, AXI_ERROR
+     - planned
      -
    * - cp_copy_same_cycle
      - Cover point
      - Configuration write in the cycle of a frame start
+     - planned
      - DR-12
    * - cp_error_each_client
      - Cover point
      - SLVERR and DECERR on each of the four IDs
+     - planned
      - DR-6
    * - cp_partial_group
      - Cover point
      - A row end with a group of fewer than 16 pixels, for K = 1 and K > 1
+     - planned
      -
    * - cp_short_slot_wait
      - Cover point
      - K > 1 with 2-cycle slots, where sched waits for the iteration spacing
+     - planned
      -
    * - cp_flow_clamp
      - Cover point
      - Flow reaches the horizontal and the vertical clamp at every level
+     - planned
      -
    * - cp_singular
      - Cover point
      - Singular G and confidence below the threshold
+     - planned
      - DR-11
    * - cp_coarse_store_full
      - Cover point
      - A coarse row not ready only because its store is full
+     - planned
      - DR-7
    * - cp_ring_wrap
      - Cover point
      - The ring row counter wraps past 2^16 (in the proof, from an
        unconstrained starting count)
+     - planned
      - DR-2
    * - cp_reset_in_state
      - Cover point
      - Each reset alone while idle, during a frame, during a drain
+     - planned
      - DR-14
+
+Unit tests
+----------
+
+Every unit has its own testbench, which checks the unit against the reference
+model's cases or an independent model in the testbench and runs with
+assertions enabled. The tests are registered in ``dv/*/tests.list``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 30 54
+
+   * - Unit
+     - Tests
+     - Checks
+   * - generic blocks
+     - fifo_*, skid, arbiter*, ram_*, reset_sync*
+     - FIFOs and the skid buffer against a scoreboard, round-robin order and
+       locked bursts, the RAM wrapper and its macro choice, the reset
+       synchronizer at every phase of the pin edge (``dv/README.rst``)
+   * - dof_csr
+     - csr_registers, csr_reset_crossing, csr_access_after_reset,
+       csr_cfg_hold
+     - reset values and access types, W1C, frame-start copy and rejection,
+       CFG_HOLD, row progress, frame-end records, error capture, commands,
+       each reset around a frame start and a frame-end event, accesses in the
+       first cycle after a reset
+   * - dof_axi
+     - axi_* (9 tests)
+     - row writes and reads against a memory model that checks the AXI rules,
+       random latency, backpressure, the outstanding limits, SLVERR, DECERR,
+       abort and reset in mid-traffic, full-width flow rows
+   * - dof_ingest
+     - ingest_* (12 tests)
+     - 12-bit, 8-bit and mixed input, short and long lines, cut frames, extra
+       rows, early pixels, a rejected start, a full line buffer, output
+       backpressure and abort
+   * - dof_line_store
+     - line_store_random, line_store_random_seed7
+     - window and word ports against a reference array, with every read due
+       exactly STORE_READ_LATENCY cycles after acceptance
+   * - dof_pyr
+     - pyr_* (13 tests)
+     - pyramid rows against the model's cases at odd sizes, a cut frame, a
+       full ring, and the MAX_LEVELS 2 and 5 and MAX_WIDTH 320 builds
+   * - dof_grad
+     - grad_* (10 tests)
+     - G, confidence and context of every pixel against the model at W = 5 to
+       11, narrow and odd widths, stripes, the full-scale checkerboard, the
+       row rate at W = 11 and 5, and a small build
+   * - dof_band
+     - band_sequence, band_sequence_seed5, band_ring_wrap
+     - J rows read back through the window port, no read of a row before its
+       write has completed, rows of the next frame filled ahead of its start,
+       the wrap of the ring counter
+   * - dof_warp
+     - warp_rows4, warp_rows2, warp_rows1
+     - bx and by of every pixel-iteration against the model, due exactly
+       WARP_LATENCY cycles after the last cycle of the slot, in the
+       WARP_ROWS 4, 2 and 1 builds
+   * - dof_solve
+     - solve_* (6 tests)
+     - updates against the model at K = 1 and 3, with a confidence threshold,
+       stripes, the checkerboard and the V_RANGE 7 build, each due exactly
+       SOLVE_B_LATENCY cycles after its mismatch
+   * - dof_sched
+     - sched_* (42 tests)
+     - with stand-ins for the other units: readiness of every issued row,
+       iteration order and interleave, the guess from the coarse store,
+       releases, LINE_CYCLES against the formula, the rate of a paced frame,
+       truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
+       and MAX_WIDTH builds
+   * - dof_post
+     - post_* (5 tests)
+     - flow words and row writes, an abort in mid-frame
+   * - reference model
+     - model_selftest, model_cases_match, model_accuracy_320x180
+     - the model's own checks, every stored case regenerated and compared,
+       and the fixed-point model against a float64 model on 320 x 180 scenes
