@@ -43,6 +43,7 @@ OPEN_TOOLS := verilator slang sby bitwuzla $(PYTHON)
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 .PHONY: ci lint test elab synth check-tools clean FORCE
 
@@ -72,7 +73,7 @@ lint-%: FORCE
 
 test:
 	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests \
-	  --sim-command '$(SIM_TEST_COMMAND)' $(if $(TESTS),--only '$(TESTS)') $(wildcard dv/*/tests.list)
+	  --sim-command '$(SIM_TEST_COMMAND)' $(if $(TESTS),--only '$(TESTS)') $(wildcard dv/*/tests.list formal/tests.list)
 
 elab:
 	@mkdir -p $(BUILD)/elab; \

@@ -1,0 +1,87 @@
+[tasks]
+bmc
+data
+full
+prove
+limits limit
+limits_cover limit
+
+[options]
+bmc: mode bmc
+bmc: depth 20
+data: mode bmc
+data: depth 16
+full: mode prove
+prove: mode prove
+limits: mode bmc
+limits: depth 30
+limits_cover: mode cover
+limits_cover: depth 40
+
+[engines]
+bmc: smtbmc bitwuzla
+data: smtbmc bitwuzla
+full: abc pdr
+prove: abc pdr
+limits: smtbmc bitwuzla
+limits_cover: smtbmc bitwuzla
+
+[script]
+~limit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
+limit: read_slang -D SYNTHESIS -D DOF_FORMAL_LIMITS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
+  dof_pkg.sv \
+  dof_ram.sv \
+  dof_fifo_flop.sv \
+  dof_fifo_ram.sv \
+  dof_fifo.sv \
+  dof_arbiter.sv \
+  fakeram_512x8.sv \
+  fakeram7_256x32.sv \
+  fakeram7_128x64.sv \
+  fakeram_256x64.sv \
+  fakeram_256x128.sv \
+  fakeram7_256x256.sv \
+  fakeram7_2048x39.sv \
+  dof_axi_split.sv \
+  dof_axi_write.sv \
+  dof_axi_read.sv \
+  dof_axi.sv \
+  dof_formal_axi_env.sv \
+  dof_formal_axi_check.sv \
+  dof_formal_axi.sv
+# the reader leaves the arbiter lock undefined when LOCK is off, and later
+# passes would fold it to one, so it is tied to its reset value here
+setundef -zero w:*locked %ci1
+prep -top dof_formal_axi
+flatten
+~data: chformal -remove c:*p_w_data_stable
+full: chformal -remove c:u_check.p_* c:*p_aw_page %d c:*p_aw_length %d c:*p_aw_stable %d c:*p_ar_stable %d c:*p_w_stable %d c:*p_read_ids %d c:*p_write_ids %d
+opt -full
+memory_map
+opt -full
+splitcells
+splitnets
+opt_clean
+opt -full
+
+[files]
+../../rtl/dof_pkg.sv
+../../rtl/common/dof_ram.sv
+../../rtl/common/dof_fifo_flop.sv
+../../rtl/common/dof_fifo_ram.sv
+../../rtl/common/dof_fifo.sv
+../../rtl/common/dof_arbiter.sv
+../../rtl/macros/fakeram_512x8.sv
+../../rtl/macros/fakeram7_256x32.sv
+../../rtl/macros/fakeram7_128x64.sv
+../../rtl/macros/fakeram_256x64.sv
+../../rtl/macros/fakeram_256x128.sv
+../../rtl/macros/fakeram7_256x256.sv
+../../rtl/macros/fakeram7_2048x39.sv
+../../rtl/dof_axi_split.sv
+../../rtl/dof_axi_write.sv
+../../rtl/dof_axi_read.sv
+../../rtl/dof_axi.sv
+dof_formal_axi_env.sv
+dof_formal_axi_check.sv
+dof_formal_axi.sv
