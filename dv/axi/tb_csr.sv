@@ -948,6 +948,93 @@ module tb;
     expect_reg(12'h048, 32'd1);
   endtask
 
+  // every outcome lands in LAST_FRAME and in its own counter only
+  task automatic test_frame_outcomes();
+    dof_outcome_e outcomes[5];
+    int unsigned counts[5];
+    int unsigned total;
+    logic [15:0] number;
+    outcomes = '{OUTCOME_COMPLETE, OUTCOME_TRUNCATED, OUTCOME_ABORTED, OUTCOME_DROPPED,
+                 OUTCOME_NO_REFERENCE};
+    counts = '{0, 0, 0, 0, 0};
+    number = 16'd40;
+    reset_both();
+
+    // single events, then a run of aborted frames on consecutive cycles
+    for (int unsigned round = 0; round < 3; round++) begin
+      for (int unsigned kind = 0; kind < 5; kind++) begin
+        if (kind > round + 2) continue;
+        frame_end_valid = 1'b1;
+        frame_end_outcome = outcomes[kind];
+        frame_end_number = number;
+        @(negedge clk);
+        frame_end_valid = 1'b0;
+        counts[kind]++;
+        expect_reg(12'h020, {number, 13'd0, 3'(outcomes[kind])});
+        number++;
+      end
+    end
+    for (int unsigned frame = 0; frame < 3; frame++) begin
+      frame_end_valid = 1'b1;
+      frame_end_outcome = OUTCOME_ABORTED;
+      frame_end_number = number;
+      number++;
+      @(negedge clk);
+    end
+    frame_end_valid = 1'b0;
+    counts[2] += 3;
+    expect_reg(12'h020, {16'(number - 1), 13'd0, 3'(OUTCOME_ABORTED)});
+
+    total = 0;
+    for (int unsigned kind = 0; kind < 5; kind++) begin
+      expect_reg(12'h034 + 12'(4 * kind), 32'(counts[kind]));
+      total += counts[kind];
+    end
+    if (counts[2] != 6 || total != 15) fail("outcome sequence miscounted in the testbench");
+    expect_reg(12'h030, 32'd0);
+    expect_reg(12'h048, 32'd0);
+  endtask
+
+  // a memory-source start needs SRC_PITCH of at least 2 x WIDTH
+  task automatic expect_start(string what, logic want_accept);
+    logic accepted;
+    request_start(accepted);
+    if (accepted !== want_accept) begin
+      fail($sformatf("%s: start %s", what, accepted ? "accepted" : "rejected"));
+    end
+  endtask
+
+  task automatic test_source_pitch();
+    setup_t value;
+    reset_both();
+
+    // at the limit for two widths, then one pitch step below it
+    value = first_setup();
+    value.src_pitch = 16'd320;
+    write_setup(value);
+    write_reg(12'h008, 32'd3);
+    expect_start("SRC_PITCH 320 for WIDTH 160", 1'b1);
+    if (cfg_front !== expected_cfg(value)) fail("memory-source start did not copy the registers");
+    write_reg(12'h0B8, 32'd256);
+    expect_start("SRC_PITCH 256 for WIDTH 160", 1'b0);
+    expect_reg(12'h070, 32'h0000_2000);
+    write_reg(12'h070, 32'hFFFF_FFFF);
+
+    value = second_setup();
+    value.src_pitch = 16'd640;
+    write_setup(value);
+    expect_start("SRC_PITCH 640 for WIDTH 320", 1'b1);
+    if (cfg_front !== expected_cfg(value)) fail("memory-source start did not copy the registers");
+    write_reg(12'h0B8, 32'd576);
+    expect_start("SRC_PITCH 576 for WIDTH 320", 1'b0);
+
+    // the pitch is not checked for stream input
+    write_reg(12'h008, 32'd1);
+    expect_start("SRC_PITCH 576 for WIDTH 320 from the stream", 1'b1);
+    expect_reg(12'h030, 32'd3);
+    expect_reg(12'h048, 32'd2);
+  endtask
+
   initial begin
     if (!$value$plusargs("timeout=%d", timeout)) timeout = 100000;
     if (!$value$plusargs("test=%s", test)) test = "registers";
@@ -995,6 +1082,8 @@ module tb;
       "reset_crossing": test_reset_crossing();
       "access_after_reset": test_access_after_reset();
       "cfg_hold": test_cfg_hold();
+      "frame_outcomes": test_frame_outcomes();
+      "source_pitch": test_source_pitch();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 
