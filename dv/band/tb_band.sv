@@ -110,6 +110,7 @@ module tb;
   bit check_pending;
   dof_window_req_t check_req;
   int unsigned seed;
+  int unsigned levels;
 
   function automatic int unsigned level_size(int unsigned size, int unsigned level);
     return (size + (1 << level) - 1) >> level;
@@ -181,7 +182,7 @@ module tb;
     pyr_start = 1'b0;
     next_row  = '{default: 0};
     for (int unsigned row0 = 0; row0 < height; row0++) begin
-      for (int unsigned level = 0; level < LEVELS; level++) begin
+      for (int unsigned level = 0; level < levels; level++) begin
         while (next_row[level] < level_size(
             height, level
         ) && ((next_row[level] << level) <= row0 || row0 == height - 1)) begin
@@ -302,7 +303,7 @@ module tb;
     end else begin
       dof_window_req_t request;
       int unsigned level;
-      level = $urandom_range(LEVELS - 1);
+      level = $urandom_range(levels - 1);
       request.level = LEVEL_W'(level);
       for (int unsigned row = 0; row < WIN_READ_ROWS; row++) begin
         request.slot[row] = SLOT_W'(($urandom_range(store_rows(STORE_J, level) / 8 - 1) * 8) + row);
@@ -370,7 +371,7 @@ module tb;
       @(posedge clk);
     end
     repeat (2) @(posedge clk);
-    for (int unsigned level = 0; level < LEVELS; level++) begin
+    for (int unsigned level = 0; level < levels; level++) begin
       int unsigned resident;
       if (32'(j_base_slot[level]) != full_base(frame_number, level) % store_rows(STORE_J, level))
         fail($sformatf("frame %0d level %0d base slot %0d", frame_number, level, j_base_slot[level]
@@ -380,9 +381,9 @@ module tb;
     end
     next_row = '{default: 0};
     finished = 0;
-    while (finished < LEVELS) begin
+    while (finished < levels) begin
       finished = 0;
-      for (int unsigned level = 0; level < LEVELS; level++) begin
+      for (int unsigned level = 0; level < levels; level++) begin
         int unsigned row;
         int unsigned resident;
         row = next_row[level];
@@ -404,7 +405,7 @@ module tb;
     end
 
     @(negedge clk);
-    for (int unsigned level = 0; level < LEVELS; level++) begin
+    for (int unsigned level = 0; level < levels; level++) begin
       j_release_ptr[level] = RING_W'(base_of(frame_number + 1, level));
     end
     frame_done = 1'b1;
@@ -437,6 +438,13 @@ module tb;
     int unsigned expected_reads;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ring_start=%d", ring_start)) ring_start = 0;
+
+    // pyramids hold every level, and a frame may use fewer of them
+    if (!$value$plusargs("levels=%d", levels)) levels = LEVELS;
+    if (levels == 0 || levels > LEVELS) begin
+      $error("levels %0d out of range", levels);
+      $finish;
+    end
     void'($urandom(seed));
     $readmemh("dv/tests/cases/band/pyramids.hex", pyramid_words);
     frames = pyramid_words[0];
@@ -466,7 +474,7 @@ module tb;
     cfg = '0;
     cfg.width = WIDTH_W'(width);
     cfg.height = HEIGHT_W'(height);
-    cfg.levels = LEVELS_W'(LEVELS);
+    cfg.levels = LEVELS_W'(levels);
     cfg.pyr_base[0] = BUFFER_BASE0;
     cfg.pyr_base[1] = BUFFER_BASE1;
     for (int unsigned level = 0; level < LEVELS; level++) begin
@@ -499,7 +507,7 @@ module tb;
     expected_reads = 0;
     for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
       if (REFERENCE[frame_number]) begin
-        for (int unsigned level = 0; level < LEVELS; level++) begin
+        for (int unsigned level = 0; level < levels; level++) begin
           expected_reads += level_size(height, level);
         end
       end

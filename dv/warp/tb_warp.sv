@@ -150,6 +150,7 @@ module tb;
   int unsigned errors;
   int unsigned checked;
   int unsigned seed;
+  int unsigned pad_fill;
 
   // ring slots of the three stores
   function automatic int unsigned level_size(int unsigned size, int unsigned level);
@@ -231,6 +232,12 @@ module tb;
           for (int unsigned pixel = 0; pixel < WORD_PIX; pixel++) begin
             int unsigned column;
             column = clamp(word * WORD_PIX + pixel, 0, w - 1);
+
+            // Columns past the level width are filled from elsewhere in the row when
+            // asked, because the stores must clamp at the width and never read them.
+            if (pad_fill != 0 && word * WORD_PIX + pixel >= w) begin
+              column = (word * WORD_PIX + pixel) * 7 % w;
+            end
             load_pixels[pixel*PIX_W+:PIX_W] = PIX_W'(plane(level, 0, row, column));
             load_search[pixel*PIX_W+:PIX_W] = PIX_W'(plane(level, 1, row, column));
             load_gradients[pixel*GRAD_PIX_W+:GRAD_PIX_W] =
@@ -326,6 +333,7 @@ module tb;
   initial begin
     int unsigned context_count;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pad_fill=%d", pad_fill)) pad_fill = 0;
     void'($urandom(seed));
     $readmemh("dv/tests/cases/warp/images.hex", image_words);
     $readmemh("dv/tests/cases/warp/issues.hex", issue_words);
