@@ -3,7 +3,7 @@ PYTHON ?= python3
 BUILD ?= build
 
 # units whose own tests pass; a unit joins in the landing where they first do
-MUTANT_CI_UNITS := dof_axi dof_csr dof_grad dof_solve
+MUTANT_CI_UNITS := dof_axi dof_band dof_csr dof_grad dof_ingest dof_post dof_pyr dof_sched dof_solve dof_warp
 MUTANT_JOBS ?= 4
 
 MUTANT_RUN = $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
