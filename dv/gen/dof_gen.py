@@ -2,6 +2,7 @@
 """Write the synthetic test cases: frames, expected flow words and statistics."""
 
 import argparse
+import dataclasses
 import os
 import sys
 
@@ -29,6 +30,19 @@ CASES = {
     "zoom_160x90": ("zoom", 160, 90, 12, 4, 3, 3, False, 217, 31),
     "translate_160x90_l4": ("translate", 160, 90, 12, 4, 2, 1, False, 0, 32),
     "translate_320x180": ("translate", 320, 180, 12, 4, 3, 1, True, 212, 41),
+    "recover8_64x16": ("translate", 64, 16, 8, 2, 0, 1, False, 0, 51),
+    "padded_64x16": ("translate", 64, 16, 12, 2, 1, 1, False, 0, 52),
+    "cut5_96x64_l4": ("translate", 96, 64, 12, 4, 1, 1, False, 0, 53),
+    "median_64x16": ("two_object", 64, 16, 12, 2, 1, 2, True, 0, 54),
+}
+
+# stream faults of a case. A short line is padded with its last pixel before the model runs,
+# so frame<N>.hex holds the padded frame. A cut frame adds the words and statistics of that
+# frame cut after cut_rows rows, against the full pyramid of the frame before it.
+FAULTS = {
+    "recover8_64x16": {"cut_frame": 1, "cut_rows": 10},
+    "padded_64x16": {"short_frame": 1, "short_row": 3, "short_length": 20},
+    "cut5_96x64_l4": {"cut_frame": 0, "cut_rows": 5},
 }
 
 
@@ -60,6 +74,10 @@ def generate(name, entry, out_dir, v_range):
     scene = scenes.SCENES[scene_name](width, height, seed)
     upper_seed = seed + 1000 if bits == 8 else None
     tdata = scenes.frames(scene, FRAMES, bits, upper_seed)
+    faults = FAULTS.get(name, {})
+    if "short_frame" in faults:
+        row = tdata[faults["short_frame"]][faults["short_row"]]
+        row[faults["short_length"]:] = row[faults["short_length"] - 1]
     results = model.flow_sequence(tdata, cfg)
 
     case_dir = os.path.join(out_dir, name)
@@ -77,6 +95,7 @@ def generate(name, entry, out_dir, v_range):
         "v_range": v_range,
         "frames": FRAMES,
         "seed": seed,
+        **faults,
     }
     with open(os.path.join(case_dir, "cfg"), "w") as handle:
         handle.write(header())
@@ -85,6 +104,14 @@ def generate(name, entry, out_dir, v_range):
         write_hex(os.path.join(case_dir, f"frame{index}.hex"), frame, 4)
         write_hex(os.path.join(case_dir, f"words{index}.hex"), result.words, 8)
         write_hex(os.path.join(case_dir, f"stats{index}.hex"), stats_words(result), 8)
+    if "cut_frame" in faults:
+        index, rows = faults["cut_frame"], faults["cut_rows"]
+        reference = results[index - 1].pyramid if index > 0 else None
+        cut = model.flow_frame(tdata[index][:rows], reference,
+                               dataclasses.replace(cfg, height=rows))
+        write_hex(os.path.join(case_dir, "cut_words.hex"), cut.words, 8)
+        write_hex(os.path.join(case_dir, "cut_stats.hex"), stats_words(cut), 8)
+        print(f"{name}: frame {index} cut after {rows} rows, valid words {cut.valid_count}")
     valid = [result.valid_count for result in results]
     print(f"{name}: valid words per frame {valid}")
 
