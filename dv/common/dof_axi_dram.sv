@@ -96,6 +96,7 @@ module dof_axi_dram
   bit error_serial_armed = 1'b0;
   longint unsigned error_serial = 0;
   bit error_addr_armed = 1'b0;
+  bit error_addr_once = 1'b0;
   addr_t error_addr = '0;
   logic [1:0] error_resp = 2'b10;
   int error_id = -1;
@@ -150,6 +151,7 @@ module dof_axi_dram
       return error_resp;
     end
     if (error_addr_armed && error_addr >= addr && error_addr <= last_byte) begin
+      if (error_addr_once) error_addr_armed = 1'b0;
       errors_injected++;
       return error_resp;
     end

@@ -72,6 +72,15 @@ package dof_axi_dram_pkg;
       log.delete();
     endfunction
 
+    // drop the logged writes of [base, limit), for frames that ended without all their data
+    function automatic void discard_log(addr_t base, addr_t limit);
+      addr_t keys[$];
+      foreach (log[key]) begin
+        if ((key << 1) >= base && (key << 1) < limit) keys.push_back(key);
+      end
+      foreach (keys[index]) log.delete(keys[index]);
+    endfunction
+
     function automatic int unsigned log_entries();
       int unsigned count;
       count = 0;

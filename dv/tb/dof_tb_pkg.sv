@@ -6,6 +6,17 @@ package dof_tb_pkg;
 
   localparam int unsigned MAX_TB_LEVELS = 8;
 
+  // faults of one stream frame, -1 or 0 when absent
+  typedef struct {
+    int short_row;
+    int short_length;
+    int long_row;
+    int long_length;
+    int cut_rows;
+    int extra_rows;
+    int stray_pixels;
+  } faults_t;
+
   function automatic int unsigned round_up64(int unsigned value);
     return (value + 63) / 64 * 64;
   endfunction
@@ -54,6 +65,17 @@ package dof_tb_pkg;
     int frames;
     dof_tb_frame frame[$];
 
+    // stream faults of the case, -1 when absent; the short line is read by the test sequences
+    int cut_frame = -1;
+    int cut_rows = -1;
+    /* verilator lint_off UNUSEDSIGNAL */
+    int short_frame = -1;
+    int short_row = -1;
+    int short_length = -1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [31:0] cut_words[$];
+    logic [31:0] cut_stats[$];
+
     function automatic bit load(string root, string case_name);
       int file;
       string line;
@@ -92,6 +114,11 @@ package dof_tb_pkg;
           "conf_threshold": conf_threshold = value.atoi();
           "v_range": v_range = value.atoi();
           "frames": frames = value.atoi();
+          "cut_frame": cut_frame = value.atoi();
+          "cut_rows": cut_rows = value.atoi();
+          "short_frame": short_frame = value.atoi();
+          "short_row": short_row = value.atoi();
+          "short_length": short_length = value.atoi();
           default: ;
         endcase
       end
@@ -116,6 +143,15 @@ package dof_tb_pkg;
           return 1'b0;
         end
         frame.push_back(data);
+      end
+
+      if (cut_frame >= 0) begin
+        if (!read_hex({dir, "/cut_words.hex"}, cut_words) ||
+            cut_words.size() != width * cut_rows ||
+            !read_hex({dir, "/cut_stats.hex"}, cut_stats) || cut_stats.size() != 65) begin
+          $error("case %s: cut_words.hex or cut_stats.hex missing or of the wrong size", name);
+          return 1'b0;
+        end
       end
       return 1'b1;
     endfunction
@@ -260,8 +296,8 @@ package dof_tb_pkg;
     endfunction
 
     // written bytes of every row, so that a write past a row end is caught
-    function automatic void add_regions(dof_dram_memory memory);
-      memory.clear_regions();
+    function automatic void add_regions(dof_dram_memory memory, bit keep = 1'b0);
+      if (!keep) memory.clear_regions();
       for (int y = 0; y < height; y++) begin
         memory.add_region(flow_addr(0, y), flow_addr(width, y), $sformatf("flow row %0d", y));
       end
@@ -277,12 +313,55 @@ package dof_tb_pkg;
     endfunction
   endclass
 
+  // The test sequences read these members through handles, which lint does not count as a use.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // one frame of the recovery tests: where it writes and what it must end with
+  class dof_tb_expect;
+    string name;
+    int stream;
+    int number;
+    int outcome;
+    int rows;
+    bit zero;
+    dof_tb_case source;
+    dof_tb_layout layout;
+    logic [15:0] pixels[$];
+    logic [31:0] words[$];
+    logic [31:0] stats[$];
+
+    function new(dof_tb_case frame_case, dof_tb_layout frame_layout, int case_frame,
+                 int frame_number, int frame_outcome, bit no_reference, bit cut = 1'b0);
+      source = frame_case;
+      layout = frame_layout;
+      number = frame_number;
+      outcome = frame_outcome;
+      zero = no_reference;
+      stream = -1;
+      pixels = frame_case.frame[case_frame].pixels;
+      if (cut) begin
+        rows = frame_case.cut_rows;
+        words = frame_case.cut_words;
+        stats = frame_case.cut_stats;
+      end else begin
+        rows = frame_case.height;
+        words = frame_case.frame[case_frame].words;
+        stats = frame_case.frame[case_frame].stats;
+      end
+      name = $sformatf("%s frame %0d%s (number %0d)", frame_case.name, case_frame,
+                       cut ? $sformatf(" cut to %0d rows", rows) : "", number);
+    endfunction
+  endclass
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // frame whose flow rows the scoreboard expects next
   typedef struct {
     int stream;
     int number;
     int width;
     int height;
+    addr_t flow_base;
+    int unsigned flow_pitch;
   } row_frame_t;
 
   typedef struct {
@@ -395,12 +474,16 @@ package dof_tb_pkg;
       return mismatches + missing;
     endfunction
 
-    function automatic void expect_rows(int stream, int number, int width, int height);
+    function automatic void expect_rows(int stream, int number, int width, int height,
+                                        dof_tb_layout frame_layout = null);
       row_frame_t frame;
+      if (frame_layout == null) frame_layout = layout;
       frame.stream = stream;
       frame.number = number;
       frame.width = width;
       frame.height = height;
+      frame.flow_base = frame_layout.flow_base;
+      frame.flow_pitch = frame_layout.flow_pitch;
       row_frames.push_back(frame);
     endfunction
 
@@ -422,8 +505,8 @@ package dof_tb_pkg;
         return;
       end
       frame = row_frames[0];
-      offset = longint'(64'(addr) - 64'(layout.flow_base));
-      row = int'(offset / longint'(layout.flow_pitch));
+      offset = longint'(64'(addr) - 64'(frame.flow_base));
+      row = int'(offset / longint'(frame.flow_pitch));
       if (offset < 0 || row >= frame.height) begin
         fail($sformatf("flow write at 0x%010h lies outside the flow rows", addr));
         return;

@@ -2,7 +2,9 @@
 // start from their declared value because the model has no reset of its own
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off PROCASSINIT */
-module dof_tb_stream (
+module dof_tb_stream
+  import dof_tb_pkg::faults_t;
+(
     input  logic        clk,
     input  logic        tready,
     output logic        tvalid,
@@ -21,17 +23,6 @@ module dof_tb_stream (
     int frame;
     int row;
   } beat_t;
-
-  // faults of one frame
-  typedef struct {
-    int short_row;
-    int short_length;
-    int long_row;
-    int long_length;
-    int cut_rows;
-    int extra_rows;
-    int stray_pixels;
-  } faults_t;
 
   beat_t beats[$];
   beat_t current;

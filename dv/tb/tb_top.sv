@@ -285,12 +285,23 @@ module tb;
     end
   end
 
-  // acknowledged flow bursts to the scoreboard
+  // acknowledged flow bursts to the scoreboard; an error response stops the row checks,
+  // because rows issued before an abort may complete after a failed one
+  bit rows_paused = 1'b0;
+  bit error_response_seen = 1'b0;
+  longint unsigned error_response_cycle = 0;
+
   always @(posedge clk) begin
     completion_t completion;
     while (u_dram.completions.size() != 0) begin
       completion = u_dram.completions.pop_front();
-      if (scoreboard != null && completion.id == 2'(DOF_AXI_ID_FLOW) && completion.resp == 2'b00) begin
+      if (completion.resp != 2'b00 && !error_response_seen) begin
+        error_response_seen = 1'b1;
+        error_response_cycle = completion.cycle;
+        rows_paused = 1'b1;
+      end
+      if (scoreboard != null && !rows_paused && completion.id == 2'(DOF_AXI_ID_FLOW) &&
+          completion.resp == 2'b00) begin
         scoreboard.note_flow(completion.addr, completion.bytes, completion.cycle);
       end
     end
@@ -354,6 +365,7 @@ module tb;
 
   `include "tb_flow.svh"
   `include "tb_tests.svh"
+  `include "tb_recovery.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -371,6 +383,18 @@ module tb;
       "access_after_engine_reset": test_access_after_engine_reset();
       "access_after_register_reset": test_access_after_register_reset();
       "stream_after_engine_reset": test_stream_after_engine_reset();
+      "truncated_then_clean": test_truncated_then_clean();
+      "rejected_between_frames": test_rejected_between_frames();
+      "truncated_in_tail": test_truncated_in_tail();
+      "geometry_change": test_geometry_change();
+      "mode_switch": test_mode_switch();
+      "source_error_restart": test_source_error_restart();
+      "axi_error": test_axi_error();
+      "malformed_stream": test_malformed_stream();
+      "cfg_hold": test_cfg_hold();
+      "reset_release": test_reset_release();
+      "truncated_first_frame": test_truncated_first_frame();
+      "statistics": test_statistics();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
