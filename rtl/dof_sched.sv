@@ -7,6 +7,17 @@ module dof_sched
     /* verilator lint_off UNUSEDSIGNAL */
     input  dof_cfg_t                       cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+    // only ENABLE is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  dof_cmd_t                       cmd,
+    input  dof_cfg_t                       cfg_front,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           start_accept,
+    input  logic                           start_reject,
+    output logic                           front_busy,
+    output dof_frame_t                     front_tag,
+    output logic          [FRAME_CNT_W-1:0] next_frame,
+    output logic                           ref_valid,
     input  logic                           front_valid,
     output logic                           front_ready,
     input  dof_frame_t                     front_frame,
@@ -14,6 +25,7 @@ module dof_sched
     input  logic          [  HEIGHT_W-1:0] front_height,
     input  logic                           front_rows_valid,
     input  logic          [  HEIGHT_W-1:0] front_rows,
+    input  dof_outcome_e                   front_outcome,
     input  logic                           front_drop,
     input  logic                           frame_abort,
     output logic                           back_start,
@@ -50,6 +62,8 @@ module dof_sched
     output logic                           result_valid,
     output dof_result_t                    result,
     input  logic                           flow_credit,
+    input  logic                           flow_row_done,
+    input  logic                           stats_done,
     output logic          [          23:0] line_cycles
 );
 
@@ -110,6 +124,24 @@ module dof_sched
       running <= 1'b1;
     end
   end
+
+  // tag of the frame on the front end
+  dof_sched_frame u_frame (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enable       (cmd.enable),
+      .start_accept (start_accept),
+      .start_reject (start_reject),
+      .cfg_front    (cfg_front),
+      .front_end    (front_rows_valid),
+      .front_outcome(front_outcome),
+      .drop         (front_drop),
+      .abort        (frame_abort),
+      .front_busy   (front_busy),
+      .front_tag    (front_tag),
+      .next_frame   (next_frame),
+      .ref_valid    (ref_valid)
+  );
 
   assign front_ready = running && (queued != 2'd2 || front_drop);
   assign push = front_valid && front_ready;
@@ -209,6 +241,7 @@ module dof_sched
   logic              frame_done;
   logic              busy;
   logic              flush;
+  logic [HEIGHT_W-1:0] flow_rows;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -252,7 +285,8 @@ module dof_sched
           if (frame_abort) begin
             state        <= BACK_ABORT;
             back_aborted <= 1'b1;
-          end else if (frame_done && !busy && head.rows_final && !frame_start) begin
+          end else if (frame_done && !busy && head.rows_final && !frame_start
+              && flow_rows == head.rows && stats_done) begin
             state <= BACK_END;
           end
         end
@@ -266,6 +300,17 @@ module dof_sched
         end
         default: state <= BACK_IDLE;
       endcase
+    end
+  end
+
+  // the frame ends once the write responses of its last flow row are back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flow_rows <= '0;
+    end else if (back_start) begin
+      flow_rows <= '0;
+    end else if (flow_row_done) begin
+      flow_rows <= flow_rows + 1'b1;
     end
   end
 
