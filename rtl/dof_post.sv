@@ -12,6 +12,9 @@ module dof_post
     input  dof_cfg_t   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       frame_abort,
+    input  logic [HEIGHT_W-1:0] frame_rows,
+    input  logic       frame_end,
+    input  logic       frame_aborted,
     input  logic       result_valid,
     input  result_t    result,
     output logic       flow_credit,
@@ -20,7 +23,11 @@ module dof_post
     output row_write_t flow_req,
     output logic       flow_beat_valid,
     input  logic       flow_beat_ready,
-    output beat_t      flow_beat
+    output beat_t      flow_beat,
+    output logic       stats_done,
+    output logic       stats_valid,
+    output logic [31:0] stats_count,
+    output logic [TILES-1:0][31:0] stats_tiles
 );
 
   localparam int unsigned BEAT_WORDS = AXI_DATA_W / 32;
@@ -100,6 +107,24 @@ module dof_post
       median_frame_end <= packed_frame_end;
     end
   end
+
+  // statistics, handed over with the frame end
+  dof_post_stats u_stats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .width     (cfg.width),
+      .height    (frame_rows),
+      .flush     (frame_abort),
+      .word_valid(median_valid),
+      .word      (median_word),
+      .line_end  (median_line_end),
+      .frame_end (median_frame_end),
+      .done      (stats_done),
+      .count     (stats_count),
+      .tiles     (stats_tiles)
+  );
+
+  assign stats_valid = frame_end && !frame_aborted;
 
   // row assembly into the row buffers
   typedef struct packed {

@@ -1,0 +1,232 @@
+module dof_post_stats
+  import dof_pkg::*;
+#(
+    parameter type word_t = dof_word_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [ WIDTH_W-1:0] width,
+    input logic [HEIGHT_W-1:0] height,
+    input logic                flush,
+
+    input logic  word_valid,
+    input word_t word,
+    input logic  line_end,
+    input logic  frame_end,
+
+    // statistics of the last frame, held until the next word
+    output logic                   done,
+    output logic [     31:0]       count,
+    output logic [TILES-1:0][31:0] tiles
+);
+
+  localparam int unsigned SUM_W = 32;
+  localparam int unsigned TILE_COUNT_W = 24;
+  localparam int unsigned GRID_W = $clog2(TILE_GRID);
+  localparam int unsigned TILE_W = $clog2(TILES);
+  localparam int unsigned MEAN_W = 16;
+  // means are within the output range, so the quotient has few bits
+  localparam int unsigned QUOTIENT_W = OUT_X_W + 1;
+  localparam int unsigned NUM_W = SUM_W + 2;
+  localparam int unsigned STEP_W = $clog2(QUOTIENT_W + 1);
+
+  typedef struct packed {
+    logic signed [SUM_W-1:0] x;
+    logic signed [SUM_W-1:0] y;
+    logic [TILE_COUNT_W-1:0] count;
+  } sums_t;
+
+  typedef enum logic [1:0] {
+    COLLECT,
+    DIVIDE,
+    HOLD
+  } state_e;
+
+  state_e                 state;
+  sums_t  [TILE_GRID-1:0] row_sums;
+  sums_t  [    TILES-1:0] tile_sums;
+  logic   [   GRID_W-1:0] column;
+  logic   [  WIDTH_W-1:0] column_rest;
+  logic   [   GRID_W-1:0] tile_row;
+  logic   [ HEIGHT_W-1:0] row_rest;
+  logic                   row_moves;
+  logic   [   HEIGHT_W:0] row_next;
+  logic   [    WIDTH_W:0] column_next;
+  logic                   word_ok;
+
+  assign word_ok = word.conf != '0;
+
+  // tile of the next column and row
+  assign column_next = {1'b0, column_rest} + (WIDTH_W + 1)'(TILE_GRID);
+  assign row_next = {1'b0, row_rest} + (HEIGHT_W + 1)'(TILE_GRID);
+  assign row_moves = row_next >= {1'b0, height};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      column      <= '0;
+      column_rest <= '0;
+      tile_row    <= '0;
+      row_rest    <= '0;
+      row_sums    <= '0;
+      tile_sums   <= '0;
+      count       <= '0;
+    end else if (flush) begin
+      column      <= '0;
+      column_rest <= '0;
+      tile_row    <= '0;
+      row_rest    <= '0;
+      row_sums    <= '0;
+      tile_sums   <= '0;
+      count       <= '0;
+    end else if (word_valid) begin
+      if (state != COLLECT) begin
+        tile_sums <= '0;
+        count     <= 32'(word_ok);
+      end else if (word_ok) begin
+        count <= count + 1'b1;
+      end
+      if (word_ok) begin
+        row_sums[column].x     <= row_sums[column].x + SUM_W'(word.x);
+        row_sums[column].y     <= row_sums[column].y + SUM_W'(word.y);
+        row_sums[column].count <= row_sums[column].count + 1'b1;
+      end
+
+      if (line_end) begin
+        column      <= '0;
+        column_rest <= '0;
+        if (row_moves || frame_end) begin
+          tile_row <= frame_end ? '0 : tile_row + 1'b1;
+          row_rest <= frame_end ? '0 : HEIGHT_W'(row_next - {1'b0, height});
+          for (int unsigned tile = 0; tile < TILE_GRID; tile++) begin
+            sums_t sums;
+            sums = row_sums[tile];
+            if (word_ok && GRID_W'(tile) == column) begin
+              sums.x     = sums.x + SUM_W'(word.x);
+              sums.y     = sums.y + SUM_W'(word.y);
+              sums.count = sums.count + 1'b1;
+            end
+            tile_sums[{tile_row, GRID_W'(tile)}] <= sums;
+          end
+          row_sums <= '0;
+        end else begin
+          row_rest <= HEIGHT_W'(row_next);
+        end
+      end else if (column_next >= {1'b0, width}) begin
+        column      <= column + 1'b1;
+        column_rest <= WIDTH_W'(column_next - {1'b0, width});
+      end else begin
+        column_rest <= WIDTH_W'(column_next);
+      end
+    end
+  end
+
+  // Tile means by restoring division, x and y side by side. The sign is
+  // taken off first so that the quotient rounds toward minus infinity.
+  logic [    TILE_W-1:0]                 tile;
+  logic [    STEP_W-1:0]                 step;
+  logic                                  tile_load;
+  logic [           1:0]                 negative;
+  logic [           1:0][     NUM_W-1:0] remainder;
+  logic [           1:0][QUOTIENT_W-1:0] quotient;
+  logic [TILE_COUNT_W:0]                 divisor;
+  logic                                  empty;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state     <= COLLECT;
+      tile      <= '0;
+      step      <= '0;
+      tile_load <= 1'b0;
+    end else if (flush) begin
+      state     <= COLLECT;
+      tile_load <= 1'b0;
+    end else begin
+      case (state)
+        COLLECT: begin
+          if (word_valid && frame_end) begin
+            state     <= DIVIDE;
+            tile      <= '0;
+            tile_load <= 1'b1;
+          end
+        end
+        DIVIDE: begin
+          if (tile_load) begin
+            tile_load <= 1'b0;
+            step      <= STEP_W'(QUOTIENT_W);
+          end else if (step != '0) begin
+            step <= step - 1'b1;
+          end else if (tile == TILE_W'(TILES - 1)) begin
+            state <= HOLD;
+          end else begin
+            tile      <= tile + 1'b1;
+            tile_load <= 1'b1;
+          end
+        end
+        HOLD: begin
+          if (word_valid) begin
+            state <= frame_end ? DIVIDE : COLLECT;
+            tile <= '0;
+            tile_load <= frame_end;
+          end
+        end
+        default: state <= COLLECT;
+      endcase
+    end
+  end
+
+  assign done = state == HOLD;
+
+  always_ff @(posedge clk) begin
+    if (state == DIVIDE && tile_load) begin
+      logic signed [NUM_W-1:0] numerator;
+      divisor <= {tile_sums[tile].count, 1'b0};
+      empty   <= tile_sums[tile].count == '0;
+      numerator = {{2{tile_sums[tile].x[SUM_W-1]}}, tile_sums[tile].x} <<< 1;
+      numerator = numerator + NUM_W'(tile_sums[tile].count);
+      negative[0]  <= numerator[NUM_W-1];
+      remainder[0] <= numerator[NUM_W-1] ? NUM_W'(-numerator) : NUM_W'(numerator);
+      numerator = {{2{tile_sums[tile].y[SUM_W-1]}}, tile_sums[tile].y} <<< 1;
+      numerator = numerator + NUM_W'(tile_sums[tile].count);
+      negative[1] <= numerator[NUM_W-1];
+      remainder[1] <= numerator[NUM_W-1] ? NUM_W'(-numerator) : NUM_W'(numerator);
+      quotient <= '0;
+    end else if (state == DIVIDE && step != '0) begin
+      for (int side = 0; side < 2; side++) begin
+        logic [NUM_W+QUOTIENT_W:0] shifted;
+        shifted = (NUM_W + QUOTIENT_W + 1)'(divisor) << (step - 1'b1);
+        // a negative numerator rounds away from zero, so the divisor less
+        // one is added before the division
+        if ((NUM_W + QUOTIENT_W + 1)'(remainder[side]) >= shifted) begin
+          remainder[side] <= NUM_W'((NUM_W + QUOTIENT_W + 1)'(remainder[side]) - shifted);
+          quotient[side]  <= quotient[side] | (QUOTIENT_W'(1) << (step - 1'b1));
+        end
+      end
+    end
+  end
+
+  // the negative side rounds up by a nonzero remainder
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tiles <= '0;
+    end else if (state == DIVIDE && !tile_load && step == '0) begin
+      logic [1:0][MEAN_W-1:0] mean;
+      for (int side = 0; side < 2; side++) begin
+        logic [QUOTIENT_W-1:0] magnitude;
+        magnitude = quotient[side] + QUOTIENT_W'(negative[side] && remainder[side] != '0);
+        mean[side] = empty ? '0 : negative[side] ? MEAN_W'(-MEAN_W'(magnitude))
+            : MEAN_W'(magnitude);
+      end
+      tiles[tile] <= {mean[1], mean[0]};
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_column_in_grid :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> 32'(column) < TILE_GRID);
+
+  a_words_between_frames :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> state != DIVIDE);
+`endif
+
+endmodule
