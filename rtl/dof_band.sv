@@ -532,6 +532,8 @@ module dof_band
   end
 
   // cursor stepping
+  // A frame can retire before the next one arrives, so a cursor also moves on
+  // from an entry that is no longer present.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       request_seq <= '0;
@@ -562,9 +564,11 @@ module dof_band
           end
         end else if (request_step[level]) begin
           request_row[level] <= request_row[level] + 1'b1;
-        end else if (request_row[level] == level_rows(
+        end else if ((request_row[level] == level_rows(
                 request_seq[level][0], level
-            ) && present(
+            ) || !present(
+                request_seq[level]
+            )) && present(
                 request_seq[level] + 1'b1
             )) begin
           request_seq[level] <= request_seq[level] + 1'b1;
@@ -573,11 +577,11 @@ module dof_band
 
         if (received_event[level]) begin
           receive_row[level] <= receive_row[level] + 1'b1;
-        end else if (present(
+        end else if ((!present(
                 receive_seq[level]
-            ) && receive_row[level] == level_rows(
+            ) || receive_row[level] == level_rows(
                 receive_seq[level][0], level
-            ) && present(
+            )) && present(
                 receive_seq[level] + 1'b1
             )) begin
           receive_seq[level] <= receive_seq[level] + 1'b1;
@@ -586,11 +590,11 @@ module dof_band
 
         if (resident_event[level]) begin
           resident_row[level] <= resident_row[level] + 1'b1;
-        end else if (present(
+        end else if ((!present(
                 resident_seq[level]
-            ) && resident_row[level] == level_rows(
+            ) || resident_row[level] == level_rows(
                 resident_seq[level][0], level
-            ) && present(
+            )) && present(
                 resident_seq[level] + 1'b1
             )) begin
           resident_seq[level] <= resident_seq[level] + 1'b1;
