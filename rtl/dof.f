@@ -32,6 +32,8 @@ rtl/dof_sched_issue.sv
 rtl/dof_sched_coarse.sv
 rtl/dof_sched_release.sv
 rtl/dof_sched_rate.sv
+rtl/dof_sched_frame.sv
 rtl/dof_sched.sv
+rtl/dof_post_stats.sv
 rtl/dof_post.sv
 rtl/dof_top.sv

@@ -93,6 +93,8 @@ module dof_top
   logic                                                     source_rsp_ready;
   dof_read_rsp_t                                            source_rsp;
 
+  dof_outcome_e                                             front_outcome;
+
   // pyramid and I store
   dof_ring_ptr_t                                            i_write_ptr;
   dof_ring_ptr_t                                            i_done_ptr;
@@ -135,6 +137,8 @@ module dof_top
   logic               [         CTX_W-1:0]                  tensor_ctx;
 
   // band
+  logic               [    MAX_LEVELS-1:0][FRAME_CNT_W-1:0] received_frame;
+  dof_ring_ptr_t                                            received_rows;
   logic                                                     band_frame_valid;
   logic                                                     band_frame_ready;
   dof_frame_t                                               band_frame;
@@ -161,6 +165,7 @@ module dof_top
   dof_outcome_e                                             back_outcome;
   logic                                                     back_busy;
   logic                                                     back_pending;
+  logic                                                     back_aborted;
   logic               [      HEIGHT_W-1:0]                  back_rows;
   logic                                                     issue_valid;
   logic                                                     issue_first;
@@ -174,7 +179,11 @@ module dof_top
   dof_result_t                                              result;
   logic               [              23:0]                  line_cycles;
 
-  // flow rows
+  // flow rows and statistics
+  logic                                                     stats_done;
+  logic                                                     stats_valid;
+  logic               [              31:0]                  stats_count;
+  logic               [         TILES-1:0][           31:0] stats_tiles;
   logic                                                     flow_credit;
   logic                                                     flow_req_valid;
   logic                                                     flow_req_ready;
@@ -191,17 +200,18 @@ module dof_top
   logic                                                     axi_halted;
   logic                                                     axi_drained;
 
+  dof_frame_t                                               front_tag;
+  logic               [   FRAME_CNT_W-1:0]                  next_frame;
+  logic                                                     ref_valid;
+  logic                                                     front_busy;
+
   // Outputs that no unit consumes yet. They stay wired so that the missing
   // consumers can be connected without touching the producers.
   /* verilator lint_off UNUSEDSIGNAL */
-  dof_outcome_e                                             front_outcome;
   dof_row_done_t                                            source_rsp_tag;
   dof_ring_ptr_t                                            i_written_ptr;
   logic               [    MAX_LEVELS-1:0]                  pyr_accepted;
   dof_ring_ptr_t                                            grad_write_ptr;
-  logic               [    MAX_LEVELS-1:0][FRAME_CNT_W-1:0] received_frame;
-  dof_ring_ptr_t                                            received_rows;
-  logic                                                     back_aborted;
   logic                                                     front_ready;
   logic                                                     fill_allowed;
   dof_row_done_t                                            flow_done;
@@ -260,13 +270,13 @@ module dof_top
       .cfg_front        (cfg_front),
       .cfg_back         (cfg_back),
       .cmd              (cmd),
-      .front_busy       (1'b0),
+      .front_busy       (front_busy),
       .back_busy        (back_busy),
       .pending          (back_pending),
-      .ref_valid        (1'b0),
-      .draining         (1'b0),
+      .ref_valid        (ref_valid),
+      .draining         (axi_halted),
       .dropping         (1'b0),
-      .next_frame       ('0),
+      .next_frame       (next_frame),
       .line_cycles      (line_cycles),
       .bp_cycles        ('0),
       .flow_row_done    (flow_done_valid),
@@ -277,10 +287,10 @@ module dof_top
       .axi_error_valid  (axi_error_valid),
       .axi_error_count  (axi_error_count),
       .axi_error        (axi_error),
-      .stats_valid      (1'b0),
-      .stats_count      ('0),
-      .stats_frame      ('0),
-      .stats_tiles      ('0),
+      .stats_valid      (stats_valid),
+      .stats_count      (stats_count),
+      .stats_frame      (back_frame.frame),
+      .stats_tiles      (stats_tiles),
       .irq_frame        (irq_frame),
       .irq_row          (irq_row),
       .irq_error        (irq_error)
@@ -319,7 +329,7 @@ module dof_top
       .clk                (clk),
       .rst_n              (engine_rst_n),
       .cfg                (cfg_front),
-      .frame_info         ('0),
+      .frame_info         (front_tag),
       .pixel_valid        (pixel_valid),
       .pixel_ready        (pixel_ready),
       .pixel              (pixel),
@@ -330,8 +340,8 @@ module dof_top
       .frame_base_valid   (pyr_frame_valid),
       .frame_base         (pyr_frame_base),
       .frame_base_frame   (pyr_frame_number),
-      .interlock_frame    (received_frame[0]),
-      .interlock_rows     ('0),
+      .interlock_frame    (received_frame),
+      .interlock_rows     (received_rows),
       .row_write_valid    (pyr_req_valid),
       .row_write_ready    (pyr_req_ready),
       .row_write          (pyr_req),
@@ -415,13 +425,22 @@ module dof_top
       .clk             (clk),
       .rst_n           (engine_rst_n),
       .cfg             (cfg_back),
+      .cmd             (cmd),
+      .cfg_front       (cfg_front),
+      .start_accept    (frame_accept),
+      .start_reject    (frame_reject),
+      .front_busy      (front_busy),
+      .front_tag       (front_tag),
+      .next_frame      (next_frame),
+      .ref_valid       (ref_valid),
       .front_valid     (pyr_frame_valid),
       .front_ready     (front_ready),
-      .front_frame     ('0),
+      .front_frame     (front_tag),
       .front_base      (pyr_frame_base),
       .front_height    (cfg_front.height),
       .front_rows_valid(front_end),
       .front_rows      (front_rows),
+      .front_outcome   (front_outcome),
       .front_drop      (1'b0),
       .frame_abort     (axi_halted),
       .back_start      (back_start),
@@ -458,6 +477,8 @@ module dof_top
       .result_valid    (result_valid),
       .result          (result),
       .flow_credit     (flow_credit),
+      .flow_row_done   (flow_done_valid),
+      .stats_done      (stats_done),
       .line_cycles     (line_cycles)
   );
 
@@ -509,6 +530,9 @@ module dof_top
       .rst_n          (engine_rst_n),
       .cfg            (cfg_back),
       .frame_abort    (axi_halted),
+      .frame_rows     (back_rows),
+      .frame_end      (back_end),
+      .frame_aborted  (back_aborted),
       .result_valid   (result_valid),
       .result         (result),
       .flow_credit    (flow_credit),
@@ -517,7 +541,11 @@ module dof_top
       .flow_req       (flow_req),
       .flow_beat_valid(flow_beat_valid),
       .flow_beat_ready(flow_beat_ready),
-      .flow_beat      (flow_beat)
+      .flow_beat      (flow_beat),
+      .stats_done     (stats_done),
+      .stats_valid    (stats_valid),
+      .stats_count    (stats_count),
+      .stats_tiles    (stats_tiles)
   );
 
   dof_axi u_axi (
@@ -556,7 +584,7 @@ module dof_top
       .source_rsp      (source_rsp),
       .source_rsp_tag  (source_rsp_tag),
       .abort_frame     (cmd.abort_frame),
-      .resume          (cmd.start),
+      .resume          (1'b1),
       .error_valid     (axi_error_valid),
       .error_count     (axi_error_count),
       .error           (axi_error),
