@@ -13,5 +13,6 @@ rtl/dof_sched_issue.sv
 rtl/dof_sched_coarse.sv
 rtl/dof_sched_rate.sv
 rtl/dof_sched_release.sv
+rtl/dof_sched_frame.sv
 rtl/dof_sched.sv
 dv/sched/tb.sv

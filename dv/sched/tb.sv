@@ -86,6 +86,14 @@ module tb;
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg),
+      .cmd             (4'b1000),
+      .cfg_front       (cfg),
+      .start_accept    (1'b0),
+      .start_reject    (1'b0),
+      .front_busy      (),
+      .front_tag       (),
+      .next_frame      (),
+      .ref_valid       (),
       .front_valid     (front_valid),
       .front_ready     (front_ready),
       .front_frame     (front_frame),
@@ -93,6 +101,7 @@ module tb;
       .front_height    (HEIGHT_W'(height)),
       .front_rows_valid(front_rows_valid),
       .front_rows      (front_rows),
+      .front_outcome   (OUTCOME_COMPLETE),
       .front_drop      (1'b0),
       .frame_abort     (frame_abort),
       .back_start      (back_start),
@@ -129,6 +138,8 @@ module tb;
       .result_valid    (result_valid),
       .result          (result),
       .flow_credit     (flow_credit),
+      .flow_row_done   (flow_credit),
+      .stats_done      (1'b1),
       .line_cycles     (line_cycles)
   );
 

@@ -32,11 +32,16 @@ module tb_post;
   logic           flow_beat_ready;
   dof_beat_t      flow_beat;
 
+  logic stats_done;
+
   dof_post dut (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
       .frame_abort    (frame_abort),
+      .frame_rows     (cfg.height),
+      .frame_end      (1'b0),
+      .frame_aborted  (1'b0),
       .result_valid   (result_valid),
       .result         (result),
       .flow_credit    (flow_credit),
@@ -45,7 +50,11 @@ module tb_post;
       .flow_req       (flow_req),
       .flow_beat_valid(flow_beat_valid),
       .flow_beat_ready(flow_beat_ready),
-      .flow_beat      (flow_beat)
+      .flow_beat      (flow_beat),
+      .stats_done     (stats_done),
+      .stats_valid    (),
+      .stats_count    (),
+      .stats_tiles    ()
   );
 
   // expected words, row by row, built from the output rule
@@ -89,6 +98,10 @@ module tb_post;
     rst_n <= 1'b1;
     repeat (3) @(posedge clk);
     for (int unsigned frame = 0; frame < frames; frame++) begin
+      // the scheduler starts a frame only once the last one's statistics are done
+      if (frame > 0 && !(frame == 2 && abort_row >= 0)) begin
+        while (!stats_done) @(posedge clk);
+      end
       base = AXI_ADDR_W'(64'h10_0000 * (frame + 1) + 64 * ($urandom % 16));
       pitch = PITCH_W'((width * 4 + 63) / 64 * 64 + 64 * (frame % 3));
       cfg.width = WIDTH_W'(width);
