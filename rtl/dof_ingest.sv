@@ -5,6 +5,7 @@ module dof_ingest
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_enable,
 
     input dof_cmd_t cmd,
     input logic     drain,
@@ -100,7 +101,8 @@ module dof_ingest
   assign in_beat.data  = s_axis_tdata;
   assign in_beat.user  = s_axis_tuser;
   assign in_beat.last  = s_axis_tlast;
-  assign s_axis_tready = stream_open && line_in_ready;
+  // the pin closes the port before the synchronized reset reaches stream_open
+  assign s_axis_tready = port_enable && stream_open && line_in_ready;
 
   dof_fifo #(
       .DEPTH    (LINE_DEPTH),
@@ -108,7 +110,7 @@ module dof_ingest
   ) u_line (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s_axis_tvalid && stream_open),
+      .in_valid (s_axis_tvalid && port_enable && stream_open),
       .in_ready (line_in_ready),
       .in_data  (in_beat),
       .out_valid(head_valid),
@@ -404,6 +406,9 @@ module dof_ingest
   // stream port closed in reset
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
   else $error("tready high in reset");
+
+  assert property (@(posedge clk) !port_enable |-> !s_axis_tready)
+  else $error("tready high while the port is closed");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       pixel_valid && !pixel_ready |=> pixel_valid && $stable(

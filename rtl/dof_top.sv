@@ -299,6 +299,7 @@ module dof_top
   dof_ingest u_ingest (
       .clk             (clk),
       .rst_n           (engine_rst_n),
+      .port_enable     (engine_enable),
       .cmd             (cmd),
       .drain           (axi_halted),
       .s_axis_tvalid   (s_axis_tvalid),

@@ -62,6 +62,7 @@ module tb
   ) dut (
       .clk             (clk),
       .rst_n           (rst_n),
+      .port_enable     (rst_n),
       .cmd             (cmd),
       .drain           (drain),
       .s_axis_tvalid   (s_axis_tvalid),
