@@ -367,6 +367,15 @@ module tb;
   `include "tb_tests.svh"
   `include "tb_recovery.svh"
 
+  // The design's own assertions start once both synchronized resets have
+  // asserted. Before that its flops hold the random start state, while the
+  // pins alone keep its ports closed, which the checks above cover.
+  initial begin
+    $assertoff(0, u_dut);
+    repeat (3) @(posedge clk);
+    $asserton(0, u_dut);
+  end
+
   initial begin
     rst_n = 1'b0;
     presetn = 1'b0;
