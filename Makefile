@@ -72,7 +72,7 @@ lint-%: FORCE
 	@$(SLANG_LINT) -f $(SIM_LIST) $($*_DEFINES)
 
 test:
-	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build $(BUILD)/tests \
+	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build-jobs $(JOBS) --build-timeout 3600 --build $(BUILD)/tests \
 	  --sim-command '$(SIM_TEST_COMMAND)' $(if $(TESTS),--only '$(TESTS)') $(wildcard dv/*/tests.list formal/tests.list)
 
 elab:

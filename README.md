@@ -19,36 +19,51 @@ for every pixel. Registers are reached over APB4.
 
 ## Features
 
-The repository holds the shared package (`rtl/dof_pkg.sv`) and the generic
-blocks in `rtl/common`. The blocks below pass their own tests in
-`dv/common_blocks`:
+All ten units are written in their final microarchitecture and pass their own
+testbenches. The top level runs frames end to end on small sizes: a frame
+without a usable reference writes every word as 0, and the frames after it
+write every flow word equal to the bit-exact model, with the pyramid in DRAM
+and the frame statistics equal to the model as well. Several top-level tests
+still fail, and each one is listed with its reason in `dv/known_issues.txt`.
 
-| Block | Function |
+| Feature | State |
 |---|---|
-| `dof_fifo` | Valid/ready FIFO of any depth, in flops, or in two RAM banks once a bank would exceed 4,096 bits, at one transfer per cycle from a depth of two |
-| `dof_skid` | Two-entry skid buffer, registered in both directions, at one transfer per cycle |
-| `dof_arbiter` | Round-robin arbiter and multiplexer with an optional lock for bursts |
-| `dof_ram` | One-port RAM with a read latency of one cycle, in flops up to 4,096 bits and tiled onto ASAP7 fakeram macros above |
-| `dof_reset_sync` | Reset synchronizer whose output asserts and releases on the clock, with a port enable taken straight from the pin |
+| AXI4-Stream input, 8- or 12-bit, short and long lines, extra rows, stray pixels | built, unit and top-level tests |
+| Pyramid of 1 to MAX_LEVELS levels, written to two DRAM buffers with both interlocks | built, unit tests; top level on small frames |
+| Gradients, structure tensor, det, trace and confidence | built, unit tests against the model |
+| Solver with block normalization, reciprocal dividers and per-level clamps | built, unit tests against the model |
+| Band prefetch, bilinear warp and mismatch vector | built, unit tests against the model |
+| Wavefront scheduler, K of 1 to 3, coarse flow upsampling, row release | built, unit tests with an abstract datapath |
+| Flow word packing, row writes, valid count and 8x8 tile means | built, unit tests; statistics checked at the top level |
+| Registers, interrupts, configuration copies, CFG_HOLD, reset domains | built, unit tests |
+| 3x3 median of valid vectors | not built, words pass through |
+| Memory-source mode | not built, the source-read client exists in `dof_axi` |
+| Frame drops, abort and AXI error recovery at the top level | partly built, top-level tests fail |
 
-The banked line store (`dof_line_store`) is also part of the build, with its
-tests in `dv/line_store`. The engine units are not yet part of the build.
+The specification is in `doc/interface.rst` (ports, registers, lifecycle,
+errors and resets) and `doc/algorithm.rst` (the fixed-point algorithm and the
+schedule). `doc/architecture.rst` describes the units as built and
+`doc/design_review.rst` keeps the review findings and their tests.
 
 ## Build and test
 
-The flow needs Verilator, slang, Python 3 with NumPy and SciPy, and the
-synthesis tool and simulator described in `tools/README.rst`. CI runs
-`.ci/run`, which calls the same target as:
+The flow needs Verilator, slang, SymbiYosys with bitwuzla, Python 3 with NumPy
+and SciPy, and the synthesis tool and simulator described in
+`tools/README.rst`. CI runs `.ci/run`, which installs the Python packages and
+calls the same target as:
 
 ```
-make ci        # make lint elab test
+make ci        # make lint elab mutants-ci test
 ```
 
 | Target | Runs |
 |---|---|
 | `make lint` | Verilator and slang on the default build (MAX_WIDTH 1920, MAX_LEVELS 4, V_RANGE 31, WARP_ROWS 4) and on the corners MAX_WIDTH 320 and 3840, MAX_LEVELS 2 and 5, V_RANGE 7, WARP_ROWS 1 and 2 |
-| `make test` | Every test of `dv/*/tests.list`, in parallel, closing with `N passed, N failed` |
-| `make elab` | Synthesis reads the design and refuses latches, combinational loops and undriven or multiply driven nets |
+| `make elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
+| `make mutants-ci` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
+| `make test` | Every test of `dv/*/tests.list` and `formal/tests.list` (unit, top-level, reference-model and property-checker tests), closing with `N passed, N failed` |
+| `make formal` | SymbiYosys proofs of the AXI master and the line store, outside CI (`formal/README.rst`) |
+| `make -f dv/model/model.mk accuracy` | Fixed-point model against the float64 model at 1920x1080, outside CI |
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, outside CI |
 
 `make test TESTS=regex` runs the tests whose names match. `dv/README.rst`
@@ -57,12 +72,33 @@ with its reason, are in `rtl/lint_waivers.vlt`.
 
 ## Measured results
 
-No make target has measured a figure of the engine yet.
+Every figure below names the target that measured it. No target has measured
+the latency and throughput targets at 1920x1080, the full-size synthesis or a
+layout yet.
+
+| Figure | Value | Target |
+|---|---|---|
+| Mean angular error, fixed point against float64, 1920x1080, L=4, W=11, K=1, five sequences | within 0.004 degrees (limit 0.5) | `make -f dv/model/model.mk accuracy` |
+| Confident pixels within 1/8 px of float64, same runs | 98.85 % to 99.98 % (limit 95 %) | `make -f dv/model/model.mk accuracy` |
+| Same at 320x180, every sequence | differences at most 0.06 degrees, at least 99.97 % | `make test` (`model_accuracy_320x180`) |
+| Tensor rate of dof_grad at W=11, a 320-pixel row | 644 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
+| b-side latency of dof_solve | 12 cycles | `make test` (solve tests) |
+| Warp latency, WARP_ROWS 4, 2, 1 | 19, 18, 17 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
+| Cycles per input line at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
+| Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
 
 ## Known issues
 
 Tests that are known to fail are listed, with a reason each, in
-`dv/known_issues.txt`. They still run in every `make test`.
+`dv/known_issues.txt`. They still run in every `make test` and are reported
+there. Beyond the failing tests:
+
+- The 3x3 median and memory-source mode are not built.
+- Frame drops, abort and AXI error recovery do not yet complete at the top level.
+- A 64x16 frame completes its first flow row only after its last input row, 15 to 27 line periods after the row arrived; the 1920x1080 latency target has not been measured.
+- Synthesis of single units meets 575 MHz only by the synthesis tool's own layout estimate; its timing report before buffering shows negative slack on the nets that drive macro address pins and on paths from input ports. No layout has been run.
+- At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
+- Line and branch coverage is not measured yet, and the AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full.
 
 ## Tools
 
