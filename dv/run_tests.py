@@ -74,6 +74,9 @@ def parse_list(path):
                 test.timeout = int(word[8:])
             elif word.startswith("-G") or word.startswith("+define+"):
                 test.compile_options.append(word)
+            elif word.startswith("opt_fast="):
+                # compiler optimization of the model's hot code, for very large builds
+                test.compile_options += ["-MAKEFLAGS", "OPT_FAST=" + word[len("opt_fast="):]]
             elif word.startswith("+"):
                 test.plusargs.append(word)
             else:
