@@ -95,7 +95,8 @@ there. Beyond the failing tests:
 
 - The 3x3 median and memory-source mode are not built.
 - Frame drops, abort and AXI error recovery do not yet complete at the top level.
-- A 64x16 frame completes its first flow row only after its last input row, 15 to 27 line periods after the row arrived; the 1920x1080 latency target has not been measured.
+- A 64x16 frame completes its first flow row only after its last input row; the 1920x1080 latency and throughput targets have not been measured.
+- The band unit's read responses run past the row end at level widths of 96 and 160, which stops every top-level test at those widths.
 - Synthesis of single units meets 575 MHz only by the synthesis tool's own layout estimate; its timing report before buffering shows negative slack on the nets that drive macro address pins and on paths from input ports. No layout has been run.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
 - Line and branch coverage is not measured yet, and the AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full.
