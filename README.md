@@ -99,6 +99,9 @@ there. Beyond the failing tests:
 - The band unit's read responses run past the row end at level widths of 96 and 160, which stops every top-level test at those widths.
 - Synthesis of single units meets 575 MHz only by the synthesis tool's own layout estimate; its timing report before buffering shows negative slack on the nets that drive macro address pins and on paths from input ports. No layout has been run.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
+- dof_sched takes each frame's I ring base modulo the ring depth; because the 16-bit ring counter wraps at a value that is no multiple of 80, 48 or 24, rows on either side of the wrap would share slots after about 60 frames at 1920x1080. The J and I rings of band and pyr carry the slot forward and are not affected.
+- csr copies the back configuration from the front copy when the back end takes a frame; if the next frame has already started, the back end would take that frame's settings. Frame drops, which would prevent it, are not built.
+- dof_grad and dof_solve have no abort input, so a group announced before an abort can leave a tensor loaded in the solver.
 - Line and branch coverage is not measured yet, and the AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full.
 
 ## Tools
