@@ -355,6 +355,11 @@ and two rows of prefetch.
      - one row per level
      - 38 KB
      - 28, 29 and 28 bits
+   * - median rows
+     - dof_post
+     - 2 rows of level 0
+     - 15 KB
+     - 32 bits
    * - flow row buffers
      - dof_post
      - 2 rows of level 0
@@ -367,7 +372,7 @@ and two rows of prefetch.
      -
 
 The default build (MAX_WIDTH 1920, MAX_LEVELS 4, V_RANGE 31, WARP_ROWS 4)
-holds about 920 KB of data in macros, including the two read-data FIFOs of
+holds about 940 KB of data in macros, including the two read-data FIFOs of
 dof_axi. Pixel contexts, the band's fill buffer and the smaller FIFOs are
 flops. The limit that counts is macro capacity and macro count after mapping.
 ``dof_ram`` maps arrays above 4,096 bits onto the
@@ -417,6 +422,12 @@ An I or J bank maps onto 256 x 64 macros, three wide and four deep, at about
      - fakeram7_256x256
      - 4 x 1
      - 4
+   * - median rows
+     - 1
+     - 1,920 x 64
+     - fakeram_256x64
+     - 8 x 1
+     - 8
    * - flow row buffers
      - 1
      - 960 x 128
@@ -442,8 +453,105 @@ An I or J bank maps onto 256 x 64 macros, three wide and four deep, at about
      - 1 x 3
      - 3
 
-That is 442 macros with a capacity of about 1.17 MB, 79 percent of it used.
+That is 450 macros with a capacity of about 1.18 MB, 79 percent of it used.
 The test ram_macros checks the choice for an 860 x 192 array.
+
+Median
+------
+
+dof_post rounds each level-0 result to its output word and, with MEDIAN_EN
+set, replaces it by the lower median of doc/algorithm.rst. Without the median
+a word reaches the row assembly 2 cycles after its result. The median needs
+the row below, so word (x, y) is finished only when result (x + 1, y + 1)
+arrives, and the unit holds the two rows above the incoming one.
+
+The median rows are one single-port RAM with an entry of two words per
+column, rows y - 1 and y. Results arrive at most every other cycle, so each
+result reads its column's entry and writes it back in the next cycle with
+the older word replaced by the incoming one. The entry and the incoming word
+form one column of three words, and three such columns in registers form the
+3x3 window. Rows above row 0 and below the last row are read as invalid words,
+and the window is cleared at the start of each row, so out-of-frame
+neighbours never count. After the last column of a row one empty column is
+shifted in, which finishes the last word of the row above.
+
+Each component is filtered by rank counting. The first stage compares all 36
+pairs of the nine words, an invalid word ranking above every valid one and a
+tie going to the lower position, and counts the valid words. The second stage
+counts the rank of each word and matches it against (n - 1) >> 1. The third
+selects the matching word, which is always valid when the centre is. Every
+stage holds one 14-bit compare or a short count, well inside the 1.74 ns
+period, and synthesized alone at the slow corner the median meets it with
+about 0.5 ns to spare. The last word of a row leaves the network one cycle
+after the word before it and is held for one more, so the row assembly still
+sees words at least two cycles apart. The median takes every result in the
+cycle in which it arrives and never stalls sched.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 16 44
+
+   * - Path
+     - Cycles
+     - Counted
+   * - median off
+     - 2
+     - from result (x, y) to word (x, y) at the row assembly
+   * - median on
+     - 7
+     - from result (x + 1, y + 1) to word (x, y)
+   * - median on, last word of a row
+     - 9
+     - from result (W - 1, y + 1) to word (W - 1, y)
+   * - last row, last word
+     - 2 W + 18
+     - from the frame's last result, when a flow row buffer is free (2 W + 10
+       for a frame of one row)
+
+The post unit testbench checks the first three counts for every word.
+
+The last row has no row below it. When the result that ends the frame has
+passed, a sweep reads the median rows once more, one column every two cycles
+with an empty row below, and emits the last row into a flow row buffer. It
+starts only when the words ahead of it have drained and a flow row buffer is
+free. The next frame cannot overlap the sweep, because sched starts a frame
+only after every flow row of the previous one has completed. A truncated frame
+ends with the row that carries the frame end, so its last received row is
+finished in the same way, and a frame of one row is emitted entirely by the
+sweep. An abort stops the sweep. The words already in the network drain, any
+complete flow row is written as usual, and the partial row and the held rows
+are then dropped.
+
+Sched counts flow row buffers through credits, one per level-0 row. The
+median holds one row that is in no flow row buffer, so dof_post returns the
+credit of row 0 as soon as that row has entered the median rows, and the last
+row, which comes from the sweep, returns none. A frame therefore gets back
+exactly one credit per level-0 row, also when it is aborted, and sched keeps
+two flow row buffers for the rows in flight.
+
+The median rows hold MAX_WIDTH x 64 bits, 15 KB in the default build, in
+eight 256 x 64 macros. The window, the network and the pipeline registers add
+about 1,000 flops.
+
+The median adds one level-0 row of the schedule to the latency of every row
+and about 2 W cycles to the last row of a frame. The latency target still
+holds at 1920 x 1080, L = 4, W = 11 and K = 1, by the following arithmetic,
+which is computed from the schedule and not measured. Level-0 row y is ready
+once input row y + 69 has arrived. LINE_CYCLES (7,810) is below the line
+period of 8,500 cycles, so sched keeps pace with the input and takes the row
+in the line period in which it becomes ready. Its 1,920 slots of 3 cycles and
+120 maintenance cycles take 0.69 line periods, so without the median row y
+reaches dof_axi about 69.7 line periods after input row y ends. With the
+median it waits for row y + 1, which is ready one line period later, and
+reaches dof_axi about 70.7 line periods after input row y ends. The row write
+of 480 beats with a DRAM latency of 2 us adds about 1,630 cycles (0.2 line
+periods), so the last word of row y is acknowledged about 71 line periods
+after input row y ends, 25 line periods inside the target. In the frame tail
+the remaining rows are all ready once the last input row has arrived and are
+solved at about 0.92 line periods each (7,810 / 8,500 cycles), so no tail row
+waits longer than row 1010, which is in the steady state. The last row, 1079,
+is solved about 63 line periods after its input row, and the sweep (3,858
+cycles, 0.45 line periods) and its write bring it to about 64.
 
 Arithmetic
 ----------
@@ -510,6 +618,9 @@ Budgets
    * - latency target
      - last word of row y acknowledged within 96 line periods after input row
        y ends, DRAM latency random up to 2 us
+   * - latency with the median, computed (see `Median`_)
+     - about 71 line periods, one more than without it, and about 64 for the
+       last row of the frame
    * - DRAM traffic at 1080p60
      - pyramid writes 340 MB/s, band reads 340 MB/s, flow writes 500 MB/s
        (750 MB/s while a level-0 row is solved), source reads 250 MB/s in

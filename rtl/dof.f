@@ -35,5 +35,7 @@ rtl/dof_sched_rate.sv
 rtl/dof_sched_frame.sv
 rtl/dof_sched.sv
 rtl/dof_post_stats.sv
+rtl/dof_post_rank.sv
+rtl/dof_post_median.sv
 rtl/dof_post.sv
 rtl/dof_top.sv

@@ -5,29 +5,29 @@ module dof_post
     parameter type row_write_t = dof_row_write_t,
     parameter type beat_t = dof_beat_t
 ) (
-    input  logic       clk,
-    input  logic       rst_n,
-    // only the flow buffer fields are read here
+    input  logic                            clk,
+    input  logic                            rst_n,
+    // only the geometry, median and flow buffer fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_cfg_t   cfg,
+    input  dof_cfg_t                        cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic       frame_abort,
-    input  logic [HEIGHT_W-1:0] frame_rows,
-    input  logic       frame_end,
-    input  logic       frame_aborted,
-    input  logic       result_valid,
-    input  result_t    result,
-    output logic       flow_credit,
-    output logic       flow_req_valid,
-    input  logic       flow_req_ready,
-    output row_write_t flow_req,
-    output logic       flow_beat_valid,
-    input  logic       flow_beat_ready,
-    output beat_t      flow_beat,
-    output logic       stats_done,
-    output logic       stats_valid,
-    output logic [31:0] stats_count,
-    output logic [TILES-1:0][31:0] stats_tiles
+    input  logic                            frame_abort,
+    input  logic       [HEIGHT_W-1:0]       frame_rows,
+    input  logic                            frame_end,
+    input  logic                            frame_aborted,
+    input  logic                            result_valid,
+    input  result_t                         result,
+    output logic                            flow_credit,
+    output logic                            flow_req_valid,
+    input  logic                            flow_req_ready,
+    output row_write_t                      flow_req,
+    output logic                            flow_beat_valid,
+    input  logic                            flow_beat_ready,
+    output beat_t                           flow_beat,
+    output logic                            stats_done,
+    output logic                            stats_valid,
+    output logic       [        31:0]       stats_count,
+    output logic       [   TILES-1:0][31:0] stats_tiles
 );
 
   localparam int unsigned BEAT_WORDS = AXI_DATA_W / 32;
@@ -88,25 +88,88 @@ module dof_post
     end
   end
 
-  // median stage, words pass through unchanged
+  // Words go to the median or around it. The two paths never hold words at
+  // once because the configuration changes only between frames.
+  logic      bypass_valid;
+  dof_word_t bypass_word;
+  logic      bypass_line_end;
+  logic      bypass_frame_end;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_valid     <= 1'b0;
+      bypass_word      <= '0;
+      bypass_line_end  <= 1'b0;
+      bypass_frame_end <= 1'b0;
+    end else begin
+      bypass_valid     <= packed_valid && !cfg.median_en;
+      bypass_word      <= packed_word;
+      bypass_line_end  <= packed_line_end;
+      bypass_frame_end <= packed_frame_end;
+    end
+  end
+
+  // An abort stops the last-row sweep and drops the partial row and the held
+  // rows once the words ahead of them have drained. It is held until then
+  // because frame_abort can be a single cycle.
+  logic aborting;
+  logic abort_held;
+  logic discard;
+  logic median_busy;
+  logic row_free;
+  logic row_push;
+  logic [$clog2(POST_ROW_BUFFERS + 1)-1:0] row_count;
+
+  assign aborting = frame_abort || abort_held;
+  assign discard  = aborting && !result_valid && !packed_valid && !bypass_valid && !median_busy;
+  assign row_free = 32'(row_count) < POST_ROW_BUFFERS && !row_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_held <= 1'b0;
+    end else begin
+      abort_held <= aborting && !discard;
+    end
+  end
+
+  logic      filtered_valid;
+  dof_word_t filtered_word;
+  logic      filtered_line_end;
+  logic      filtered_frame_end;
+  logic      filtered_credit;
+  logic      first_row_done;
+
+  dof_post_median u_median (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .width         (cfg.width),
+      .abort         (aborting),
+      .discard       (discard),
+      .row_free      (row_free),
+      .in_valid      (packed_valid && cfg.median_en),
+      .in_word       (packed_word),
+      .in_line_end   (packed_line_end),
+      .in_frame_end  (packed_frame_end),
+      .out_valid     (filtered_valid),
+      .out_word      (filtered_word),
+      .out_line_end  (filtered_line_end),
+      .out_frame_end (filtered_frame_end),
+      .out_credit    (filtered_credit),
+      .first_row_done(first_row_done),
+      .busy          (median_busy)
+  );
+
   logic      median_valid;
   dof_word_t median_word;
   logic      median_line_end;
   logic      median_frame_end;
+  logic      median_credit;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      median_valid     <= 1'b0;
-      median_word      <= '0;
-      median_line_end  <= 1'b0;
-      median_frame_end <= 1'b0;
-    end else begin
-      median_valid     <= packed_valid;
-      median_word      <= packed_word;
-      median_line_end  <= packed_line_end;
-      median_frame_end <= packed_frame_end;
-    end
-  end
+  assign median_valid     = filtered_valid || bypass_valid;
+  assign median_word      = filtered_valid ? filtered_word : bypass_word;
+  assign median_line_end  = filtered_valid ? filtered_line_end : bypass_line_end;
+  assign median_frame_end = filtered_valid ? filtered_frame_end : bypass_frame_end;
+  assign median_credit    = !filtered_valid || filtered_credit;
 
   // statistics, handed over with the frame end
   dof_post_stats u_stats (
@@ -114,7 +177,7 @@ module dof_post
       .rst_n     (rst_n),
       .width     (cfg.width),
       .height    (frame_rows),
-      .flush     (frame_abort),
+      .flush     (aborting),
       .word_valid(median_valid),
       .word      (median_word),
       .line_end  (median_line_end),
@@ -130,6 +193,7 @@ module dof_post
   typedef struct packed {
     logic [BUFFER_W-1:0]   buffer;
     logic [BEAT_IDX_W-1:0] beats;
+    logic                  credit;
     row_write_t            request;
   } row_t;
 
@@ -142,17 +206,10 @@ module dof_post
   logic  [AXI_ADDR_W-1:0]       row_address;
   logic                         beat_write;
   addr_t                        beat_address;
-  logic                         row_push;
   row_t                         row_in;
   logic                         row_in_ready;
 
   assign row_address = (fill_row == '0) ? cfg.flow_base : fill_address;
-
-  // An aborted frame drops its partial row once the words ahead of it have
-  // drained, and returns no credit for it. Complete rows are still written.
-  logic discard;
-
-  assign discard = frame_abort && !result_valid && !packed_valid && !median_valid;
 
   always_ff @(posedge clk) begin
     if (median_valid) begin
@@ -190,6 +247,7 @@ module dof_post
           fill_address <= row_address + AXI_ADDR_W'(cfg.flow_pitch);
           row_in.buffer <= fill_buffer;
           row_in.beats <= beat_index + 1'b1;
+          row_in.credit <= median_credit;
           row_in.request.addr <= row_address;
           row_in.request.bytes <= ROW_BYTES_W'({cfg.width, 2'b00});
           row_in.request.level <= '0;
@@ -208,7 +266,6 @@ module dof_post
   logic row_valid;
   row_t row_head;
   logic row_pop;
-  logic [$clog2(POST_ROW_BUFFERS + 1)-1:0] row_count;
 
   dof_fifo #(
       .DEPTH    (POST_ROW_BUFFERS),
@@ -245,6 +302,13 @@ module dof_post
   assign last_beat_sent = flow_beat_valid && flow_beat_ready && flow_beat.last;
   assign row_pop = last_beat_sent;
 
+  // A median frame returns the credit of its first row when that row enters
+  // the median rows, and none for its last row, which comes from the sweep.
+  logic row_credit;
+  logic credit_owed;
+
+  assign row_credit = last_beat_sent && row_head.credit;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       requested     <= 1'b0;
@@ -252,10 +316,12 @@ module dof_post
       read_returned <= 1'b0;
       returned_last <= 1'b0;
       flow_credit   <= 1'b0;
+      credit_owed   <= 1'b0;
     end else begin
       read_returned <= read_issue;
       returned_last <= read_issue && read_last;
-      flow_credit   <= last_beat_sent;
+      flow_credit   <= row_credit || first_row_done || credit_owed;
+      credit_owed   <= 2'(row_credit) + 2'(first_row_done) + 2'(credit_owed) > 2'd1;
       if (flow_req_valid && flow_req_ready) begin
         requested <= 1'b1;
       end
@@ -332,7 +398,16 @@ module dof_post
       median_valid |-> BEAT_IDX_W'(beat_index) < BEAT_IDX_W'(ROW_BEATS));
 
   a_credit_for_row :
-  assert property (@(posedge clk) disable iff (!rst_n) flow_credit |-> $past(row_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) flow_credit |-> $past(
+      row_credit || first_row_done || credit_owed
+  ));
+
+  a_credit_owed_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(credit_owed && row_credit && first_row_done));
+
+  a_abort_drains :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_abort |-> ##[0:16] discard);
 `endif
 
 endmodule

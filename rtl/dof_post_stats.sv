@@ -29,7 +29,7 @@ module dof_post_stats
   // means are within the output range, so the quotient has few bits
   localparam int unsigned QUOTIENT_W = OUT_X_W + 1;
   localparam int unsigned NUM_W = SUM_W + 2;
-  localparam int unsigned STEP_W = $clog2(QUOTIENT_W + 1);
+  localparam int unsigned STEP_W = $clog2(QUOTIENT_W + 2);
 
   typedef struct packed {
     logic signed [SUM_W-1:0] x;
@@ -122,12 +122,19 @@ module dof_post_stats
   end
 
   // Tile means by restoring division, x and y side by side. The sign is
-  // taken off first so that the quotient rounds toward minus infinity.
+  // taken off first so that the quotient rounds toward minus infinity. Each
+  // tile takes one cycle for the numerator, one for its magnitude and one per
+  // quotient bit, so that no cycle holds more than one wide add.
+  localparam int unsigned PARTIAL_W = TILE_COUNT_W + 2;
+  localparam int unsigned SIGN_STEP = QUOTIENT_W + 1;
+
   logic [    TILE_W-1:0]                 tile;
   logic [    STEP_W-1:0]                 step;
   logic                                  tile_load;
+  logic [           1:0][     NUM_W-1:0] numerator;
   logic [           1:0]                 negative;
-  logic [           1:0][     NUM_W-1:0] remainder;
+  logic [           1:0][ PARTIAL_W-1:0] partial;
+  logic [           1:0][QUOTIENT_W-1:0] dividend_low;
   logic [           1:0][QUOTIENT_W-1:0] quotient;
   logic [TILE_COUNT_W:0]                 divisor;
   logic                                  empty;
@@ -153,7 +160,7 @@ module dof_post_stats
         DIVIDE: begin
           if (tile_load) begin
             tile_load <= 1'b0;
-            step      <= STEP_W'(QUOTIENT_W);
+            step      <= STEP_W'(SIGN_STEP);
           end else if (step != '0) begin
             step <= step - 1'b1;
           end else if (tile == TILE_W'(TILES - 1)) begin
@@ -177,30 +184,39 @@ module dof_post_stats
 
   assign done = state == HOLD;
 
+  // numerator 2 s + n over the divisor 2 n
   always_ff @(posedge clk) begin
     if (state == DIVIDE && tile_load) begin
-      logic signed [NUM_W-1:0] numerator;
       divisor <= {tile_sums[tile].count, 1'b0};
-      empty   <= tile_sums[tile].count == '0;
-      numerator = {{2{tile_sums[tile].x[SUM_W-1]}}, tile_sums[tile].x} <<< 1;
-      numerator = numerator + NUM_W'(tile_sums[tile].count);
-      negative[0]  <= numerator[NUM_W-1];
-      remainder[0] <= numerator[NUM_W-1] ? NUM_W'(-numerator) : NUM_W'(numerator);
-      numerator = {{2{tile_sums[tile].y[SUM_W-1]}}, tile_sums[tile].y} <<< 1;
-      numerator = numerator + NUM_W'(tile_sums[tile].count);
-      negative[1] <= numerator[NUM_W-1];
-      remainder[1] <= numerator[NUM_W-1] ? NUM_W'(-numerator) : NUM_W'(numerator);
-      quotient <= '0;
-    end else if (state == DIVIDE && step != '0) begin
+      empty <= tile_sums[tile].count == '0;
+      numerator[0] <= ({{2{tile_sums[tile].x[SUM_W-1]}}, tile_sums[tile].x} <<< 1) +
+          NUM_W'(tile_sums[tile].count);
+      numerator[1] <= ({{2{tile_sums[tile].y[SUM_W-1]}}, tile_sums[tile].y} <<< 1) +
+          NUM_W'(tile_sums[tile].count);
+    end
+  end
+
+  // The partial remainder stays below twice the divisor, because the
+  // magnitude over the divisor fits the quotient.
+  always_ff @(posedge clk) begin
+    if (state == DIVIDE && !tile_load && step == STEP_W'(SIGN_STEP)) begin
       for (int side = 0; side < 2; side++) begin
-        logic [NUM_W+QUOTIENT_W:0] shifted;
-        shifted = (NUM_W + QUOTIENT_W + 1)'(divisor) << (step - 1'b1);
-        // a negative numerator rounds away from zero, so the divisor less
-        // one is added before the division
-        if ((NUM_W + QUOTIENT_W + 1)'(remainder[side]) >= shifted) begin
-          remainder[side] <= NUM_W'((NUM_W + QUOTIENT_W + 1)'(remainder[side]) - shifted);
-          quotient[side]  <= quotient[side] | (QUOTIENT_W'(1) << (step - 1'b1));
-        end
+        logic [NUM_W-1:0] magnitude;
+        magnitude = numerator[side][NUM_W-1] ? -numerator[side] : numerator[side];
+        negative[side] <= numerator[side][NUM_W-1];
+        partial[side] <= PARTIAL_W'(magnitude >> QUOTIENT_W);
+        dividend_low[side] <= magnitude[QUOTIENT_W-1:0];
+      end
+      quotient <= '0;
+    end else if (state == DIVIDE && !tile_load && step != '0) begin
+      for (int side = 0; side < 2; side++) begin
+        logic [PARTIAL_W-1:0] trial;
+        logic [  PARTIAL_W:0] difference;
+        trial = {partial[side][PARTIAL_W-2:0], dividend_low[side][QUOTIENT_W-1]};
+        difference = {1'b0, trial} - (PARTIAL_W + 1)'(divisor);
+        partial[side] <= difference[PARTIAL_W] ? trial : difference[PARTIAL_W-1:0];
+        dividend_low[side] <= dividend_low[side] << 1;
+        quotient[side] <= {quotient[side][QUOTIENT_W-2:0], !difference[PARTIAL_W]};
       end
     end
   end
@@ -213,7 +229,7 @@ module dof_post_stats
       logic [1:0][MEAN_W-1:0] mean;
       for (int side = 0; side < 2; side++) begin
         logic [QUOTIENT_W-1:0] magnitude;
-        magnitude = quotient[side] + QUOTIENT_W'(negative[side] && remainder[side] != '0);
+        magnitude = quotient[side] + QUOTIENT_W'(negative[side] && partial[side] != '0);
         mean[side] = empty ? '0 : negative[side] ? MEAN_W'(-MEAN_W'(magnitude))
             : MEAN_W'(magnitude);
       end
@@ -224,6 +240,12 @@ module dof_post_stats
 `ifndef SYNTHESIS
   a_column_in_grid :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> 32'(column) < TILE_GRID);
+
+  a_partial_below_divisor :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == DIVIDE && !tile_load && step != '0 && step != STEP_W'(SIGN_STEP) && !empty
+      |-> PARTIAL_W'(partial[0]) < PARTIAL_W'(divisor)
+      && PARTIAL_W'(partial[1]) < PARTIAL_W'(divisor));
 
   a_words_between_frames :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> state != DIVIDE);

@@ -8,5 +8,7 @@ rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/dof_post_stats.sv
+rtl/dof_post_rank.sv
+rtl/dof_post_median.sv
 rtl/dof_post.sv
 dv/sched/tb_post.sv
