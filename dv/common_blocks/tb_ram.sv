@@ -4,11 +4,19 @@ module tb_ram #(
     parameter int EXPECT_MACRO = -1,
     parameter int unsigned EXPECT_ROWS = 0,
     parameter int unsigned EXPECT_COLUMNS = 0,
+    parameter bit ADDRESS_STAGE = 1'b0,
     parameter int unsigned OPERATIONS = 40000
 );
 
   localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1;
   localparam int unsigned WATCHDOG_CYCLES = 2 * OPERATIONS + 1000;
+  localparam int unsigned LATENCY = ADDRESS_STAGE ? 2 : 1;
+
+  typedef struct {
+    bit check;
+    int unsigned address;
+    logic [WIDTH-1:0] expected;
+  } pending_t;
 
   logic clk;
   logic rst_n;
@@ -23,6 +31,7 @@ module tb_ram #(
   int unsigned errors;
   int unsigned cycle;
   int unsigned reads_checked;
+  pending_t pending[$];
 
   initial begin
     clk = 1'b0;
@@ -30,8 +39,9 @@ module tb_ram #(
   end
 
   dof_ram #(
-      .WORDS(WORDS),
-      .WIDTH(WIDTH)
+      .WORDS        (WORDS),
+      .WIDTH        (WIDTH),
+      .ADDRESS_STAGE(ADDRESS_STAGE)
   ) dut (
       .clk   (clk),
       .rst_n (rst_n),
@@ -70,7 +80,25 @@ module tb_ram #(
     return word;
   endfunction
 
-  // one access, checked in the next cycle when it is a read
+  // each cycle queues one check, and the oldest is taken once rdata is due
+  task automatic next_cycle(input bit check, input int unsigned address,
+                            input logic [WIDTH-1:0] expected);
+    pending_t entry;
+    pending.push_back('{check: check, address: address, expected: expected});
+    @(posedge clk);
+    #1;
+    if (pending.size() == LATENCY) begin
+      entry = pending.pop_front();
+      if (entry.check) begin
+        reads_checked++;
+        if (rdata !== entry.expected) begin
+          errors++;
+          $error("read of word %0d gave %h, expected %h", entry.address, rdata, entry.expected);
+        end
+      end
+    end
+  endtask
+
   task automatic access (input bit is_write, input int unsigned address);
     logic [WIDTH-1:0] expected;
     bit check;
@@ -84,19 +112,11 @@ module tb_ram #(
       reference[address] = wdata;
       written[address]   = 1'b1;
     end
-    @(posedge clk);
-    #1;
+    next_cycle(check, address, expected);
     enable = 1'b0;
     write  = $urandom_range(1);
     addr   = ADDR_W'($urandom_range(WORDS - 1));
     wdata  = random_word();
-    if (check) begin
-      reads_checked++;
-      if (rdata !== expected) begin
-        errors++;
-        $error("read of word %0d gave %h, expected %h", address, rdata, expected);
-      end
-    end
   endtask
 
   initial begin
@@ -136,12 +156,10 @@ module tb_ram #(
           access (1'b1, address);
           access (1'b0, address);
         end
-        default: begin
-          @(posedge clk);
-          #1;
-        end
+        default: next_cycle(1'b0, 0, '0);
       endcase
     end
+    repeat (LATENCY) next_cycle(1'b0, 0, '0);
 
     $display("%0d reads checked, %0d errors", reads_checked, errors);
     if (errors == 0 && reads_checked > OPERATIONS / 4) begin

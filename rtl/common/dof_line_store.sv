@@ -36,6 +36,7 @@ module dof_line_store
   localparam int unsigned PORT_W = (PORTS > 1) ? $clog2(PORTS) : 1;
 
   // level regions inside every bank
+  /* verilator coverage_off */  // constant functions, evaluated at elaboration
   function automatic int unsigned level_stride(int unsigned level);
     return (level_words(level) + PARITIES - 1) / PARITIES;
   endfunction
@@ -71,12 +72,18 @@ module dof_line_store
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam depth_table_t LEVEL_DEPTH = depth_table();
   localparam words_table_t LEVEL_WORDS = words_table();
 
-  if (STORE_READ_LATENCY != 2) begin : g_latency_check
-    $error("dof_line_store is built for a read latency of two cycles");
+  // A read latency of three registers every bank request, with one address
+  // copy per macro row, ahead of the macros.
+  localparam bit ADDRESS_STAGE = STORE_READ_LATENCY == 3;
+  localparam int unsigned BANK_LATENCY = STORE_READ_LATENCY - 1;
+
+  if (STORE_READ_LATENCY != 2 && STORE_READ_LATENCY != 3) begin : g_latency_check
+    $error("dof_line_store is built for a read latency of two or three cycles");
   end
 
   // start of every ring slot, as a constant table per level
@@ -85,6 +92,7 @@ module dof_line_store
 
   typedef address_t [LEVEL_CODES-1:0][GROUPS-1:0] slot_table_t;
 
+  /* verilator coverage_off */  // constant functions, evaluated at elaboration
   function automatic slot_table_t slot_table();
     slot_table_t table_value;
     table_value = '0;
@@ -95,6 +103,7 @@ module dof_line_store
     end
     return table_value;
   endfunction
+  /* verilator coverage_on */
 
   localparam slot_table_t SLOT_START = slot_table();
 
@@ -245,8 +254,9 @@ module dof_line_store
     assign address = window_bank_use[bank] ? window_address[bank] : owner_address;
 
     dof_ram #(
-        .WORDS(BANK_WORDS),
-        .WIDTH(WORD_W)
+        .WORDS        (BANK_WORDS),
+        .WIDTH        (WORD_W),
+        .ADDRESS_STAGE(ADDRESS_STAGE)
     ) u_ram (
         .clk   (clk),
         .rst_n (rst_n),
@@ -259,56 +269,88 @@ module dof_line_store
   end
 
   // selections held across the bank read
-  logic window_valid_q;
-  logic [WIN_READ_ROWS-1:0][ROW_BANK_W-1:0] row_bank_q;
-  logic low_parity_q;
-  logic [READ_LANES-1:0] lane_high_q;
-  logic [READ_LANES-1:0][PIX_IDX_W-1:0] lane_pixel_q;
-  logic [PORTS-1:0] port_read_q;
-  logic [PORTS-1:0][BANK_W-1:0] port_bank_q;
+  logic [BANK_LATENCY-1:0] window_valid_q;
+  logic [BANK_LATENCY-1:0][WIN_READ_ROWS-1:0][ROW_BANK_W-1:0] row_bank_q;
+  logic [BANK_LATENCY-1:0] low_parity_q;
+  logic [BANK_LATENCY-1:0][READ_LANES-1:0] lane_high_q;
+  logic [BANK_LATENCY-1:0][READ_LANES-1:0][PIX_IDX_W-1:0] lane_pixel_q;
+  logic [BANK_LATENCY-1:0][PORTS-1:0] port_read_q;
+  logic [BANK_LATENCY-1:0][PORTS-1:0][BANK_W-1:0] port_bank_q;
+  logic [PORTS-1:0] port_read;
+  logic [WIN_READ_ROWS-1:0][ROW_BANK_W-1:0] row_bank;
+  logic [READ_LANES-1:0] lane_high;
+  logic [READ_LANES-1:0][PIX_IDX_W-1:0] lane_pixel;
+
+  always_comb begin
+    for (int port = 0; port < PORTS; port++) begin
+      port_read[port] = port_accept[port] && !word_req[port].write;
+    end
+    for (int row = 0; row < WIN_READ_ROWS; row++) begin
+      row_bank[row] = window_req.slot[row][ROW_BANK_W-1:0];
+    end
+    for (int lane = 0; lane < READ_LANES; lane++) begin
+      lane_high[lane]  = WORD_IDX_W'(column[lane] >> PIX_IDX_W) != word_low;
+      lane_pixel[lane] = column[lane][PIX_IDX_W-1:0];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      window_valid_q <= 1'b0;
+      window_valid_q <= '0;
       window_rsp_valid <= 1'b0;
       port_read_q <= '0;
       word_rsp_valid <= '0;
     end else begin
-      window_valid_q   <= window_valid;
-      window_rsp_valid <= window_valid_q;
-      for (int port = 0; port < PORTS; port++) begin
-        port_read_q[port] <= port_accept[port] && !word_req[port].write;
+      window_valid_q[0] <= window_valid;
+      port_read_q[0] <= port_read;
+      /* verilator coverage_off */  // stage copies, used only at a read latency of three
+      for (int stage = 1; stage < BANK_LATENCY; stage++) begin
+        window_valid_q[stage] <= window_valid_q[stage-1];
+        port_read_q[stage] <= port_read_q[stage-1];
       end
-      word_rsp_valid <= port_read_q;
+      /* verilator coverage_on */
+      window_rsp_valid <= window_valid_q[BANK_LATENCY-1];
+      word_rsp_valid   <= port_read_q[BANK_LATENCY-1];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int row = 0; row < WIN_READ_ROWS; row++) begin
-      row_bank_q[row] <= window_req.slot[row][ROW_BANK_W-1:0];
+    row_bank_q[0]   <= row_bank;
+    low_parity_q[0] <= word_low[0];
+    lane_high_q[0]  <= lane_high;
+    lane_pixel_q[0] <= lane_pixel;
+    port_bank_q[0]  <= port_bank;
+    /* verilator coverage_off */  // stage copies, used only at a read latency of three
+    for (int stage = 1; stage < BANK_LATENCY; stage++) begin
+      row_bank_q[stage]   <= row_bank_q[stage-1];
+      low_parity_q[stage] <= low_parity_q[stage-1];
+      lane_high_q[stage]  <= lane_high_q[stage-1];
+      lane_pixel_q[stage] <= lane_pixel_q[stage-1];
+      port_bank_q[stage]  <= port_bank_q[stage-1];
     end
-    low_parity_q <= word_low[0];
-    for (int lane = 0; lane < READ_LANES; lane++) begin
-      lane_high_q[lane]  <= WORD_IDX_W'(column[lane] >> PIX_IDX_W) != word_low;
-      lane_pixel_q[lane] <= column[lane][PIX_IDX_W-1:0];
-    end
-    port_bank_q <= port_bank;
+    /* verilator coverage_on */
   end
 
   // lane select
   always_ff @(posedge clk) begin
     for (int row = 0; row < WIN_READ_ROWS; row++) begin
+      logic [ROW_BANK_W-1:0] bank_row;
+      logic low_parity;
       logic [WORD_W-1:0] low_word;
       logic [WORD_W-1:0] high_word;
-      low_word  = bank_rdata[{row_bank_q[row], low_parity_q}];
-      high_word = bank_rdata[{row_bank_q[row], !low_parity_q}];
+      bank_row   = row_bank_q[BANK_LATENCY-1][row];
+      low_parity = low_parity_q[BANK_LATENCY-1];
+      low_word   = bank_rdata[{bank_row, low_parity}];
+      high_word  = bank_rdata[{bank_row, !low_parity}];
       for (int lane = 0; lane < READ_LANES; lane++) begin
-        window_rsp[row][lane] <= lane_high_q[lane] ?
-            high_word[lane_pixel_q[lane]*PIX_W+:PIX_W] : low_word[lane_pixel_q[lane]*PIX_W+:PIX_W];
+        logic [PIX_IDX_W-1:0] pixel;
+        pixel = lane_pixel_q[BANK_LATENCY-1][lane];
+        window_rsp[row][lane] <= lane_high_q[BANK_LATENCY-1][lane] ?
+            high_word[pixel*PIX_W+:PIX_W] : low_word[pixel*PIX_W+:PIX_W];
       end
     end
     for (int port = 0; port < PORTS; port++) begin
-      word_rdata[port] <= bank_rdata[port_bank_q[port]];
+      word_rdata[port] <= bank_rdata[port_bank_q[BANK_LATENCY-1][port]];
     end
   end
 

@@ -1,7 +1,8 @@
 module dof_ram #(
-    parameter  int unsigned WORDS  = 256,
-    parameter  int unsigned WIDTH  = 64,
-    localparam int unsigned ADDR_W = (WORDS > 1) ? $clog2(WORDS) : 1
+    parameter  int unsigned WORDS         = 256,
+    parameter  int unsigned WIDTH         = 64,
+    parameter  bit          ADDRESS_STAGE = 1'b0,
+    localparam int unsigned ADDR_W        = (WORDS > 1) ? $clog2(WORDS) : 1
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -15,7 +16,9 @@ module dof_ram #(
   // arrays up to this size stay in flops, and a larger one is tiled onto the
   // macro with the least capacity plus a fixed charge per macro, which stands
   // for its halo and pins. A write also drives rdata, so rdata must be taken
-  // only in the cycle after a read.
+  // only in the cycle after a read. ADDRESS_STAGE registers the request, with
+  // one copy of the address per macro row, and rdata then follows a read by
+  // two cycles.
   localparam int unsigned FLOP_MAX_BITS = 4096;
   localparam int unsigned MACRO_CHARGE_BITS = 4096;
   localparam int unsigned MACROS = 7;
@@ -29,6 +32,7 @@ module dof_ram #(
   localparam int unsigned MACRO_256X256 = 5;
   localparam int unsigned MACRO_2048X39 = 6;
 
+  /* verilator coverage_off */  // constant functions, evaluated at elaboration
   function automatic int unsigned macro_words(int unsigned macro);
     case (macro)
       MACRO_512X8: return 512;
@@ -73,20 +77,44 @@ module dof_ram #(
     end
     return best;
   endfunction
+  /* verilator coverage_on */
 
   if (WORDS * WIDTH <= FLOP_MAX_BITS) begin : g_flops
 
     logic [WIDTH-1:0] memory[WORDS];
+    logic flop_enable;
+    logic flop_write;
+    logic [ADDR_W-1:0] flop_addr;
+    logic [WIDTH-1:0] flop_wdata;
+
+    // The request stage has no reset, so that a write accepted just before
+    // rst_n falls still completes. Requests stay low in reset, which clears
+    // the stage in its first cycle.
+    if (ADDRESS_STAGE) begin : g_stage
+      always_ff @(posedge clk) begin
+        flop_enable <= enable;
+        if (enable) begin
+          flop_write <= write;
+          flop_addr  <= addr;
+          flop_wdata <= wdata;
+        end
+      end
+    end else begin : g_no_stage
+      assign flop_enable = enable;
+      assign flop_write  = write;
+      assign flop_addr   = addr;
+      assign flop_wdata  = wdata;
+    end
 
     always_ff @(posedge clk) begin
-      if (enable && write) begin
-        memory[addr] <= wdata;
+      if (flop_enable && flop_write) begin
+        memory[flop_addr] <= flop_wdata;
       end
     end
 
     always_ff @(posedge clk) begin
-      if (enable) begin
-        rdata <= write ? wdata : memory[addr];
+      if (flop_enable) begin
+        rdata <= flop_write ? flop_wdata : memory[flop_addr];
       end
     end
 
@@ -107,6 +135,12 @@ module dof_ram #(
     logic [ROW_W-1:0] read_row;
     logic [TILED_WIDTH-1:0] tiled_wdata;
     logic [ROW_SLOTS-1:0][TILED_WIDTH-1:0] tiled_rdata;
+    logic [ROWS-1:0] row_enable;
+    logic [ROWS-1:0] row_write;
+    logic [ROWS-1:0][MACRO_ADDR_W-1:0] row_addr;
+    logic [TILED_WIDTH-1:0] row_wdata;
+    logic access;
+    logic [ROW_W-1:0] access_row;
 
     // address split
     if (ROWS > 1) begin : g_rows
@@ -119,11 +153,49 @@ module dof_ram #(
 
     assign tiled_wdata = TILED_WIDTH'(wdata);
 
+    // request stage, one address register per macro row and no reset, as in
+    // g_flops
+    if (ADDRESS_STAGE) begin : g_stage
+      always_ff @(posedge clk) begin
+        for (int row = 0; row < ROWS; row++) begin
+          row_enable[row] <= enable && (row_select == ROW_W'(row));
+        end
+        if (enable) begin
+          access_row <= row_select;
+        end
+      end
+
+      // Each copy loads only for its own row, so synthesis cannot merge the
+      // copies back into one net that drives every macro.
+      always_ff @(posedge clk) begin
+        for (int row = 0; row < ROWS; row++) begin
+          if (enable && (row_select == ROW_W'(row))) begin
+            row_write[row] <= write;
+            row_addr[row]  <= macro_addr;
+          end
+        end
+        if (enable && write) begin
+          row_wdata <= tiled_wdata;
+        end
+      end
+
+      assign access = |row_enable;
+    end else begin : g_no_stage
+      for (genvar row = 0; row < ROWS; row++) begin : g_row_request
+        assign row_enable[row] = enable && (row_select == ROW_W'(row));
+        assign row_write[row]  = write;
+        assign row_addr[row]   = macro_addr;
+      end
+      assign row_wdata  = tiled_wdata;
+      assign access     = enable;
+      assign access_row = row_select;
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         read_row <= '0;
-      end else if (enable) begin
-        read_row <= row_select;
+      end else if (access) begin
+        read_row <= access_row;
       end
     end
 
@@ -135,24 +207,20 @@ module dof_ram #(
 
     // macro array
     for (genvar row = 0; row < ROWS; row++) begin : g_row
-      logic row_enable;
-
-      assign row_enable = enable && (row_select == ROW_W'(row));
-
       for (genvar column = 0; column < COLUMNS; column++) begin : g_column
         logic [MACRO_WIDTH-1:0] column_wdata;
         logic [MACRO_WIDTH-1:0] column_rdata;
 
-        assign column_wdata = tiled_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
+        assign column_wdata = row_wdata[column*MACRO_WIDTH+:MACRO_WIDTH];
         assign tiled_rdata[row][column*MACRO_WIDTH+:MACRO_WIDTH] = column_rdata;
 
         case (MACRO)
           MACRO_512X8: begin : g_512x8
             fakeram_512x8 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (write),
-                .addr_in(macro_addr),
+                .ce_in  (row_enable[row]),
+                .we_in  (row_write[row]),
+                .addr_in(row_addr[row]),
                 .wd_in  (column_wdata),
                 .rd_out (column_rdata)
             );
@@ -160,9 +228,9 @@ module dof_ram #(
           MACRO_256X32: begin : g_256x32
             fakeram7_256x32 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (write),
-                .addr_in(macro_addr),
+                .ce_in  (row_enable[row]),
+                .we_in  (row_write[row]),
+                .addr_in(row_addr[row]),
                 .wd_in  (column_wdata),
                 .rd_out (column_rdata)
             );
@@ -170,9 +238,9 @@ module dof_ram #(
           MACRO_128X64: begin : g_128x64
             fakeram7_128x64 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (write),
-                .addr_in(macro_addr),
+                .ce_in  (row_enable[row]),
+                .we_in  (row_write[row]),
+                .addr_in(row_addr[row]),
                 .wd_in  (column_wdata),
                 .rd_out (column_rdata)
             );
@@ -180,9 +248,9 @@ module dof_ram #(
           MACRO_256X64: begin : g_256x64
             fakeram_256x64 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (write),
-                .addr_in(macro_addr),
+                .ce_in  (row_enable[row]),
+                .we_in  (row_write[row]),
+                .addr_in(row_addr[row]),
                 .wd_in  (column_wdata),
                 .rd_out (column_rdata)
             );
@@ -190,9 +258,9 @@ module dof_ram #(
           MACRO_256X128: begin : g_256x128
             fakeram_256x128 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (write),
-                .addr_in(macro_addr),
+                .ce_in  (row_enable[row]),
+                .we_in  (row_write[row]),
+                .addr_in(row_addr[row]),
                 .wd_in  (column_wdata),
                 .rd_out (column_rdata)
             );
@@ -200,9 +268,9 @@ module dof_ram #(
           MACRO_256X256: begin : g_256x256
             fakeram7_256x256 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (write),
-                .addr_in(macro_addr),
+                .ce_in  (row_enable[row]),
+                .we_in  (row_write[row]),
+                .addr_in(row_addr[row]),
                 .wd_in  (column_wdata),
                 .rd_out (column_rdata)
             );
@@ -211,9 +279,9 @@ module dof_ram #(
           begin : g_2048x39
             fakeram7_2048x39 u_macro (
                 .clk    (clk),
-                .ce_in  (row_enable),
-                .we_in  (write),
-                .addr_in(macro_addr),
+                .ce_in  (row_enable[row]),
+                .we_in  (row_write[row]),
+                .addr_in(row_addr[row]),
                 .wd_in  (column_wdata),
                 .rd_out (column_rdata)
             );
