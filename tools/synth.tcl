@@ -29,6 +29,7 @@ foreach macro $macros {
   read_liberty $lib_dir/$macro.lib
 }
 
+set_thread_count 2
 read_rtl -top $top {*}[list_files $file_list]
 read_sdc $sdc
 synthesize -effort medium
@@ -36,7 +37,11 @@ synthesize -effort medium
 file mkdir $out_dir
 write_verilog $out_dir/$top.v
 report_checks -path_count 5 > $out_dir/timing.rpt
+report_checks -format end -path_count 5000 > $out_dir/endpoints.rpt
+report_checks -from [all_inputs] -path_count 5 > $out_dir/inputs.rpt
 report_wns > $out_dir/wns.rpt
+report_tns > $out_dir/tns.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
 report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_memories > $out_dir/memories.rpt

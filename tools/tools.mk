@@ -11,5 +11,16 @@ ELAB_ONE = gatesyn lint --top $$top --rules chip --no-latches \
   $(foreach name,$(MACRO_NAMES),--blackbox $(name)) \
   -f $(DESIGN_LIST)
 
+# warnings of the elaboration log, and those that fail the check: an index on
+# signals that can pass the end of its array (SV-276), a constant index or a
+# part-select start outside its range (SV-250) and a write index wider than
+# its memory (SV-254)
+ELAB_WARNING := ^Warning:
+ELAB_REFUSED := ^Warning: \[SV-(250|254|276)\]
+
 # full default build at the slow corner
 SYNTH_COMMAND = gatesyn tools/synth.tcl $(TOP) $(DESIGN_LIST) $(BUILD)/synth syn/dof.sdc $(PLATFORM_DIR) $(MACRO_NAMES)
+
+# figures of the synthesis reports, one name and value a line; fails on a
+# missing report or section
+SYNTH_SUMMARY = $(PYTHON) tools/synth_summary.py $(BUILD)/synth $(MACRO_NAMES)
