@@ -45,7 +45,7 @@ include tools/tools.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
 
-.PHONY: ci lint test elab synth check-tools clean FORCE
+.PHONY: ci lint test elab synth coverage check-tools clean FORCE
 
 # test runs last, so its summary closes the log
 ci: check-tools
@@ -79,10 +79,13 @@ elab:
 	@mkdir -p $(BUILD)/elab; \
 	status=0; \
 	for top in $(ELAB_TOPS); do \
-	  if $(ELAB_ONE) > $(BUILD)/elab/$$top.log 2>&1; then \
-	    echo "elab $$top: clean"; grep -h "Warning" $(BUILD)/elab/$$top.log | sed "s/^/  /" || true; \
-	  else \
+	  if ! $(ELAB_ONE) > $(BUILD)/elab/$$top.log 2>&1; then \
 	    echo "elab $$top: FAILED"; sed 's/^/  /' $(BUILD)/elab/$$top.log; status=1; \
+	  elif grep -Eq '$(ELAB_REFUSED)' $(BUILD)/elab/$$top.log; then \
+	    echo "elab $$top: FAILED, an index can pass an array end"; \
+	    grep -E '$(ELAB_REFUSED)' $(BUILD)/elab/$$top.log | sed 's/^/  /'; status=1; \
+	  else \
+	    echo "elab $$top: clean"; grep -E '$(ELAB_WARNING)' $(BUILD)/elab/$$top.log | sed 's/^/  /' || true; \
 	  fi; \
 	done; \
 	exit $$status
@@ -90,6 +93,12 @@ elab:
 synth:
 	@mkdir -p $(BUILD)/synth
 	$(SYNTH_COMMAND)
+	@$(SYNTH_SUMMARY) | tee $(BUILD)/synth/summary.txt
+
+# outside CI for its run time: the passing top-level tests, built for line and
+# branch coverage and merged
+coverage:
+	@$(PYTHON) dv/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
 
 clean:
 	rm -rf $(BUILD)

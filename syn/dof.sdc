@@ -11,6 +11,5 @@ set_input_delay -clock clk -min 0 $data_inputs
 set_output_delay -clock clk -max $port_delay [all_outputs]
 set_output_delay -clock clk -min 0 [all_outputs]
 
-# buffer the nets that drive many macro address pins during synthesis, so
-# its own timing report is not left to layout repair
+# fan-out limit for buffering in synthesis and repair
 set_max_fanout 16 [current_design]
