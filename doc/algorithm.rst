@@ -324,7 +324,7 @@ Statistics
 Each frame reports the number of level-0 words with nonzero confidence, and for each
 tile of an 8x8 grid the mean x and mean y of its valid words, taken after the median.
 Column ``x`` belongs to tile column ``(8 * x) div W_0`` and row ``y`` to tile row
-``(8 * y) div H_0``. With ``n`` valid words of sum ``s`` in a tile::
+``(8 * y) div H_0``, where ``H_0`` is the configured height even for a truncated frame. With ``n`` valid words of sum ``s`` in a tile::
 
     mean = floor((2 * s + n) / (2 * n))        (n > 0)
     mean = 0                                   (n = 0)

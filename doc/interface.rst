@@ -618,9 +618,10 @@ Frame numbers are 16 bits, start at 0 for the first accepted frame after
 The statistics (VALID_COUNT, STATS_FRAME and all TILE_MEAN registers) are
 replaced together in one cycle at the end of every frame whose outcome is
 complete, truncated or no reference. Tile (i, j) holds the level-0 columns x
-with (8 x) div WIDTH = i and the rows y with (8 y) div HEIGHT = j, using the
-frame's received height for a truncated frame, and its means are defined in
-doc/algorithm.rst. Software reads STATS_FRAME before and after reading the
+with (8 x) div WIDTH = i and the rows y with (8 y) div HEIGHT = j, and its
+means are defined in doc/algorithm.rst. A truncated frame keeps the grid of its
+configured HEIGHT, because its rows are counted before the cut is known, so the
+tiles below its last received row have no words and a mean of 0. Software reads STATS_FRAME before and after reading the
 tiles to detect a replacement.
 
 Memory error capture

@@ -12,7 +12,6 @@ module dof_post
     input  dof_cfg_t                        cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                            frame_abort,
-    input  logic       [HEIGHT_W-1:0]       frame_rows,
     input  logic                            frame_end,
     input  logic                            frame_aborted,
     input  logic                            result_valid,
@@ -176,7 +175,7 @@ module dof_post
       .clk       (clk),
       .rst_n     (rst_n),
       .width     (cfg.width),
-      .height    (frame_rows),
+      .height    (cfg.height),
       .flush     (aborting),
       .word_valid(median_valid),
       .word      (median_word),

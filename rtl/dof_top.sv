@@ -531,7 +531,6 @@ module dof_top
       .rst_n          (engine_rst_n),
       .cfg            (cfg_back),
       .frame_abort    (axi_halted),
-      .frame_rows     (back_rows),
       .frame_end      (back_end),
       .frame_aborted  (back_aborted),
       .result_valid   (result_valid),

@@ -110,6 +110,7 @@ def generate(name, entry, out_dir, v_range):
         cut = model.flow_frame(tdata[index][:rows], reference,
                                dataclasses.replace(cfg, height=rows))
         write_hex(os.path.join(case_dir, "cut_words.hex"), cut.words, 8)
+        cut.valid_count, cut.tile_x, cut.tile_y = model.stats(cut.words, cfg.height)
         write_hex(os.path.join(case_dir, "cut_stats.hex"), stats_words(cut), 8)
         print(f"{name}: frame {index} cut after {rows} rows, valid words {cut.valid_count}")
     valid = [result.valid_count for result in results]

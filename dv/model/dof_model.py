@@ -451,13 +451,16 @@ def tile_index(size):
     return (TILE_GRID * np.arange(size)) // size
 
 
-def stats(words):
-    """Valid count and 8x8 tile means (x, y) of the valid words, 1/32 px, round half up."""
+def stats(words, grid_height=None):
+    """Valid count and 8x8 tile means (x, y) of the valid words, 1/32 px, round half up.
+
+    Tile rows follow grid_height, the configured height, which a truncated frame keeps.
+    """
     out_x, out_y, conf = unpack_words(words)
     height, width = conf.shape
     valid = conf != 0
     tile_col = tile_index(width)
-    tile_row = tile_index(height)
+    tile_row = tile_index(grid_height or height)[:height]
     tile = tile_row[:, None] * TILE_GRID + tile_col[None, :]
     count = np.bincount(tile[valid], minlength=TILE_GRID * TILE_GRID).astype(np.int64)
     means = []

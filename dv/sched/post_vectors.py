@@ -132,7 +132,7 @@ def generate(name, entry, out_dir, v_range):
         raw = model.pack_words(model.output_flow(flow_x), model.output_flow(flow_y),
                                np.where(valid, conf, 0))
         words = model.median3x3(raw) if frame.median else raw
-        count, tile_x, tile_y = model.stats(words)
+        count, tile_x, tile_y = model.stats(words, height)
 
         # rows sent before an abort, and the complete flow rows that are still written
         sent = width * rows

@@ -29,7 +29,6 @@ module tb_post;
   endfunction
 
   dof_cfg_t                            cfg;
-  logic           [HEIGHT_W-1:0]       frame_rows;
   logic                                frame_abort;
   logic                                result_valid;
   dof_result_t                         result;
@@ -49,7 +48,6 @@ module tb_post;
       .rst_n          (rst_n),
       .cfg            (cfg),
       .frame_abort    (frame_abort),
-      .frame_rows     (frame_rows),
       .frame_end      (1'b0),
       .frame_aborted  (1'b0),
       .result_valid   (result_valid),
@@ -163,7 +161,6 @@ module tb_post;
     $display("post test: %s, %0dx%0d, %0d frames, seed %0d", case_path, width, height, frames,
              seed);
     cfg          = '0;
-    frame_rows   = '0;
     frame_abort  = 1'b0;
     result_valid = 1'b0;
     result       = '0;
@@ -202,7 +199,6 @@ module tb_post;
       cfg.median_en  = median;
       cfg.flow_base  = base;
       cfg.flow_pitch = pitch;
-      frame_rows     = HEIGHT_W'(rows);
       for (int unsigned y = 0; y < written; y++) begin
         row_t row;
         row.words.delete();
@@ -240,7 +236,7 @@ module tb_post;
         while (!stats_done) @(posedge clk);
         // tile columns and rows step by one at most, which holds from a width of
         // 16 and a height of 8, the smallest accepted frame
-        if (width >= 16 && rows >= 8) check_stats(frame);
+        if (width >= 16 && height >= 8) check_stats(frame);
         else $display("frame %0d: statistics not checked below 16x8", frame);
         if (word_due.size() != 0)
           fail($sformatf("frame %0d: %0d words missing", frame, word_due.size()));
