@@ -1075,6 +1075,12 @@ next frame. In memory-source mode the next frame is the next START, which may
 be written during the drain and is then taken when the drain ends. An ABORT
 with no frame in flight only discards a held start.
 
+An ABORT or error response during a drain joins that drain. It starts no
+second drain, and the frames of the first abort keep their outcomes and are
+still recorded when the drain ends. The back end discards every pixel of an
+aborted frame that it holds, including tensors and divisions not yet used, so
+the next frame starts from empty pipelines.
+
 Errors and recovery
 -------------------
 
@@ -1175,9 +1181,23 @@ reset asserts until both have released. An event blocked there is lost.
      - Frames in flight, which finish on their own configuration copies. Their
        later events are recorded in the reset registers.
 
-Because AXI cannot cancel a transaction, ``rst_n`` must be applied together
-with the reset of the interconnect and memory behind the master. The first
-frame after ``rst_n`` has no usable reference.
+Bursts outstanding when ``rst_n`` falls are abandoned. From the pin's falling
+edge the master issues no address or write data and accepts no write response
+or read beat, and after the release it keeps no record of them. A write burst
+whose data were only partly transferred is cut short. A write burst whose
+response was not accepted may have changed memory wholly, in part or not at
+all, and read data not accepted are lost. Because AXI cannot cancel a
+transaction, ``rst_n`` must be applied together with the reset of the
+interconnect and memory behind the master, so that no response to a burst
+issued before the reset reaches the master after the release. The engine does
+not filter such a response, and the behaviour after one is undefined. The
+first frame after ``rst_n`` has no usable reference.
+
+A ``presetn`` alone leaves the AXI master and the stream port running. Frames
+in flight keep their bursts, finish on their own configuration copies and
+write every flow word. Their ends are recorded in the registers that the
+reset cleared. Because CTRL returns to 0, the next ``s_axis_tuser`` starts no
+frame.
 
 Requests that meet
 ------------------

@@ -51,7 +51,8 @@ module dof_csr
     input  logic                                   dropping,
     input  logic           [FRAME_CNT_W-1:0]       next_frame,
     input  logic           [           23:0]       line_cycles,
-    input  logic           [           31:0]       bp_cycles,
+    input  logic                                   front_end,
+    input  logic           [           31:0]       bp_count,
     // events
     input  logic                                   flow_row_done,
     input  logic                                   frame_end_valid,
@@ -220,6 +221,22 @@ module dof_csr
   logic                    abort_write;
   logic                    frame_event;
   logic                    outcome_valid;
+  cfg_t  [            1:0] frame_copy;
+  logic  [FRAME_CNT_W-1:0] frame_copy_number[2];
+  cfg_t                    taken_copy;
+  logic  [           31:0] bp_cycles;
+
+  // aborted frames whose records wait for the end of the drain
+  localparam int unsigned ABORT_QUEUE = 3;
+  localparam int unsigned ABORT_COUNT_W = $clog2(ABORT_QUEUE + 1);
+
+  logic         [  FRAME_CNT_W-1:0] abort_number   [ABORT_QUEUE];
+  logic         [ABORT_COUNT_W-1:0] abort_count;
+  logic                             abort_defer;
+  logic                             abort_replay;
+  logic                             record_valid;
+  dof_outcome_e                     record_outcome;
+  logic         [  FRAME_CNT_W-1:0] record_number;
 
   // Transfers between the register file and the engine, APB writes included,
   // stop one cycle before either synchronized reset asserts and resume when
@@ -366,17 +383,25 @@ module dof_csr
   assign start_accept = start_request && crossing && candidate_ok;
   assign start_reject = start_request && !(crossing && candidate_ok);
 
-  // configuration copies
+  // Configuration copies. Each accepted frame also keeps its own copy, by
+  // the parity of its number, because a newer start can replace the front
+  // copy before the back end takes the frame.
+  assign taken_copy   = frame_copy[back_frame[0]];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      front_copy <= '0;
-      cfg_back   <= '0;
+      front_copy        <= '0;
+      cfg_back          <= '0;
+      frame_copy        <= '0;
+      frame_copy_number <= '{default: '0};
     end else begin
-      if (start_accept) begin
-        front_copy <= candidate;
-      end
       if (back_take) begin
-        cfg_back <= front_copy;
+        cfg_back <= taken_copy;
+      end
+      if (start_accept) begin
+        front_copy                       <= candidate;
+        frame_copy[next_frame[0]]        <= candidate;
+        frame_copy_number[next_frame[0]] <= next_frame;
       end
     end
   end
@@ -413,7 +438,7 @@ module dof_csr
     end else if (back_take) begin
       rows_done   <= '0;
       rows_frame  <= back_frame;
-      rows_to_irq <= front_copy.row_irq_interval;
+      rows_to_irq <= taken_copy.row_irq_interval;
     end else if (flow_row_done) begin
       rows_done <= rows_done + 1'b1;
       if (rows_to_irq == HEIGHT_W'(1)) begin
@@ -426,10 +451,51 @@ module dof_csr
 
   assign row_event = flow_row_done && rows_to_irq == HEIGHT_W'(1) && crossing;
 
+  // stream backpressure of the last frame whose front end ended
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bp_cycles <= '0;
+    end else if (front_end) begin
+      bp_cycles <= bp_count;
+    end
+  end
+
+  // An aborted frame is recorded once the drain has ended. Frames that end
+  // during the drain wait here in the order of their numbers and are then
+  // recorded one per cycle.
+  assign abort_defer = crossing && frame_end_valid && frame_end_outcome == OUTCOME_ABORTED
+      && (draining || abort_count != '0);
+  assign abort_replay = crossing && abort_count != '0 && !draining && !frame_end_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_count  <= '0;
+      abort_number <= '{default: '0};
+    end else begin
+      logic [ABORT_COUNT_W-1:0] count;
+      count = abort_count;
+      if (abort_replay) begin
+        for (int unsigned index = 0; index + 1 < ABORT_QUEUE; index++) begin
+          abort_number[index] <= abort_number[index+1];
+        end
+        count = count - 1'b1;
+      end
+      if (abort_defer) begin
+        abort_number[count] <= frame_end_number;
+        count = count + 1'b1;
+      end
+      abort_count <= count;
+    end
+  end
+
+  assign record_valid = crossing && (frame_end_valid && !abort_defer || abort_replay);
+  assign record_outcome = abort_replay ? OUTCOME_ABORTED : frame_end_outcome;
+  assign record_number = abort_replay ? abort_number[0] : frame_end_number;
+
   // interrupt status; an event in the cycle of its clear wins
-  assign outcome_valid = frame_end_valid && crossing;
-  assign frame_event = outcome_valid && frame_end_outcome != OUTCOME_DROPPED
-      && frame_end_outcome != OUTCOME_NONE;
+  assign outcome_valid = record_valid;
+  assign frame_event = outcome_valid && record_outcome != OUTCOME_DROPPED
+      && record_outcome != OUTCOME_NONE;
 
   always_comb begin
     int_events = '0;
@@ -485,10 +551,10 @@ module dof_csr
     end else if (crossing) begin
       if (start_accept) frames_started <= frames_started + 1'b1;
       if (start_request && start_reject) frames_rejected <= frames_rejected + 1'b1;
-      if (frame_end_valid) begin
-        last_outcome <= frame_end_outcome;
-        last_number  <= frame_end_number;
-        case (frame_end_outcome)
+      if (record_valid) begin
+        last_outcome <= record_outcome;
+        last_number  <= record_number;
+        case (record_outcome)
           OUTCOME_COMPLETE: frames_complete <= frames_complete + 1'b1;
           OUTCOME_TRUNCATED: frames_truncated <= frames_truncated + 1'b1;
           OUTCOME_ABORTED: frames_aborted <= frames_aborted + 1'b1;
@@ -693,6 +759,30 @@ module dof_csr
   ) && $stable(
       ctrl
   ));
+
+  // the back end takes an accepted frame whose copy no newer start replaced
+  a_back_takes_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_take |-> frame_copy_number[back_frame[0]] == back_frame);
+
+  a_back_copy_of_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) back_take |=> cfg_back == $past(taken_copy));
+
+  a_bp_cycles_per_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) !front_end |=> $stable(bp_cycles));
+
+  // aborted frames are recorded in order, after the drain and one per cycle
+  a_abort_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_defer |-> 32'(abort_count) < ABORT_QUEUE);
+
+  a_abort_recorded_after_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid && record_outcome == OUTCOME_ABORTED |-> !draining);
+
+  a_abort_queue_only_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_replay |-> !frame_end_valid && !abort_defer);
 `endif
 
 endmodule

@@ -49,6 +49,10 @@ module tb;
   logic stats_valid;
   logic [15:0] stats_frame;
   logic [TILES-1:0][31:0] stats_tiles;
+  logic draining;
+  logic [FRAME_CNT_W-1:0] next_frame;
+  logic front_end;
+  logic [31:0] bp_count;
   logic irq_frame;
   logic irq_row;
   logic irq_error;
@@ -132,11 +136,12 @@ module tb;
       .back_busy        (back_busy),
       .pending          (pending),
       .ref_valid        (1'b0),
-      .draining         (1'b0),
+      .draining         (draining),
       .dropping         (1'b0),
-      .next_frame       (16'h0123),
+      .next_frame       (next_frame),
       .line_cycles      (24'd7810),
-      .bp_cycles        (32'd0),
+      .front_end        (front_end),
+      .bp_count         (bp_count),
       .flow_row_done    (flow_row_done),
       .frame_end_valid  (frame_end_valid),
       .frame_end_outcome(frame_end_outcome),
@@ -556,7 +561,7 @@ module tb;
     write_reg(12'h080, {4'd0, 12'd64, 4'd0, 12'd320});
     if (cfg_front.width != WIDTH_W'(160)) fail("front copy followed a register write");
     back_take  = 1'b1;
-    back_frame = 16'd5;
+    back_frame = 16'h0123;
     @(negedge clk);
     back_take = 1'b0;
     if (cfg_back !== cfg_front) fail("back copy differs from the front copy");
@@ -590,7 +595,7 @@ module tb;
         write_reg(12'h070, 32'h0000_0002);
       end
     end
-    expect_reg(12'h014, {16'd5, 16'd7});
+    expect_reg(12'h014, {16'h0123, 16'd7});
     expect_reg(12'h070, 32'h0000_0002);
     if (!irq_row) fail("irq_row low with ROW pending and enabled");
 
@@ -954,8 +959,13 @@ module tb;
     int unsigned counts[5];
     int unsigned total;
     logic [15:0] number;
-    outcomes = '{OUTCOME_COMPLETE, OUTCOME_TRUNCATED, OUTCOME_ABORTED, OUTCOME_DROPPED,
-                 OUTCOME_NO_REFERENCE};
+    outcomes = '{
+        OUTCOME_COMPLETE,
+        OUTCOME_TRUNCATED,
+        OUTCOME_ABORTED,
+        OUTCOME_DROPPED,
+        OUTCOME_NO_REFERENCE
+    };
     counts = '{0, 0, 0, 0, 0};
     number = 16'd40;
     reset_both();
@@ -964,9 +974,9 @@ module tb;
     for (int unsigned round = 0; round < 3; round++) begin
       for (int unsigned kind = 0; kind < 5; kind++) begin
         if (kind > round + 2) continue;
-        frame_end_valid = 1'b1;
+        frame_end_valid   = 1'b1;
         frame_end_outcome = outcomes[kind];
-        frame_end_number = number;
+        frame_end_number  = number;
         @(negedge clk);
         frame_end_valid = 1'b0;
         counts[kind]++;
@@ -975,9 +985,9 @@ module tb;
       end
     end
     for (int unsigned frame = 0; frame < 3; frame++) begin
-      frame_end_valid = 1'b1;
+      frame_end_valid   = 1'b1;
       frame_end_outcome = OUTCOME_ABORTED;
-      frame_end_number = number;
+      frame_end_number  = number;
       number++;
       @(negedge clk);
     end
@@ -1035,6 +1045,142 @@ module tb;
     expect_reg(12'h048, 32'd2);
   endtask
 
+  // the back end takes each frame with its own configuration, also when a
+  // newer start has replaced the front copy first
+  task automatic test_back_copy();
+    setup_old = first_setup();
+    setup_new = second_setup();
+    reset_both();
+    write_setup(setup_old);
+    write_reg(12'h008, 32'd1);
+    next_frame = 16'd6;
+    accept_start("frame 6");
+    next_frame = 16'd7;
+    write_setup(setup_new);
+    accept_start("frame 7");
+    if (cfg_front !== expected_cfg(setup_new)) fail("frame 7 did not copy the registers");
+
+    back_take  = 1'b1;
+    back_frame = 16'd6;
+    @(negedge clk);
+    back_take = 1'b0;
+    if (cfg_back !== expected_cfg(setup_old)) fail("back copy of frame 6 took frame 7's settings");
+
+    // frame 8 starts in the cycle in which the back end takes frame 7
+    next_frame = 16'd8;
+    write_setup(setup_old);
+    back_take  = 1'b1;
+    back_frame = 16'd7;
+    accept_start("frame 8");
+    back_take = 1'b0;
+    if (cfg_back !== expected_cfg(setup_new)) fail("back copy of frame 7 took frame 8's settings");
+
+    // frame 9 is dropped by frame 10, which the back end then takes
+    next_frame = 16'd9;
+    write_setup(setup_new);
+    accept_start("frame 9");
+    next_frame = 16'd10;
+    write_setup(setup_old);
+    accept_start("frame 10");
+    back_take  = 1'b1;
+    back_frame = 16'd10;
+    @(negedge clk);
+    back_take = 1'b0;
+    if (cfg_back !== expected_cfg(setup_old)) fail("back copy of frame 10 differs");
+    expect_reg(12'h014, {16'd10, 16'd0});
+  endtask
+
+  // BP_CYCLES takes the count at each front-end end and keeps it
+  task automatic test_bp_cycles();
+    reset_both();
+    expect_reg(12'h01C, 32'd0);
+    bp_count = 32'd17;
+    @(negedge clk);
+    expect_reg(12'h01C, 32'd0);
+    front_end = 1'b1;
+    @(negedge clk);
+    front_end = 1'b0;
+    bp_count  = 32'd0;
+    expect_reg(12'h01C, 32'd17);
+    bp_count  = 32'hFFFF_FFFF;
+    front_end = 1'b1;
+    @(negedge clk);
+    front_end = 1'b0;
+    bp_count  = 32'd3;
+    expect_reg(12'h01C, 32'hFFFF_FFFF);
+
+    // engine state: kept by presetn, cleared by rst_n
+    presetn_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    presetn_pin = 1'b1;
+    wait_released();
+    expect_reg(12'h01C, 32'hFFFF_FFFF);
+    rst_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_pin = 1'b1;
+    wait_released();
+    expect_reg(12'h01C, 32'd0);
+  endtask
+
+  // frames aborted during a drain are recorded after it, one per cycle
+  task automatic test_abort_records();
+    reset_both();
+    abort_pulses = 0;
+    write_reg(12'h074, 32'h0000_0001);
+    next_frame = 16'd20;
+
+    // an abort pulses the command once, also during a drain
+    write_reg(12'h00C, 32'd2);
+    if (abort_pulses != 1) fail($sformatf("one ABORT write gave %0d pulses", abort_pulses));
+    draining = 1'b1;
+    expect_reg(12'h010, 32'h0014_0041);
+
+    // two frames end aborted during the drain, a third after it ends
+    for (int unsigned frame = 0; frame < 2; frame++) begin
+      frame_end_valid   = 1'b1;
+      frame_end_outcome = OUTCOME_ABORTED;
+      frame_end_number  = 16'(17 + frame);
+      @(negedge clk);
+      frame_end_valid = 1'b0;
+      repeat (3) @(negedge clk);
+    end
+    write_reg(12'h00C, 32'd2);
+    if (abort_pulses != 2) fail("ABORT during the drain not presented once");
+    expect_reg(12'h020, 32'd0);
+    expect_reg(12'h03C, 32'd0);
+    expect_reg(12'h070, 32'd0);
+    if (irq_frame) fail("irq_frame during the drain");
+
+    draining = 1'b0;
+    @(negedge clk);
+    expect_reg(12'h03C, 32'd2);
+    expect_reg(12'h020, {16'd18, 13'd0, 3'(OUTCOME_ABORTED)});
+    expect_reg(12'h070, 32'd1);
+    frame_end_valid   = 1'b1;
+    frame_end_outcome = OUTCOME_ABORTED;
+    frame_end_number  = 16'd19;
+    @(negedge clk);
+    frame_end_valid = 1'b0;
+    expect_reg(12'h03C, 32'd3);
+    expect_reg(12'h020, {16'd19, 13'd0, 3'(OUTCOME_ABORTED)});
+    if (!irq_frame) fail("irq_frame low after the drain");
+  endtask
+
+  // abort pulses, and the replayed records in their order
+  int unsigned abort_pulses;
+  logic [15:0] replay_numbers[$];
+
+  always @(posedge clk) begin
+    if (cmd.abort_frame) abort_pulses <= abort_pulses + 1;
+    if (u_dut.record_valid && u_dut.abort_replay) replay_numbers.push_back(u_dut.record_number);
+  end
+
+  final begin
+    if (test == "abort_records" && replay_numbers != '{16'd17, 16'd18}) begin
+      $error("tb: aborted frames replayed out of order");
+    end
+  end
+
   initial begin
     if (!$value$plusargs("timeout=%d", timeout)) timeout = 100000;
     if (!$value$plusargs("test=%s", test)) test = "registers";
@@ -1055,6 +1201,10 @@ module tb;
     start_request = 1'b0;
     back_take = 1'b0;
     back_frame = '0;
+    draining = 1'b0;
+    next_frame = 16'h0123;
+    front_end = 1'b0;
+    bp_count = '0;
     front_busy = 1'b0;
     back_busy = 1'b0;
     pending = 1'b0;
@@ -1084,6 +1234,9 @@ module tb;
       "cfg_hold": test_cfg_hold();
       "frame_outcomes": test_frame_outcomes();
       "source_pitch": test_source_pitch();
+      "back_copy": test_back_copy();
+      "bp_cycles": test_bp_cycles();
+      "abort_records": test_abort_records();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 
