@@ -10,10 +10,15 @@ module dof_grad
 ) (
     input logic clk,
     input logic rst_n,
+    input logic abort,
     // only the geometry and the window size are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input dof_cfg_t cfg,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    input logic                            frame_base_valid,
+    input dof_ring_ptr_t                   frame_base,
+    input logic          [FRAME_CNT_W-1:0] frame_base_number,
 
     input  logic                  group_valid,
     output logic                  group_ready,
@@ -48,16 +53,19 @@ module dof_grad
   localparam int unsigned STEP_W = 3;
   localparam int unsigned ROW_W = Y_W + 1;
   localparam int unsigned CREDIT_W = $clog2(TENSOR_DEPTH + 1);
+  localparam int unsigned FLUSH_CYCLES = 2 * TENSOR_DEPTH;
+  localparam int unsigned FLUSH_W = $clog2(FLUSH_CYCLES + 1);
 
   typedef struct packed {
-    logic [LEVEL_W-1:0]   level;
-    logic [Y_W-1:0]       row;
-    logic [GROUP_IDX_W:0] count;
-    logic                 row_first;
-    logic                 row_last;
-    logic                 parity;
-    logic [HEIGHT_W-1:0]  height;
-    logic [SLOT_W-1:0]    i_slot;
+    logic [LEVEL_W-1:0]     level;
+    logic [Y_W-1:0]         row;
+    logic [GROUP_IDX_W:0]   count;
+    logic                   row_first;
+    logic                   row_last;
+    logic                   parity;
+    logic [HEIGHT_W-1:0]    height;
+    logic [SLOT_W-1:0]      i_slot;
+    logic [FRAME_CNT_W-1:0] frame;
   } intake_t;
 
   typedef logic [MAX_LEVELS-1:0][SLOT_W:0] depth_table_t;
@@ -72,10 +80,30 @@ module dof_grad
 
   localparam depth_table_t I_DEPTH = i_depth_table();
 
+  // An abort empties every queue and pipeline. The flush lasts long enough
+  // for the deepest queue and the confidence pipeline to drain, and it is
+  // extended while a store request from before the abort is still waiting.
+  logic [FLUSH_W-1:0] flush_count;
+  logic flushing;
+  logic holding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_count <= '0;
+    end else if (abort) begin
+      flush_count <= FLUSH_W'(FLUSH_CYCLES);
+    end else if (flush_count != '0 && !(flush_count == FLUSH_W'(1) && holding)) begin
+      flush_count <= flush_count - 1'b1;
+    end
+  end
+
+  assign flushing = abort || flush_count != '0;
+
   // groups in, numbered by parity
   logic parity;
   logic intake_valid;
   logic intake_ready;
+  logic groups_room;
   intake_t intake_in;
   intake_t intake;
 
@@ -87,7 +115,8 @@ module dof_grad
           row_last: group.row_last,
           parity: parity,
           height: group_height,
-          i_slot: group_i_slot
+          i_slot: group_i_slot,
+          frame: group.frame.frame
       };
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -105,15 +134,17 @@ module dof_grad
   ) u_groups (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (group_valid),
-      .in_ready (group_ready),
+      .in_valid (group_valid && group_ready),
+      .in_ready (groups_room),
       .in_data  (intake_in),
       .out_valid(intake_valid),
-      .out_ready(intake_ready),
+      .out_ready(intake_ready || flushing),
       .out_data (intake),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign group_ready = groups_room && !flushing;
 
   // level geometry
   logic [2:0] half;
@@ -152,10 +183,28 @@ module dof_grad
     logic [WIDTH_W-1:0] width;
   } plan_t;
 
+  // The Ix/Iy rows of a frame share the ring counters of its I rows, whose
+  // base the pyramid announces at each frame start. Up to three frames can
+  // be in flight (back, pending, front), so four bases are kept.
+  localparam int unsigned BASES = 4;
+  localparam int unsigned BASE_IDX_W = $clog2(BASES);
+
+  dof_ring_ptr_t base_table[BASES];
+  logic [FRAME_CNT_W-1:0] base_number[BASES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_table  <= '{default: '0};
+      base_number <= '{default: '0};
+    end else if (frame_base_valid) begin
+      base_table[frame_base_number[BASE_IDX_W-1:0]]  <= frame_base;
+      base_number[frame_base_number[BASE_IDX_W-1:0]] <= frame_base_number;
+    end
+  end
+
   logic [STEP_W-1:0] preload_step;
-  logic [MAX_LEVELS-1:0][RING_W-1:0] plan_next;
   logic [MAX_LEVELS-1:0][RING_W-1:0] row_base;
-  logic [RING_W-1:0] aligned_next;
+  logic [RING_W-1:0] frame_start_base;
   logic [ROW_W-1:0] below_row;
   offset_t rows_left;
   logic level_start;
@@ -171,8 +220,7 @@ module dof_grad
   logic leave_job_room;
   logic engine_job_room;
 
-  assign aligned_next = (plan_next[intake.level] + RING_W'(STORE_ROW_BANKS - 1)) &
-      ~RING_W'(STORE_ROW_BANKS - 1);
+  assign frame_start_base = base_table[intake.frame[BASE_IDX_W-1:0]][intake.level];
   assign below_row = ROW_W'(intake.row) + ROW_W'(half);
   // used only where the entering row is clamped, at most h rows on
   assign rows_left = offset_t'(last_row - ROW_W'(intake.row));
@@ -183,7 +231,7 @@ module dof_grad
     plan_in = '0;
     plan_in.preload = level_start && preload_step < half;
     plan_in.first_pass = level_start && preload_step == '0;
-    plan_in.base = plan_in.first_pass ? aligned_next : row_base[intake.level];
+    plan_in.base = plan_in.first_pass ? frame_start_base : row_base[intake.level];
     plan_in.width = level_width_now;
     if (plan_in.preload) begin
       plan_in.enter_new  = ROW_W'(preload_step) <= last_row;
@@ -207,7 +255,7 @@ module dof_grad
     if (!rst_n) begin
       prepared <= 1'b0;
     end else begin
-      prepared <= intake_valid && !intake_ready && !job_push;
+      prepared <= !flushing && intake_valid && !intake_ready && !job_push;
     end
   end
 
@@ -233,20 +281,22 @@ module dof_grad
   end
 
   assign jobs_room = i_job_room && leave_job_room && engine_job_room;
-  assign job_push = prepared && intake.row_first && jobs_room && (plan.preload || emit_room);
-  assign emit_push = prepared && !plan.preload && emit_room && (!intake.row_first || jobs_room);
+  assign job_push = !flushing && prepared && intake.row_first && jobs_room
+      && (plan.preload || emit_room);
+  assign emit_push = !flushing && prepared && !plan.preload && emit_room
+      && (!intake.row_first || jobs_room);
   assign intake_ready = emit_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       preload_step <= '0;
-      plan_next <= '0;
       row_base <= '0;
+    end else if (flushing) begin
+      preload_step <= '0;
     end else begin
       if (job_push) begin
         preload_step <= plan.preload ? preload_step + 1'b1 : '0;
         if (plan.first_pass) row_base[intake.level] <= plan.base;
-        if (job.write) plan_next[intake.level] <= job.counter + 1'b1;
       end
     end
   end
@@ -273,7 +323,7 @@ module dof_grad
       .in_ready (i_job_room),
       .in_data  (job),
       .out_valid(i_job_valid),
-      .out_ready(i_job_ready),
+      .out_ready(i_job_ready || flushing),
       .out_data (i_job),
       .count    ()
   );
@@ -288,7 +338,7 @@ module dof_grad
       .in_ready (leave_job_room),
       .in_data  (job),
       .out_valid(leave_job_valid),
-      .out_ready(leave_job_ready),
+      .out_ready(leave_job_ready || flushing),
       .out_data (leave_job),
       .count    ()
   );
@@ -303,7 +353,7 @@ module dof_grad
       .in_ready (engine_job_room),
       .in_data  (job),
       .out_valid(engine_job_valid),
-      .out_ready(engine_job_ready),
+      .out_ready(engine_job_ready || flushing),
       .out_data (engine_job),
       .count    ()
   );
@@ -331,7 +381,7 @@ module dof_grad
       .in_ready (emit_room),
       .in_data  (emit_in),
       .out_valid(emit_valid),
-      .out_ready(emit_ready),
+      .out_ready(emit_ready || flushing),
       .out_data (emit_head),
       .count    ()
   );
@@ -372,6 +422,8 @@ module dof_grad
   ) u_fetch (
       .clk                 (clk),
       .rst_n               (rst_n),
+      .clear               (flushing),
+      .holding             (holding),
       .i_job_valid         (i_job_valid),
       .i_job_ready         (i_job_ready),
       .i_job               (i_job),
@@ -418,6 +470,7 @@ module dof_grad
   ) u_column (
       .clk             (clk),
       .rst_n           (rst_n),
+      .clear           (flushing),
       .job_valid       (engine_job_valid),
       .job_ready       (engine_job_ready),
       .job             (engine_job),
@@ -441,7 +494,7 @@ module dof_grad
       .write_word_req  (store_word_req[1]),
       .write_word_data (store_word_wdata[1]),
       .column_valid    (column_valid),
-      .column_ready    (column_ready),
+      .column_ready    (column_ready || flushing),
       .column          (column)
   );
 
@@ -478,6 +531,7 @@ module dof_grad
   dof_grad_running u_running (
       .clk         (clk),
       .rst_n       (rst_n),
+      .clear       (flushing),
       .half        (half),
       .column_valid(column_valid),
       .column_ready(column_ready),
@@ -512,6 +566,7 @@ module dof_grad
   } output_t;
 
   output_t output_head;
+  logic output_valid;
   logic tensor_accept;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -521,16 +576,17 @@ module dof_grad
   ) u_tensors (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (conf_valid),
+      .in_valid (conf_valid && !flushing),
       .in_ready (),
       .in_data  ('{tensor: conf_tensor, ctx: conf_ctx}),
-      .out_valid(tensor_valid),
-      .out_ready(tensor_ready),
+      .out_valid(output_valid),
+      .out_ready(tensor_ready || flushing),
       .out_data (output_head),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  assign tensor_valid = output_valid && !flushing;
   assign tensor = output_head.tensor;
   assign tensor_ctx = output_head.ctx;
   assign tensor_accept = tensor_valid && tensor_ready;
@@ -538,15 +594,18 @@ module dof_grad
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit <= CREDIT_W'(TENSOR_DEPTH);
+    end else if (flushing) begin
+      credit <= CREDIT_W'(TENSOR_DEPTH);
     end else begin
       credit <= credit - CREDIT_W'(sum_take) + CREDIT_W'(tensor_accept);
     end
   end
 
 `ifndef SYNTHESIS
+  // an abort may withdraw a waiting group or tensor
   a_group_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      group_valid && !group_ready |=> group_valid && $stable(
+      group_valid && !group_ready && !abort |=> abort || group_valid && $stable(
       group
   ) && $stable(
       group_height
@@ -556,7 +615,7 @@ module dof_grad
 
   a_tensor_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tensor_valid && !tensor_ready |=> tensor_valid && $stable(
+      tensor_valid && !tensor_ready && !abort |=> abort || tensor_valid && $stable(
       tensor
   ) && $stable(
       tensor_ctx
@@ -579,6 +638,8 @@ module dof_grad
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       first_tensor <= 1'b1;
+    end else if (flushing) begin
+      first_tensor <= 1'b1;
     end else if (tensor_accept) begin
       first_tensor <= 1'b0;
     end
@@ -593,6 +654,44 @@ module dof_grad
       tensor_accept && !first_tensor |->
       tensor_ctx == last_ctx + 1'b1 && tensor_ctx[GROUP_IDX_W-1:0] != '0 ||
       tensor_ctx == {!last_ctx[CTX_W-1], GROUP_IDX_W'(0)});
+
+  a_quiet_while_flushing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flushing |-> !group_ready && !tensor_valid && !job_push && !emit_push);
+
+  a_empty_after_flush :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      flushing
+  ) |-> !intake_valid && !i_job_valid && !leave_job_valid && !engine_job_valid && !emit_valid &&
+      !column_valid && !output_valid && credit == CREDIT_W'(TENSOR_DEPTH));
+
+  a_flush_covers_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |=> flushing);
+
+  // a frame's rows start at its announced base, past every row written before
+  logic [MAX_LEVELS-1:0][RING_W-1:0] written_next;
+  logic [RING_W-1:0] base_lead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      written_next <= '0;
+    end else if (job_push && job.write) begin
+      written_next[intake.level] <= job.counter + 1'b1;
+    end
+  end
+
+  assign base_lead = plan.base - written_next[intake.level];
+
+  a_frame_base_announced :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_push && plan.first_pass |-> base_number[intake.frame[BASE_IDX_W-1:0]] == intake.frame);
+
+  a_frame_base_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_push && plan.first_pass |-> !base_lead[RING_W-1]
+      && plan.base[$clog2(
+      STORE_ROW_BANKS
+  )-1:0] == '0);
 
   a_row_inside_level :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -12,6 +12,7 @@ module dof_grad_column
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
 
     input  logic          job_valid,
     output logic          job_ready,
@@ -147,7 +148,7 @@ module dof_grad_column
        32'(write_count) + 32'(stage_valid[1] && stage_control[1].write &&
                               stage_control[1].word_end) < WRITE_DEPTH);
 
-  assign launch = !phase && job_valid && start_ok && streams_ok && credit_ok;
+  assign launch = !clear && !phase && job_valid && start_ok && streams_ok && credit_ok;
   assign job_ready = launch && last_column;
   assign mid_pop = launch && word_end;
   assign up_pop = launch && word_end;
@@ -156,6 +157,8 @@ module dof_grad_column
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      column_index <= '0;
+    end else if (clear) begin
       column_index <= '0;
     end else if (launch) begin
       column_index <= last_column ? '0 : column_index + 1'b1;
@@ -367,7 +370,7 @@ module dof_grad_column
   logic column_push;
   logic [$clog2(COLUMN_DEPTH+1)-1:0] column_fifo_count;
 
-  assign column_push  = stage_valid[STAGES] && stage_control[STAGES].emit;
+  assign column_push  = !clear && stage_valid[STAGES] && stage_control[STAGES].emit;
   assign column_count = column_fifo_count;
 
   /* verilator lint_off PINCONNECTEMPTY */
@@ -405,7 +408,8 @@ module dof_grad_column
     if (stage_valid[1]) word_buffer <= word_merged;
   end
 
-  assign write_push = stage_valid[1] && stage_control[1].write && stage_control[1].word_end;
+  assign write_push = !clear && stage_valid[1] && stage_control[1].write
+      && stage_control[1].word_end;
   assign write_entry = '{
           level: stage_control[1].level,
           slot: SLOT_W'(stage_control[1].counter % GRAD_ROWS),
@@ -467,6 +471,10 @@ module dof_grad_column
   a_write_fifo_room :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_push |-> 32'(write_count) < WRITE_DEPTH || write_word_ready);
+
+  a_quiet_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> !launch && !job_ready && !column_push && !write_push);
 
   a_launch_on_even_phase :
   assert property (@(posedge clk) disable iff (!rst_n) launch |-> !phase);

@@ -8,8 +8,10 @@ module dof_grad_fetch
     localparam int unsigned MID_COUNT_W = $clog2(MID_DEPTH + 1),
     localparam int unsigned SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1)
 ) (
-    input logic clk,
-    input logic rst_n,
+    input  logic clk,
+    input  logic rst_n,
+    input  logic clear,
+    output logic holding,
 
     // each fetcher reads only the job fields of its own rows
     /* verilator lint_off UNUSEDSIGNAL */
@@ -72,6 +74,10 @@ module dof_grad_fetch
   logic [2:0] stream_credit;
   logic i_word_credit;
   logic [1:0] inflight_valid;
+  logic [1:0] inflight_drop;
+  logic i_waiting;
+  word_req_t i_waiting_req;
+  word_req_t i_job_req;
   stream_e inflight_stream[LATENCY];
   logic [2:0][1:0] inflight_count;
 
@@ -87,22 +93,35 @@ module dof_grad_fetch
 
   // the fourth stream code is never reached, and the guard gives it a defined read
   assign i_word_credit = (stream <= STREAM_DOWN) ? stream_credit[stream] : 1'b0;
-  assign i_word_valid = i_job_valid && i_word_credit;
+  // A clear keeps presenting a request that was already waiting, because the
+  // store's port must see it held until accepted. Its response is dropped.
+  assign i_word_valid = clear ? i_waiting : i_job_valid && i_word_credit;
+  assign i_word_req = clear ? i_waiting_req : i_job_req;
   assign i_accept = i_word_valid && i_word_ready;
-  assign i_job_ready = i_accept && stream == STREAM_DOWN && i_word == words_of(
+  assign i_job_ready = !clear && i_accept && stream == STREAM_DOWN && i_word == words_of(
       i_job.width
   ) - WORDS_W'(1);
 
   always_comb begin
-    i_word_req = '0;
-    i_word_req.write = 1'b0;
-    i_word_req.level = i_job.level;
-    i_word_req.word = WORD_IDX_W'(i_word);
+    i_job_req = '0;
+    i_job_req.write = 1'b0;
+    i_job_req.level = i_job.level;
+    i_job_req.word = WORD_IDX_W'(i_word);
     case (stream)
-      STREAM_UP: i_word_req.slot = i_job.slot_up;
-      STREAM_DOWN: i_word_req.slot = i_job.slot_down;
-      default: i_word_req.slot = i_job.slot_mid;
+      STREAM_UP: i_job_req.slot = i_job.slot_up;
+      STREAM_DOWN: i_job_req.slot = i_job.slot_down;
+      default: i_job_req.slot = i_job.slot_mid;
     endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i_waiting <= 1'b0;
+      i_waiting_req <= '0;
+    end else begin
+      i_waiting <= i_word_valid && !i_word_ready;
+      i_waiting_req <= i_word_req;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -110,9 +129,14 @@ module dof_grad_fetch
       stream <= STREAM_MID;
       i_word <= '0;
       inflight_valid <= '0;
+      inflight_drop <= '0;
     end else begin
       inflight_valid <= {inflight_valid[0], i_accept};
-      if (i_accept) begin
+      inflight_drop  <= {inflight_drop[0], clear};
+      if (clear) begin
+        stream <= STREAM_MID;
+        i_word <= '0;
+      end else if (i_accept) begin
         if (stream == STREAM_DOWN) begin
           stream <= STREAM_MID;
           i_word <= i_job_ready ? '0 : i_word + 1'b1;
@@ -128,13 +152,19 @@ module dof_grad_fetch
     inflight_stream[1] <= inflight_stream[0];
   end
 
+  // responses to requests accepted during a clear are dropped
+  logic i_word_push;
+
+  assign i_word_push = i_word_rsp_valid && !inflight_drop[1] && !clear;
+
   dof_grad_stream #(
       .DEPTH(MID_DEPTH),
       .WIDTH(I_WORD_W)
   ) u_mid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (i_word_rsp_valid && inflight_stream[1] == STREAM_MID),
+      .clear    (clear),
+      .push     (i_word_push && inflight_stream[1] == STREAM_MID),
       .push_data(i_word_rdata),
       .pop      (mid_pop),
       .head     (mid_head),
@@ -150,7 +180,8 @@ module dof_grad_fetch
   ) u_up (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (i_word_rsp_valid && inflight_stream[1] == STREAM_UP),
+      .clear    (clear),
+      .push     (i_word_push && inflight_stream[1] == STREAM_UP),
       .push_data(i_word_rdata),
       .pop      (up_pop),
       .head     (up_head),
@@ -164,7 +195,8 @@ module dof_grad_fetch
   ) u_down (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (i_word_rsp_valid && inflight_stream[1] == STREAM_DOWN),
+      .clear    (clear),
+      .push     (i_word_push && inflight_stream[1] == STREAM_DOWN),
       .push_data(i_word_rdata),
       .pop      (down_pop),
       .head     (down_head),
@@ -175,6 +207,11 @@ module dof_grad_fetch
   // leaving row words from the Ix/Iy store
   logic [WORDS_W-1:0] leave_word;
   logic [1:0] leave_inflight;
+  logic [1:0] leave_drop;
+  logic leave_waiting;
+  word_req_t leave_waiting_req;
+  word_req_t leave_job_req;
+  logic leave_job_word_valid;
   logic leave_present;
   logic leave_credit;
   logic leave_accept;
@@ -186,28 +223,46 @@ module dof_grad_fetch
   assign leave_credit = 32'(leave_count) + 32'(leave_inflight[0]) + 32'(leave_inflight[1]) <
       SIDE_DEPTH;
 
-  assign leave_word_valid = leave_job_valid && leave_job.leave && leave_present && leave_credit;
+  assign leave_job_word_valid = leave_job_valid && leave_job.leave && leave_present && leave_credit;
+  assign leave_word_valid = clear ? leave_waiting : leave_job_word_valid;
+  assign leave_word_req = clear ? leave_waiting_req : leave_job_req;
   assign leave_accept = leave_word_valid && leave_word_ready;
-  assign leave_job_ready = leave_job_valid && (!leave_job.leave ||
+  assign leave_job_ready = !clear && leave_job_valid && (!leave_job.leave ||
       (leave_accept && leave_word == words_of(
       leave_job.width
   ) - WORDS_W'(1)));
 
   always_comb begin
-    leave_word_req = '0;
-    leave_word_req.write = 1'b0;
-    leave_word_req.level = leave_job.level;
-    leave_word_req.slot = SLOT_W'(leave_job.leave_counter % GRAD_ROWS);
-    leave_word_req.word = WORD_IDX_W'(leave_word);
+    leave_job_req = '0;
+    leave_job_req.write = 1'b0;
+    leave_job_req.level = leave_job.level;
+    leave_job_req.slot = SLOT_W'(leave_job.leave_counter % GRAD_ROWS);
+    leave_job_req.word = WORD_IDX_W'(leave_word);
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      leave_waiting <= 1'b0;
+      leave_waiting_req <= '0;
+    end else begin
+      leave_waiting <= leave_word_valid && !leave_word_ready;
+      leave_waiting_req <= leave_word_req;
+    end
+  end
+
+  assign holding = i_waiting || leave_waiting;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       leave_word <= '0;
       leave_inflight <= '0;
+      leave_drop <= '0;
     end else begin
       leave_inflight <= {leave_inflight[0], leave_accept};
-      if (leave_job_ready) begin
+      leave_drop <= {leave_drop[0], clear};
+      if (clear) begin
+        leave_word <= '0;
+      end else if (leave_job_ready) begin
         leave_word <= '0;
       end else if (leave_accept) begin
         leave_word <= leave_word + 1'b1;
@@ -221,7 +276,8 @@ module dof_grad_fetch
   ) u_leave (
       .clk      (clk),
       .rst_n    (rst_n),
-      .push     (leave_word_rsp_valid),
+      .clear    (clear),
+      .push     (leave_word_rsp_valid && !leave_drop[1] && !clear),
       .push_data(leave_word_rdata),
       .pop      (leave_pop),
       .head     (leave_head),
@@ -251,6 +307,14 @@ module dof_grad_fetch
 
   a_leave_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) leave_word_rsp_valid == leave_inflight[1]);
+
+  a_no_push_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> !i_word_push && !i_job_ready && !leave_job_ready);
+
+  a_clear_holds_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> (!i_word_valid || i_waiting) && (!leave_word_valid || leave_waiting));
 
   a_grad_rows_power_of_two :
   assert property (@(posedge clk) (GRAD_ROWS & (GRAD_ROWS - 1)) == 0);

@@ -4,6 +4,7 @@ module dof_grad_running
 (
     input logic       clk,
     input logic       rst_n,
+    input logic       clear,
     input logic [2:0] half,
 
     input  logic             column_valid,
@@ -73,7 +74,7 @@ module dof_grad_running
   end
 
   assign emitting = element >= window_full;
-  assign step = source_ok && (!emitting || (group_valid && sum_credit));
+  assign step = !clear && source_ok && (!emitting || (group_valid && sum_credit));
   assign column_ready = step && (state == ROW_IDLE || state == ROW_BODY);
   assign sum_take = step && emitting;
   assign group_ready = sum_take && 32'(emit_index) == 32'(group.count) - 1;
@@ -87,6 +88,12 @@ module dof_grad_running
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state <= ROW_IDLE;
+      repeat_left <= '0;
+      element <= '0;
+      hold_last <= 1'b0;
+      emit_index <= '0;
+    end else if (clear) begin
       state <= ROW_IDLE;
       repeat_left <= '0;
       element <= '0;
@@ -199,6 +206,10 @@ module dof_grad_running
   assign sum = '{gxx: total_xx, gxy: total_xy, gyy: total_yy, ctx: total_ctx};
 
 `ifndef SYNTHESIS
+  a_quiet_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear |-> !column_ready && !group_ready && !sum_take);
+
   a_half_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) half <= 3'(HALF_MAX));
 

@@ -5,6 +5,7 @@ module dof_grad_stream #(
 ) (
     input  logic               clk,
     input  logic               rst_n,
+    input  logic               clear,
     input  logic               push,
     input  logic [  WIDTH-1:0] push_data,
     input  logic               pop,
@@ -35,6 +36,10 @@ module dof_grad_stream #(
       read_index <= '0;
       write_index <= '0;
       count <= '0;
+    end else if (clear) begin
+      read_index <= '0;
+      write_index <= '0;
+      count <= '0;
     end else begin
       if (push) write_index <= advance(write_index);
       if (pop) read_index <= next_index;
@@ -49,6 +54,9 @@ module dof_grad_stream #(
 `ifndef SYNTHESIS
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> count < COUNT_W'(DEPTH) || pop);
+
+  a_idle_in_clear :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |-> !push && !pop);
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> count != '0);

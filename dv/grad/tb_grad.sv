@@ -10,7 +10,24 @@ module tb;
 
   logic clk;
   logic rst_n;
+  logic abort;
   dof_cfg_t cfg;
+  logic frame_base_valid;
+  logic bases_sent;
+
+  // An abort at a chosen cycle, after which the run restarts from the first
+  // group on ring bases past every row written before
+  int unsigned abort_at;
+  int unsigned parity_offset;
+  int unsigned groups_accepted;
+  logic stopped;
+
+  always @(posedge clk) begin
+    if (!rst_n) groups_accepted <= 0;
+    else if (group_valid && group_ready) groups_accepted <= groups_accepted + 1;
+  end
+  dof_ring_ptr_t frame_base;
+  logic [FRAME_CNT_W-1:0] frame_base_number;
 
   logic group_valid;
   logic group_ready;
@@ -34,29 +51,33 @@ module tb;
   logic [CTX_W-1:0] tensor_ctx;
 
   dof_grad dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .cfg             (cfg),
-      .group_valid     (group_valid),
-      .group_ready     (group_ready),
-      .group           (group),
-      .group_height    (group_height),
-      .group_i_slot    (group_i_slot),
-      .i_word_valid    (i_word_valid),
-      .i_word_ready    (i_word_ready),
-      .i_word_req      (i_word_req),
-      .i_word_rsp_valid(i_word_rsp_valid),
-      .i_word_rdata    (i_word_rdata),
-      .window_valid    (window_valid),
-      .window_req      (window_req),
-      .window_rsp_valid(window_rsp_valid),
-      .window_rsp      (window_rsp),
-      .write_ptr       (write_ptr),
-      .release_ptr     (release_ptr),
-      .tensor_valid    (tensor_valid),
-      .tensor_ready    (tensor_ready),
-      .tensor          (tensor),
-      .tensor_ctx      (tensor_ctx)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort            (abort),
+      .cfg              (cfg),
+      .frame_base_valid (frame_base_valid),
+      .frame_base       (frame_base),
+      .frame_base_number(frame_base_number),
+      .group_valid      (group_valid),
+      .group_ready      (group_ready),
+      .group            (group),
+      .group_height     (group_height),
+      .group_i_slot     (group_i_slot),
+      .i_word_valid     (i_word_valid),
+      .i_word_ready     (i_word_ready),
+      .i_word_req       (i_word_req),
+      .i_word_rsp_valid (i_word_rsp_valid),
+      .i_word_rdata     (i_word_rdata),
+      .window_valid     (window_valid),
+      .window_req       (window_req),
+      .window_rsp_valid (window_rsp_valid),
+      .window_rsp       (window_rsp),
+      .write_ptr        (write_ptr),
+      .release_ptr      (release_ptr),
+      .tensor_valid     (tensor_valid),
+      .tensor_ready     (tensor_ready),
+      .tensor           (tensor),
+      .tensor_ctx       (tensor_ctx)
   );
 
   // vectors
@@ -165,9 +186,11 @@ module tb;
     if (!rst_n) begin
       group_valid <= 1'b0;
       groups_sent <= 0;
+    end else if (abort || stopped) begin
+      group_valid <= 1'b0;
     end else if (!group_valid || group_ready) begin
       group_valid <= 1'b0;
-      if (groups_sent < group_total && (!group_gaps || $urandom_range(3) != 0)) begin
+      if (bases_sent && groups_sent < group_total && (!group_gaps || $urandom_range(3) != 0)) begin
         logic [47:0] entry;
         int unsigned frame;
         int unsigned level;
@@ -219,7 +242,7 @@ module tb;
         level = entry[43:40];
         row = entry[39:28];
         column = entry[27:16] + tensor_in_group;
-        want_ctx = {tensor_group[0], GROUP_IDX_W'(tensor_in_group)};
+        want_ctx = {1'(tensor_group + parity_offset), GROUP_IDX_W'(tensor_in_group)};
         if (tensor_in_group == 0 && entry[4]) begin
           if (row != 0 && cycle - row_start_cycle[level] > worst_row_cycles) begin
             worst_row_cycles = cycle - row_start_cycle[level];
@@ -397,9 +420,72 @@ module tb;
     cfg.height = HEIGHT_W'(height);
     cfg.levels = LEVELS_W'(levels);
     cfg.window_sel = 2'(window_sel);
+    abort = 1'b0;
+    stopped = 1'b0;
+    parity_offset = 0;
+    frame_base_valid = 1'b0;
+    bases_sent = 1'b0;
+    frame_base = '0;
+    frame_base_number = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
+
+    // every frame's ring base, announced before its groups as the pyramid does
+    @(posedge clk);
+    for (int frame = 0; frame < frames; frame++) begin
+      frame_base_valid  <= 1'b1;
+      frame_base_number <= FRAME_CNT_W'(frame);
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        frame_base[level] <= RING_W'(level < levels ? grad_base[frame][level] : 0);
+      end
+      @(posedge clk);
+    end
+    frame_base_valid <= 1'b0;
+    bases_sent <= 1'b1;
+    if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
+    if (abort_at != 0) begin
+      int unsigned accepted;
+      wait (cycle == abort_at);
+      @(negedge clk);
+      abort   = 1'b1;
+      stopped = 1'b1;
+      @(negedge clk);
+      abort = 1'b0;
+      if (tensor_valid) begin
+        $error("tensor presented during the flush");
+        errors++;
+      end
+      repeat (200) @(negedge clk);
+      if (tensor_valid || !group_ready) begin
+        $error("grad not empty and ready 200 cycles after the abort");
+        errors++;
+      end
+      accepted = groups_accepted;
+      $display("abort at cycle %0d after %0d groups and %0d tensors, restart at cycle %0d",
+               abort_at, accepted, checked, cycle);
+      for (int level = 0; level < levels; level++) begin
+        int unsigned shift;
+        shift = round_up8(grad_base[frames-1][level] + level_h[level]);
+        for (int frame = 0; frame < frames; frame++) grad_base[frame][level] += shift;
+        release_ptr[level] = RING_W'(grad_base[0][level]);
+      end
+      for (int frame = 0; frame < frames; frame++) begin
+        frame_base_valid  = 1'b1;
+        frame_base_number = FRAME_CNT_W'(frame);
+        for (int level = 0; level < MAX_LEVELS; level++) begin
+          frame_base[level] = RING_W'(level < levels ? grad_base[frame][level] : 0);
+        end
+        @(negedge clk);
+      end
+      frame_base_valid = 1'b0;
+      parity_offset = accepted % 2;
+      checked = 0;
+      tensor_group = 0;
+      tensor_in_group = 0;
+      groups_sent = 0;
+      stopped = 1'b0;
+    end
     wait (checked == tensor_total);
     repeat (40) @(posedge clk);
     if (row_cycles != 0 && worst_row_cycles > row_cycles) begin
