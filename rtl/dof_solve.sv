@@ -10,6 +10,7 @@ module dof_solve
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
+    input  logic                     abort,
     // only the confidence threshold is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  dof_cfg_t                 cfg,
@@ -47,7 +48,7 @@ module dof_solve
   logic tensor_accepted_last;
   logic [CONTEXTS-1:0] context_loaded;
 
-  assign tensor_ready  = !tensor_accepted_last && !context_loaded[tensor_ctx];
+  assign tensor_ready  = !abort && !tensor_accepted_last && !context_loaded[tensor_ctx];
   assign tensor_accept = tensor_valid && tensor_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -75,6 +76,7 @@ module dof_solve
   ) u_gside (
       .clk             (clk),
       .rst_n           (rst_n),
+      .abort           (abort),
       .conf_threshold  (cfg.conf_threshold),
       .tensor_valid    (tensor_accept),
       .tensor          (tensor),
@@ -137,11 +139,45 @@ module dof_solve
     end
   end
 
-  // context state
+  // Context state. An abort frees every context at once, except one whose
+  // issue is still on its way through the warp and the b side: that one is
+  // marked abandoned and freed by its update, which the scheduler waits for.
   logic [CONTEXTS-1:0] context_issued;
-  logic context_retire;
+  logic [CONTEXTS-1:0] context_in_flight;
+  logic [CONTEXTS-1:0] context_abandoned;
+  logic [CONTEXTS-1:0] context_update;
+  logic [CONTEXTS-1:0] context_retire;
+  logic [CONTEXTS-1:0] context_kept;
 
-  assign context_retire = update_valid && issue_table[update.ctx].last_iteration;
+  always_comb begin
+    for (int index = 0; index < CONTEXTS; index++) begin
+      context_update[index] = update_valid && update.ctx == CTX_W'(index);
+      context_retire[index] = context_update[index]
+          && (issue_table[index].last_iteration || context_abandoned[index]);
+      context_kept[index] = context_in_flight[index] && !context_update[index]
+          || issue_valid && issue.ctx == CTX_W'(index);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      context_in_flight <= '0;
+      context_abandoned <= '0;
+    end else begin
+      for (int index = 0; index < CONTEXTS; index++) begin
+        if (issue_valid && issue.ctx == CTX_W'(index)) begin
+          context_in_flight[index] <= 1'b1;
+        end else if (context_update[index]) begin
+          context_in_flight[index] <= 1'b0;
+        end
+        if (abort) begin
+          context_abandoned[index] <= context_kept[index];
+        end else if (context_update[index]) begin
+          context_abandoned[index] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -150,15 +186,15 @@ module dof_solve
       context_issued <= '0;
     end else begin
       for (int index = 0; index < CONTEXTS; index++) begin
-        if (tensor_accept && tensor_ctx == CTX_W'(index)) begin
-          context_loaded[index] <= 1'b1;
-        end else if (context_retire && update.ctx == CTX_W'(index)) begin
+        if (abort && !context_kept[index] || context_retire[index]) begin
           context_loaded[index] <= 1'b0;
+        end else if (tensor_accept && tensor_ctx == CTX_W'(index)) begin
+          context_loaded[index] <= 1'b1;
         end
-        if (recip_write && recip_ctx == CTX_W'(index)) begin
-          context_ready[index] <= 1'b1;
-        end else if (context_retire && update.ctx == CTX_W'(index)) begin
+        if (abort && !context_kept[index] || context_retire[index]) begin
           context_ready[index] <= 1'b0;
+        end else if (recip_write && recip_ctx == CTX_W'(index)) begin
+          context_ready[index] <= 1'b1;
         end
         if (issue_valid && issue.ctx == CTX_W'(index)) begin
           context_issued[index] <= 1'b1;
@@ -200,9 +236,10 @@ module dof_solve
   );
 
 `ifndef SYNTHESIS
+  // an abort may withdraw a waiting tensor
   a_tensor_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tensor_valid && !tensor_ready |=> tensor_valid && $stable(
+      tensor_valid && !tensor_ready && !abort |=> abort || tensor_valid && $stable(
       tensor
   ) && $stable(
       tensor_ctx
@@ -241,6 +278,20 @@ module dof_solve
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid == expect_valid[SOLVE_B_LATENCY-1] &&
       (!update_valid || update.ctx == expect_ctx[SOLVE_B_LATENCY-1]));
+
+  a_no_tensor_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !tensor_accept);
+
+  a_abandoned_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) (context_abandoned & ~context_in_flight) == '0);
+
+  a_free_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort |=> ((context_loaded | context_ready) & ~context_abandoned) == '0);
+
+  a_update_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      update_valid |-> context_in_flight[update.ctx]);
 
   a_no_reload_before_retire :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -386,9 +386,12 @@ module dof_solve_bside
       (SUM_W'(update.flow.x) <= update_clamp_x) && (SUM_W'(update.flow.x) >= -update_clamp_x) &&
       (SUM_W'(update.flow.y) <= update_clamp_y) && (SUM_W'(update.flow.y) >= -update_clamp_y));
 
+  // the reciprocal reaches 2^14 for a normalized determinant close to 2^31
   a_recip_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid[6] && s6_ctx.valid |-> s6_recip > RECIP_W'(1 << 14));
+      stage_valid[6] && s6_ctx.valid |-> s6_recip >= RECIP_W'(1 << 14)
+      && s6_recip <= RECIP_W'(1 << 15))
+  else $error("reciprocal %0d outside 2^14 to 2^15", s6_recip);
 `endif
 
 endmodule

@@ -7,6 +7,7 @@ module dof_solve_divider
 ) (
     input  logic                  clk,
     input  logic                  rst_n,
+    input  logic                  abort,
     input  logic                  start,
     input  logic [ DIVISOR_W-1:0] divisor,
     input  logic [     CTX_W-1:0] start_ctx,
@@ -38,6 +39,8 @@ module dof_solve_divider
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       steps_left <= '0;
+    end else if (abort) begin
+      steps_left <= '0;
     end else if (start) begin
       steps_left <= STEP_W'(QUOTIENT_W - 1);
     end else if (steps_left != '0) begin
@@ -68,6 +71,9 @@ module dof_solve_divider
   assign done_ctx = ctx_q;
 
 `ifndef SYNTHESIS
+  a_no_start_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !start);
+
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !busy || done);
 

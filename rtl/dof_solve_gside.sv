@@ -8,6 +8,7 @@ module dof_solve_gside
 ) (
     input  logic                           clk,
     input  logic                           rst_n,
+    input  logic                           abort,
     input  logic        [      CONF_W-1:0] conf_threshold,
     input  logic                           tensor_valid,
     input  dof_tensor_t                    tensor,
@@ -54,7 +55,7 @@ module dof_solve_gside
     if (!rst_n) begin
       a_valid <= 1'b0;
     end else begin
-      a_valid <= tensor_valid;
+      a_valid <= tensor_valid && !abort;
     end
   end
 
@@ -84,7 +85,7 @@ module dof_solve_gside
     if (!rst_n) begin
       b_valid <= 1'b0;
     end else begin
-      b_valid <= a_valid;
+      b_valid <= a_valid && !abort;
     end
   end
 
@@ -112,7 +113,7 @@ module dof_solve_gside
     if (!rst_n) begin
       c_valid <= 1'b0;
     end else begin
-      c_valid <= b_valid;
+      c_valid <= b_valid && !abort;
     end
   end
 
@@ -142,7 +143,7 @@ module dof_solve_gside
     if (!rst_n) begin
       d_valid <= 1'b0;
     end else begin
-      d_valid <= c_valid;
+      d_valid <= c_valid && !abort;
     end
   end
 
@@ -173,7 +174,7 @@ module dof_solve_gside
     if (!rst_n) begin
       e_valid <= 1'b0;
     end else begin
-      e_valid <= d_valid;
+      e_valid <= d_valid && !abort;
     end
   end
 
@@ -213,7 +214,7 @@ module dof_solve_gside
     if (!rst_n) begin
       f_valid <= 1'b0;
     end else begin
-      f_valid <= e_valid;
+      f_valid <= e_valid && !abort;
     end
   end
 
@@ -246,12 +247,14 @@ module dof_solve_gside
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       next_divider <= '0;
+    end else if (abort) begin
+      next_divider <= '0;
     end else if (f_valid) begin
       next_divider <= (next_divider == DIV_IDX_W'(DIVIDERS - 1)) ? '0 : next_divider + 1'b1;
     end
   end
 
-  assign field_write = f_valid;
+  assign field_write = f_valid && !abort;
   assign field_ctx = f_ctx;
   assign field_a = f_a;
   assign field_b = f_b;
@@ -268,11 +271,12 @@ module dof_solve_gside
   logic [DIVIDERS-1:0][CTX_W-1:0] divider_ctx;
 
   for (genvar index = 0; index < DIVIDERS; index++) begin : g_divider
-    assign divider_start[index] = f_valid && (next_divider == DIV_IDX_W'(index));
+    assign divider_start[index] = field_write && (next_divider == DIV_IDX_W'(index));
 
     dof_solve_divider u_divider (
         .clk      (clk),
         .rst_n    (rst_n),
+        .abort    (abort),
         .start    (divider_start[index]),
         .divisor  (f_divisor),
         .start_ctx(f_ctx),
@@ -288,7 +292,7 @@ module dof_solve_gside
     recip_ctx = '0;
     recip = '0;
     for (int index = 0; index < DIVIDERS; index++) begin
-      if (divider_done[index]) begin
+      if (divider_done[index] && !abort) begin
         recip_write = 1'b1;
         recip_ctx = divider_ctx[index];
         recip = divider_quotient[index];
@@ -297,6 +301,14 @@ module dof_solve_gside
   end
 
 `ifndef SYNTHESIS
+  a_empty_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort |=> !a_valid && !b_valid && !c_valid && !d_valid && !e_valid && !f_valid
+      && divider_busy == '0);
+
+  a_no_write_in_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !field_write && !recip_write);
+
   a_tensor_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) tensor_valid |=> !tensor_valid);
 

@@ -29,6 +29,7 @@ module tb;
 
   logic clk;
   logic rst_n;
+  logic abort;
   dof_cfg_t cfg;
   logic tensor_valid;
   logic tensor_ready;
@@ -45,6 +46,7 @@ module tb;
   dof_solve dut (
       .clk           (clk),
       .rst_n         (rst_n),
+      .abort         (abort),
       .cfg           (cfg),
       .tensor_valid  (tensor_valid),
       .tensor_ready  (tensor_ready),
@@ -70,6 +72,15 @@ module tb;
   int unsigned checked;
   int unsigned cycle;
   int unsigned tensors_sent;
+
+  // An abort at a chosen cycle, after which the run restarts from the first
+  // group once every issued pixel has returned
+  int unsigned abort_at;
+  int unsigned abort_cycles;
+  int unsigned abort_left;
+  logic stopped;
+  logic restart;
+  logic quiet;
 
   // record of group g, iteration k, pixel i
   function automatic int unsigned record_index(int unsigned group, int unsigned iteration,
@@ -98,9 +109,11 @@ module tb;
   int unsigned tensor_index;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       tensor_valid <= 1'b0;
       tensor_index <= 0;
+    end else if (abort || stopped) begin
+      tensor_valid <= 1'b0;
     end else if (!tensor_valid || tensor_ready) begin
       tensor_valid <= 1'b0;
       if (tensor_index < groups * GROUP && $urandom_range(3) != 0) begin
@@ -153,9 +166,11 @@ module tb;
   // record order is group, iteration, pixel
   always @(posedge clk) begin
     issue_valid <= 1'b0;
-    if (!rst_n) begin
+    if (!rst_n || restart) begin
       issue_index <= 0;
       slot_timer  <= 0;
+    end else if (abort || stopped) begin
+      slot_timer <= 0;
     end else if (slot_timer != 0) begin
       slot_timer <= slot_timer - 1;
     end else if (issue_index < groups * iterations * GROUP) begin
@@ -223,6 +238,39 @@ module tb;
     end
   end
 
+  always_comb begin
+    quiet = delay_line.size() == 0;
+    for (int index = 0; index < CONTEXTS; index++) begin
+      if (issued[index] != updated[index]) quiet = 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    restart <= 1'b0;
+    if (!rst_n) begin
+      abort <= 1'b0;
+      abort_left <= 0;
+      stopped <= 1'b0;
+    end else if (abort_at != 0 && cycle == abort_at) begin
+      abort <= 1'b1;
+      abort_left <= abort_cycles - 1;
+      stopped <= 1'b1;
+    end else if (abort_left != 0) begin
+      abort_left <= abort_left - 1;
+    end else if (abort) begin
+      abort <= 1'b0;
+    end else if (stopped && quiet && !abort && !update_valid) begin
+      if (context_ready != '0) begin
+        $error("contexts 0x%0h still ready after the abort", context_ready);
+        errors++;
+      end
+      stopped <= 1'b0;
+      restart <= 1'b1;
+      checked = 0;
+      $display("abort at cycle %0d, run restarted at cycle %0d", abort_at, cycle);
+    end
+  end
+
   initial begin
     string path;
     errors  = 0;
@@ -239,6 +287,8 @@ module tb;
     end
     if (!$value$plusargs("warp_delay=%d", warp_delay)) warp_delay = 24;
     if (!$value$plusargs("slot=%d", slot_cycles)) slot_cycles = 2;
+    if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
+    if (!$value$plusargs("abort_cycles=%d", abort_cycles)) abort_cycles = 1;
     header[0] = 'x;
     $readmemh({path, ".cfg.hex"}, header);
     if ($isunknown(header[0])) $fatal(1, "cannot read %s.cfg.hex", path);
