@@ -669,7 +669,9 @@ Memory error capture
      - Bits 39:32 of that address.
 
 A read burst counts once however many of its beats carry an error. A write
-burst counts at its response. All fields reset to 0 by ``presetn``.
+burst counts at its response. Clearing VALID leaves CLIENT, RESP and the address
+of the last capture in place until the next capture replaces them. All fields
+reset to 0 by ``presetn``.
 
 Interrupts
 ~~~~~~~~~~

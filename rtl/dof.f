@@ -22,6 +22,7 @@ rtl/dof_band.sv
 rtl/dof_warp_bilinear.sv
 rtl/dof_warp_tree.sv
 rtl/dof_warp.sv
+rtl/dof_ingest_source.sv
 rtl/dof_ingest.sv
 rtl/dof_pyr_filter.sv
 rtl/dof_pyr_writer.sv

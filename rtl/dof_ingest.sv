@@ -19,7 +19,12 @@ module dof_ingest
     output logic     frame_start,
     input  logic     frame_accept,
     input  logic     frame_reject,
+    // only the geometry, the sample width and the source fields are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  dof_cfg_t cfg_front,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic     pending,
+    output logic     start_taken,
 
     output logic          source_req_valid,
     input  logic          source_req_ready,
@@ -35,7 +40,8 @@ module dof_ingest
     output logic                              frame_end,
     output dof_outcome_e                      frame_outcome,
     output logic               [HEIGHT_W-1:0] frame_rows,
-    output dof_stream_events_t                events
+    output dof_stream_events_t                events,
+    output logic               [        31:0] bp_cycles
 );
 
   typedef struct packed {
@@ -51,13 +57,16 @@ module dof_ingest
     ACTIVE,
     PAD,
     MARK,
-    TAIL
+    TAIL,
+    FETCH
   } state_e;
 
   localparam int unsigned LINE_COUNT_W = $clog2(LINE_DEPTH + 1);
 
   state_e                        state;
   logic                          stream_open;
+  logic                          source_mode;
+  logic                          source_frame;
   logic                          overrun;
   logic                          row_open;
   logic                          truncating;
@@ -73,8 +82,17 @@ module dof_ingest
   beat_t                         head;
   logic                          head_valid;
   logic                          head_pop;
+  logic                          line_in_valid;
   logic                          line_in_ready;
+  beat_t                         line_in;
   logic       [LINE_COUNT_W-1:0] line_count;
+
+  logic                          memory_start;
+  logic                          source_answer;
+  logic                          source_go;
+  logic                          source_busy;
+  logic                          source_valid;
+  beat_t                         source_beat;
 
   logic                          stage_ready;
   logic                          emit;
@@ -96,13 +114,26 @@ module dof_ingest
   logic                          last_column;
   logic                          last_row;
   logic                          idle;
+  logic                          frame_done;
+
+  logic                          port_start_fire;
+  logic                          port_stall;
+  logic                          frame_open;
+  logic       [            31:0] bp_running;
+  logic       [            31:0] bp_saved;
+  logic                          bp_saved_valid;
+  logic       [LINE_COUNT_W-1:0] users_queued;
 
   // stream side
-  assign in_beat.data  = s_axis_tdata;
-  assign in_beat.user  = s_axis_tuser;
-  assign in_beat.last  = s_axis_tlast;
+  assign in_beat.data = s_axis_tdata;
+  assign in_beat.user = s_axis_tuser;
+  assign in_beat.last = s_axis_tlast;
   // the pin closes the port before the synchronized reset reaches stream_open
   assign s_axis_tready = port_enable && stream_open && line_in_ready;
+
+  // memory-source rows enter the same line buffer while the port is closed
+  assign line_in_valid = source_mode ? source_valid : s_axis_tvalid && port_enable && stream_open;
+  assign line_in = source_mode ? source_beat : in_beat;
 
   dof_fifo #(
       .DEPTH    (LINE_DEPTH),
@@ -110,9 +141,9 @@ module dof_ingest
   ) u_line (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (s_axis_tvalid && port_enable && stream_open),
+      .in_valid (line_in_valid),
       .in_ready (line_in_ready),
-      .in_data  (in_beat),
+      .in_data  (line_in),
       .out_valid(head_valid),
       .out_ready(head_pop),
       .out_data (head),
@@ -122,14 +153,14 @@ module dof_ingest
   // The port opens one cycle after reset and only while the front end is idle
   // in stream mode, so a source switch never cuts a frame in half.
   assign idle = (state == SEEK || state == DROP || state == TAIL) && !head_valid
-      && line_count == '0;
+      && line_count == '0 && !source_busy;
 
   // A start beat that finds the front end idle is started as it is accepted,
   // so the configuration is taken in that cycle. Otherwise it is started when
   // it reaches the head of the line buffer.
-  assign start_early = s_axis_tvalid && s_axis_tready && s_axis_tuser && start_allowed && idle
-      && !early_wait && !early_answered;
-  assign frame_start = start_early || start_late;
+  assign start_early = s_axis_tvalid && s_axis_tready && s_axis_tuser && start_allowed
+      && !cmd.source_memory && idle && !early_wait && !early_answered;
+  assign frame_start = start_early || start_late || memory_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,26 +190,56 @@ module dof_ingest
   assign answer = early_answered || (!early_wait && (frame_accept || frame_reject));
   assign answer_accept = early_answered ? early_accept : frame_accept;
 
-  assign head_start = head.user && (start_allowed || early_wait || early_answered);
+  // Leftover source beats in the line buffer after an abort never start a
+  // frame, because the source select only changes once the buffer is empty.
+  assign head_start = head.user && !source_mode
+      && (start_allowed && !cmd.source_memory || early_wait || early_answered);
 
+  // The select waits for a cycle without a beat at the port, so every beat in
+  // the line buffer comes from the selected source.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_open <= 1'b0;
-    end else if (idle) begin
+      source_mode <= 1'b0;
+    end else if (idle && !(s_axis_tvalid && s_axis_tready)) begin
       stream_open <= !cmd.source_memory;
+      source_mode <= cmd.source_memory;
     end
   end
 
-  // memory source reads
-  // Memory-source mode is not built yet, so the source-read client stays idle
-  // and its inputs, the start command and most configuration fields are unused.
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_inputs;
-  // verilator lint_on UNUSEDSIGNAL
-  assign unused_inputs = ^{source_req_ready, source_rsp_valid, source_rsp, cmd.start, cfg_front};
-  assign source_req_valid = 1'b0;
-  assign source_req = '0;
-  assign source_rsp_ready = 1'b0;
+  // memory source start
+  assign memory_start = idle && source_mode && cmd.source_memory && cmd.start && start_allowed
+      && !abort_request && !pending;
+  assign start_taken = memory_start;
+  assign source_answer = (memory_start || state == FETCH) && (frame_accept || frame_reject);
+  assign source_go = source_answer && frame_accept && !abort_request;
+
+  // The reader stops on the drain of the AXI master rather than on the abort
+  // command, so a request on offer stays valid until the master has halted.
+  dof_ingest_source #(
+      .read_req_t(dof_read_req_t),
+      .read_rsp_t(dof_read_rsp_t),
+      .beat_t    (beat_t)
+  ) u_source (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .start    (source_go),
+      .stop     (drain),
+      .base     (cfg_front.src_base),
+      .pitch    (cfg_front.src_pitch),
+      .width    (cfg_front.width),
+      .height   (cfg_front.height),
+      .req_valid(source_req_valid),
+      .req_ready(source_req_ready),
+      .req      (source_req),
+      .rsp_valid(source_rsp_valid),
+      .rsp_ready(source_rsp_ready),
+      .rsp      (source_rsp),
+      .out_valid(source_valid),
+      .out_ready(line_in_ready && source_mode),
+      .out_beat (source_beat),
+      .busy     (source_busy)
+  );
 
   // normalization
   assign head_pixel = input_12bit ? head.data[PIX_W-1:0] : {head.data[7:0], 4'b0000};
@@ -240,18 +301,19 @@ module dof_ingest
   // state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state       <= SEEK;
-      start_late  <= 1'b0;
-      overrun     <= 1'b0;
-      row_open    <= 1'b0;
-      truncating  <= 1'b0;
-      aborting    <= 1'b0;
-      x           <= '0;
-      y           <= '0;
-      width       <= WIDTH_W'(1);
-      height      <= HEIGHT_W'(1);
-      input_12bit <= 1'b1;
-      pad_pixel   <= '0;
+      state        <= SEEK;
+      source_frame <= 1'b0;
+      start_late   <= 1'b0;
+      overrun      <= 1'b0;
+      row_open     <= 1'b0;
+      truncating   <= 1'b0;
+      aborting     <= 1'b0;
+      x            <= '0;
+      y            <= '0;
+      width        <= WIDTH_W'(1);
+      height       <= HEIGHT_W'(1);
+      input_12bit  <= 1'b1;
+      pad_pixel    <= '0;
     end else begin
       start_late <= 1'b0;
       case (state)
@@ -261,6 +323,8 @@ module dof_ingest
             start_late <= !early_wait && !early_answered;
           end
         end
+
+        FETCH: ;
 
         TAIL: begin
           if (head_valid && head_start) begin
@@ -282,15 +346,16 @@ module dof_ingest
 
         START: begin
           if (answer && answer_accept) begin
-            state       <= abort_request ? DROP : ACTIVE;
-            width       <= early_answered ? early_width : cfg_front.width;
-            height      <= early_answered ? early_height : cfg_front.height;
-            input_12bit <= early_answered ? early_12bit : cfg_front.input_12bit;
-            x           <= '0;
-            y           <= '0;
-            overrun     <= 1'b0;
-            truncating  <= 1'b0;
-            aborting    <= 1'b0;
+            state        <= abort_request ? DROP : ACTIVE;
+            source_frame <= 1'b0;
+            width        <= early_answered ? early_width : cfg_front.width;
+            height       <= early_answered ? early_height : cfg_front.height;
+            input_12bit  <= early_answered ? early_12bit : cfg_front.input_12bit;
+            x            <= '0;
+            y            <= '0;
+            overrun      <= 1'b0;
+            truncating   <= 1'b0;
+            aborting     <= 1'b0;
           end else if (answer) begin
             state <= DROP;
           end
@@ -356,6 +421,26 @@ module dof_ingest
 
         default: state <= SEEK;
       endcase
+
+      // memory-source start and its answer
+      if (memory_start || state == FETCH) begin
+        if (source_answer && frame_accept) begin
+          state        <= abort_request ? DROP : ACTIVE;
+          source_frame <= 1'b1;
+          width        <= cfg_front.width;
+          height       <= cfg_front.height;
+          input_12bit  <= cfg_front.input_12bit;
+          x            <= '0;
+          y            <= '0;
+          overrun      <= 1'b0;
+          truncating   <= 1'b0;
+          aborting     <= 1'b0;
+        end else if (source_answer) begin
+          state <= DROP;
+        end else begin
+          state <= FETCH;
+        end
+      end
     end
   end
 
@@ -380,8 +465,8 @@ module dof_ingest
       frame_rows    <= '0;
       events        <= '0;
     end else begin
-      frame_end <= emit && emit_pixel.frame_end;
-      if (emit && emit_pixel.frame_end) begin
+      frame_end <= frame_done;
+      if (frame_done) begin
         frame_outcome <= aborting ? OUTCOME_ABORTED :
             emit_pixel.truncated ? OUTCOME_TRUNCATED : OUTCOME_COMPLETE;
         frame_rows <= emit_pixel.line_end ? y + HEIGHT_W'(1) : y;
@@ -395,9 +480,58 @@ module dof_ingest
           && head.user && (x != '0 || y != '0);
       events.extra_rows <= cmd.enable && state == TAIL && head_pop && !overrun && !row_open
           && !head.user;
-      events.early_pixels <= cmd.enable && ((state == SEEK || state == DROP) && head_pop
-          || state == START && head_pop);
+      events.early_pixels <= cmd.enable && !source_mode
+          && ((state == SEEK || state == DROP) && head_pop || state == START && head_pop);
       events.invalid_config <= frame_reject && !frame_accept;
+    end
+  end
+
+  // stream backpressure per frame
+  // A stall on a start beat belongs to the next frame and is not counted. The
+  // port can run ahead of the line buffer's head, so the count of the older
+  // frame is saved when the next start beat is accepted. One saved count makes
+  // the figure exact while at most one later start beat waits in the buffer.
+  assign frame_done = emit && emit_pixel.frame_end;
+  assign frame_open = state == START || state == ACTIVE || state == PAD || state == MARK;
+  assign port_start_fire = s_axis_tvalid && s_axis_tready && s_axis_tuser;
+  assign port_stall = s_axis_tvalid && !s_axis_tready && !s_axis_tuser;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      users_queued <= '0;
+    end else begin
+      users_queued <= users_queued + LINE_COUNT_W'(port_start_fire)
+          - LINE_COUNT_W'(head_pop && head.user && !source_mode);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bp_running     <= '0;
+      bp_saved       <= '0;
+      bp_saved_valid <= 1'b0;
+      bp_cycles      <= '0;
+    end else begin
+      if (idle) begin
+        bp_saved_valid <= 1'b0;
+      end
+      if (state == START && answer && !(answer_accept && !abort_request)) begin
+        bp_saved_valid <= 1'b0;
+      end
+      if (frame_done) begin
+        bp_cycles      <= source_frame ? '0 : bp_saved_valid ? bp_saved : bp_running;
+        bp_saved_valid <= 1'b0;
+      end
+      if (port_start_fire) begin
+        bp_running <= '0;
+        if ((users_queued != '0 || frame_open && !frame_done) && (!bp_saved_valid || frame_done))
+        begin
+          bp_saved       <= bp_running;
+          bp_saved_valid <= 1'b1;
+        end
+      end else if (port_stall && bp_running != '1) begin
+        bp_running <= bp_running + 1'b1;
+      end
     end
   end
 
@@ -430,7 +564,7 @@ module dof_ingest
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (frame_accept || frame_reject) |-> state == START && !early_answered || start_early
-      || early_wait)
+      || early_wait || memory_start || state == FETCH)
   else $error("frame answer without a frame start");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -449,6 +583,26 @@ module dof_ingest
 
   assert property (@(posedge clk) disable iff (!rst_n) head_pop |-> head_valid)
   else $error("line buffer popped while empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n) source_mode |-> !s_axis_tready)
+  else $error("tready high in memory-source mode");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !source_mode |-> !source_valid)
+  else $error("source pixel while the stream is selected");
+
+  assert property (@(posedge clk) disable iff (!rst_n) memory_start |-> !drain && !pending)
+  else $error("memory-source start during a drain or with a frame pending");
+
+  assert property (@(posedge clk) disable iff (!rst_n) state == FETCH |-> !source_busy)
+  else $error("source reads running before the start is answered");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      source_mode && state == ACTIVE && head_valid && head.user |-> x == '0 && y == '0)
+  else $error("start beat inside a memory-source frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(users_queued) <= 32'(line_count) + 32'(head_valid))
+  else $error("more start beats counted than buffered");
 `endif
 
 endmodule

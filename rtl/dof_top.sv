@@ -94,6 +94,8 @@ module dof_top
   dof_read_rsp_t                                            source_rsp;
 
   dof_outcome_e                                             front_outcome;
+  logic                                                     source_start_taken;
+  logic               [              31:0]                  bp_cycles;
 
   // pyramid and I store
   dof_ring_ptr_t                                            i_write_ptr;
@@ -264,7 +266,7 @@ module dof_top
       .start_request    (ingest_frame_start),
       .start_accept     (frame_accept),
       .start_reject     (frame_reject),
-      .start_taken      (pyr_frame_valid),
+      .start_taken      (source_start_taken),
       .back_take        (back_start),
       .back_frame       (back_frame.frame),
       .cfg_front        (cfg_front),
@@ -279,7 +281,7 @@ module dof_top
       .next_frame       (next_frame),
       .line_cycles      (line_cycles),
       .front_end        (front_end),
-      .bp_count         (32'd0),
+      .bp_count         (bp_cycles),
       .flow_row_done    (flow_done_valid),
       .frame_end_valid  (back_end),
       .frame_end_outcome(back_outcome),
@@ -312,6 +314,8 @@ module dof_top
       .frame_accept    (frame_accept),
       .frame_reject    (frame_reject),
       .cfg_front       (cfg_front),
+      .pending         (back_pending),
+      .start_taken     (source_start_taken),
       .source_req_valid(source_req_valid),
       .source_req_ready(source_req_ready),
       .source_req      (source_req),
@@ -324,7 +328,8 @@ module dof_top
       .frame_end       (front_end),
       .frame_outcome   (front_outcome),
       .frame_rows      (front_rows),
-      .events          (stream_events)
+      .events          (stream_events),
+      .bp_cycles       (bp_cycles)
   );
 
   dof_pyr u_pyr (

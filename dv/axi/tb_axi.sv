@@ -616,6 +616,8 @@ module tb;
 
     $display("tb: %0d cycles, %0d rows checked, %0d band and %0d source reads", cycle,
              rows_checked, u_band.completed, u_source.completed);
+    $display("tb: %0d source reads across a 4 KB boundary", u_source.page_crossings);
+    if (reset_cycle == 0 && u_source.page_crossings == 0) fail("no source read crossed 4 KB");
     $display("tb: peak outstanding writes %0d (pyramid %0d, flow %0d), band %0d, source %0d",
              u_memory.write_total_peak, u_memory.write_peak[AXI_ID_PYRAMID],
              u_memory.write_peak[AXI_ID_FLOW], u_memory.read_peak[AXI_ID_BAND],

@@ -61,6 +61,9 @@ module tb_axi_memory
   int unsigned stall;
   int unsigned error_write;
   int unsigned error_read;
+  int error_read_id;
+  logic [1:0] error_read_resp;
+  int unsigned ar_id_count[4];
   int unsigned seed;
   tb_random random;
 
@@ -109,6 +112,9 @@ module tb_axi_memory
     if (!$value$plusargs("stall=%d", stall)) stall = 30;
     if (!$value$plusargs("error_write=%d", error_write)) error_write = 0;
     if (!$value$plusargs("error_read=%d", error_read)) error_read = 0;
+    // with an id, error_read counts the read bursts of that id only
+    if (!$value$plusargs("error_read_id=%d", error_read_id)) error_read_id = -1;
+    if (!$value$plusargs("error_read_resp=%d", error_read_resp)) error_read_resp = 2'b11;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     random = new(seed * 7919 + SEED_OFFSET);
     aw_count = 0;
@@ -304,17 +310,21 @@ module tb_axi_memory
       // read address
       if (arvalid && arready) begin
         burst_t burst;
+        bit fault;
         check_address("read", araddr, arlen, arsize, arburst);
         ar_count++;
+        ar_id_count[arid]++;
+        fault = error_read_id < 0 ? ar_count == error_read :
+            int'(arid) == error_read_id && ar_id_count[arid] == error_read;
         burst.serial = ar_count;
         burst.id = arid;
         burst.addr = araddr;
         burst.beats = 32'(arlen) + 1;
-        burst.resp = (ar_count == error_read) ? 2'b11 : 2'b00;
-        if (ar_count == error_read) begin
+        burst.resp = fault ? error_read_resp : 2'b00;
+        if (fault) begin
           injected_addr = araddr;
           injected_id   = arid;
-          injected_resp = 2'b11;
+          injected_resp = error_read_resp;
         end
         burst.beat  = 0;
         burst.ready = latency();

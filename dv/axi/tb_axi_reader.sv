@@ -29,6 +29,7 @@ module tb_axi_reader
   tb_request_t pending[$];
   int unsigned beat_index;
   int unsigned completed;
+  int unsigned page_crossings;
   int unsigned errors;
   int unsigned seed;
   int unsigned max_gap;
@@ -44,6 +45,7 @@ module tb_axi_reader
     ready_random = new(seed * 32452843 + SEED_OFFSET);
     beat_index = 0;
     completed = 0;
+    page_crossings = 0;
     errors = 0;
   end
 
@@ -134,6 +136,7 @@ module tb_axi_reader
       entry.row   = value.row;
       entry.phase = phase;
       pending.push_back(entry);
+      if ((value.addr & 40'hfff) + AXI_ADDR_W'(bytes) > 40'h1000) page_crossings++;
     end
   endtask
 

@@ -10,5 +10,6 @@ rtl/common/dof_ram.sv
 rtl/common/dof_fifo_flop.sv
 rtl/common/dof_fifo_ram.sv
 rtl/common/dof_fifo.sv
+rtl/dof_ingest_source.sv
 rtl/dof_ingest.sv
 dv/ingest/tb_dof_ingest.sv

@@ -56,6 +56,7 @@ module tb
   dof_outcome_e frame_outcome;
   logic [HEIGHT_W-1:0] frame_rows;
   dof_stream_events_t events;
+  logic [31:0] bp_cycles;
 
   dof_ingest #(
       .LINE_DEPTH(LINE_DEPTH)
@@ -74,6 +75,8 @@ module tb
       .frame_accept    (frame_accept),
       .frame_reject    (frame_reject),
       .cfg_front       (cfg_front),
+      .pending         (1'b0),
+      .start_taken     (),
       .source_req_valid(source_req_valid),
       .source_req_ready(1'b0),
       .source_req      (source_req),
@@ -86,7 +89,8 @@ module tb
       .frame_end       (frame_end),
       .frame_outcome   (frame_outcome),
       .frame_rows      (frame_rows),
-      .events          (events)
+      .events          (events),
+      .bp_cycles       (bp_cycles)
   );
 
   frame_t frames[MAX_FRAMES];
@@ -145,6 +149,14 @@ module tb
   int unsigned got_invalid;
   bit stream_done;
   int unsigned starts_on_beat;
+
+  // backpressure per frame, counted by the driver on every beat but the start beat
+  int sending_frame = -1;
+  int unsigned frame_stalls[MAX_FRAMES];
+  bit bp_checkable[MAX_FRAMES];
+  int unsigned port_starts;
+  int unsigned head_starts;
+  int unsigned bp_checked;
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -348,6 +360,7 @@ module tb
       @(negedge clk);
       accepted = s_axis_tready;
       if (!accepted) tready_low++;
+      if (!accepted && !user && sending_frame >= 0) frame_stalls[sending_frame]++;
       @(posedge clk);
     end while (!accepted);
   endtask
@@ -365,6 +378,7 @@ module tb
     if (!$value$plusargs("abort=%d", abort_enable)) abort_enable = 0;
     void'($urandom(seed));
     plan();
+    for (int index = 0; index < MAX_FRAMES; index++) bp_checkable[index] = 1'b1;
     abort_index = 2 + $urandom_range(3);
     early_beats = (mode == 2) ? 5 : 0;
     for (int index = 0; index < frame_count; index++) begin
@@ -394,6 +408,7 @@ module tb
       int unsigned total;
       frame = frames[index];
       total = frame.lines + ((frame.cut != 0) ? 1 : 0);
+      sending_frame = index;
       for (int line = 0; line < total; line++) begin
         int unsigned length;
         bit cut_line;
@@ -526,6 +541,18 @@ module tb
       end else begin
         end_t want;
         want = end_queue.pop_front();
+        if (bp_checkable[want.frame] && frames[want.frame].lines <= frames[want.frame].height
+            && !(abort_enable != 0 && want.frame == abort_index)) begin
+          bp_checked++;
+          if (bp_cycles != frame_stalls[want.frame]) begin
+            fail($sformatf(
+                 "BP_CYCLES %0d for frame %0d, expected %0d",
+                 bp_cycles,
+                 want.frame,
+                 frame_stalls[want.frame]
+                 ));
+          end
+        end
         if (abort_enable != 0 && want.frame == abort_index) begin
           if (frame_outcome != OUTCOME_ABORTED) fail("aborted frame without its outcome");
         end else if (frame_outcome != want.outcome || frame_rows != HEIGHT_W'(want.rows)) begin
@@ -542,6 +569,17 @@ module tb
       end
     end
     if (rst_n && frame_start && s_axis_tvalid && s_axis_tready && s_axis_tuser) starts_on_beat++;
+
+    // The design saves one count, so a frame is checked only when every
+    // earlier frame had reached the head as the next start beat was accepted.
+    if (rst_n && s_axis_tvalid && s_axis_tready && s_axis_tuser) begin
+      if (port_starts >= 1 && port_starts <= MAX_FRAMES) begin
+        bp_checkable[port_starts-1] = head_starts >= port_starts;
+      end
+      port_starts++;
+    end
+    if (rst_n && frame_start) head_starts++;
+
     if (rst_n) begin
       got_short += events.short_line;
       got_long += events.long_line;
@@ -588,6 +626,8 @@ module tb
     $display("frame starts taken with their beat %0d", starts_on_beat);
     if (abort_enable != 0 && !abort_done) fail("no frame was aborted");
     if (ready_percent == 100 && starts_on_beat == 0) fail("no frame start taken with its beat");
+    $display("backpressure checked on %0d frame ends", bp_checked);
+    if (bp_checked == 0) fail("no frame end had a backpressure count to check");
     if (errors != 0) $fatal(1, "ingest test failed: %0d errors", errors);
     $display("TEST PASSED");
     $finish;
