@@ -22,8 +22,13 @@ module dof_band
     input  dof_ring_ptr_t                frame_base,
     input  logic          [HEIGHT_W-1:0] frame_rows,
     input  logic                         frame_done,
+    input  logic                         frame_aborted,
     input  logic                         frame_abort,
     input  logic                         axi_drained,
+
+    // final row count of the newest frame
+    input logic                front_rows_valid,
+    input logic [HEIGHT_W-1:0] front_rows,
 
     // ring pointers
     input  dof_ring_ptr_t                              j_release_ptr,
@@ -37,6 +42,7 @@ module dof_band
     // pyramid rows written
     input logic                        pyr_start,
     input logic      [FRAME_CNT_W-1:0] pyr_frame,
+    input logic      [   LEVELS_W-1:0] pyr_levels,
     input logic                        pyr_done_valid,
     input row_done_t                   pyr_done,
 
@@ -65,6 +71,8 @@ module dof_band
   localparam int unsigned BEAT_PIX = AXI_DATA_W / 16;
   localparam int unsigned WORD_BYTES = WORD_PIX * 2;
   localparam int unsigned PIX_SHIFT = $clog2(WORD_PIX);
+  localparam int unsigned BLOCK_WORDS = ROW_ALIGN / WORD_BYTES;
+  localparam int unsigned BLOCK_SHIFT = $clog2(BLOCK_WORDS);
   localparam int unsigned PENDING_W = $clog2(BAND_OUTSTANDING + FILL_DEPTH + 2);
   localparam int unsigned MOD_W = RING_W + SLOT_W;
   localparam int unsigned STEP_W = $clog2(RING_W + 2);
@@ -77,18 +85,22 @@ module dof_band
     logic                   reference_ok;
     logic                   buffer;
     dof_ring_ptr_t          base;
-    logic [HEIGHT_W-1:0]    rows;
+    row_t [MAX_LEVELS-1:0]  height;
+    row_t [MAX_LEVELS-1:0]  span;
     seq_t                   seq;
   } entry_t;
 
   typedef struct packed {
+    seq_t                  seq;
     logic [LEVEL_W-1:0]    level;
     logic [SLOT_W-1:0]     slot;
     logic [Y_W-1:0]        row;
     logic [WORD_IDX_W-1:0] last_word;
+    logic [WORD_IDX_W-1:0] end_word;
   } flight_t;
 
   typedef struct packed {
+    seq_t                  seq;
     logic [LEVEL_W-1:0]    level;
     logic [SLOT_W-1:0]     slot;
     logic [WORD_IDX_W-1:0] word;
@@ -107,17 +119,36 @@ module dof_band
   logic [ENTRIES-1:0][MAX_LEVELS-1:0][SLOT_W-1:0] entry_slot;
   seq_t alloc_seq;
   seq_t retire_seq;
+
+  // The master holds the abort until every outstanding read has drained, and
+  // discards their beats, so the band flushes for exactly that long.
   logic flushing;
+
+  assign flushing = frame_abort;
 
   function automatic logic present(seq_t seq);
     return entry_valid[seq[0]] && entry_ready[seq[0]] && entry[seq[0]].seq == seq;
   endfunction
 
+  function automatic row_t rows_at(logic [HEIGHT_W-1:0] rows, int unsigned level);
+    return row_t'((32'(rows) + (1 << level) - 1) >> level);
+  endfunction
+
+  // rows of the frame at a level
   function automatic row_t level_rows(logic index, int unsigned level);
     if (32'(level) >= 32'(cfg.levels)) begin
       return '0;
     end
-    return row_t'((32'(entry[index].rows) + (1 << level) - 1) >> level);
+    return entry[index].height[level];
+  endfunction
+
+  // rows the cursors step through, which keep rows requested before a
+  // truncation was known
+  function automatic row_t level_span(logic index, int unsigned level);
+    if (32'(level) >= 32'(cfg.levels)) begin
+      return '0;
+    end
+    return entry[index].span[level];
   endfunction
 
   // Base slots are kept beside the counters, as the slot of the last base
@@ -131,8 +162,37 @@ module dof_band
   logic [MAX_LEVELS-1:0][SLOT_W-1:0] last_slot;
   logic accept_frame;
 
-  assign frame_ready  = !flushing && !mod_busy && !entry_valid[alloc_seq[0]];
-  assign accept_frame = frame_valid && frame_ready;
+  // A frame offered during an abort is in flight, so it is taken and dropped.
+  assign frame_ready  = flushing || (!mod_busy && !entry_valid[alloc_seq[0]]);
+  assign accept_frame = frame_valid && frame_ready && !flushing;
+
+  // The final row count of a truncated frame can arrive while the frame still
+  // waits to be taken, so it is held until then.
+  logic held_valid;
+  logic [HEIGHT_W-1:0] held_rows;
+  logic [HEIGHT_W-1:0] accept_rows;
+  seq_t newest_seq;
+  logic newest_index;
+  logic rows_update;
+  row_t [MAX_LEVELS-1:0] issued_rows;
+
+  assign accept_rows = front_rows_valid ? front_rows : held_valid ? held_rows : frame_rows;
+  assign newest_seq = alloc_seq - 1'b1;
+  assign newest_index = newest_seq[0];
+  assign rows_update = front_rows_valid && !flushing && !frame_valid
+      && entry_valid[newest_index] && entry[newest_index].seq == newest_seq;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_valid <= 1'b0;
+      held_rows  <= '0;
+    end else if (flushing || accept_frame) begin
+      held_valid <= 1'b0;
+    end else if (front_rows_valid && frame_valid) begin
+      held_valid <= 1'b1;
+      held_rows  <= front_rows;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,7 +222,8 @@ module dof_band
           mod_step <= mod_step - 1'b1;
         end
       end
-      if (frame_done) begin
+      // aborted frames were dropped at the abort
+      if (frame_done && !frame_aborted) begin
         entry_valid[retire_seq[0]] <= 1'b0;
         entry_ready[retire_seq[0]] <= 1'b0;
         retire_seq <= retire_seq + 1'b1;
@@ -176,8 +237,11 @@ module dof_band
       entry[alloc_seq[0]].reference_ok <= frame.reference_ok;
       entry[alloc_seq[0]].buffer <= frame.buffer;
       entry[alloc_seq[0]].base <= frame_base;
-      entry[alloc_seq[0]].rows <= frame_rows;
       entry[alloc_seq[0]].seq <= alloc_seq;
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        entry[alloc_seq[0]].height[level] <= rows_at(accept_rows, level);
+        entry[alloc_seq[0]].span[level]   <= rows_at(accept_rows, level);
+      end
       for (int level = 0; level < MAX_LEVELS; level++) begin
         remainder[level] <= (RING_W + 1)'(last_slot[level]) +
             (RING_W + 1)'(RING_W'(frame_base[level] - last_base[level]));
@@ -192,6 +256,18 @@ module dof_band
           end
         end else begin
           entry_slot[alloc_seq[0]^1'b1][level] <= SLOT_W'(remainder[level]);
+        end
+      end
+    end
+
+    // truncation of the newest frame
+    if (rows_update) begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        entry[newest_index].height[level] <= rows_at(front_rows, level);
+        if (issued_rows[level] > rows_at(front_rows, level)) begin
+          entry[newest_index].span[level] <= issued_rows[level];
+        end else begin
+          entry[newest_index].span[level] <= rows_at(front_rows, level);
         end
       end
     end
@@ -236,15 +312,19 @@ module dof_band
   dof_band_written #(
       .row_done_t(row_done_t)
   ) u_written (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .pyr_start     (pyr_start),
-      .pyr_frame     (pyr_frame),
-      .pyr_done_valid(pyr_done_valid),
-      .pyr_done      (pyr_done),
-      .query_frame   (query_frame),
-      .query_row     (query_row),
-      .query_written (row_written)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_abort     (frame_abort),
+      .pyr_start       (pyr_start),
+      .pyr_frame       (pyr_frame),
+      .pyr_levels      (pyr_levels),
+      .front_rows_valid(front_rows_valid),
+      .front_rows      (front_rows),
+      .pyr_done_valid  (pyr_done_valid),
+      .pyr_done        (pyr_done),
+      .query_frame     (query_frame),
+      .query_row       (query_row),
+      .query_written   (row_written)
   );
 
   always_comb begin
@@ -257,7 +337,8 @@ module dof_band
   // Eligibility of the next row is registered and used a cycle later. It
   // only grows while the row stays the same (the release pointer and the
   // written rows only advance), so it is dropped for the cycle after a level
-  // steps to its next row, and a flush gates it at once.
+  // steps to its next row or a frame is cut short, and a flush gates it at
+  // once.
   logic [MAX_LEVELS-1:0] request_step;
   logic [MAX_LEVELS-1:0] open_next;
   logic [MAX_LEVELS-1:0] wanted_next;
@@ -271,8 +352,8 @@ module dof_band
           - j_release_ptr[level];
       open_next[level] = present(request_seq[level]) && request_loaded[level] &&
           !start_pending[level] && !address_carry[level] &&
-          request_row[level] < level_rows(request_seq[level][0], level) &&
-          (RING_W + 1)'(ahead) < (RING_W + 1)'(ring_depth(level)) && !request_step[level];
+          request_row[level] < level_rows(request_seq[level][0], level) && (RING_W + 1)'(ahead) <
+          (RING_W + 1)'(ring_depth(level)) && !request_step[level] && !front_rows_valid;
       wanted_next[level] = open_next[level] && entry[request_seq[level][0]].reference_ok
           && row_written[level];
     end
@@ -336,6 +417,16 @@ module dof_band
     end
   end
 
+  // rows of the newest frame already requested, kept if it is cut short
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      issued_rows[level] = '0;
+      if (request_seq[level] == newest_seq && request_loaded[level]) begin
+        issued_rows[level] = request_row[level] + row_t'(request_step[level]);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       band_req_valid <= 1'b0;
@@ -352,16 +443,23 @@ module dof_band
     end
   end
 
-  // row length of every level, from the static configuration
+  // Row length of every level, from the static configuration. A read covers
+  // whole 64-byte blocks, so a row of an odd number of words is followed by
+  // one word of padding that is dropped.
   logic [MAX_LEVELS-1:0][ROW_BYTES_W-1:0] level_bytes;
   logic [MAX_LEVELS-1:0][ WORD_IDX_W-1:0] level_last_word;
+  logic [MAX_LEVELS-1:0][ WORD_IDX_W-1:0] level_end_word;
 
   always_ff @(posedge clk) begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
       logic [WIDTH_W-1:0] width;
+      logic [WIDTH_W-1:0] words;
       width = WIDTH_W'((32'(cfg.width) + (1 << level) - 1) >> level);
-      level_bytes[level] <= ROW_BYTES_W'(((32'(width) + WORD_PIX - 1) >> PIX_SHIFT) * WORD_BYTES);
-      level_last_word[level] <= WORD_IDX_W'(((32'(width) + WORD_PIX - 1) >> PIX_SHIFT) - 1);
+      words = WIDTH_W'((32'(width) + WORD_PIX - 1) >> PIX_SHIFT);
+      level_bytes[level] <= ROW_BYTES_W'(32'(words) * WORD_BYTES);
+      level_last_word[level] <= WORD_IDX_W'(32'(words) - 1);
+      level_end_word[level] <= WORD_IDX_W'((((32'(words) + BLOCK_WORDS - 1) >> BLOCK_SHIFT)
+          << BLOCK_SHIFT) - 1);
     end
   end
 
@@ -381,10 +479,12 @@ module dof_band
   logic flight_pop;
 
   always_comb begin
+    flight_in.seq = request_seq[chosen];
     flight_in.level = chosen;
     flight_in.slot = request_slot[chosen];
     flight_in.row = Y_W'(request_row[chosen]);
     flight_in.last_word = level_last_word[chosen];
+    flight_in.end_word = level_end_word[chosen];
   end
 
   dof_band_fill #(
@@ -423,9 +523,10 @@ module dof_band
 
   assign band_rsp_ready = flushing || !beat_half || 32'(fill_count) < FILL_DEPTH;
   assign beat_fire = band_rsp_valid && band_rsp_ready && !flushing;
-  assign fill_push = beat_fire && beat_half;
-  assign flight_pop = fill_push && word_index == flight_head.last_word;
+  assign fill_push = beat_fire && beat_half && word_index <= flight_head.last_word;
+  assign flight_pop = beat_fire && beat_half && word_index == flight_head.end_word;
 
+  assign fill_in.seq = flight_head.seq;
   assign fill_in.level = flight_head.level;
   assign fill_in.slot = flight_head.slot;
   assign fill_in.word = word_index;
@@ -442,7 +543,7 @@ module dof_band
     end else if (beat_fire) begin
       beat_half <= !beat_half;
       if (beat_half) begin
-        word_index <= fill_in.row_end ? '0 : word_index + 1'b1;
+        word_index <= (word_index == flight_head.end_word) ? '0 : word_index + 1'b1;
       end
     end
   end
@@ -518,16 +619,31 @@ module dof_band
       .word_rdata      (unused_rdata)
   );
 
-  // row events per level
+  // Row events per level. A row requested before its frame was cut short
+  // can land after the frame has retired, and then counts for no cursor. The
+  // first row of the next frame can land in the cycle in which a cursor moves
+  // on to it, and then counts there.
   logic [MAX_LEVELS-1:0] received_event;
   logic [MAX_LEVELS-1:0] resident_event;
+  logic [MAX_LEVELS-1:0] received_next;
+  logic [MAX_LEVELS-1:0] resident_next;
+  logic [MAX_LEVELS-1:0] head_landed;
+  logic [MAX_LEVELS-1:0] second_landed;
 
   always_comb begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
-      received_event[level] = mark_row[level] || (flight_pop && 32'(flight_head.level) == level);
+      head_landed[level] = fill_pop != '0 && fill_head.row_end && 32'(fill_head.level) == level;
+      second_landed[level] = fill_pop == 2'd2 && fill_second.row_end
+          && 32'(fill_second.level) == level;
+      received_event[level] = mark_row[level] || (fill_push && fill_in.row_end
+          && 32'(flight_head.level) == level && flight_head.seq == receive_seq[level]);
       resident_event[level] = mark_row[level]
-          || (fill_pop != '0 && fill_head.row_end && 32'(fill_head.level) == level)
-          || (fill_pop == 2'd2 && fill_second.row_end && 32'(fill_second.level) == level);
+          || (head_landed[level] && fill_head.seq == resident_seq[level])
+          || (second_landed[level] && fill_second.seq == resident_seq[level]);
+      received_next[level] = fill_push && fill_in.row_end && 32'(flight_head.level) == level
+          && flight_head.seq == receive_seq[level] + 1'b1;
+      resident_next[level] = (head_landed[level] && fill_head.seq == resident_seq[level] + 1'b1)
+          || (second_landed[level] && fill_second.seq == resident_seq[level] + 1'b1);
     end
   end
 
@@ -564,7 +680,7 @@ module dof_band
           end
         end else if (request_step[level]) begin
           request_row[level] <= request_row[level] + 1'b1;
-        end else if ((request_row[level] == level_rows(
+        end else if ((request_row[level] >= level_span(
                 request_seq[level][0], level
             ) || !present(
                 request_seq[level]
@@ -579,30 +695,30 @@ module dof_band
           receive_row[level] <= receive_row[level] + 1'b1;
         end else if ((!present(
                 receive_seq[level]
-            ) || receive_row[level] == level_rows(
+            ) || receive_row[level] >= level_span(
                 receive_seq[level][0], level
             )) && present(
                 receive_seq[level] + 1'b1
             )) begin
           receive_seq[level] <= receive_seq[level] + 1'b1;
-          receive_row[level] <= '0;
+          receive_row[level] <= row_t'(received_next[level]);
         end
 
         if (resident_event[level]) begin
           resident_row[level] <= resident_row[level] + 1'b1;
         end else if ((!present(
                 resident_seq[level]
-            ) || resident_row[level] == level_rows(
+            ) || resident_row[level] >= level_span(
                 resident_seq[level][0], level
             )) && present(
                 resident_seq[level] + 1'b1
             )) begin
           resident_seq[level] <= resident_seq[level] + 1'b1;
-          resident_row[level] <= '0;
+          resident_row[level] <= row_t'(resident_next[level]);
         end
 
         pending[level] <= pending[level] + PENDING_W'(load_request && 32'(chosen) == level)
-            - PENDING_W'(resident_event[level] && !mark_row[level]);
+            - PENDING_W'(head_landed[level]) - PENDING_W'(second_landed[level]);
       end
     end
   end
@@ -661,23 +777,45 @@ module dof_band
     end
   end
 
-  // reported pointers hold while their frame is gone
+  // newest pyramid started
+  logic [FRAME_CNT_W-1:0] newest_pyramid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      newest_pyramid <= '0;
+    end else if (pyr_start) begin
+      newest_pyramid <= pyr_frame;
+    end
+  end
+
+  // Reported pointers hold while their frame is gone. An abort leaves no
+  // frame that reads J, so the interlock then names the newest pyramid as
+  // read in full, and no pyramid write waits on the band.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       j_resident_ptr <= '0;
       received_frame <= '0;
       received_rows <= '0;
       j_base_slot <= '0;
-      flushing <= 1'b0;
+    end else if (frame_abort) begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        received_frame[level] <= pyr_start ? pyr_frame : newest_pyramid;
+        received_rows[level]  <= '0;
+      end
     end else begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
         if (present(resident_seq[level])) begin
-          j_resident_ptr[level] <= entry[resident_seq[level][0]].base[level]
-              + RING_W'(resident_row[level]);
+          if (resident_row[level] > level_rows(resident_seq[level][0], level)) begin
+            j_resident_ptr[level] <= entry[resident_seq[level][0]].base[level] +
+                RING_W'(level_rows(resident_seq[level][0], level));
+          end else begin
+            j_resident_ptr[level] <= entry[resident_seq[level][0]].base[level]
+                + RING_W'(resident_row[level]);
+          end
         end
         if (present(receive_seq[level])) begin
           // a frame without a reference reads nothing, so it holds no writer
-          if (receive_row[level] == level_rows(
+          if (receive_row[level] >= level_rows(
                   receive_seq[level][0], level
               ) || !entry[receive_seq[level][0]].reference_ok) begin
             received_frame[level] <= entry[receive_seq[level][0]].frame_number;
@@ -690,11 +828,6 @@ module dof_band
       end
       if (present(retire_seq)) begin
         j_base_slot <= entry_slot[retire_seq[0]];
-      end
-      if (frame_abort) begin
-        flushing <= 1'b1;
-      end else if (axi_drained) begin
-        flushing <= 1'b0;
       end
     end
   end
@@ -737,8 +870,20 @@ module dof_band
 
   a_response_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_fire |-> band_rsp.last == (beat_half && word_index == flight_head.last_word))
+      beat_fire |-> band_rsp.last == (beat_half && word_index == flight_head.end_word))
   else $error("band response last beat off the row end");
+
+  a_padding_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_request |-> flight_in.end_word >= flight_in.last_word
+      && 32'(flight_in.end_word - flight_in.last_word) < BLOCK_WORDS
+      && (32'(flight_in.end_word) & (BLOCK_WORDS - 1)) == BLOCK_WORDS - 1)
+  else $error("band read padding past the 64-byte block of the row end");
+
+  a_row_end_received :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flight_pop |-> flight_head.end_word > flight_head.last_word || fill_in.row_end)
+  else $error("band read retired without its row end");
 
   a_fill_free :
   assert property (@(posedge clk) disable iff (!rst_n) word_valid != '0 |-> !j_window_valid)
@@ -770,16 +915,63 @@ module dof_band
 
     a_retire_finished :
     assert property (@(posedge clk) disable iff (!rst_n)
-        frame_done |-> resident_seq[level] != retire_seq
-        || resident_row[level] == level_rows(
+        frame_done && !frame_aborted |-> resident_seq[level] != retire_seq
+        || resident_row[level] >= level_rows(
         retire_seq[0], level
     ))
     else $error("frame retired before its rows were resident");
+
+    for (genvar index = 0; index < ENTRIES; index++) begin : g_entry_check
+      a_span_covers_rows :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          entry_valid[index] && entry_ready[index]
+          |-> level_span(
+          index, level
+      ) >= level_rows(
+          index, level
+      ))
+      else $error("band cursor span shorter than the frame");
+    end
+
+    a_resident_behind_received :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        resident_seq[level] == receive_seq[level] && present(
+        resident_seq[level]
+    ) |-> resident_row[level] <= receive_row[level])
+    else $error("band row resident before it was received");
+
+    a_next_row_counted :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        resident_next[level] |-> !resident_event[level] && (!present(
+        resident_seq[level]
+    ) || resident_row[level] >= level_span(
+        resident_seq[level][0], level
+    )) && present(
+        resident_seq[level] + 1'b1
+    ))
+    else $error("band row of the next frame landed before its cursor could move on");
+
+    a_pending_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(pending[level]) <= BAND_OUTSTANDING + FILL_DEPTH)
+    else $error("band rows in flight miscounted");
   end
 
   a_retire_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_done |-> entry_valid[retire_seq[0]])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_done && !frame_aborted |-> entry_valid[retire_seq[0]])
   else $error("frame retired with none in the band");
+
+  a_drained_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      axi_drained |-> frame_abort && !band_rsp_valid && !band_req_valid)
+  else $error("band traffic after the master drained");
+
+  a_rows_held_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_rows_valid && frame_valid |-> !held_valid)
+  else $error("final row counts of two frames held at once");
+
 `endif
 
 endmodule

@@ -21,11 +21,12 @@ def main():
     parser.add_argument("--height", type=int, default=100)
     parser.add_argument("--frames", type=int, default=5)
     parser.add_argument("--seed", type=int, default=21)
+    parser.add_argument("--name", default="pyramids.hex")
     args = parser.parse_args()
 
     rng = np.random.default_rng(args.seed)
     os.makedirs(args.out, exist_ok=True)
-    with open(os.path.join(args.out, "pyramids.hex"), "w") as out:
+    with open(os.path.join(args.out, args.name), "w") as out:
         out.write(GENERATED)
         out.write(f"{args.frames:08x}\n{args.width:08x}\n{args.height:08x}\n")
         for _ in range(args.frames):

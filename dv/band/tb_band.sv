@@ -32,6 +32,11 @@ module tb;
   dof_ring_ptr_t frame_base;
   logic [HEIGHT_W-1:0] frame_rows;
   logic frame_done;
+  logic frame_aborted;
+  logic frame_abort;
+  logic axi_drained;
+  logic front_rows_valid;
+  logic [HEIGHT_W-1:0] front_rows;
   dof_ring_ptr_t j_release_ptr;
   dof_ring_ptr_t j_resident_ptr;
   logic [MAX_LEVELS-1:0][SLOT_W-1:0] j_base_slot;
@@ -63,8 +68,11 @@ module tb;
       .frame_base        (frame_base),
       .frame_rows        (frame_rows),
       .frame_done        (frame_done),
-      .frame_abort       (1'b0),
-      .axi_drained       (1'b1),
+      .frame_aborted     (frame_aborted),
+      .frame_abort       (frame_abort),
+      .axi_drained       (axi_drained),
+      .front_rows_valid  (front_rows_valid),
+      .front_rows        (front_rows),
       .j_release_ptr     (j_release_ptr),
       .j_resident_ptr    (j_resident_ptr),
       .j_base_slot       (j_base_slot),
@@ -72,6 +80,7 @@ module tb;
       .received_rows     (received_rows),
       .pyr_start         (pyr_start),
       .pyr_frame         (pyr_frame),
+      .pyr_levels        (LEVELS_W'(levels)),
       .pyr_done_valid    (pyr_done_valid),
       .pyr_done          (pyr_done),
       .band_req_valid    (band_req_valid),
@@ -90,6 +99,9 @@ module tb;
   // model pyramids and the memory behind the read client
   logic [31:0] pyramid_words[MAX_WORDS];
   int unsigned frames;
+  int unsigned total;
+  bit reference[MAX_FRAMES];
+  int unsigned front_rows_of[MAX_FRAMES];
   int unsigned ring_start;
   int unsigned width;
   int unsigned height;
@@ -111,6 +123,30 @@ module tb;
   dof_window_req_t check_req;
   int unsigned seed;
   int unsigned levels;
+  int cut_frame;
+  int unsigned cut_rows;
+  int unsigned cut_gap;
+  int unsigned done_latency;
+  int front_ended;
+
+  // An abort hits back frame abort_frame after abort_rows of its level-0
+  // rows, once the next frame has started, and ends both. With abort_error it
+  // comes from a failed beat in the middle of a row read, whose later beats
+  // the master drops.
+  int abort_frame;
+  int unsigned abort_rows;
+  bit abort_error;
+  bit abort_armed;
+  bit abort_seen;
+  bit abort_over;
+  bit aborted_frame[MAX_FRAMES];
+  int unsigned aborted_reads;
+
+  // rows received of a frame, fewer for one cut short or aborted
+  function automatic int unsigned rows_of(int unsigned frame_number);
+    if (int'(frame_number) == cut_frame) return cut_rows;
+    return front_rows_of[frame_number];
+  endfunction
 
   function automatic int unsigned level_size(int unsigned size, int unsigned level);
     return (size + (1 << level) - 1) >> level;
@@ -128,8 +164,8 @@ module tb;
 
   function automatic int unsigned pixel(int unsigned frame_number, int unsigned level,
                                         int unsigned row, int unsigned column);
-    return pyramid_words[
-        frame_offset[frame_number]+level_offset_pixels(level)+row*level_size(width, level)+column];
+    return pyramid_words[frame_offset[frame_number%frames]+level_offset_pixels(level)+
+                         row*level_size(width, level)+column];
   endfunction
 
   function automatic int unsigned level_offset_pixels(int unsigned level);
@@ -143,7 +179,12 @@ module tb;
 
   // row count of a frame base without the wrap of the ring counters
   function automatic int unsigned full_base(int unsigned frame_number, int unsigned level);
-    return ring_start + frame_number * ((level_size(height, level) + 7) / 8 * 8);
+    int unsigned base;
+    base = ring_start;
+    for (int unsigned index = 0; index < frame_number; index++) begin
+      base += (level_size(rows_of(index), level) + 7) / 8 * 8;
+    end
+    return base;
   endfunction
 
   function automatic int unsigned base_of(int unsigned frame_number, int unsigned level);
@@ -168,12 +209,15 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // front end: pyramid rows after the first interlock, row-done events later
+  // Front end: pyramid rows after the first interlock, row-done events later.
+  // A level-l row is written once the level-0 rows under its filter taps are
+  // in, as the pyramid filter does.
   task automatic write_pyramid(int unsigned frame_number);
     int unsigned buffer;
     int unsigned next_row[LEVELS];
     buffer = frame_number % 2;
     wait (back_frame + 1 >= int'(frame_number));
+    if (abort_frame >= 0 && int'(frame_number) > abort_frame + 1) wait (abort_over);
     @(negedge clk);
     pyr_start   = 1'b1;
     pyr_frame   = FRAME_CNT_W'(frame_number);
@@ -181,11 +225,18 @@ module tb;
     @(negedge clk);
     pyr_start = 1'b0;
     next_row  = '{default: 0};
-    for (int unsigned row0 = 0; row0 < height; row0++) begin
+    for (int unsigned row0 = 0; row0 < rows_of(frame_number); row0++) begin
+      // an aborted front end ends with the row in progress, and its last
+      // rows of every level follow
+      if (abort_seen && aborted_frame[frame_number] && row0 + 1 < rows_of(frame_number)) begin
+        front_rows_of[frame_number] = row0 + 1;
+      end
       for (int unsigned level = 0; level < levels; level++) begin
         while (next_row[level] < level_size(
-            height, level
-        ) && ((next_row[level] << level) <= row0 || row0 == height - 1)) begin
+            rows_of(frame_number), level
+        ) && ((next_row[level] << level) + (2 << level) - 2 <= row0 || row0 == rows_of(
+            frame_number
+        ) - 1)) begin
           int unsigned row;
           row = next_row[level];
           if (frame_number >= 2) begin
@@ -201,19 +252,31 @@ module tb;
           end
           row_owner[buffer][level][row] = frame_number;
           row_done_flag[buffer][level][row] = 1'b0;
-          done_queue.push_back('{level: LEVEL_W'(level), row: Y_W'(row), buffer: buffer,
-                               due: cycle + $urandom_range(60, 2)});
+          // the master reports no write once an abort has taken effect
+          if (!frame_abort) begin
+            done_queue.push_back('{level: LEVEL_W'(level), row: Y_W'(row), buffer: buffer,
+                                 due: cycle + $urandom_range(done_latency, 2)});
+          end
           next_row[level]++;
         end
       end
       repeat ($urandom_range(12, 1)) @(negedge clk);
+      if (int'(frame_number) == cut_frame && row0 + 1 < rows_of(frame_number)) begin
+        repeat (cut_gap) @(negedge clk);
+      end
     end
+    front_rows_valid = 1'b1;
+    front_rows = HEIGHT_W'(rows_of(frame_number));
+    @(negedge clk);
+    front_rows_valid = 1'b0;
+    front_ended = frame_number;
   endtask
 
   initial begin
     front_frame = -1;
+    front_ended = -1;
     @(posedge rst_n);
-    for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
+    for (int unsigned frame_number = 0; frame_number < total; frame_number++) begin
       write_pyramid(frame_number);
     end
   end
@@ -221,6 +284,7 @@ module tb;
   // row-done events in write order
   always @(negedge clk) begin
     pyr_done_valid <= 1'b0;
+    if (frame_abort) done_queue.delete();
     if (rst_n && done_queue.size() != 0 && done_queue[0].due <= cycle) begin
       done_event_t item;
       item = done_queue.pop_front();
@@ -247,6 +311,13 @@ module tb;
       band_req_ready <= 1'b0;
       band_rsp_valid <= 1'b0;
       beat_index = 0;
+    end else if (frame_abort) begin
+      // requests are taken and dropped, and beats are discarded
+      if (request_taken) aborted_reads++;
+      band_req_ready <= 1'b1;
+      band_rsp_valid <= 1'b0;
+      beat_index = 0;
+      if (read_queue.size() != 0 && $urandom_range(3) == 0) void'(read_queue.pop_front());
     end else begin
       if (request_taken) begin
         int unsigned buffer;
@@ -271,13 +342,20 @@ module tb;
           void'(read_queue.pop_front());
         end
       end
-      if (band_rsp_valid && !beat_taken) begin
+      if (abort_armed && abort_error && beat_taken && !band_rsp.last && beat_index >= 2) begin
+        // the next beat fails
+        abort_armed = 1'b0;
+        abort_seen  = 1'b1;
+        frame_abort <= 1'b1;
+        band_rsp_valid <= 1'b0;
+      end else if (band_rsp_valid && !beat_taken) begin
         band_rsp_valid <= 1'b1;
       end else if (read_queue.size() != 0 && read_queue[0].due <= cycle && $urandom_range(
               9
           ) < 8) begin
         int unsigned beats;
-        beats = read_queue[0].request.bytes / BEAT_BYTES;
+        // every 64-byte block that holds a byte of the row is read
+        beats = (read_queue[0].request.bytes + ROW_ALIGN - 1) / ROW_ALIGN * ROW_ALIGN / BEAT_BYTES;
         for (int unsigned half = 0; half < AXI_DATA_W / 16; half++) begin
           logic [AXI_ADDR_W-1:0] address;
           address = read_queue[0].request.addr + AXI_ADDR_W'(beat_index * BEAT_BYTES + 2 * half);
@@ -387,13 +465,21 @@ module tb;
         int unsigned row;
         int unsigned resident;
         row = next_row[level];
-        if (row == level_size(height, level)) begin
+        if (row == level_size(rows_of(frame_number), level)) begin
           finished++;
           continue;
         end
+        if (abort_seen && aborted_frame[frame_number]) begin
+          finished = levels;
+          break;
+        end
+        if (int'(frame_number) == abort_frame && level == 0 && row >= abort_rows && !abort_armed
+            && front_frame > abort_frame) begin
+          abort_armed = 1'b1;
+        end
         resident = RING_W'(j_resident_ptr[level] - RING_W'(base_of(frame_number, level)));
         if (resident > row && resident < (1 << (RING_W - 1))) begin
-          if (REFERENCE[frame_number]) check_row(frame_number, level, row);
+          if (reference[frame_number]) check_row(frame_number, level, row);
           next_row[level]++;
           if (row + 1 > LAG) begin
             @(negedge clk);
@@ -404,26 +490,61 @@ module tb;
       repeat ($urandom_range(6)) @(negedge clk);
     end
 
+    // A frame ends only after its front end. An aborted frame ends during the
+    // drain or after it, and the frame after it is dropped with it.
+    if (aborted_frame[frame_number]) begin
+      while (!abort_seen) @(negedge clk);
+      if ($urandom_range(1) == 0) wait (abort_over);
+    end
+    while (front_ended < int'(frame_number)) @(negedge clk);
     @(negedge clk);
     for (int unsigned level = 0; level < levels; level++) begin
-      j_release_ptr[level] = RING_W'(base_of(frame_number + 1, level));
+      j_release_ptr[level] =
+          RING_W'(base_of(frame_number + (aborted_frame[frame_number] ? 2 : 1), level));
     end
     frame_done = 1'b1;
+    frame_aborted = aborted_frame[frame_number];
     @(negedge clk);
     frame_done = 1'b0;
+    frame_aborted = 1'b0;
   endtask
 
-  // frame descriptors, one frame ahead of the back end
+  // the abort, its drain and the end of the drain
+  initial begin
+    frame_abort = 1'b0;
+    axi_drained = 1'b0;
+    abort_seen  = 1'b0;
+    abort_over  = 1'b0;
+    @(posedge rst_n);
+    while (!abort_armed && !abort_seen) @(negedge clk);
+    if (!abort_error) begin
+      abort_armed = 1'b0;
+      abort_seen  = 1'b1;
+      frame_abort = 1'b1;
+    end
+    while (!frame_abort) @(negedge clk);
+    @(negedge clk);
+    while (read_queue.size() != 0) @(negedge clk);
+    repeat ($urandom_range(4)) @(negedge clk);
+    axi_drained = 1'b1;
+    @(negedge clk);
+    axi_drained = 1'b0;
+    frame_abort = 1'b0;
+    abort_over  = 1'b1;
+  end
+
+  // frame descriptors as the front end starts each frame, so that a final row
+  // count always follows its own descriptor
   initial begin
     frame_valid = 1'b0;
     @(posedge rst_n);
-    for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
-      wait (back_frame + 1 >= int'(frame_number));
+    for (int unsigned frame_number = 0; frame_number < total; frame_number++) begin
+      wait (front_frame >= int'(frame_number));
       @(negedge clk);
       frame_valid = 1'b1;
       frame.frame = FRAME_CNT_W'(frame_number);
       frame.buffer = frame_number[0];
-      frame.reference_ok = REFERENCE[frame_number];
+      frame.reference_ok = reference[frame_number];
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
         frame_base[level] = RING_W'(base_of(frame_number, level));
       end
@@ -436,8 +557,25 @@ module tb;
 
   initial begin
     int unsigned expected_reads;
+    int unsigned most_reads;
+    string vectors;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("vectors=%s", vectors)) vectors = "dv/tests/cases/band/pyramids.hex";
     if (!$value$plusargs("ring_start=%d", ring_start)) ring_start = 0;
+    if (!$value$plusargs("cut_frame=%d", cut_frame)) cut_frame = -1;
+    if (!$value$plusargs("cut_rows=%d", cut_rows)) cut_rows = 0;
+    if (!$value$plusargs("cut_gap=%d", cut_gap)) cut_gap = 0;
+    if (!$value$plusargs("done_latency=%d", done_latency)) done_latency = 60;
+    if (!$value$plusargs("abort_frame=%d", abort_frame)) abort_frame = -1;
+    if (!$value$plusargs("abort_rows=%d", abort_rows)) abort_rows = 8;
+    abort_error   = $test$plusargs("abort_error");
+    abort_armed   = 1'b0;
+    aborted_reads = 0;
+    if (cut_frame >= 0 && (cut_frame + 1 >= MAX_FRAMES || REFERENCE[cut_frame+1]
+        || cut_rows == 0)) begin
+      $error("frame %0d cannot be cut: the frame after it must have no reference", cut_frame);
+      $finish;
+    end
 
     // pyramids hold every level, and a frame may use fewer of them
     if (!$value$plusargs("levels=%d", levels)) levels = LEVELS;
@@ -446,7 +584,7 @@ module tb;
       $finish;
     end
     void'($urandom(seed));
-    $readmemh("dv/tests/cases/band/pyramids.hex", pyramid_words);
+    $readmemh(vectors, pyramid_words);
     frames = pyramid_words[0];
     width  = pyramid_words[1];
     height = pyramid_words[2];
@@ -456,6 +594,25 @@ module tb;
     end
     for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
       frame_offset[frame_number] = 3 + frame_number * level_offset_pixels(LEVELS);
+    end
+
+    // frames after an abort reuse the pictures, and the first has no reference
+    total = frames;
+    for (int unsigned frame_number = 0; frame_number < MAX_FRAMES; frame_number++) begin
+      reference[frame_number] = REFERENCE[frame_number];
+      aborted_frame[frame_number] = 1'b0;
+      front_rows_of[frame_number] = height;
+    end
+    if (abort_frame >= 0) begin
+      total = frames + 2;
+      if (abort_frame < 1 || abort_frame + 3 >= int'(total) || total > MAX_FRAMES
+          || !REFERENCE[abort_frame]) begin
+        $error("frame %0d cannot be aborted", abort_frame);
+        $finish;
+      end
+      aborted_frame[abort_frame] = 1'b1;
+      aborted_frame[abort_frame+1] = 1'b1;
+      reference[abort_frame+2] = 1'b0;
     end
     level_offset[0] = 0;
     for (int unsigned level = 1; level < LEVELS; level++) begin
@@ -489,34 +646,45 @@ module tb;
     back_frame = -1;
     check_pending = 1'b0;
     frame_done = 1'b0;
+    frame_aborted = 1'b0;
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
       j_release_ptr[level] = RING_W'(ring_start);
     end
     pyr_start = 1'b0;
     pyr_frame = '0;
+    front_rows_valid = 1'b0;
+    front_rows = '0;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
-    for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
+    for (int unsigned frame_number = 0; frame_number < total; frame_number++) begin
       back_frame = frame_number;
+      if (aborted_frame[frame_number] && int'(frame_number) == abort_frame + 1) continue;
       run_frame(frame_number);
     end
+    if (abort_frame >= 0 && !abort_over) fail("the abort never happened");
     repeat (20) @(posedge clk);
 
+    // a frame cut short may have read rows past its end before the cut was known
     expected_reads = 0;
-    for (int unsigned frame_number = 0; frame_number < frames; frame_number++) begin
-      if (REFERENCE[frame_number]) begin
+    most_reads = 0;
+    for (int unsigned frame_number = 0; frame_number < total; frame_number++) begin
+      if (reference[frame_number]) begin
         for (int unsigned level = 0; level < levels; level++) begin
-          expected_reads += level_size(height, level);
+          if (!aborted_frame[frame_number]) begin
+            expected_reads += level_size(rows_of(frame_number), level);
+          end
+          most_reads += level_size(height, level);
         end
       end
     end
-    if (reads != expected_reads)
-      fail($sformatf("%0d row reads, expected %0d", reads, expected_reads));
+    if (reads < expected_reads || reads > most_reads)
+      fail($sformatf("%0d row reads, expected %0d to %0d", reads, expected_reads, most_reads));
     $display(
         "band test: %0d frames, %0d rows checked, %0d row reads, %0d rows prefilled, %0d errors",
-        frames, rows_checked, reads, prefilled, errors);
+        total, rows_checked, reads, prefilled, errors);
+    if (abort_frame >= 0) $display("%0d reads dropped during the abort", aborted_reads);
     if (prefilled == 0) fail("no row of a next frame was filled ahead of its start");
     if (errors == 0) $display("band test passed");
     else $error("band test failed");
