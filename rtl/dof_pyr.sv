@@ -382,11 +382,13 @@ module dof_pyr
       logic [HEIGHT_W-1:0] source_last;
 
       assign used = LEVELS_W'(level) < entry_levels[entry];
+      // A level that skipped a frame can be ahead of the level below, so the
+      // level below counts only while it runs the same frame.
       assign level_start[level] = !level_active[level] && entry_valid[entry]
           && entry_seq[entry] == level_seq[level] && used
           && (ahead(
           level_seq[level-1], level_seq[level]
-      ) || level_active[level-1]);
+      ) || level_active[level-1] && level_seq[level-1] == level_seq[level]);
       assign level_skip[level] = !level_active[level] && entry_valid[entry]
           && entry_seq[entry] == level_seq[level] && !used;
 
@@ -482,6 +484,14 @@ module dof_pyr
         level_row[0]    <= '0;
         level_count[0]  <= next_base[0];
         entry_slot[alloc_entry][0] <= round_slot(assembly_slot, 0);
+
+        // A level that the last frame left unused has consumed nothing of the
+        // level below, so its rows are held from the new frame's base on.
+        for (int level = 1; level < MAX_LEVELS; level++) begin
+          if (LEVELS_W'(level) >= levels_q && LEVELS_W'(level) < cfg.levels) begin
+            consumed[level-1] <= next_base[level-1];
+          end
+        end
       end
       if (queue_pop && queue_head.last) begin
         level_row[0]   <= level_row[0] + Y_W'(1);
@@ -644,12 +654,26 @@ module dof_pyr
   // ring pointers
   assign write_ptr = level_count;
 
+  // An older frame can still read a level that the newest frame does not use,
+  // before or while the level above runs for it.
+  logic [MAX_LEVELS-1:0] level_above_used;
+
+  always_comb begin
+    level_above_used = '0;
+    for (int level = 0; level + 1 < MAX_LEVELS; level++) begin
+      logic [ENTRY_W-1:0] entry;
+      entry = ENTRY_W'(level_seq[level+1]);
+      level_above_used[level] = level_active[level+1] || entry_valid[entry]
+          && entry_seq[entry] == level_seq[level+1] && LEVELS_W'(level + 1) < entry_levels[entry];
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_ptr <= '0;
     end else begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
-        if (LEVELS_W'(level + 1) >= levels_q) begin
+        if (LEVELS_W'(level + 1) >= levels_q && !level_above_used[level]) begin
           done_ptr[level] <= sent_ptr[level];
         end else begin
           done_ptr[level] <= ring_min(sent_ptr[level], consumed[level]);
@@ -697,6 +721,11 @@ module dof_pyr
   else $error("row completion for a level beyond the build");
 
   for (genvar level = 1; level < MAX_LEVELS; level++) begin : g_check
+    assert property (@(posedge clk) disable iff (!rst_n) level_active[level] && !ahead(
+        level_seq[level-1], level_seq[level]
+    ) |-> level_seq[level-1] == level_seq[level])
+    else $error("level %0d runs ahead of the level below", level);
+
     assert property (@(posedge clk) disable iff (!rst_n) level_start[level] |-> round_count(
         level_count[level]
     ) == entry_base[ENTRY_W'(level_seq[level])][level])
@@ -711,6 +740,18 @@ module dof_pyr
   end
 
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_ring
+    count_t done_previous;
+    count_t done_step;
+
+    always_ff @(posedge clk) begin
+      done_previous <= done_ptr[level];
+    end
+
+    assign done_step = done_ptr[level] - done_previous;
+
+    assert property (@(posedge clk) disable iff (!rst_n) ##1 !done_step[RING_W-1])
+    else $error("level %0d finished rows stepped back", level);
+
     assert property (@(posedge clk) disable iff (!rst_n)
         count_t'(release_ptr[level] - done_ptr[level]) == '0
         || (release_ptr[level] - done_ptr[level]) >= count_t'(1 << (RING_W - 1)))

@@ -1,70 +1,72 @@
 module dof_sched
   import dof_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // only the geometry, window and iteration fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_cfg_t                       cfg,
+    input  dof_cfg_t                        cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // only ENABLE is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_cmd_t                       cmd,
-    input  dof_cfg_t                       cfg_front,
+    input  dof_cmd_t                        cmd,
+    input  dof_cfg_t                        cfg_front,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           start_accept,
-    input  logic                           start_reject,
-    output logic                           front_busy,
-    output dof_frame_t                     front_tag,
+    input  logic                            start_accept,
+    input  logic                            start_reject,
+    output logic                            front_busy,
+    output dof_frame_t                      front_tag,
     output logic          [FRAME_CNT_W-1:0] next_frame,
-    output logic                           ref_valid,
-    input  logic                           front_valid,
-    output logic                           front_ready,
-    input  dof_frame_t                     front_frame,
-    input  dof_ring_ptr_t                  front_base,
-    input  logic          [  HEIGHT_W-1:0] front_height,
-    input  logic                           front_rows_valid,
-    input  logic          [  HEIGHT_W-1:0] front_rows,
-    input  dof_outcome_e                   front_outcome,
-    input  logic                           front_drop,
-    input  logic                           frame_abort,
-    output logic                           back_start,
-    output logic                           back_end,
-    output logic                           back_aborted,
-    output dof_outcome_e                   back_outcome,
-    output logic                           back_busy,
-    output logic                           back_pending,
-    output dof_frame_t                     back_frame,
-    output logic          [  HEIGHT_W-1:0] back_rows,
-    input  dof_ring_ptr_t                  i_write_ptr,
-    input  dof_ring_ptr_t                  i_saved_ptr,
-    input  dof_ring_ptr_t                  j_resident_ptr,
-    output dof_ring_ptr_t                  i_release_ptr,
-    output dof_ring_ptr_t                  grad_release_ptr,
-    output dof_ring_ptr_t                  j_release_ptr,
-    output logic                           fill_allowed,
-    output logic                           band_frame_valid,
-    input  logic                           band_frame_ready,
-    output dof_frame_t                     band_frame,
-    output dof_ring_ptr_t                  band_frame_base,
-    output logic          [  HEIGHT_W-1:0] band_frame_rows,
-    output logic                           group_valid,
-    input  logic                           group_ready,
-    output dof_group_t                     group,
-    output logic          [  HEIGHT_W-1:0] group_height,
-    output logic          [    SLOT_W-1:0] group_i_slot,
-    input  logic          [(1<<CTX_W)-1:0] context_ready,
-    output logic                           issue_valid,
-    output logic                           issue_first,
-    output dof_issue_t                     issue,
-    input  logic                           update_valid,
-    input  dof_update_t                    update,
-    output logic                           result_valid,
-    output dof_result_t                    result,
-    input  logic                           flow_credit,
-    input  logic                           flow_row_done,
-    input  logic                           stats_done,
-    output logic          [          23:0] line_cycles
+    output logic                            ref_valid,
+    input  logic                            front_valid,
+    output logic                            front_ready,
+    input  dof_frame_t                      front_frame,
+    input  dof_ring_ptr_t                   front_base,
+    input  logic          [   HEIGHT_W-1:0] front_height,
+    input  logic                            front_rows_valid,
+    input  logic          [   HEIGHT_W-1:0] front_rows,
+    input  dof_outcome_e                    front_outcome,
+    input  logic                            frame_abort,
+    output logic                            frame_drop,
+    output logic                            report_valid,
+    output dof_outcome_e                    report_outcome,
+    output logic          [FRAME_CNT_W-1:0] report_frame,
+    output logic                            back_start,
+    output logic                            back_end,
+    output logic                            back_aborted,
+    output logic                            back_busy,
+    output logic                            back_pending,
+    output dof_frame_t                      back_frame,
+    output logic          [   HEIGHT_W-1:0] back_rows,
+    input  dof_ring_ptr_t                   i_write_ptr,
+    input  dof_ring_ptr_t                   i_saved_ptr,
+    input  dof_ring_ptr_t                   j_resident_ptr,
+    output dof_ring_ptr_t                   i_release_ptr,
+    output dof_ring_ptr_t                   grad_release_ptr,
+    output dof_ring_ptr_t                   j_release_ptr,
+    output logic                            fill_allowed,
+    output logic                            band_frame_valid,
+    input  logic                            band_frame_ready,
+    output dof_frame_t                      band_frame,
+    output dof_ring_ptr_t                   band_frame_base,
+    output logic          [   HEIGHT_W-1:0] band_frame_rows,
+    output logic                            group_valid,
+    input  logic                            group_ready,
+    output dof_group_t                      group,
+    output logic          [   HEIGHT_W-1:0] group_height,
+    output logic          [     SLOT_W-1:0] group_i_slot,
+    input  logic          [ (1<<CTX_W)-1:0] context_ready,
+    output logic                            issue_valid,
+    output logic                            issue_first,
+    output dof_issue_t                      issue,
+    input  logic                            update_valid,
+    input  dof_update_t                     update,
+    output logic                            result_valid,
+    output dof_result_t                     result,
+    input  logic                            flow_credit,
+    input  logic                            flow_row_done,
+    input  logic                            stats_done,
+    output logic          [           23:0] line_cycles
 );
 
   // Warp latency counts from the last cycle of a slot and solve latency from
@@ -82,11 +84,32 @@ module dof_sched
   localparam int unsigned MOD_STEPS = RING_W;
   localparam int unsigned STEP_W = $clog2(MOD_STEPS + 1);
 
-  function automatic int unsigned loop_slots_of(logic [1:0] window_sel);
-    int unsigned cycles;
-    cycles = slot_cycles(window_sel) + LOOP_CYCLES;
-    return (cycles + slot_cycles(window_sel) - 1) / slot_cycles(window_sel);
+  localparam int unsigned WINDOW_SELECTS = 4;
+
+  typedef logic [WINDOW_SELECTS-1:0][SLOT_COUNT_W-1:0] slot_table_t;
+  typedef logic [WINDOW_SELECTS-1:0][LOOP_SLOTS_W-1:0] loop_table_t;
+
+  // slot length and loop slots per window select, fixed at elaboration
+  function automatic slot_table_t slot_table();
+    slot_table_t table_out;
+    for (int unsigned select = 0; select < WINDOW_SELECTS; select++) begin
+      table_out[select] = SLOT_COUNT_W'(slot_cycles(2'(select)));
+    end
+    return table_out;
   endfunction
+
+  function automatic loop_table_t loop_table();
+    loop_table_t table_out;
+    for (int unsigned select = 0; select < WINDOW_SELECTS; select++) begin
+      int unsigned cycles;
+      cycles = slot_cycles(2'(select));
+      table_out[select] = LOOP_SLOTS_W'((cycles + LOOP_CYCLES + cycles - 1) / cycles);
+    end
+    return table_out;
+  endfunction
+
+  localparam slot_table_t SLOT_LENGTHS = slot_table();
+  localparam loop_table_t LOOP_SLOTS = loop_table();
 
   // back frame and one pending frame
   typedef struct packed {
@@ -96,12 +119,16 @@ module dof_sched
     logic                rows_final;
   } descriptor_t;
 
-  descriptor_t       head;
-  descriptor_t       tail;
-  logic        [1:0] queued;
-  logic              push;
-  logic              pop;
-  logic              drop_tail;
+  descriptor_t                    head;
+  descriptor_t                    tail;
+  logic         [            1:0] queued;
+  dof_outcome_e                   back_outcome;
+  logic                           push;
+  logic                           pop;
+  logic                           pending;
+  logic                           drop_newest;
+  logic         [FRAME_CNT_W-1:0] newest_frame;
+  logic                           newest_final;
 
   typedef enum logic [2:0] {
     BACK_IDLE,
@@ -135,7 +162,7 @@ module dof_sched
       .cfg_front    (cfg_front),
       .front_end    (front_rows_valid),
       .front_outcome(front_outcome),
-      .drop         (front_drop),
+      .drop         (frame_drop),
       .abort        (frame_abort),
       .front_busy   (front_busy),
       .front_tag    (front_tag),
@@ -143,10 +170,38 @@ module dof_sched
       .ref_valid    (ref_valid)
   );
 
-  assign front_ready = running && (queued != 2'd2 || front_drop);
-  assign push = front_valid && front_ready;
-  assign drop_tail = (front_drop || frame_abort) && queued == 2'd2;
+  // A frame stays pending until back_start, when csr copies its configuration
+  // into the back copy. A start accepted before that drops it, so the front
+  // copy that csr takes is always the configuration of the frame taken.
   assign pop = state == BACK_END;
+  assign pending = queued == 2'd2 || queued == 2'd1 && state == BACK_IDLE;
+  assign newest_frame = (queued == 2'd2) ? tail.frame.frame : head.frame.frame;
+  assign newest_final = (queued == 2'd2) ? tail.rows_final : head.rows_final;
+  assign frame_drop = start_accept && pending && !frame_abort;
+  assign front_ready = running && queued != 2'd2;
+  assign push = front_valid && front_ready;
+  assign drop_newest = frame_drop || frame_abort && queued == 2'd2;
+
+  // A drop in the cycle of a frame end is reported one cycle later, after the
+  // older frame. Starts are at least two cycles apart, so one is held at most.
+  logic                   drop_held;
+  logic [FRAME_CNT_W-1:0] drop_held_frame;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drop_held       <= 1'b0;
+      drop_held_frame <= '0;
+    end else begin
+      drop_held <= frame_drop && back_end;
+      if (frame_drop) begin
+        drop_held_frame <= newest_frame;
+      end
+    end
+  end
+
+  assign report_valid   = back_end || frame_drop || drop_held;
+  assign report_outcome = back_end ? back_outcome : OUTCOME_DROPPED;
+  assign report_frame   = back_end ? head.frame.frame : frame_drop ? newest_frame : drop_held_frame;
 
   // A pending frame dropped before its front end finished still reports its
   // row count later. That report is skipped so that it cannot land on the
@@ -156,7 +211,7 @@ module dof_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_rows <= 1'b0;
-    end else if (drop_tail && !tail.rows_final && !(front_rows_valid && !skip_rows)) begin
+    end else if (drop_newest && !newest_final && !(front_rows_valid && !skip_rows)) begin
       skip_rows <= 1'b1;
     end else if (front_rows_valid) begin
       skip_rows <= 1'b0;
@@ -187,8 +242,8 @@ module dof_sched
         end
       end
 
-      if (drop_tail) begin
-        next_queued = 2'd1;
+      if (drop_newest) begin
+        next_queued = queued - 1'b1;
       end
 
       if (pop) begin
@@ -234,13 +289,13 @@ module dof_sched
   end
 
   // back frame sequence
-  logic [       1:0] wait_count;
-  logic [STEP_W-1:0] mod_step;
-  logic              frame_start;
-  logic              rate_start;
-  logic              frame_done;
-  logic              busy;
-  logic              flush;
+  logic [         1:0] wait_count;
+  logic [  STEP_W-1:0] mod_step;
+  logic                frame_start;
+  logic                rate_start;
+  logic                frame_done;
+  logic                busy;
+  logic                flush;
   logic [HEIGHT_W-1:0] flow_rows;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -258,7 +313,7 @@ module dof_sched
       rate_start  <= 1'b0;
       case (state)
         BACK_IDLE: begin
-          if (queued != '0 && !frame_abort) begin
+          if (queued != '0 && !frame_abort && !frame_drop) begin
             state        <= BACK_CONFIG;
             back_start   <= 1'b1;
             back_aborted <= 1'b0;
@@ -347,7 +402,7 @@ module dof_sched
   dof_ring_ptr_t                                  i_base;
   dof_ring_ptr_t                                  j_base;
   logic          [  MAX_LEVELS-1:0][  SLOT_W-1:0] i_base_slot;
-  logic          [  MAX_LEVELS-1:0][  RING_W-1:0] remainder;
+  logic          [  MAX_LEVELS-1:0][    RING_W:0] remainder;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -361,8 +416,8 @@ module dof_sched
     end else if (state == BACK_CONFIG && wait_count == '0) begin
       levels     <= cfg.levels;
       half       <= 3'(window_size(cfg.window_sel) >> 1);
-      slot_count <= SLOT_COUNT_W'(slot_cycles(cfg.window_sel));
-      loop_slots <= LOOP_SLOTS_W'(loop_slots_of(cfg.window_sel));
+      slot_count <= SLOT_LENGTHS[cfg.window_sel];
+      loop_slots <= LOOP_SLOTS[cfg.window_sel];
       iterations <= cfg.iterations;
       i_base     <= head.base;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
@@ -385,24 +440,37 @@ module dof_sched
     end
   end
 
-  // ring slot of each frame base, by restoring subtraction
+  // Ring slots are carried beside the counters: the slot of the last base plus
+  // the rows since, reduced by restoring subtraction. The counters wrap at
+  // 2^RING_W, which no ring depth divides, so the base modulo the depth would
+  // move the slots after the wrap.
+  dof_ring_ptr_t                              last_base;
+  logic          [MAX_LEVELS-1:0][SLOT_W-1:0] last_slot;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       remainder   <= '0;
       i_base_slot <= '0;
+      last_base   <= '0;
+      last_slot   <= '0;
     end else if (state == BACK_CONFIG) begin
-      remainder <= head.base;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        remainder[level] <= (RING_W + 1)'(last_slot[level])
+            + (RING_W + 1)'(RING_W'(head.base[level] - last_base[level]));
+      end
     end else if (state == BACK_SETUP && mod_step < STEP_W'(MOD_STEPS)) begin
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
         logic [RING_W+SLOT_W-1:0] divisor;
         divisor = (RING_W + SLOT_W)'(i_rows(level)) << (STEP_W'(MOD_STEPS - 1) - mod_step);
         if ((RING_W + SLOT_W)'(remainder[level]) >= divisor) begin
-          remainder[level] <= remainder[level] - RING_W'(divisor);
+          remainder[level] <= remainder[level] - (RING_W + 1)'(divisor);
         end
       end
     end else if (state == BACK_SETUP) begin
+      last_base <= head.base;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
         i_base_slot[level] <= SLOT_W'(remainder[level]);
+        last_slot[level]   <= SLOT_W'(remainder[level]);
       end
     end
   end
@@ -560,8 +628,8 @@ module dof_sched
       .start       (rate_start),
       .levels      (cfg.levels),
       .iterations  (cfg.iterations),
-      .slot_length (SLOT_COUNT_W'(slot_cycles(cfg.window_sel))),
-      .loop_slots  (LOOP_SLOTS_W'(loop_slots_of(cfg.window_sel))),
+      .slot_length (SLOT_LENGTHS[cfg.window_sel]),
+      .loop_slots  (LOOP_SLOTS[cfg.window_sel]),
       .level_widths(level_widths),
       .line_cycles (line_cycles)
   );
@@ -586,7 +654,27 @@ module dof_sched
 
 `ifndef SYNTHESIS
   a_front_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> queued != 2'd2 || front_drop);
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> queued != 2'd2);
+
+  a_drop_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_drop |-> queued == 2'd2 || queued == 2'd1 && state == BACK_IDLE && !back_start);
+
+  a_drop_then_room :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_drop |=> queued != 2'd2 && !back_start);
+
+  a_drop_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_drop && !back_end |-> report_valid && report_outcome == OUTCOME_DROPPED);
+
+  a_drop_report_held :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_drop && back_end |=> drop_held);
+
+  a_drop_not_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_drop |=> ##1 !front_tag.reference_ok);
+
+  a_report_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(drop_held && (back_end || frame_drop)));
 
   a_front_held :
   assume property (@(posedge clk) disable iff (!rst_n)
@@ -617,6 +705,17 @@ module dof_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       issue_valid && issue_first |-> issue.y < Y_W'(level_heights[issue.level]) &&
       WIDTH_W'(issue.x) < level_widths[issue.level]);
+
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_ring_checks
+    a_base_slot_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_start |-> 32'(i_base_slot[level]) < i_rows(
+        level
+    ));
+
+    a_last_slot_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n) 32'(last_slot[level]) < i_rows(level));
+  end
 
   a_result_only_running :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -286,19 +286,26 @@ module dof_sched_coarse
       build_index < (GROUP_IDX_W + 1)'(GROUP_PIX);
   assign build_pixel = build_index[GROUP_IDX_W-1:0];
 
+  // The right tap stops at the last column of the level. It is picked by
+  // comparison so that no index can pass the end of the window.
   always_comb begin
-    logic [LANE_W:0] left;
+    logic [LANE_W-1:0] left;
     logic [LANE_W:0] right;
-    logic [X_W:0] right_column;
-    left = (LANE_W + 1)'(build_pixel >> 1);
+    logic [X_W:0] span;
+    left  = LANE_W'(build_pixel >> 1);
     right = (LANE_W + 1)'(({1'b0, build_pixel} + 1'b1) >> 1);
-    right_column = (X_W + 1)'(coarse_first) + (X_W + 1)'(right);
-    if (right_column > (X_W + 1)'(coarse_last)) begin
-      right = (LANE_W + 1)'((X_W + 1)'(coarse_last) - (X_W + 1)'(coarse_first));
+    span  = (X_W + 1)'(coarse_last) - (X_W + 1)'(coarse_first);
+    if (span < (X_W + 1)'(right)) begin
+      right = (LANE_W + 1)'(span);
     end
     for (int unsigned row = 0; row < 2; row++) begin
       taps[row][0] = window[row][left];
-      taps[row][1] = window[row][right];
+      taps[row][1] = window[row][LANES];
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (right == (LANE_W + 1)'(lane)) begin
+          taps[row][1] = window[row][lane];
+        end
+      end
     end
   end
 

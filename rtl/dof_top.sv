@@ -164,10 +164,16 @@ module dof_top
   // scheduler, warp and solve
   logic                                                     back_start;
   logic                                                     back_end;
-  dof_outcome_e                                             back_outcome;
   logic                                                     back_busy;
   logic                                                     back_pending;
   logic                                                     back_aborted;
+  // unused until the band discards a dropped entry (dv/known_issues.txt)
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                                     frame_drop;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                     report_valid;
+  dof_outcome_e                                             report_outcome;
+  logic               [   FRAME_CNT_W-1:0]                  report_frame;
   logic               [      HEIGHT_W-1:0]                  back_rows;
   logic                                                     issue_valid;
   logic                                                     issue_first;
@@ -283,9 +289,9 @@ module dof_top
       .front_end        (front_end),
       .bp_count         (bp_cycles),
       .flow_row_done    (flow_done_valid),
-      .frame_end_valid  (back_end),
-      .frame_end_outcome(back_outcome),
-      .frame_end_number (back_frame.frame),
+      .frame_end_valid  (report_valid),
+      .frame_end_outcome(report_outcome),
+      .frame_end_number (report_frame),
       .stream_events    (stream_events),
       .axi_error_valid  (axi_error_valid),
       .axi_error_count  (axi_error_count),
@@ -408,8 +414,11 @@ module dof_top
       .frame_base        (band_frame_base),
       .frame_rows        (band_frame_rows),
       .frame_done        (back_end),
+      .frame_aborted     (back_aborted),
       .frame_abort       (axi_halted),
       .axi_drained       (axi_drained),
+      .front_rows_valid  (front_end),
+      .front_rows        (front_rows),
       .j_release_ptr     (j_release_ptr),
       .j_resident_ptr    (j_resident_ptr),
       .j_base_slot       (j_base_slot),
@@ -417,6 +426,7 @@ module dof_top
       .received_rows     (received_rows),
       .pyr_start         (pyr_frame_valid),
       .pyr_frame         (pyr_frame_number),
+      .pyr_levels        (cfg_front.levels),
       .pyr_done_valid    (pyr_done_valid),
       .pyr_done          (pyr_done),
       .band_req_valid    (band_req_valid),
@@ -452,12 +462,14 @@ module dof_top
       .front_rows_valid(front_end),
       .front_rows      (front_rows),
       .front_outcome   (front_outcome),
-      .front_drop      (1'b0),
       .frame_abort     (axi_halted),
+      .frame_drop      (frame_drop),
+      .report_valid    (report_valid),
+      .report_outcome  (report_outcome),
+      .report_frame    (report_frame),
       .back_start      (back_start),
       .back_end        (back_end),
       .back_aborted    (back_aborted),
-      .back_outcome    (back_outcome),
       .back_busy       (back_busy),
       .back_pending    (back_pending),
       .back_frame      (back_frame),

@@ -66,6 +66,20 @@ module dof_warp
   localparam int unsigned REM_W = SLOT_W - 3;
   localparam int unsigned DELTA_W = $clog2(WARP_ROWS + 1);
   localparam int unsigned PHASE_W = $clog2(SLOT_MAX + 1);
+  localparam int unsigned WINDOW_SELECTS = 4;
+
+  typedef logic [WINDOW_SELECTS-1:0][PHASE_W-1:0] slot_table_t;
+
+  // slot length per window select, fixed at elaboration
+  function automatic slot_table_t slot_table();
+    slot_table_t table_out;
+    for (int unsigned select = 0; select < WINDOW_SELECTS; select++) begin
+      table_out[select] = PHASE_W'(slot_cycles(2'(select)));
+    end
+    return table_out;
+  endfunction
+
+  localparam slot_table_t SLOT_LENGTHS = slot_table();
   localparam int unsigned WINDOW_W = $clog2(WIN_MAX + 1);
   localparam int unsigned PRODUCT_W = 2 * GRAD_W;
   localparam int unsigned TREE_W = PRODUCT_W + TREE_LEVELS;
@@ -156,7 +170,7 @@ module dof_warp
 
   assign window = WINDOW_W'(window_size(cfg.window_sel));
   assign half = (window - 1'b1) >> 1;
-  assign slot_length = PHASE_W'(slot_cycles(cfg.window_sel));
+  assign slot_length = SLOT_LENGTHS[cfg.window_sel];
 
   // cycle of the slot
   logic [PHASE_W-1:0] phase;

@@ -19,6 +19,8 @@ module tb;
   int unsigned width;
   int unsigned height;
   int unsigned levels;
+  int unsigned frame_levels[FRAMES];
+  int unsigned stream_levels;
   int unsigned frames;
   int unsigned rows[FRAMES];
   logic [15:0] cfg_mem[16];
@@ -26,6 +28,15 @@ module tb;
   logic [11:0] pyramid_mem[FRAMES*PYRAMID_PIXELS];
   int unsigned level_w[MAX_LEVELS];
   int unsigned level_h[FRAMES][MAX_LEVELS];
+  int unsigned expect_frame[MAX_LEVELS];
+  int unsigned expect_y[MAX_LEVELS];
+
+  // first frame from this one on with rows at the level
+  function automatic int unsigned next_used(int unsigned frame, int unsigned level);
+    while (frame < FRAMES && level_h[frame][level] == 0) frame++;
+    return frame;
+  endfunction
+
   int unsigned level_offset[FRAMES][MAX_LEVELS];
 
   // dut ports
@@ -174,6 +185,12 @@ module tb;
         || frames != FRAMES) begin
       $fatal(1, "case %s does not fit this build", case_dir);
     end
+    // the first frame can use fewer levels, so a level starts in mid-stream
+    for (int frame = 0; frame < FRAMES; frame++) frame_levels[frame] = levels;
+    if ($value$plusargs("first_levels=%d", frame_levels[0])) begin
+      if (frame_levels[0] == 0 || frame_levels[0] > levels) $fatal(1, "bad +first_levels");
+    end
+    stream_levels = frame_levels[0];
     for (int frame = 0; frame < FRAMES; frame++) begin
       rows[frame] = cfg_mem[4+frame];
       $readmemh({case_dir, $sformatf("/frame%0d.hex", frame)}, frame_mem, frame * FRAME_PIXELS);
@@ -192,9 +209,16 @@ module tb;
         level_offset[frame][level] = offset;
         if (level < levels) begin
           offset += level_w[level] * level_h[frame][level];
-          rows_expected += level_h[frame][level];
         end
+        if (level >= frame_levels[frame]) begin
+          level_h[frame][level] = 0;
+        end
+        rows_expected += level_h[frame][level];
       end
+    end
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      expect_frame[level] = next_used(0, level);
+      expect_y[level] = 0;
     end
     $display("case %s: %0dx%0d, %0d levels, rows %0d %0d %0d, seed %0d", case_dir, width, height,
              levels, rows[0], rows[1], rows[2], seed);
@@ -212,7 +236,7 @@ module tb;
     cfg = '0;
     cfg.width = WIDTH_W'(width);
     cfg.height = HEIGHT_W'(height);
-    cfg.levels = LEVELS_W'(levels);
+    cfg.levels = LEVELS_W'(stream_levels);
     cfg.input_12bit = 1'b1;
     cfg.pyr_base[0] = BUFFER_BASE0;
     cfg.pyr_base[1] = BUFFER_BASE1;
@@ -242,6 +266,7 @@ module tb;
     void'($urandom(seed));
     repeat (5) @(posedge clk);
     for (int frame = 0; frame < FRAMES; frame++) begin
+      stream_levels = frame_levels[frame];
       frame_info.frame  <= FRAME_CNT_W'(FIRST_FRAME + frame);
       frame_info.buffer <= 1'(frame % 2);
       for (int y = 0; y < rows[frame]; y++) begin
@@ -356,6 +381,7 @@ module tb;
       @(negedge clk);
       @(negedge clk);
       level = $urandom_range(levels - 1);
+      frame_of[level] = next_used(frame_of[level], level);
       if (frame_of[level] < FRAMES && base_known[frame_of[level]]) begin
         int unsigned frame;
         int unsigned base;
@@ -465,8 +491,6 @@ module tb;
   end
 
   // band: rows of frame f may be overwritten once frame f-1 has received them
-  int unsigned expect_frame[MAX_LEVELS];
-  int unsigned expect_y[MAX_LEVELS];
   int unsigned oldest;
 
   always_comb begin
@@ -505,13 +529,6 @@ module tb;
 
   row_tag_t beat_queue[$];
   row_tag_t done_queue[$];
-
-  initial begin
-    for (int level = 0; level < MAX_LEVELS; level++) begin
-      expect_frame[level] = 0;
-      expect_y[level] = 0;
-    end
-  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -563,7 +580,7 @@ module tb;
           expect_y[level]++;
           if (expect_y[level] == level_h[tag.frame][level]) begin
             expect_y[level] = 0;
-            expect_frame[level]++;
+            expect_frame[level] = next_used(expect_frame[level] + 1, level);
           end
         end
       end

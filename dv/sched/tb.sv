@@ -30,6 +30,13 @@ module tb;
   int unsigned rate_check = 0;
   longint unsigned back_started;
   int unsigned watchdog = 2000000;
+  int unsigned ring_skip = 0;
+  int drop_frame = -1;
+  int unsigned drop_at_end = 0;
+  int unsigned drops_seen = 0;
+  logic start_accept;
+  logic start_taken;
+  logic dropping_next;
 
   int unsigned errors = 0;
   longint unsigned cycle = 0;
@@ -40,47 +47,55 @@ module tb;
   endfunction
 
   // design under test
-  dof_cfg_t                     cfg;
-  logic                         front_valid;
-  logic                         front_ready;
-  dof_frame_t                   front_frame;
-  dof_ring_ptr_t                front_base;
-  logic                         front_rows_valid;
-  logic          [HEIGHT_W-1:0] front_rows;
-  logic                         back_start;
-  logic                         back_end;
-  logic                         back_aborted;
-  dof_frame_t                   back_frame;
-  logic          [HEIGHT_W-1:0] back_rows;
-  dof_ring_ptr_t                i_write_ptr;
-  dof_ring_ptr_t                i_saved_ptr;
-  dof_ring_ptr_t                j_resident_ptr;
-  dof_ring_ptr_t                i_release_ptr;
-  dof_ring_ptr_t                grad_release_ptr;
-  dof_ring_ptr_t                j_release_ptr;
-  logic                         fill_allowed;
-  logic                         band_frame_valid;
-  dof_frame_t                   band_frame;
-  dof_ring_ptr_t                band_frame_base;
-  logic          [HEIGHT_W-1:0] band_frame_rows;
-  logic          [HEIGHT_W-1:0] group_height;
-  logic          [  SLOT_W-1:0] group_i_slot;
-  logic          [CONTEXTS-1:0] context_ready;
-  logic                         group_valid;
-  logic                         group_ready;
-  dof_group_t                   group;
-  logic                         issue_valid;
-  logic                         issue_first;
-  dof_issue_t                   issue;
-  logic                         update_valid;
-  dof_update_t                  update;
-  logic                         result_valid;
-  dof_result_t                  result;
-  logic                         flow_credit;
-  logic          [        23:0] line_cycles;
-  dof_outcome_e                 back_outcome;
-  logic                         back_busy;
-  logic                         back_pending;
+  dof_cfg_t                        cfg;
+  logic                            front_valid;
+  logic                            front_ready;
+  dof_frame_t                      front_frame;
+  dof_ring_ptr_t                   front_base;
+  logic                            front_rows_valid;
+  logic          [   HEIGHT_W-1:0] front_rows;
+  logic                            back_start;
+  logic                            back_end;
+  logic                            back_aborted;
+  dof_frame_t                      back_frame;
+  logic          [   HEIGHT_W-1:0] back_rows;
+  dof_ring_ptr_t                   i_write_ptr;
+  dof_ring_ptr_t                   i_saved_ptr;
+  dof_ring_ptr_t                   j_resident_ptr;
+  dof_ring_ptr_t                   i_release_ptr;
+  dof_ring_ptr_t                   grad_release_ptr;
+  dof_ring_ptr_t                   j_release_ptr;
+  logic                            fill_allowed;
+  logic                            band_frame_valid;
+  dof_frame_t                      band_frame;
+  dof_ring_ptr_t                   band_frame_base;
+  logic          [   HEIGHT_W-1:0] band_frame_rows;
+  logic          [   HEIGHT_W-1:0] group_height;
+  logic          [     SLOT_W-1:0] group_i_slot;
+  logic          [   CONTEXTS-1:0] context_ready;
+  logic                            group_valid;
+  logic                            group_ready;
+  dof_group_t                      group;
+  logic                            issue_valid;
+  logic                            issue_first;
+  dof_issue_t                      issue;
+  logic                            update_valid;
+  dof_update_t                     update;
+  logic                            result_valid;
+  dof_result_t                     result;
+  logic                            flow_credit;
+  logic          [           23:0] line_cycles;
+  dof_outcome_e                    back_outcome;
+  logic                            back_busy;
+  logic                            back_pending;
+  logic                            frame_drop;
+  logic                            report_valid;
+  dof_outcome_e                    report_outcome;
+  logic          [FRAME_CNT_W-1:0] report_frame;
+
+  // reports are frame ends, and one drop where a start finds a frame pending
+  assign back_outcome = report_outcome;
+
 
   dof_sched dut (
       .clk             (clk),
@@ -88,7 +103,7 @@ module tb;
       .cfg             (cfg),
       .cmd             (4'b1000),
       .cfg_front       (cfg),
-      .start_accept    (1'b0),
+      .start_accept    (start_accept),
       .start_reject    (1'b0),
       .front_busy      (),
       .front_tag       (),
@@ -102,12 +117,14 @@ module tb;
       .front_rows_valid(front_rows_valid),
       .front_rows      (front_rows),
       .front_outcome   (OUTCOME_COMPLETE),
-      .front_drop      (1'b0),
       .frame_abort     (frame_abort),
+      .frame_drop      (frame_drop),
+      .report_valid    (report_valid),
+      .report_outcome  (report_outcome),
+      .report_frame    (report_frame),
       .back_start      (back_start),
       .back_end        (back_end),
       .back_aborted    (back_aborted),
-      .back_outcome    (back_outcome),
       .back_busy       (back_busy),
       .back_pending    (back_pending),
       .back_frame      (back_frame),
@@ -188,6 +205,8 @@ module tb;
 
   // front end stand-in
   int unsigned front_index;
+
+  assign dropping_next = drop_frame >= 0 && int'(front_index) == drop_frame + 1;
   int unsigned front_written[MAX_LEVELS];
   int unsigned front_base_now[MAX_LEVELS];
   logic front_active;
@@ -362,6 +381,9 @@ module tb;
     void'($value$plusargs("abort_frame=%d", abort_frame));
     void'($value$plusargs("abort_after=%d", abort_after));
     void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("ring_skip=%d", ring_skip));
+    void'($value$plusargs("drop_frame=%d", drop_frame));
+    void'($value$plusargs("drop_at_end=%d", drop_at_end));
     void'($urandom(seed));
     half = (window - 1) / 2;
     slot = slot_cycles(2'((window - 5) / 2));
@@ -381,10 +403,11 @@ module tb;
       int unsigned ib[MAX_LEVELS];
       int unsigned jb[MAX_LEVELS];
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-        ib[level] = (frame == 0) ? 0 : i_base_of[frame-1][level] + round8(frame_h[frame-1][level]);
+        // Bases are kept unwrapped. A skip between frames, as dropped frames
+        // leave, takes the counters across their wrap in a few frames.
+        ib[level] = (frame == 0) ? 0 : i_base_of[frame-1][level] + round8(frame_h[frame-1][level]) +
+            (level < levels ? round8(ring_skip) : 0);
         jb[level] = ib[level];
-        ib[level] = ib[level] % (1 << RING_W);
-        jb[level] = jb[level] % (1 << RING_W);
       end
       i_base_of.push_back(ib);
       j_base_of.push_back(jb);
@@ -505,6 +528,8 @@ module tb;
       front_frame      <= '0;
       front_base       <= '0;
       front_pushed     <= 0;
+      start_accept     <= 1'b0;
+      start_taken      <= 1'b0;
       blank_wait       <= 10;
       front_stall      <= 0;
       i_write_ptr      <= '0;
@@ -515,22 +540,36 @@ module tb;
       end
     end else begin
       front_rows_valid <= 1'b0;
+      start_accept     <= 1'b0;
       if (front_valid && front_ready) begin
         front_valid <= 1'b0;
       end
       if (!front_active && front_index < frames && !front_valid) begin
         if (blank_wait != 0) begin
           blank_wait <= blank_wait - 1;
+        end else if (dropping_next && !start_taken) begin
+          // The start is taken while the frame before it waits for the back
+          // end, or with drop_at_end in the cycle after the back end ends, when
+          // the waiting frame has not been taken yet.
+          if (int'(back_frame.frame) == drop_frame - 1 && (drop_at_end != 0 ? back_end :
+              back_busy && back_pending && !back_end)) begin
+            start_accept <= 1'b1;
+            start_taken  <= 1'b1;
+          end else if (back_busy && int'(back_frame.frame) == drop_frame) begin
+            fail($sformatf("frame %0d reached the back end before the next start", drop_frame));
+            start_taken <= 1'b1;
+          end
         end else begin
           front_active <= 1'b1;
           front_valid <= 1'b1;
           front_frame.frame <= FRAME_CNT_W'(front_index);
           front_frame.buffer <= front_index[0];
-          front_frame.reference_ok <= front_index != 0;
+          front_frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1;
           for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
             front_base[level] <= RING_W'(i_base_of[front_index][level]);
             front_base_now[level] <= i_base_of[front_index][level];
             front_written[level] <= 0;
+            if (level < levels) i_write_ptr[level] <= RING_W'(i_base_of[front_index][level]);
           end
         end
       end else if (front_active && !front_valid) begin
@@ -894,7 +933,7 @@ module tb;
             0,
             level_h[issue.level] - 1
           );
-          counter = (i_base_of[back_index][issue.level] + target) % (1 << RING_W);
+          counter = i_base_of[back_index][issue.level] + target;
           if (issue.i_slot[row] != SLOT_W'(counter % i_rows(issue.level)))
             fail($sformatf(
                  "I slot of window row %0d: %0d, expected %0d",
@@ -1131,12 +1170,30 @@ module tb;
         $display("cycle %0d: back frame %0d done, %0d cycles per line", cycle, back_index,
                  line_cycles);
         if (back_index + 1 == frames) begin
+          if (drop_frame >= 0 && drops_seen != 1) fail($sformatf("%0d drops", drops_seen));
           if (errors == 0) $display("PASS");
           else $fatal(1, "FAIL: %0d errors", errors);
           $finish;
         end
       end
     end
+  end
+
+  // reports are frame ends, and one drop where a start finds a frame pending
+  always @(posedge clk) begin
+    if (rst_n && report_valid !== (back_end || frame_drop))
+      fail("report without a frame end or drop");
+    if (rst_n && back_end && report_frame !== back_frame.frame) fail("report of another frame");
+    if (rst_n && frame_drop) begin
+      $display("cycle %0d: frame %0d dropped", cycle, report_frame);
+      if (int'(report_frame) != drop_frame || report_outcome != OUTCOME_DROPPED)
+        fail($sformatf("frame %0d reported %s", report_frame, report_outcome.name()));
+      drops_seen++;
+    end
+    if (rst_n && frame_drop !== (start_accept && dropping_next))
+      fail("drop without a start while a frame is pending");
+    if (rst_n && back_start && int'(back_frame.frame) == drop_frame)
+      fail("the dropped frame reached the back end");
   end
 
 endmodule
