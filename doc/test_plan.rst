@@ -12,6 +12,17 @@ random register state where the simulator allows it, and fails on a cycle
 watchdog. The system proofs of the table run at 64 x 16 frames, two levels
 and W = 5.
 
+The memory model answers every burst after a random latency of 20 to 1,150
+cycles (2 us at 575 MHz), with AWREADY, WREADY and ARREADY each high in 80 % of
+cycles and an idle cycle before 20 % of B and R beats. Every top-level test
+runs with these settings except top_schedule_fixed_latency, which compares the
+completion cycle of every row between two passes and therefore needs one fixed
+latency and no backpressure. Every run prints the backpressure cycles of each
+frame and the latency of each flow row in line periods (from the acceptance of
+its input line end to its last write response). Verilator runs every
+top-level test, and the team simulator repeats a subset of passing ones under
+names ending in ``_sim`` (dv/tb/README.rst).
+
 Unless a row says otherwise, a top-level test compares every flow word, every
 pyramid row written to DRAM, LAST_FRAME, the counters and the statistics of
 every frame with the model, and checks that the stream sees no backpressure
@@ -33,15 +44,14 @@ only part of the row.
    * - top_smoke
      - Three 64 x 16 frames, L = 2, W = 5, K = 1, stream mode
      - Flow words, pyramid rows, outcomes complete after the first
-     - top_smoke (test exists, fails: listed as a known issue)
+     - top_smoke
      -
    * - top_first_frame
      - First frame after ``rst_n``, and first frame after ENABLE rises, small
        frames
      - No band reads, every word zero, outcome no reference, every row
        completes within the latency bound
-     - frame 0 of top_smoke (test exists, fails: listed as a known issue) and
-       of the other flow tests, after rst_n only. The band-read check and the
+     - frame 0 of top_smoke and of the other flow tests, after rst_n only. The band-read check and the
        frame after ENABLE are planned
      - DR-1
    * - top_abort_then_clean
@@ -50,7 +60,10 @@ only part of the row.
      - Outcomes aborted, drain ends, next frame no reference and completes,
        the one after is valid
      - top_abort_then_clean (test exists, fails: listed as a known issue),
-       ABORT in mid-frame and two clean frames
+       ABORT in mid-frame and two clean frames. top_abort_pending (test
+       exists, fails: listed as a known issue), ABORT while a frame is
+       pending. top_abort_during_drain (test exists, fails: listed as a known
+       issue), ABORT while an AXI error drains
      - DR-1, DR-3
    * - formal_no_reference_progress
      - Proof, first frame and frame after an abort
@@ -76,14 +89,15 @@ only part of the row.
      - Outcome truncated with 10 rows, next frame no reference, the third
        valid
      - top_truncated_then_clean (test exists, fails: listed as a known issue),
-       top_truncated_first_frame (test exists, fails: listed as a known issue)
+       top_truncated_first_frame (test exists, fails: listed as a known issue),
+       top_truncated_early (test exists, fails: listed as a known issue), a
+       frame cut after 2 rows
      - DR-3
    * - top_rejected_between_frames
      - A valid frame, a start with an invalid configuration, two valid frames
      - FRAMES_REJECTED, INT INVALID_CONFIG, input dropped to the next
        ``s_axis_tuser``, next frame no reference
-     - top_rejected_between_frames (test exists, fails: listed as a known
-       issue)
+     - top_rejected_between_frames
      - DR-3
    * - top_truncated_in_tail
      - Frame N+1 cut short during frame N's tail, 1080p-like blanking scaled
@@ -135,6 +149,13 @@ only part of the row.
        input row, LINE_CYCLES = 7810
      - planned
      - DR-8
+   * - top_max_width
+     - 1920 x 8 frames, the default MAX_WIDTH, L = 2, W = 5, from the stream
+       and from DRAM
+     - Every word and pyramid row
+     - top_flow_1920x8 and top_memory_source_1920 (tests exist, fail: listed
+       as known issues)
+     -
    * - syn_default_macros
      - Synthesis of the default build
      - Macro count and capacity near 1 MB
@@ -154,8 +175,7 @@ only part of the row.
    * - top_checkerboard
      - Full-scale 12-bit checkerboard at W = 11, both input modes
      - Confidence byte and flow against the model
-     - top_checkerboard (test exists, fails: listed as a known issue), 12-bit
-       mode only. grad_checkerboard_w11 and solve_checkerboard_w11 at the unit
+     - top_checkerboard, 12-bit mode only. grad_checkerboard_w11 and solve_checkerboard_w11 at the unit
        level
      - DR-11
    * - csr_cfg_hold
@@ -168,7 +188,7 @@ only part of the row.
    * - top_cfg_hold
      - Stream frames while software rewrites all bases under CFG_HOLD
      - Every frame writes to the old or the new layout as a whole
-     - top_cfg_hold (test exists, fails: listed as a known issue)
+     - top_cfg_hold
      - DR-12
    * - top_slow_pyramid_writes
      - AW and W backpressure on ID 0 long enough to fill the I stores
@@ -180,16 +200,17 @@ only part of the row.
        frame and an APB access in progress, then three frames
      - Ports closed from the pin edge, register file kept, STATUS cleared,
        frame number 0, first frame no reference, then valid
-     - top_engine_reset_mid_traffic (test exists, fails: listed as a known
-       issue)
+     - top_engine_reset_mid_traffic, and top_engine_reset_all_busy with
+       pyramid writes, flow writes and band reads all outstanding. Every test checks that no port offers a handshake from the
+       pin edge until the modelled synchronizer releases
      - DR-14
    * - top_register_reset_mid_traffic
      - ``presetn`` alone during a frame, with interrupts pending and an APB
        access in progress
      - Frames in flight complete with correct words, registers at reset values,
        ENABLE 0 stops new frames, later events recorded
-     - top_register_reset_mid_traffic (test exists, fails: listed as a known
-       issue)
+     - top_register_reset_mid_traffic, and top_register_reset_running with one
+       frame in the back end and the next in the front end
      - DR-14
    * - top_access_after_engine_reset
      - APB write of CMD.START and a read of STATUS in the first cycle after
@@ -204,15 +225,13 @@ only part of the row.
        rises
      - ``pready`` low until the internal reset releases, then reset values and
        the write takes effect
-     - top_access_after_register_reset (test exists, fails: listed as a known
-       issue), top_reset_release (test exists, fails: listed as a known issue)
+     - top_access_after_register_reset, top_reset_release (test exists, fails: listed as a known issue)
      - DR-16
    * - top_stream_after_engine_reset
      - Stream beat with ``s_axis_tuser`` presented in the first cycle after
        ``rst_n`` rises
      - Not accepted before the internal reset releases, then starts a frame
-     - top_stream_after_engine_reset (test exists, fails: listed as a known
-       issue)
+     - top_stream_after_engine_reset
      - DR-14
    * - top_odd_sizes
      - Widths and heights of 17, 33 and 63 at L = 3 and 4, and frames
@@ -264,8 +283,9 @@ only part of the row.
        early ``s_axis_tuser`` on an empty line
      - Padding, dropping, SHORT_LINES, LONG_LINES, rows received
      - ingest_malformed, ingest_malformed_seed5, ingest_malformed_seed9.
-       top_malformed_stream (test exists, fails: listed as a known issue) at
-       the top level
+       top_malformed_stream, top_short_line and top_long_line at the top
+       level, and top_tuser_mid_line (test exists, fails: listed as a known
+       issue)
      -
    * - ingest_extra_and_stray
      - Unit: rows past HEIGHT, beats before the first ``s_axis_tuser``,
@@ -297,9 +317,14 @@ only part of the row.
    * - axi_error_drain
      - Unit: SLVERR and DECERR for each ID, two in one cycle, during a drain
      - First error captured, no request after the abort, drain completes
-     - axi_write_slverr, axi_read_decerr, axi_abort. top_flow_write_error (test
-       exists, fails: listed as a known issue) and top_pyramid_write_error
-       (test exists, fails: listed as a known issue) at the top level
+     - axi_write_slverr, axi_read_decerr, axi_abort. At the top level, each
+       test exists and fails (listed as a known issue): top_flow_write_error,
+       top_flow_write_decerr, top_pyramid_write_error,
+       top_pyramid_write_decerr, and, with bursts of every client outstanding
+       at the error, top_flow_write_error_busy, top_pyramid_write_decerr_busy,
+       top_band_read_slverr, top_band_read_decerr, top_source_read_slverr and
+       top_source_read_decerr. Each checks the capture and a count of one,
+       then a frame without a reference and a valid frame
      -
    * - top_abort_at_frame_end
      - ABORT timed to the last write response of a frame, one cycle before,
@@ -311,7 +336,10 @@ only part of the row.
    * - top_memory_source
      - Memory-source frames back to back with START written while busy
      - ``s_axis_tready`` low, no drop, source reads at most 8 outstanding
-     - planned. top_access_after_engine_reset runs one memory-source frame
+     - top_memory_source, top_memory_source_pitch (SRC_PITCH of 4,160 bytes)
+       and top_memory_source_1920 (1920 x 8, the default MAX_WIDTH), each
+       test exists and fails (listed as a known issue). Every test checks the
+       outstanding limits of the master
      -
    * - top_statistics
      - Frames with known motion, with and without median
@@ -319,13 +347,18 @@ only part of the row.
        statistics
      - top_statistics_median (test exists, fails: listed as a known issue),
        top_statistics_rotate (test exists, fails: listed as a known issue),
-       top_statistics_two_object (test exists, fails: listed as a known issue)
+       top_statistics_two_object (test exists, fails: listed as a known issue),
+       with the median on. top_statistics_rotate_median_off and
+       top_statistics_two_object_median_off (test exists, fails: listed as a
+       known issue) with it off
      -
    * - top_row_interrupts
      - ROW_IRQ intervals 0, 1, 7 and HEIGHT
      - ROW set at each multiple, ROW_PROGRESS in order
-     - planned. The top-level flow tests check INT_STATUS.ROW and ROW_PROGRESS
-       at ROW_IRQ 4
+     - top_row_irq_every_row, top_row_irq_7, top_row_irq_height and
+       top_row_irq_off. Every flow test checks each rise of ``irq_row``
+       against the rows completed in the scoreboard, allowing 64 cycles from a
+       row's last write response, and ROW_PROGRESS at every FRAME interrupt
      -
    * - top_random
      - Random legal configurations, blanking, latency and backpressure over
@@ -367,7 +400,8 @@ only part of the row.
    * - cp_error_each_client
      - Cover point
      - SLVERR and DECERR on each of the four IDs
-     - planned
+     - injected by the top_*_error, top_*_slverr and top_*_decerr tests, not
+       counted as a cover point
      - DR-6
    * - cp_partial_group
      - Cover point

@@ -34,6 +34,12 @@ CASES = {
     "padded_64x16": ("translate", 64, 16, 12, 2, 1, 1, False, 0, 52),
     "cut5_96x64_l4": ("translate", 96, 64, 12, 4, 1, 1, False, 0, 53),
     "median_64x16": ("two_object", 64, 16, 12, 2, 1, 2, True, 0, 54),
+    "median_off_64x16": ("two_object", 64, 16, 12, 2, 1, 2, False, 0, 54),
+    "midline8_64x16": ("translate", 64, 16, 8, 2, 0, 1, False, 0, 55),
+    "cut2_64x16": ("translate", 64, 16, 8, 2, 0, 1, False, 0, 56),
+    "rotate_96x64_nomedian": ("rotate", 96, 64, 12, 3, 2, 2, False, 218, 21),
+    "two_object8_96x64_nomedian": ("two_object", 96, 64, 8, 3, 3, 1, False, 0, 22),
+    "translate_1920x8": ("translate", 1920, 8, 12, 2, 0, 1, False, 0, 57),
 }
 
 # stream faults of a case. A short line is padded with its last pixel before the model runs,
@@ -43,6 +49,9 @@ FAULTS = {
     "recover8_64x16": {"cut_frame": 1, "cut_rows": 10},
     "padded_64x16": {"short_frame": 1, "short_row": 3, "short_length": 20},
     "cut5_96x64_l4": {"cut_frame": 0, "cut_rows": 5},
+    "midline8_64x16": {"short_frame": 1, "short_row": 10, "short_length": 20,
+                       "cut_frame": 1, "cut_rows": 11},
+    "cut2_64x16": {"cut_frame": 1, "cut_rows": 2},
 }
 
 

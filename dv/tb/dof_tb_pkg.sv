@@ -13,6 +13,7 @@ package dof_tb_pkg;
     int long_row;
     int long_length;
     int cut_rows;
+    int cut_pixels;
     int extra_rows;
     int stray_pixels;
   } faults_t;
@@ -34,7 +35,9 @@ package dof_tb_pkg;
     values.delete();
     file = $fopen(path, "r");
     if (file == 0) return 1'b0;
-    while (!$feof(file)) begin
+    while (!$feof(
+        file
+    )) begin
       line = "";
       if ($fgets(line, file) == 0) break;
       if (line.len() < 1 || line.substr(0, 1) == "//") continue;
@@ -46,8 +49,8 @@ package dof_tb_pkg;
 
   class dof_tb_frame;
     logic [15:0] pixels[$];
-    logic [31:0] words[$];
-    logic [31:0] stats[$];
+    logic [31:0] words [$];
+    logic [31:0] stats [$];
   endclass
 
   class dof_tb_case;
@@ -84,21 +87,23 @@ package dof_tb_pkg;
       logic [31:0] values[$];
       dof_tb_frame data;
       name = case_name;
-      dir = {root, "/", case_name};
+      dir  = {root, "/", case_name};
       file = $fopen({dir, "/cfg"}, "r");
       if (file == 0) begin
         $error("case %s: no cfg in %s", name, dir);
         return 1'b0;
       end
-      while (!$feof(file)) begin
+      while (!$feof(
+          file
+      )) begin
         line = "";
         if ($fgets(line, file) == 0) break;
         if (line.len() < 3 || line.substr(0, 1) == "//") continue;
-        key = "";
+        key   = "";
         value = "";
         for (int index = 0; index < line.len(); index++) begin
           if (line[index] == "=") begin
-            key = line.substr(0, index - 1);
+            key   = line.substr(0, index - 1);
             value = line.substr(index + 1, line.len() - 1);
             break;
           end
@@ -126,19 +131,22 @@ package dof_tb_pkg;
 
       for (int index = 0; index < frames; index++) begin
         data = new();
-        if (!read_hex($sformatf("%s/frame%0d.hex", dir, index), values) ||
-            values.size() != width * height) begin
+        if (!read_hex(
+                $sformatf("%s/frame%0d.hex", dir, index), values
+            ) || values.size() != width * height) begin
           $error("case %s: frame%0d.hex missing or not %0d values", name, index, width * height);
           return 1'b0;
         end
         foreach (values[position]) data.pixels.push_back(values[position][15:0]);
-        if (!read_hex($sformatf("%s/words%0d.hex", dir, index), data.words) ||
-            data.words.size() != width * height) begin
+        if (!read_hex(
+                $sformatf("%s/words%0d.hex", dir, index), data.words
+            ) || data.words.size() != width * height) begin
           $error("case %s: words%0d.hex missing or not %0d values", name, index, width * height);
           return 1'b0;
         end
-        if (!read_hex($sformatf("%s/stats%0d.hex", dir, index), data.stats) ||
-            data.stats.size() != 65) begin
+        if (!read_hex(
+                $sformatf("%s/stats%0d.hex", dir, index), data.stats
+            ) || data.stats.size() != 65) begin
           $error("case %s: stats%0d.hex missing or not 65 values", name, index);
           return 1'b0;
         end
@@ -146,9 +154,11 @@ package dof_tb_pkg;
       end
 
       if (cut_frame >= 0) begin
-        if (!read_hex({dir, "/cut_words.hex"}, cut_words) ||
-            cut_words.size() != width * cut_rows ||
-            !read_hex({dir, "/cut_stats.hex"}, cut_stats) || cut_stats.size() != 65) begin
+        if (!read_hex(
+                {dir, "/cut_words.hex"}, cut_words
+            ) || cut_words.size() != width * cut_rows || !read_hex(
+                {dir, "/cut_stats.hex"}, cut_stats
+            ) || cut_stats.size() != 65) begin
           $error("case %s: cut_words.hex or cut_stats.hex missing or of the wrong size", name);
           return 1'b0;
         end
@@ -157,9 +167,19 @@ package dof_tb_pkg;
     endfunction
 
     function automatic string summary();
-      return $sformatf("case %s: %0dx%0d, L %0d, W %0d, K %0d, %0d-bit, median %0d, threshold %0d, V_RANGE %0d",
-                       name, width, height, levels, 5 + 2 * window_sel, iterations,
-                       (input_12bit != 0) ? 12 : 8, median_en, conf_threshold, v_range);
+      return $sformatf(
+          "case %s: %0dx%0d, L %0d, W %0d, K %0d, %0d-bit, median %0d, threshold %0d, V_RANGE %0d",
+          name,
+          width,
+          height,
+          levels,
+          5 + 2 * window_sel,
+          iterations,
+          (input_12bit != 0) ? 12 : 8,
+          median_en,
+          conf_threshold,
+          v_range
+      );
     endfunction
   endclass
 
@@ -167,10 +187,10 @@ package dof_tb_pkg;
   class dof_tb_image;
     int width;
     int height;
-    int pixel[$];
+    int pixel  [$];
 
     function new(int image_width, int image_height);
-      width = image_width;
+      width  = image_width;
       height = image_height;
       pixel.delete();
       for (int index = 0; index < width * height; index++) pixel.push_back(0);
@@ -185,8 +205,8 @@ package dof_tb_pkg;
 
   // binomial pyramid of doc/algorithm.rst, written independently of the model
   function automatic void build_pyramid(input logic [15:0] tdata[$], input int width,
-                                        input int height, input int levels,
-                                        input bit input_12bit, output dof_tb_image pyramid[$]);
+                                        input int height, input int levels, input bit input_12bit,
+                                        output dof_tb_image pyramid[$]);
     dof_tb_image image;
     dof_tb_image below;
     int weight[5] = '{1, 4, 6, 4, 1};
@@ -227,12 +247,12 @@ package dof_tb_pkg;
     int unsigned group;
     int unsigned pass_slots;
     window = 5 + 2 * window_sel;
-    slot = (window + warp_rows - 1) / warp_rows;
+    slot   = (window + warp_rows - 1) / warp_rows;
     if (slot < 2) slot = 2;
     total = 0;
     for (int unsigned level = 0; level < levels; level++) begin
       level_width = level_size(width, level);
-      row_slots = 0;
+      row_slots   = 0;
       for (int unsigned first = 0; first < level_width; first += 16) begin
         group = (level_width - first < 16) ? level_width - first : 16;
         pass_slots = (group > pass) ? group : pass;
@@ -260,17 +280,17 @@ package dof_tb_pkg;
     // bases sit 64 bytes below a 4 KB boundary so that the first rows must be cut there
     function new(int frame_width, int frame_height, int frame_levels, int max_levels);
       addr_t offset;
-      width = frame_width;
+      width  = frame_width;
       height = frame_height;
       levels = frame_levels;
       offset = 0;
       for (int level = 0; level < MAX_TB_LEVELS; level++) begin
         pyr_offset[level] = 0;
-        pyr_pitch[level] = 0;
+        pyr_pitch[level]  = 0;
       end
       for (int level = 0; level < max_levels; level++) begin
         pyr_offset[level] = offset;
-        pyr_pitch[level] = round_up64(2 * level_size(width, level)) + 64;
+        pyr_pitch[level]  = round_up64(2 * level_size(width, level)) + 64;
         offset += addr_t'(pyr_pitch[level]) * addr_t'(level_size(height, level)) + 'h1000;
       end
       pyr_base[0] = 40'h01_2345_0fc0;
@@ -304,8 +324,8 @@ package dof_tb_pkg;
       for (int buffer = 0; buffer < 2; buffer++) begin
         for (int level = 0; level < levels; level++) begin
           for (int y = 0; y < level_size(height, level); y++) begin
-            memory.add_region(pyr_addr(buffer, level, 0, y),
-                              pyr_addr(buffer, level, level_size(width, level), y), $sformatf(
+            memory.add_region(pyr_addr(buffer, level, 0, y), pyr_addr(
+                              buffer, level, level_size(width, level), y), $sformatf(
                               "pyramid %0d level %0d row %0d", buffer, level, y));
           end
         end
@@ -340,16 +360,23 @@ package dof_tb_pkg;
       stream = -1;
       pixels = frame_case.frame[case_frame].pixels;
       if (cut) begin
-        rows = frame_case.cut_rows;
+        rows  = frame_case.cut_rows;
         words = frame_case.cut_words;
         stats = frame_case.cut_stats;
       end else begin
-        rows = frame_case.height;
+        rows  = frame_case.height;
         words = frame_case.frame[case_frame].words;
         stats = frame_case.frame[case_frame].stats;
       end
-      name = $sformatf("%s frame %0d%s (number %0d)", frame_case.name, case_frame,
-                       cut ? $sformatf(" cut to %0d rows", rows) : "", number);
+      name = $sformatf(
+          "%s frame %0d%s (number %0d)",
+          frame_case.name,
+          case_frame,
+          cut ? $sformatf(
+              " cut to %0d rows", rows
+          ) : "",
+          number
+      );
     endfunction
   endclass
   /* verilator lint_on UNUSEDSIGNAL */
@@ -382,11 +409,16 @@ package dof_tb_pkg;
     int next_row;
     row_record_t finished[$];
 
+    // cycles at which a frame's completed rows reach a multiple of the ROW_IRQ interval
+    int unsigned row_interval;
+    longint unsigned row_events[$];
+
     function new(dof_dram_memory dram_memory, dof_tb_layout frame_layout);
       memory = dram_memory;
       layout = frame_layout;
       errors = 0;
       next_row = 0;
+      row_interval = 0;
     endfunction
 
     function automatic void fail(string message);
@@ -423,8 +455,14 @@ package dof_tb_pkg;
         end
       end
       if (mismatches != 0 || missing != 0) begin
-        fail($sformatf("flow case %s frame %0d: %0d mismatching and %0d missing words of %0d",
-                       case_name, frame_index, mismatches, missing, layout.width * layout.height));
+        fail($sformatf(
+             "flow case %s frame %0d: %0d mismatching and %0d missing words of %0d",
+             case_name,
+             frame_index,
+             mismatches,
+             missing,
+             layout.width * layout.height
+             ));
       end else begin
         $display("flow case %s frame %0d (number %0d): %0d words match", case_name, frame_index,
                  number, layout.width * layout.height);
@@ -465,8 +503,13 @@ package dof_tb_pkg;
         end
       end
       if (mismatches != 0 || missing != 0) begin
-        fail($sformatf("pyramid case %s frame %0d: %0d mismatching and %0d missing pixels",
-                       case_name, frame_index, mismatches, missing));
+        fail($sformatf(
+             "pyramid case %s frame %0d: %0d mismatching and %0d missing pixels",
+             case_name,
+             frame_index,
+             mismatches,
+             missing
+             ));
       end else begin
         $display("pyramid case %s frame %0d (buffer %0d): %0d levels match", case_name,
                  frame_index, buffer, layout.levels);
@@ -494,6 +537,32 @@ package dof_tb_pkg;
       next_row = 0;
     endfunction
 
+    // index of the latest finished record of a frame, -1 if none
+    function automatic int find_finished(int stream, int number);
+      for (int index = finished.size() - 1; index >= 0; index--) begin
+        if (finished[index].number == number && finished[index].stream == stream) return index;
+      end
+      return -1;
+    endfunction
+
+    // Rows of a frame completed before a cycle, for a frame that follows the finished record
+    // after. Returns -1 when no frame of that number follows it.
+    function automatic int rows_before(int after, int number, longint unsigned cycle);
+      int count;
+      for (int index = after + 1; index < finished.size(); index++) begin
+        if (finished[index].number != number) continue;
+        count = 0;
+        foreach (finished[index].done[row]) if (finished[index].done[row] < cycle) count++;
+        return count;
+      end
+      if (row_frames.size() != 0 && row_frames[0].number == number) begin
+        count = 0;
+        foreach (row_done[row]) if (row_done[row] < cycle) count++;
+        return count;
+      end
+      return -1;
+    endfunction
+
     // one acknowledged flow burst
     function automatic void note_flow(addr_t addr, int unsigned bytes, longint unsigned cycle);
       row_frame_t frame;
@@ -513,16 +582,18 @@ package dof_tb_pkg;
       end
       row_bytes[row] = (row_bytes.exists(row) ? row_bytes[row] : 0) + bytes;
       if (row_bytes[row] > 4 * frame.width) begin
-        fail($sformatf("flow row %0d of frame %0d written with %0d bytes", row, frame.number,
-                       row_bytes[row]));
+        fail($sformatf(
+             "flow row %0d of frame %0d written with %0d bytes", row, frame.number, row_bytes[row]
+             ));
       end
       if (row_bytes[row] != 4 * frame.width) return;
       if (row != next_row) begin
-        fail($sformatf("flow row %0d of frame %0d completed before row %0d", row, frame.number,
-                       next_row));
+        fail($sformatf(
+             "flow row %0d of frame %0d completed before row %0d", row, frame.number, next_row));
       end
       row_done[row] = cycle;
       next_row++;
+      if (row_interval != 0 && next_row % row_interval == 0) row_events.push_back(cycle);
       if (next_row < frame.height) return;
 
       record.stream = frame.stream;

@@ -38,9 +38,9 @@ module dof_tb_stream
 
   initial begin
     tvalid = 1'b0;
-    tdata = '0;
-    tuser = 1'b0;
-    tlast = 1'b0;
+    tdata  = '0;
+    tuser  = 1'b0;
+    tlast  = 1'b0;
   end
 
   function automatic faults_t no_faults();
@@ -50,6 +50,7 @@ module dof_tb_stream
     faults.long_row = -1;
     faults.long_length = 0;
     faults.cut_rows = -1;
+    faults.cut_pixels = 0;
     faults.extra_rows = 0;
     faults.stray_pixels = 0;
     return faults;
@@ -58,21 +59,20 @@ module dof_tb_stream
   function automatic void push(logic [15:0] data, logic user, logic last, int unsigned gap,
                                int frame, int row);
     beat_t beat;
-    beat.data = data;
-    beat.user = user;
-    beat.last = last;
-    beat.gap = gap;
+    beat.data  = data;
+    beat.user  = user;
+    beat.last  = last;
+    beat.gap   = gap;
     beat.frame = frame;
-    beat.row = row;
+    beat.row   = row;
     beats.push_back(beat);
   endfunction
 
   // one frame of pixels in raster order, hblank idle cycles before every line and vblank
   // idle cycles before the first
   function automatic void queue_frame(input int frame, input logic [15:0] pixels[$],
-                                      input int width, input int height,
-                                      input int unsigned hblank, input int unsigned vblank,
-                                      input faults_t faults);
+                                      input int width, input int height, input int unsigned hblank,
+                                      input int unsigned vblank, input faults_t faults);
     int rows;
     int length;
     int unsigned gap;
@@ -88,9 +88,16 @@ module dof_tb_stream
       if (row == faults.long_row) length = faults.long_length;
       gap = (row == 0) ? vblank + hblank : hblank;
       for (int column = 0; column < length; column++) begin
-        value = pixels[row*width+((column < width) ? column : width - 1)];
+        value = pixels[row*width+((column<width)?column : width-1)];
         push(value, row == 0 && column == 0, column == length - 1, (column == 0) ? gap : 0, frame,
              row);
+      end
+    end
+    // the start of an interrupted line, without tlast
+    if (faults.cut_rows >= 0 && faults.cut_rows < height) begin
+      for (int column = 0; column < faults.cut_pixels; column++) begin
+        push(pixels[rows*width+column], rows == 0 && column == 0, 1'b0,
+             (column == 0) ? ((rows == 0) ? vblank + hblank : hblank) : 0, frame, rows);
       end
     end
     for (int row = 0; row < faults.extra_rows; row++) begin
@@ -154,9 +161,9 @@ module dof_tb_stream
       end else if (beats.size() != 0) begin
         current = beats.pop_front();
         tvalid <= 1'b1;
-        tdata <= current.data;
-        tuser <= current.user;
-        tlast <= current.last;
+        tdata  <= current.data;
+        tuser  <= current.user;
+        tlast  <= current.last;
       end else begin
         tvalid <= 1'b0;
       end

@@ -30,11 +30,38 @@ logic [1:0] register_sync = 2'b00;
 always @(posedge clk) begin
   if (psel && penable && pready === 1'b1 &&
       (!rst_n || !presetn || !engine_sync[1] || !register_sync[1])) begin
-    fail($sformatf("APB access to 0x%03h completed at cycle %0d inside a reset (pins %b%b, synchronizers %b %b)",
-                   paddr, cycle, rst_n, presetn, engine_sync, register_sync));
+    fail($sformatf(
+         "APB access to 0x%03h completed at cycle %0d inside a reset (pins %b%b, synchronizers %b %b)",
+         paddr,
+         cycle,
+         rst_n,
+         presetn,
+         engine_sync,
+         register_sync
+         ));
   end
-  engine_sync <= {engine_sync[0], rst_n};
+  engine_sync   <= {engine_sync[0], rst_n};
   register_sync <= {register_sync[0], presetn};
+end
+
+// no transfer accepted or acknowledged until the engine's synchronizer has released
+always @(posedge clk) begin
+  if ((!rst_n || !engine_sync[1]) &&
+      (s_axis_tready === 1'b1 || m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1 ||
+       m_axi_arvalid === 1'b1 || m_axi_bready === 1'b1 || m_axi_rready === 1'b1)) begin
+    fail($sformatf(
+         "a port handshake is open at cycle %0d inside the engine reset: tready %b awvalid %b wvalid %b arvalid %b bready %b rready %b (pin %b, synchronizer %b)",
+         cycle,
+         s_axis_tready,
+         m_axi_awvalid,
+         m_axi_wvalid,
+         m_axi_arvalid,
+         m_axi_bready,
+         m_axi_rready,
+         rst_n,
+         engine_sync
+         ));
+  end
 end
 
 function automatic int unsigned beats_since(longint unsigned first);
@@ -68,8 +95,14 @@ endfunction
 function automatic int unsigned case_line_period(dof_tb_case frame_case);
   int unsigned cycles;
   int unsigned period;
-  cycles = line_cycles(frame_case.width, frame_case.levels, frame_case.window_sel,
-                       frame_case.iterations, dof_pkg::WARP_ROWS, 32);
+  cycles = line_cycles(
+      frame_case.width,
+      frame_case.levels,
+      frame_case.window_sel,
+      frame_case.iterations,
+      dof_pkg::WARP_ROWS,
+      32
+  );
   period = cycles + cycles / 4 + 16;
   if (period < frame_case.width + 32) period = frame_case.width + 32;
   return period;
@@ -123,8 +156,8 @@ function automatic int queue_stream(dof_tb_case frame_case, int case_frame,
   int stream;
   stream = next_stream++;
   u_stream.queue_frame(stream, frame_case.frame[case_frame].pixels, frame_case.width,
-                       frame_case.height, line_period - frame_case.width,
-                       blank_lines * line_period, faults);
+                       frame_case.height, line_period - frame_case.width, blank_lines * line_period,
+                       faults);
   return stream;
 endfunction
 
@@ -133,8 +166,15 @@ function automatic dof_tb_expect expect_end(dof_tb_case frame_case, dof_tb_layou
                                             int stream, int case_frame, int number,
                                             logic [31:0] outcome, bit cut = 1'b0);
   dof_tb_expect frame;
-  frame = new(frame_case, frame_layout, case_frame, number, int'(outcome),
-              outcome == DOF_OUTCOME_NO_REFERENCE || (cut && case_frame == 0), cut);
+  frame = new(
+      frame_case,
+      frame_layout,
+      case_frame,
+      number,
+      int'(outcome),
+      outcome == DOF_OUTCOME_NO_REFERENCE || (cut && case_frame == 0),
+      cut
+  );
   frame.stream = stream;
   if (outcome == DOF_OUTCOME_COMPLETE || outcome == DOF_OUTCOME_TRUNCATED ||
       outcome == DOF_OUTCOME_NO_REFERENCE) begin
@@ -159,15 +199,20 @@ task automatic check_words(dof_tb_expect frame);
       end else if (actual !== want) begin
         mismatches++;
         if (mismatches == 1) begin
-          $display("flow %s: first mismatch x %0d y %0d expected %08h actual %08h", frame.name,
-                   x, y, want, actual);
+          $display("flow %s: first mismatch x %0d y %0d expected %08h actual %08h", frame.name, x,
+                   y, want, actual);
         end
       end
     end
   end
   if (mismatches != 0 || missing != 0) begin
-    fail($sformatf("flow %s: %0d mismatching and %0d missing words of %0d", frame.name,
-                   mismatches, missing, frame.rows * frame.layout.width));
+    fail($sformatf(
+         "flow %s: %0d mismatching and %0d missing words of %0d",
+         frame.name,
+         mismatches,
+         missing,
+         frame.rows * frame.layout.width
+         ));
   end else begin
     $display("flow %s: %0d words match%s", frame.name, frame.rows * frame.layout.width,
              frame.zero ? " (all zero)" : "");
@@ -182,8 +227,8 @@ task automatic check_frame_statistics(dof_tb_expect frame);
   logic [31:0] want;
   int mismatches;
   reg_read(DOF_STATS_FRAME_OFFSET, stats_first);
-  reg_expect(DOF_VALID_COUNT_OFFSET, frame.zero ? 32'h0 : frame.stats[0],
-             $sformatf("VALID_COUNT of %s", frame.name));
+  reg_expect(DOF_VALID_COUNT_OFFSET, frame.zero ? 32'h0 : frame.stats[0], $sformatf(
+             "VALID_COUNT of %s", frame.name));
   mismatches = 0;
   for (int tile = 0; tile < int'(DOF_TILES); tile++) begin
     reg_read(DOF_TILE_MEAN_OFFSET(tile), value);
@@ -199,12 +244,17 @@ task automatic check_frame_statistics(dof_tb_expect frame);
   reg_read(DOF_STATS_FRAME_OFFSET, stats_last);
   if (stats_first !== (DOF_STATS_FRAME_VALID_MASK | 32'(frame.number[15:0])) ||
       stats_last !== stats_first) begin
-    fail($sformatf("STATS_FRAME of %s reads 0x%08h before the tiles and 0x%08h after, expected 0x%08h",
-                   frame.name, stats_first, stats_last, DOF_STATS_FRAME_VALID_MASK | 32'(frame.number[15:0])));
+    fail($sformatf(
+         "STATS_FRAME of %s reads 0x%08h before the tiles and 0x%08h after, expected 0x%08h",
+         frame.name,
+         stats_first,
+         stats_last,
+         DOF_STATS_FRAME_VALID_MASK | 32'(frame.number[15:0])
+         ));
   end
   if (mismatches != 0) begin
-    fail($sformatf("statistics %s: %0d of %0d tile means differ", frame.name, mismatches,
-                   DOF_TILES));
+    fail($sformatf("statistics %s: %0d of %0d tile means differ", frame.name, mismatches, DOF_TILES
+         ));
   end
 endtask
 
@@ -239,8 +289,8 @@ function automatic void check_frame_pyramid(dof_tb_expect frame);
     end
   end
   if (mismatches != 0 || missing != 0) begin
-    fail($sformatf("pyramid %s: %0d mismatching and %0d missing pixels", frame.name, mismatches,
-                   missing));
+    fail($sformatf(
+         "pyramid %s: %0d mismatching and %0d missing pixels", frame.name, mismatches, missing));
   end else begin
     $display("pyramid %s: buffer %0d, %0d levels of %0d rows and up match", frame.name, buffer,
              frame.layout.levels, frame.rows);
@@ -266,15 +316,19 @@ logic [31:0] end_status = '0;
 task automatic check_end(dof_tb_expect frame);
   logic [31:0] last_frame;
   logic [31:0] status;
-  logic [31:0] progress;
   longint unsigned limit;
-  bit found;
   limit = cycle + frame_limit(frame.rows);
   while (irq_frame !== 1'b1 && cycle < limit) @(posedge clk);
   if (irq_frame !== 1'b1) begin
     reg_read(DOF_STATUS_OFFSET, status);
-    fail($sformatf("%s never ended: no FRAME interrupt within %0d cycles, STATUS 0x%08h",
-                   frame.name, frame_limit(frame.rows), status));
+    fail($sformatf(
+         "%s never ended: no FRAME interrupt within %0d cycles, STATUS 0x%08h",
+         frame.name,
+         frame_limit(
+             frame.rows
+         ),
+         status
+         ));
     finish_test();
   end
   wait_frame_interrupt(last_frame, status);
@@ -282,31 +336,18 @@ task automatic check_end(dof_tb_expect frame);
   $display("%s ended at cycle %0d, LAST_FRAME 0x%08h, INT_STATUS 0x%08h", frame.name, cycle,
            last_frame, status);
   if (last_frame !== (field(frame.number, DOF_LAST_FRAME_FRAME_SHIFT) | 32'(frame.outcome))) begin
-    fail($sformatf("LAST_FRAME 0x%08h at the end of %s, expected outcome %0d", last_frame,
-                   frame.name, frame.outcome));
+    fail($sformatf(
+         "LAST_FRAME 0x%08h at the end of %s, expected outcome %0d",
+         last_frame,
+         frame.name,
+         frame.outcome
+         ));
   end
   if (frame.outcome == int'(DOF_OUTCOME_ABORTED)) return;
+  check_row_progress(frame.stream, frame.number, frame.rows, frame.name);
   check_words(frame);
   check_frame_statistics(frame);
-
-  // the back end may have taken the next frame already
-  reg_read(DOF_ROW_PROGRESS_OFFSET, progress);
-  if (progress[31:16] == 16'(frame.number) && progress[11:0] != 12'(frame.rows)) begin
-    fail($sformatf("ROW_PROGRESS 0x%08h after %s, expected %0d rows", progress, frame.name,
-                   frame.rows));
-  end else if (progress[31:16] != 16'(frame.number) &&
-               progress[31:16] - 16'(frame.number) > 16'd2) begin
-    fail($sformatf("ROW_PROGRESS 0x%08h after %s names no later frame", progress, frame.name));
-  end
-
-  found = 1'b0;
-  foreach (scoreboard.finished[index]) begin
-    if (scoreboard.finished[index].number == frame.number &&
-        scoreboard.finished[index].stream == frame.stream) begin
-      found = 1'b1;
-    end
-  end
-  if (!found) fail($sformatf("%s ended before all its flow rows were acknowledged", frame.name));
+  report_timing(frame.stream, frame.number);
   check_frame_pyramid(frame);
 endtask
 
@@ -317,8 +358,14 @@ task automatic wait_abort_interrupt(string what);
   while (irq_frame !== 1'b1 && cycle < limit) @(posedge clk);
   if (irq_frame !== 1'b1) begin
     reg_read(DOF_STATUS_OFFSET, status);
-    fail($sformatf("%s: no FRAME interrupt within %0d cycles, STATUS 0x%08h", what,
-                   frame_limit(2 * test_case.height), status));
+    fail($sformatf(
+         "%s: no FRAME interrupt within %0d cycles, STATUS 0x%08h",
+         what,
+         frame_limit(
+             2 * test_case.height
+         ),
+         status
+         ));
     finish_test();
   end
 endtask
@@ -347,8 +394,12 @@ task automatic check_error_bits(logic [31:0] expected, string when);
   logic [31:0] status;
   reg_read(DOF_INT_STATUS_OFFSET, status);
   if ((status & DOF_INT_ERROR_MASK) !== expected) begin
-    fail($sformatf("INT_STATUS error bits 0x%08h %s, expected 0x%08h",
-                   status & DOF_INT_ERROR_MASK, when, expected));
+    fail($sformatf(
+         "INT_STATUS error bits 0x%08h %s, expected 0x%08h",
+         status & DOF_INT_ERROR_MASK,
+         when,
+         expected
+         ));
   end
   repeat (2) @(posedge clk);
   if (irq_error !== (expected != 0)) begin
@@ -358,15 +409,15 @@ endtask
 
 task automatic check_log_empty();
   if (u_dram.memory.log_entries() != 0) begin
-    fail($sformatf("%0d half-words written that no frame accounts for",
-                   u_dram.memory.log_entries()));
+    fail($sformatf("%0d half-words written that no frame accounts for", u_dram.memory.log_entries()
+         ));
   end
   if (u_dram.memory.partial_writes != 0) begin
     fail($sformatf("%0d half-words written with one strobe of two", u_dram.memory.partial_writes));
   end
   if (u_dram.memory.stray_writes != 0) begin
-    fail($sformatf("%0d half-words written outside the flow and pyramid rows",
-                   u_dram.memory.stray_writes));
+    fail($sformatf(
+         "%0d half-words written outside the flow and pyramid rows", u_dram.memory.stray_writes));
   end
 endtask
 
@@ -376,7 +427,11 @@ task automatic wait_stream_done();
 endtask
 
 task automatic wait_row_accepted(int stream, int row);
-  while (!(u_stream.row_end.exists(stream) && u_stream.row_end[stream].exists(row))) begin
+  while (!(u_stream.row_end.exists(
+      stream
+  ) && u_stream.row_end[stream].exists(
+      row
+  ))) begin
     @(posedge clk);
   end
 endtask
@@ -454,7 +509,7 @@ task automatic test_rejected_between_frames();
   setup_recovery(1'b0);
 
   stream = queue_stream(test_case, 0, first_vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
+  frame  = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
   check_end(frame);
 
   reg_write(DOF_FLOW_CFG_OFFSET, flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK);
@@ -472,10 +527,10 @@ task automatic test_rejected_between_frames();
 
   reg_write(DOF_FLOW_CFG_OFFSET, flow_cfg_value());
   stream = queue_stream(test_case, 1, 2, clean());
-  frame = expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_NO_REFERENCE);
+  frame  = expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_NO_REFERENCE);
   check_end(frame);
   stream = queue_stream(test_case, 2, vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE);
+  frame  = expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE);
   check_end(frame);
   wait_idle();
   check_log_empty();
@@ -525,7 +580,7 @@ task automatic test_truncated_in_tail();
   check_log_empty();
 
   foreach (last_frame_seen[index]) $display("LAST_FRAME seen 0x%08h", last_frame_seen[index]);
-  index_dropped = find_last_frame(record(2, DOF_OUTCOME_DROPPED));
+  index_dropped  = find_last_frame(record(2, DOF_OUTCOME_DROPPED));
   index_complete = find_last_frame(record(1, DOF_OUTCOME_COMPLETE));
   if (index_dropped < 0) fail("LAST_FRAME never showed frame 2 dropped");
   else if (index_complete >= 0 && index_complete < index_dropped) begin
@@ -567,10 +622,10 @@ task automatic test_geometry_change();
   program_registers(1'b0);
 
   stream = queue_stream(test_case, 0, first_vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
+  frame  = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
   check_end(frame);
   stream = queue_stream(test_case, 1, vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_COMPLETE);
+  frame  = expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_COMPLETE);
 
   // flow responses held so that frame 1 is surely in flight at the new start
   wait_row_accepted(stream, test_case.height - 1);
@@ -581,7 +636,8 @@ task automatic test_geometry_change();
   while (tuser_cycles.size() == starts) @(posedge clk);
   repeat (2 * line_period) @(posedge clk);
   reg_read(DOF_STATUS_OFFSET, status);
-  if ((status & DOF_STATUS_BUSY_MASK) == 0) fail("frame 1 ended while its flow responses were held");
+  if ((status & DOF_STATUS_BUSY_MASK) == 0)
+    fail("frame 1 ended while its flow responses were held");
   u_dram.hold[DOF_AXI_ID_FLOW] = 1'b0;
   check_end(frame);
   wait_stream_done();
@@ -592,10 +648,10 @@ task automatic test_geometry_change();
 
   // the same geometry once idle
   stream = queue_stream(other, 0, 2, clean());
-  frame = expect_end(other, other_layout, stream, 0, 2, DOF_OUTCOME_NO_REFERENCE);
+  frame  = expect_end(other, other_layout, stream, 0, 2, DOF_OUTCOME_NO_REFERENCE);
   check_end(frame);
   stream = queue_stream(other, 1, vblank_lines, clean());
-  frame = expect_end(other, other_layout, stream, 1, 3, DOF_OUTCOME_COMPLETE);
+  frame  = expect_end(other, other_layout, stream, 1, 3, DOF_OUTCOME_COMPLETE);
   check_end(frame);
   wait_idle();
   check_log_empty();
@@ -623,7 +679,7 @@ task automatic test_mode_switch();
   setup_recovery(1'b0);
 
   stream = queue_stream(test_case, 0, first_vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
+  frame  = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
   wait_row_accepted(stream, test_case.height / 2);
   reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b1));
   check_end(frame);
@@ -641,8 +697,10 @@ task automatic test_mode_switch();
     reg_read(DOF_STATUS_OFFSET, status);
   end while ((status & DOF_STATUS_START_HELD_MASK) != 0 && cycle < limit);
   if ((status & DOF_STATUS_START_HELD_MASK) != 0) begin
-    fail($sformatf("the memory-source START is still held 20000 cycles after it was written, STATUS 0x%08h",
-                   status));
+    fail($sformatf(
+         "the memory-source START is still held 20000 cycles after it was written, STATUS 0x%08h",
+         status
+         ));
     finish_test();
   end
   reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
@@ -650,7 +708,7 @@ task automatic test_mode_switch();
   reg_expect(DOF_BP_CYCLES_OFFSET, 32'h0, "BP_CYCLES of the memory-source frame");
 
   stream = queue_stream(test_case, 2, 2, clean());
-  frame = expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE);
+  frame  = expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE);
   check_end(frame);
   wait_idle();
 
@@ -694,9 +752,9 @@ task automatic test_source_error_restart();
     fail($sformatf("LAST_FRAME 0x%08h after the DECERR, expected frame 0 aborted", last_frame));
   end
   wait_idle();
-  reg_expect(DOF_AXI_ERR_INFO_OFFSET, DOF_AXI_ERR_INFO_VALID_MASK |
-             field(DOF_AXI_ID_SOURCE, DOF_AXI_ERR_INFO_CLIENT_SHIFT) |
-             field(3, DOF_AXI_ERR_INFO_RESP_SHIFT) | field(1, DOF_AXI_ERR_INFO_COUNT_SHIFT),
+  reg_expect(DOF_AXI_ERR_INFO_OFFSET, DOF_AXI_ERR_INFO_VALID_MASK | field(
+             DOF_AXI_ID_SOURCE, DOF_AXI_ERR_INFO_CLIENT_SHIFT) | field(
+             3, DOF_AXI_ERR_INFO_RESP_SHIFT) | field(1, DOF_AXI_ERR_INFO_COUNT_SHIFT),
              "AXI_ERR_INFO after the DECERR");
   reg_expect(DOF_AXI_ERR_ADDR_LO_OFFSET, bad_addr[31:0], "AXI_ERR_ADDR_LO after the DECERR");
   reg_expect(DOF_AXI_ERR_ADDR_HI_OFFSET, 32'(bad_addr[39:32]), "AXI_ERR_ADDR_HI after the DECERR");
@@ -724,13 +782,173 @@ task automatic test_source_error_restart();
   check_counters_all(3, 1, 0, 1, 0, 1, 0, "at the end");
 endtask
 
-// SLVERR on a flow or pyramid write, or ABORT, in mid-frame, then two clean frames
+// bursts of one AXI ID accepted by the memory and not yet answered
+function automatic int unsigned bursts_waiting(int id);
+  int unsigned count;
+  count = 0;
+  foreach (u_dram.write_requests[index]) begin
+    if (int'(u_dram.write_requests[index].id) == id) count++;
+  end
+  count += u_dram.write_responses[id].size();
+  for (int index = 0; index < u_dram.read_beats[id].size(); index++) begin
+    if (u_dram.read_beats[id][index].last) count++;
+  end
+  return count;
+endfunction
+
+// outstanding limits of the AXI master
+int unsigned writes_outstanding = 0;
+int unsigned band_outstanding = 0;
+int unsigned source_outstanding = 0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    writes_outstanding = 0;
+    band_outstanding   = 0;
+    source_outstanding = 0;
+  end else begin
+    if (m_axi_awvalid && m_axi_awready) writes_outstanding++;
+    if (m_axi_bvalid && m_axi_bready && writes_outstanding != 0) writes_outstanding--;
+    if (m_axi_arvalid && m_axi_arready) begin
+      if (m_axi_arid == 2'(DOF_AXI_ID_BAND)) band_outstanding++;
+      else source_outstanding++;
+    end
+    if (m_axi_rvalid && m_axi_rready && m_axi_rlast) begin
+      if (m_axi_rid == 2'(DOF_AXI_ID_BAND) && band_outstanding != 0) band_outstanding--;
+      if (m_axi_rid == 2'(DOF_AXI_ID_SOURCE) && source_outstanding != 0) source_outstanding--;
+    end
+    if (writes_outstanding > 16 || band_outstanding > 16 || source_outstanding > 8) begin
+      fail($sformatf(
+           "outstanding bursts above the limits at cycle %0d: %0d writes, %0d band reads, %0d source reads",
+           cycle,
+           writes_outstanding,
+           band_outstanding,
+           source_outstanding
+           ));
+      writes_outstanding = 0;
+      band_outstanding   = 0;
+      source_outstanding = 0;
+    end
+  end
+end
+
+// memory-source frames alternate between two source slots, so that a frame is loaded only
+// once the frame two before it has left the front end
+function automatic addr_t source_slot(int number);
+  addr_t size;
+  size = (addr_t'(layout.src_pitch) * addr_t'(test_case.height) + 'hfff) & ~addr_t'('hfff);
+  return layout.src_base + addr_t'(number % 2) * (size + 'h1000);
+endfunction
+
+task automatic wait_start_taken();
+  logic [31:0] status;
+  longint unsigned limit;
+  limit = cycle + frame_limit(test_case.height);
+  forever begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    if ((status & DOF_STATUS_START_HELD_MASK) == 0) break;
+    if (cycle > limit) begin
+      fail($sformatf(
+           "a memory-source START is still held after %0d cycles, STATUS 0x%08h",
+           frame_limit(
+               test_case.height
+           ),
+           status
+           ));
+      finish_test();
+    end
+    repeat (16) @(posedge clk);
+  end
+endtask
+
+// a frame of the case from the stream, or from DRAM by START in memory-source mode
+task automatic start_frame(int case_frame, int unsigned blank_lines, bit memory_source, int number,
+                           output int stream);
+  addr_t base;
+  if (!memory_source) begin
+    stream = queue_stream(test_case, case_frame, blank_lines, clean());
+    return;
+  end
+  stream = -1;
+  wait_start_taken();
+  base = source_slot(number);
+  reg_write(DOF_SRC_BASE_LO_OFFSET, base[31:0]);
+  reg_write(DOF_SRC_BASE_HI_OFFSET, 32'(base[39:32]));
+  for (int y = 0; y < test_case.height; y++) begin
+    for (int x = 0; x < test_case.width; x++) begin
+      u_dram.memory.poke16(base + addr_t'(y) * addr_t'(layout.src_pitch) + addr_t'(2 * x),
+                           test_case.frame[case_frame].pixels[y*test_case.width+x]);
+    end
+  end
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK);
+endtask
+
+task automatic poll_status(logic [31:0] mask, string what, output logic [31:0] status);
+  longint unsigned limit;
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    if ((status & mask) != 0) break;
+    if (cycle > limit) begin
+      fail($sformatf("STATUS never showed %s, last 0x%08h", what, status));
+      finish_test();
+    end
+  end
+endtask
+
+// The error is placed on the next request of the client once every client of the frame has
+// bursts outstanding. The address is taken while the request waits at a falling edge, so the
+// memory sees it before the request is accepted.
+task automatic inject_when_busy(int client, logic [1:0] resp, bit memory_source,
+                                output addr_t error_addr);
+  longint unsigned limit;
+  bit busy;
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    @(negedge clk);
+    if (cycle > limit) begin
+      fail($sformatf("no request of client %0d met bursts outstanding on every client", client));
+      finish_test();
+    end
+    busy = bursts_waiting(DOF_AXI_ID_PYRAMID) != 0 && bursts_waiting(DOF_AXI_ID_FLOW) != 0 &&
+        bursts_waiting(DOF_AXI_ID_BAND) != 0 &&
+        (!memory_source || bursts_waiting(DOF_AXI_ID_SOURCE) != 0);
+    if (!busy) continue;
+    if (client < 2 && m_axi_awvalid && int'(m_axi_awid) == client) begin
+      error_addr = m_axi_awaddr;
+      break;
+    end
+    if (client >= 2 && m_axi_arvalid && int'(m_axi_arid) == client) begin
+      error_addr = m_axi_araddr;
+      break;
+    end
+  end
+  u_dram.error_addr = error_addr;
+  u_dram.error_id = client;
+  u_dram.error_resp = resp;
+  u_dram.error_addr_once = 1'b1;
+  u_dram.error_addr_armed = 1'b1;
+  $display("error placed on client %0d at 0x%010h, cycle %0d, bursts outstanding %0d %0d %0d %0d",
+           client, error_addr, cycle, bursts_waiting(0), bursts_waiting(1), bursts_waiting(2),
+           bursts_waiting(3));
+endtask
+
+// An AXI error response or ABORT in mid-frame, then a frame without a reference and a valid
+// one. +fault names the failing client (flow, pyramid, band, source) or the abort (abort,
+// abort_pending, abort_drain), +resp the response (slverr, decerr). With +busy_all the error
+// is placed while every client of the frame has bursts outstanding.
 task automatic test_axi_error();
   dof_tb_expect frame;
   logic [31:0] status;
   logic [31:0] last_frame;
   logic [31:0] started;
+  logic [31:0] info;
   string fault;
+  string resp_name;
+  logic [1:0] resp;
+  bit busy_all;
+  bit memory_source;
+  bit aborted_by_command;
   addr_t error_addr;
   longint unsigned effect;
   longint unsigned tolerance;
@@ -739,91 +957,155 @@ task automatic test_axi_error();
   logic [31:0] stray;
   longint unsigned limit;
   int stream;
+  int later_stream;
   int client;
   fault = "flow";
+  resp_name = "slverr";
   void'($value$plusargs("fault=%s", fault));
-  setup_recovery(1'b0);
+  void'($value$plusargs("resp=%s", resp_name));
+  busy_all = $test$plusargs("busy_all");
+  resp = (resp_name == "decerr") ? 2'b11 : 2'b10;
+  memory_source = fault == "source";
+  aborted_by_command = fault == "abort" || fault == "abort_pending";
+  case (fault)
+    "pyramid": client = int'(DOF_AXI_ID_PYRAMID);
+    "band": client = int'(DOF_AXI_ID_BAND);
+    "source": client = int'(DOF_AXI_ID_SOURCE);
+    default: client = int'(DOF_AXI_ID_FLOW);
+  endcase
+  setup_recovery(memory_source);
 
-  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  start_frame(0, first_vblank_lines, memory_source, 0, stream);
   frame = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
-  stream = queue_stream(test_case, 1, vblank_lines, clean());
+  start_frame(1, vblank_lines, memory_source, 1, stream);
   scoreboard.expect_rows(stream, 1, test_case.width, test_case.height);
-  // frame 2 follows at once only when the error hits frame 1's tail
-  if (fault == "flow") void'(queue_stream(test_case, 2, 0, clean()));
+  // Frame 2 follows at once when the error hits frame 1's tail, when a pending frame is
+  // aborted, and with +busy_all, because at small sizes frame 1's flow writes overlap only
+  // the pyramid writes and band reads of the frame after it.
+  if (fault == "flow" || fault == "abort_pending" || busy_all) begin
+    if (memory_source) begin
+      start_frame(2, 0, 1'b1, 2, later_stream);
+    end else begin
+      void'(queue_stream(test_case, 2, 0, clean()));
+    end
+  end
   check_end(frame);
 
-  client = int'(DOF_AXI_ID_FLOW);
-  error_addr = layout.flow_addr(0, test_case.height - 1);
-  if (fault == "pyramid") begin
-    client = int'(DOF_AXI_ID_PYRAMID);
-    error_addr = layout.pyr_addr(1, 0, 0, test_case.height / 2 + 4);
-  end
-  if (fault == "abort") begin
-    wait_row_accepted(stream, test_case.height / 2 + 4);
+  if (aborted_by_command) begin
+    if (fault == "abort") begin
+      wait_row_accepted(stream, test_case.height / 2 + 4);
+    end else begin
+      poll_status(DOF_STATUS_PENDING_MASK, "a pending frame", status);
+      $display("frame pending at cycle %0d, STATUS 0x%08h", cycle, status);
+    end
     rows_paused = 1'b1;
     reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
     effect = u_apb.done_cycle;
     tolerance = 0;
     $display("ABORT written at cycle %0d", effect);
   end else begin
-    u_dram.error_addr = error_addr;
-    u_dram.error_id = client;
-    u_dram.error_resp = 2'b10;
-    u_dram.error_addr_once = 1'b1;
-    u_dram.error_addr_armed = 1'b1;
+    if (busy_all) begin
+      if (!memory_source) wait_row_accepted(stream, test_case.height / 2);
+      inject_when_busy(client, resp, memory_source, error_addr);
+    end else begin
+      error_addr = (fault == "pyramid") ? layout.pyr_addr(1, 0, 0, test_case.height / 2 + 4) :
+          (fault == "band") ? layout.pyr_addr(0, 0, 0, test_case.height / 2) : (fault == "source") ?
+          source_slot(1) + addr_t'((test_case.height / 2) * layout.src_pitch) :
+          layout.flow_addr(0, test_case.height - 1);
+      u_dram.error_addr = error_addr;
+      u_dram.error_id = client;
+      u_dram.error_resp = resp;
+      u_dram.error_addr_once = 1'b1;
+      u_dram.error_addr_armed = 1'b1;
+    end
     limit = cycle + frame_limit(2 * test_case.height);
     while (!error_response_seen && cycle < limit) @(posedge clk);
     if (!error_response_seen) begin
-      fail($sformatf("the %s write at 0x%010h was never issued", fault, error_addr));
+      fail($sformatf("the %s burst at 0x%010h never returned its error", fault, error_addr));
       finish_test();
     end
     effect = error_response_cycle;
     tolerance = 16;
-    $display("SLVERR on %s write at 0x%010h returned at cycle %0d", fault, error_addr, effect);
+    $display("%s on the %s burst at 0x%010h returned at cycle %0d", resp_name, fault, error_addr,
+             effect);
+    if (fault == "abort_drain") begin
+      poll_status(DOF_STATUS_DRAINING_MASK, "DRAINING after the error", status);
+      reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
+      $display("ABORT written during the drain at cycle %0d, STATUS 0x%08h before it",
+               u_apb.done_cycle, status);
+    end
   end
 
   wait_abort_interrupt("frame 1 after the abort");
   wait_frame_interrupt(last_frame, status);
-  if ((status & DOF_INT_FRAME_MASK) == 0) fail("irq_frame high after the abort without INT_STATUS.FRAME");
+  if ((status & DOF_INT_FRAME_MASK) == 0)
+    fail("irq_frame high after the abort without INT_STATUS.FRAME");
   wait_stream_done();
   wait_idle();
   reg_read(DOF_FRAMES_STARTED_OFFSET, started);
   $display("after the abort: LAST_FRAME 0x%08h, %0d frames started, %0d aborted in flight",
            last_frame, started, started - 1);
   if (started < 2) fail("frame 1 never started");
+  if (fault == "abort_pending" && started < 3) fail("frame 2 was not pending at the abort");
   if (last_frame !== record(int'(started) - 1, DOF_OUTCOME_ABORTED)) begin
-    fail($sformatf("LAST_FRAME 0x%08h after the abort, expected frame %0d aborted", last_frame,
-                   started - 1));
+    fail($sformatf(
+         "LAST_FRAME 0x%08h after the abort, expected frame %0d aborted", last_frame, started - 1));
   end
   check_counters_all(int'(started), 0, 0, int'(started) - 1, 0, 1, 0,
                      "after the abort (every frame in flight aborted)");
 
-  // capture, stray input and requests after the abort
-  if (fault == "abort") begin
+  // capture, reported once, stray input and requests after the abort
+  if (aborted_by_command) begin
     reg_expect(DOF_AXI_ERR_INFO_OFFSET, 32'h0, "AXI_ERR_INFO after ABORT");
   end else begin
-    reg_expect(DOF_AXI_ERR_INFO_OFFSET, DOF_AXI_ERR_INFO_VALID_MASK |
-               field(client, DOF_AXI_ERR_INFO_CLIENT_SHIFT) | field(2, DOF_AXI_ERR_INFO_RESP_SHIFT) |
-               field(1, DOF_AXI_ERR_INFO_COUNT_SHIFT), "AXI_ERR_INFO after the SLVERR");
-    reg_expect(DOF_AXI_ERR_ADDR_LO_OFFSET, error_addr[31:0], "AXI_ERR_ADDR_LO after the SLVERR");
+    if (u_dram.errors_injected != 1) begin
+      fail($sformatf("%0d error responses returned, expected one", u_dram.errors_injected));
+    end
+    reg_read(DOF_AXI_ERR_INFO_OFFSET, info);
+    $display("AXI_ERR_INFO 0x%08h", info);
+    if (info !== (DOF_AXI_ERR_INFO_VALID_MASK | field(
+            client, DOF_AXI_ERR_INFO_CLIENT_SHIFT
+        ) | field(
+            resp, DOF_AXI_ERR_INFO_RESP_SHIFT
+        ) | field(
+            1, DOF_AXI_ERR_INFO_COUNT_SHIFT
+        ))) begin
+      fail($sformatf(
+           "AXI_ERR_INFO 0x%08h after the %s, expected valid, client %0d, response %0d, count 1",
+           info,
+           resp_name,
+           client,
+           resp
+           ));
+    end
+    reg_expect(DOF_AXI_ERR_ADDR_LO_OFFSET, error_addr[31:0], "AXI_ERR_ADDR_LO after the error");
     reg_expect(DOF_AXI_ERR_ADDR_HI_OFFSET, 32'(error_addr[39:32]),
-               "AXI_ERR_ADDR_HI after the SLVERR");
+               "AXI_ERR_ADDR_HI after the error");
   end
   // beats accepted before the abort and still in the one-line input buffer may be dropped too
-  stray_most = beats_since(effect) + test_case.width;
+  stray_most  = beats_since(effect) + test_case.width;
   stray_least = beats_since(effect + tolerance);
   reg_read(DOF_STRAY_PIXELS_OFFSET, stray);
   $display("STRAY_PIXELS %0d, beats after the abort %0d to %0d", stray, stray_least, stray_most);
   if (stray < stray_least || stray > stray_most) begin
-    fail($sformatf("STRAY_PIXELS %0d after the abort, expected %0d to %0d (beats accepted from %0d cycles after it, up to those from its cycle plus one buffered line)",
-                   stray, stray_least, stray_most, tolerance));
+    fail($sformatf(
+         "STRAY_PIXELS %0d after the abort, expected %0d to %0d (beats accepted from %0d cycles after it, up to those from its cycle plus one buffered line)",
+         stray,
+         stray_least,
+         stray_most,
+         tolerance
+         ));
   end
   if (requests_after(effect + tolerance) != 0) begin
-    fail($sformatf("%0d AXI requests presented after the abort took effect",
-                   requests_after(effect + tolerance)));
+    fail(
+        $sformatf(
+        "%0d AXI requests presented after the abort took effect", requests_after(effect + tolerance)
+        ));
   end
-  check_error_bits(((fault == "abort") ? 32'h0 : DOF_INT_AXI_ERROR_MASK) |
-                   ((stray != 0) ? DOF_INT_STRAY_MASK : 32'h0), "after the abort");
+  check_error_bits(
+      (aborted_by_command ? 32'h0 : DOF_INT_AXI_ERROR_MASK) |
+                   ((stray != 0) ? DOF_INT_STRAY_MASK : 32'h0),
+      "after the abort");
   reg_expect(DOF_STATUS_OFFSET, field(started, DOF_STATUS_NEXT_FRAME_SHIFT),
              "STATUS after the drain");
 
@@ -832,10 +1114,10 @@ task automatic test_axi_error();
   scoreboard.reset_rows();
   rows_paused = 1'b0;
 
-  stream = queue_stream(test_case, 1, 2, clean());
+  start_frame(1, 2, memory_source, int'(started), stream);
   frame = expect_end(test_case, layout, stream, 1, int'(started), DOF_OUTCOME_NO_REFERENCE);
   check_end(frame);
-  stream = queue_stream(test_case, 2, vblank_lines, clean());
+  start_frame(2, vblank_lines, memory_source, int'(started) + 1, stream);
   frame = expect_end(test_case, layout, stream, 2, int'(started) + 1, DOF_OUTCOME_COMPLETE);
   check_end(frame);
   wait_idle();
@@ -946,8 +1228,11 @@ task automatic access_across_reset(bit engine, bit register_file, int unsigned s
   $display("%s: access from cycle %0d completed at %0d, last pin released at %0d", what,
            u_apb.setup_cycle, u_apb.done_cycle, released);
   if (u_apb.done_cycle < released + 2 || u_apb.done_cycle > released + 3) begin
-    fail($sformatf("%s completed %0d cycles after the last pin rose, expected the first cycle with both synchronizers released",
-                   what, u_apb.done_cycle - released));
+    fail($sformatf(
+         "%s completed %0d cycles after the last pin rose, expected the first cycle with both synchronizers released",
+         what,
+         u_apb.done_cycle - released
+         ));
   end
   if (error !== 1'b0 || data !== expected) begin
     fail($sformatf("%s returned 0x%08h pslverr %b, expected 0x%08h", what, data, error, expected));
@@ -1031,16 +1316,187 @@ task automatic test_statistics();
   dof_tb_expect frames[$];
   int stream;
   setup_recovery(1'b0);
+  start_row_irq_check();
   reg_expect(DOF_FLOW_CFG_OFFSET, flow_cfg_value(), "FLOW_CFG with the case's median setting");
   reg_expect(DOF_STATS_FRAME_OFFSET, 32'h0, "STATS_FRAME before the first frame");
   for (int index = 0; index < test_case.frames; index++) begin
-    stream = queue_stream(test_case, index, (index == 0) ? first_vblank_lines : vblank_lines,
-                          clean());
-    frames.push_back(expect_end(test_case, layout, stream, index, index,
-                                (index == 0) ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE));
+    stream =
+        queue_stream(test_case, index, (index == 0) ? first_vblank_lines : vblank_lines, clean());
+    frames.push_back(expect_end(
+                     test_case,
+                     layout,
+                     stream,
+                     index,
+                     index,
+                     (index == 0) ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE
+                     ));
   end
   foreach (frames[index]) check_end(frames[index]);
   wait_idle();
   check_log_empty();
   check_counters_all(test_case.frames, test_case.frames - 1, 0, 0, 0, 1, 0, "at the end");
+endtask
+
+// One malformed frame between clean ones. +fault=short: a line ended early (the case holds it
+// padded). +fault=long: a line with 11 pixels past WIDTH. +fault=midline: s_axis_tuser of the
+// next frame inside a line, which truncates the frame with that line padded (the case holds
+// the cut frame's words).
+task automatic test_stream_fault();
+  dof_tb_expect frames[$];
+  faults_t faults;
+  string fault;
+  int stream;
+  int short_lines;
+  int long_lines;
+  fault = "short";
+  void'($value$plusargs("fault=%s", fault));
+  setup_recovery(1'b0);
+  faults = clean();
+  short_lines = 0;
+  long_lines = 0;
+  case (fault)
+    "short": begin
+      if (test_case.short_frame != 1) begin
+        fail($sformatf("case %s has no short line in frame 1", case_name));
+        return;
+      end
+      faults.short_row = test_case.short_row;
+      faults.short_length = test_case.short_length;
+      short_lines = 1;
+    end
+    "long": begin
+      faults.long_row = test_case.height / 2;
+      faults.long_length = test_case.width + 11;
+      long_lines = 1;
+    end
+    "midline": begin
+      if (test_case.cut_frame != 1 || test_case.short_frame != 1 ||
+          test_case.short_row != test_case.cut_rows - 1) begin
+        fail($sformatf("case %s has no frame 1 cut inside its last row", case_name));
+        return;
+      end
+      faults.cut_rows   = test_case.cut_rows - 1;
+      faults.cut_pixels = test_case.short_length;
+    end
+    default: begin
+      fail($sformatf("unknown stream fault %s", fault));
+      return;
+    end
+  endcase
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE));
+  if (fault == "midline") begin
+    stream = queue_stream(test_case, 1, vblank_lines, faults);
+    frames.push_back(expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_TRUNCATED, 1'b1));
+    stream = queue_stream(test_case, 1, 0, clean());
+    frames.push_back(expect_end(test_case, layout, stream, 1, 2, DOF_OUTCOME_NO_REFERENCE));
+    stream = queue_stream(test_case, 2, vblank_lines, clean());
+    frames.push_back(expect_end(test_case, layout, stream, 2, 3, DOF_OUTCOME_COMPLETE));
+  end else begin
+    stream = queue_stream(test_case, 1, vblank_lines, faults);
+    frames.push_back(expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_COMPLETE));
+    stream = queue_stream(test_case, 2, vblank_lines, clean());
+    frames.push_back(expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE));
+  end
+  foreach (frames[index]) check_end(frames[index]);
+  wait_idle();
+  check_log_empty();
+  check_stream_counters(short_lines, long_lines, 0, 0, {"after the ", fault, " fault"});
+  if (fault == "midline") begin
+    check_counters_all(4, 1, 1, 0, 0, 2, 0, "after the frame cut inside a line");
+    check_error_bits(DOF_INT_TRUNCATED_MASK, "after the frame cut inside a line");
+  end else begin
+    check_counters_all(3, 2, 0, 0, 0, 1, 0, {"after the ", fault, " line"});
+    check_error_bits(DOF_INT_LINE_MASK, {"after the ", fault, " line"});
+  end
+endtask
+
+// Every frame of the case from DRAM, each START written while the frame before it runs.
+// +src_pitch sets a source pitch other than the layout's.
+task automatic test_memory_source();
+  dof_tb_expect frames[$];
+  int unsigned pitch;
+  int stream;
+  setup_case();
+  if ($value$plusargs("src_pitch=%d", pitch)) layout.src_pitch = pitch;
+  $display("source pitch %0d bytes for rows of %0d bytes", layout.src_pitch, 2 * test_case.width);
+  reset_all();
+  program_registers(1'b1);
+  expect_no_error_irq = 1'b1;
+  start_row_irq_check();
+
+  for (int index = 0; index < test_case.frames; index++) begin
+    start_frame(index, 0, 1'b1, index, stream);
+    frames.push_back(expect_end(
+                     test_case,
+                     layout,
+                     stream,
+                     index,
+                     index,
+                     (index == 0) ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE
+                     ));
+    if (s_axis_tready !== 1'b0) fail("s_axis_tready high in memory-source mode");
+    if (index > 0) check_end(frames[index-1]);
+  end
+  check_end(frames[test_case.frames-1]);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(test_case.frames, test_case.frames - 1, 0, 0, 0, 1, 0, "at the end");
+  check_stream_counters(0, 0, 0, 0, "at the end");
+  check_error_bits(32'h0, "at the end");
+  reg_expect(DOF_BP_CYCLES_OFFSET, 32'h0, "BP_CYCLES of a memory-source frame");
+endtask
+
+// presetn alone while frame 1 is in the back end and frame 2 in the front end; both finish on
+// their own copies and are recorded in the reset registers, and frame 3 is not started
+task automatic test_register_reset_running();
+  dof_tb_expect frames[$];
+  logic [31:0] data;
+  logic [31:0] status;
+  logic error;
+  int stream;
+  setup_recovery(1'b0);
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE));
+  stream = queue_stream(test_case, 1, vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_COMPLETE));
+  stream = queue_stream(test_case, 2, 0, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE));
+  void'(queue_stream(test_case, 0, vblank_lines, clean()));
+  check_end(frames[0]);
+
+  wait_row_accepted(stream, test_case.height / 2);
+  reg_read(DOF_STATUS_OFFSET, status);
+  $display("register reset at cycle %0d, STATUS 0x%08h", cycle, status);
+  if ((status & DOF_STATUS_FRONT_BUSY_MASK) == 0 || (status & DOF_STATUS_BACK_BUSY_MASK) == 0) begin
+    fail($sformatf(
+         "frames 1 and 2 are not both in flight at the register reset, STATUS 0x%08h", status));
+  end
+  @(negedge clk);
+  fork
+    u_apb.access(DOF_LAST_FRAME_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
+    begin
+      presetn = 1'b0;
+      repeat (RESET_CYCLES) @(negedge clk);
+      presetn = 1'b1;
+    end
+  join
+  if (error !== 1'b0 || data !== 32'h0) begin
+    fail($sformatf("LAST_FRAME read across presetn returned 0x%08h pslverr %0b", data, error));
+  end
+  reg_write(DOF_INT_ENABLE_OFFSET, DOF_INT_FRAME_MASK);
+
+  check_end(frames[1]);
+  check_end(frames[2]);
+  wait_stream_done();
+  repeat (4 * line_period) @(posedge clk);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(0, 2, 0, 0, 0, 0, 0, "after presetn with two frames in flight");
+  check_stream_counters(0, 0, 0, 0, "after the frame streamed with ENABLE 0");
+  reg_expect(DOF_CTRL_OFFSET, 32'h0, "CTRL after presetn");
+  reg_expect(DOF_LAST_FRAME_OFFSET, record(2, DOF_OUTCOME_COMPLETE),
+             "LAST_FRAME after the frame streamed with ENABLE 0");
 endtask

@@ -7,6 +7,7 @@ task automatic test_flow();
   reset_all();
   program_registers(1'b0);
   expect_no_error_irq = 1'b1;
+  start_row_irq_check(1'b1);
 
   last_stream = -1;
   for (int frame = 0; frame < test_case.frames; frame++) begin
@@ -26,8 +27,8 @@ task automatic test_flow();
   wait_idle();
   check_pyramids_and_log();
   check_counters(test_case.frames, test_case.frames - 1, 1);
-  reg_expect(DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK |
-             field(test_case.frames, DOF_STATUS_NEXT_FRAME_SHIFT), "STATUS after the last frame");
+  reg_expect(DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK | field(
+             test_case.frames, DOF_STATUS_NEXT_FRAME_SHIFT), "STATUS after the last frame");
   check_rate_registers(last_stream);
 endtask
 
@@ -48,6 +49,7 @@ task automatic test_schedule();
   expect_no_error_irq = 1'b1;
 
   for (int pass = 0; pass < 2; pass++) begin
+    check_row_irq = 1'b0;
     reset_all();
     u_dram.memory.clear_log();
     scoreboard.reset_rows();
@@ -55,6 +57,7 @@ task automatic test_schedule();
     expected_frames.delete();
     ended_frames.delete();
     program_registers(1'b0);
+    start_row_irq_check();
     for (int frame = 0; frame < test_case.frames; frame++) begin
       stream = queue_case_frame(frame, (frame == 0) ? first_vblank_lines : vblank_lines, pass == 1);
       expect_frame(stream, frame, frame, frame == 0);
@@ -75,8 +78,9 @@ task automatic test_schedule();
           if (offsets[0] != offset) begin
             mismatches++;
             if (mismatches == 1) begin
-              $display("schedule: frame %0d row %0d completes %0d cycles after its start, %0d before",
-                       scoreboard.finished[index].number, row, offset, offsets[0]);
+              $display(
+                  "schedule: frame %0d row %0d completes %0d cycles after its start, %0d before",
+                  scoreboard.finished[index].number, row, offset, offsets[0]);
             end
           end
           void'(offsets.pop_front());
@@ -111,10 +115,10 @@ function automatic void add_register(logic [31:0] offset, access_e access, logic
   register_t entry;
   entry.offset = offset;
   entry.access = access;
-  entry.reset = reset;
-  entry.mask = mask;
+  entry.reset  = reset;
+  entry.mask   = mask;
   entry.engine = engine;
-  entry.name = name;
+  entry.name   = name;
   registers.push_back(entry);
 endfunction
 
@@ -165,10 +169,10 @@ function automatic void build_register_map();
   add_register(DOF_FLOW_CFG_OFFSET, ACCESS_RW, '0, flow_cfg_mask, 1'b0, "FLOW_CFG");
   add_register(DOF_ROW_IRQ_OFFSET, ACCESS_RW, '0, DOF_ROW_IRQ_INTERVAL_MASK, 1'b0, "ROW_IRQ");
   for (int buffer = 0; buffer < 2; buffer++) begin
-    add_register(DOF_PYR_BASE_LO_OFFSET(buffer), ACCESS_RW, '0, DOF_BASE_LO_MASK, 1'b0,
-                 $sformatf("PYR_BASE%0d_LO", buffer));
-    add_register(DOF_PYR_BASE_HI_OFFSET(buffer), ACCESS_RW, '0, DOF_BASE_HI_MASK, 1'b0,
-                 $sformatf("PYR_BASE%0d_HI", buffer));
+    add_register(DOF_PYR_BASE_LO_OFFSET(buffer), ACCESS_RW, '0, DOF_BASE_LO_MASK, 1'b0, $sformatf(
+                 "PYR_BASE%0d_LO", buffer));
+    add_register(DOF_PYR_BASE_HI_OFFSET(buffer), ACCESS_RW, '0, DOF_BASE_HI_MASK, 1'b0, $sformatf(
+                 "PYR_BASE%0d_HI", buffer));
   end
   add_register(DOF_FLOW_BASE_LO_OFFSET, ACCESS_RW, '0, DOF_BASE_LO_MASK, 1'b0, "FLOW_BASE_LO");
   add_register(DOF_FLOW_BASE_HI_OFFSET, ACCESS_RW, '0, DOF_BASE_HI_MASK, 1'b0, "FLOW_BASE_HI");
@@ -177,14 +181,14 @@ function automatic void build_register_map();
   add_register(DOF_SRC_BASE_HI_OFFSET, ACCESS_RW, '0, DOF_BASE_HI_MASK, 1'b0, "SRC_BASE_HI");
   add_register(DOF_SRC_PITCH_OFFSET, ACCESS_RW, '0, DOF_PITCH_MASK, 1'b0, "SRC_PITCH");
   for (int level = 0; level < int'(dof_pkg::MAX_LEVELS); level++) begin
-    add_register(DOF_PYR_OFFSET_OFFSET(level), ACCESS_RW, '0, DOF_PYR_OFFSET_MASK, 1'b0,
-                 $sformatf("PYR_OFFSET%0d", level));
-    add_register(DOF_PYR_PITCH_OFFSET(level), ACCESS_RW, '0, DOF_PITCH_MASK, 1'b0,
-                 $sformatf("PYR_PITCH%0d", level));
+    add_register(DOF_PYR_OFFSET_OFFSET(level), ACCESS_RW, '0, DOF_PYR_OFFSET_MASK, 1'b0, $sformatf(
+                 "PYR_OFFSET%0d", level));
+    add_register(DOF_PYR_PITCH_OFFSET(level), ACCESS_RW, '0, DOF_PITCH_MASK, 1'b0, $sformatf(
+                 "PYR_PITCH%0d", level));
   end
   for (int tile = 0; tile < int'(DOF_TILES); tile++) begin
-    add_register(DOF_TILE_MEAN_OFFSET(tile), ACCESS_RO, '0, '0, 1'b0,
-                 $sformatf("TILE_MEAN%0d", tile));
+    add_register(DOF_TILE_MEAN_OFFSET(tile), ACCESS_RO, '0, '0, 1'b0, $sformatf("TILE_MEAN%0d", tile
+                 ));
   end
 endfunction
 
@@ -200,8 +204,7 @@ endfunction
 task automatic expect_reset_values(string when, bit registers_only);
   foreach (registers[index]) begin
     if (registers_only && registers[index].engine) continue;
-    reg_expect(registers[index].offset, registers[index].reset,
-               {registers[index].name, " ", when});
+    reg_expect(registers[index].offset, registers[index].reset, {registers[index].name, " ", when});
   end
 endtask
 
@@ -245,13 +248,13 @@ task automatic test_registers();
       strb = 4'b0001 << pattern;
       u_apb.write(registers[index].offset[11:0], 32'h0, strb);
       expected = expected & ~strobe_mask(strb);
-      reg_expect(registers[index].offset, expected,
-                 $sformatf("%s after clearing with strobes %04b", registers[index].name, strb));
+      reg_expect(registers[index].offset, expected, $sformatf(
+                 "%s after clearing with strobes %04b", registers[index].name, strb));
     end
     u_apb.write(registers[index].offset[11:0], 32'ha5c3_3c5a, 4'b1010);
     expected = 32'ha5c3_3c5a & strobe_mask(4'b1010) & registers[index].mask;
-    reg_expect(registers[index].offset, expected,
-               {registers[index].name, " after a pattern on strobes 1010"});
+    reg_expect(registers[index].offset, expected, {
+               registers[index].name, " after a pattern on strobes 1010"});
   end
 
   // live control bits alone, then the write-only command register
@@ -274,7 +277,8 @@ task automatic test_registers();
   engine_reset_pulse();
   foreach (registers[index]) begin
     if (registers[index].access != ACCESS_RW) continue;
-    reg_expect(registers[index].offset, (registers[index].offset == DOF_CTRL_OFFSET) ?
+    reg_expect(registers[index].offset,
+               (registers[index].offset == DOF_CTRL_OFFSET) ?
                DOF_CTRL_CFG_HOLD_MASK : registers[index].mask,
                {registers[index].name, " after rst_n alone"});
   end
@@ -296,20 +300,50 @@ task automatic test_engine_reset();
   logic error;
   longint unsigned limit;
   int stream;
+  int reset_row;
+  bit busy_all;
   setup_case();
   reset_all();
   program_registers(1'b0);
   expect_no_error_irq = 1'b1;
 
+  // Rows of both frames are expected, because frame 0 can end before the reset. With
+  // +busy_all frame 1 follows after 4 line periods and the reset waits from its first row,
+  // where frame 0's last flow writes overlap frame 1's pyramid writes and band reads.
+  busy_all = $test$plusargs("busy_all");
+  reset_row = busy_all ? 1 : test_case.height / 2;
   stream = queue_case_frame(0, first_vblank_lines);
-  stream = queue_case_frame(1, vblank_lines);
-  while (!(u_stream.row_end.exists(stream) && u_stream.row_end[stream].exists(test_case.height / 2))) begin
+  scoreboard.expect_rows(stream, 0, test_case.width, test_case.height);
+  stream = queue_case_frame(1, busy_all ? 4 : vblank_lines);
+  scoreboard.expect_rows(stream, 1, test_case.width, test_case.height);
+  while (!(u_stream.row_end.exists(
+      stream
+  ) && u_stream.row_end[stream].exists(
+      reset_row
+  ))) begin
     @(posedge clk);
   end
-  limit = cycle + 10 * line_period;
-  while (u_dram.outstanding() == 0 && cycle < limit) @(posedge clk);
-  $display("engine reset at cycle %0d with %0d bursts outstanding in the memory", cycle,
-           u_dram.outstanding());
+  limit = cycle + (busy_all ? 20 : 10) * line_period;
+  if (busy_all) begin
+    // pyramid writes, flow writes and band reads all outstanding at the reset
+    while (!(bursts_waiting(
+        DOF_AXI_ID_PYRAMID
+    ) != 0 && bursts_waiting(
+        DOF_AXI_ID_FLOW
+    ) != 0 && bursts_waiting(
+        DOF_AXI_ID_BAND
+    ) != 0) && cycle < limit) begin
+      @(posedge clk);
+    end
+    if (cycle >= limit)
+      fail("pyramid writes, flow writes and band reads were never outstanding together");
+  end else begin
+    while (u_dram.outstanding() == 0 && cycle < limit) @(posedge clk);
+  end
+  $display(
+      "engine reset at cycle %0d with %0d bursts outstanding in the memory (%0d pyramid, %0d flow, %0d band)",
+      cycle, u_dram.outstanding(), bursts_waiting(DOF_AXI_ID_PYRAMID), bursts_waiting(
+      DOF_AXI_ID_FLOW), bursts_waiting(DOF_AXI_ID_BAND));
 
   @(negedge clk);
   fork
@@ -374,10 +408,15 @@ task automatic test_register_reset();
   while (irq_frame !== 1'b1) @(posedge clk);
   reg_expect(DOF_LAST_FRAME_OFFSET, DOF_OUTCOME_NO_REFERENCE, "LAST_FRAME of frame 0");
   void'(scoreboard.check_flow(case_name, 0, 0, test_case.frame[0].words, 1'b1));
+  report_timing(expected_frames[0].stream, 0);
   ended_frames.push_back(expected_frames[0]);
 
   stream = expected_frames[1].stream;
-  while (!(u_stream.row_end.exists(stream) && u_stream.row_end[stream].exists(test_case.height / 2))) begin
+  while (!(u_stream.row_end.exists(
+      stream
+  ) && u_stream.row_end[stream].exists(
+      test_case.height / 2
+  ))) begin
     @(posedge clk);
   end
   $display("register reset at cycle %0d", cycle);
@@ -416,6 +455,7 @@ task automatic test_register_reset();
   if ((status & DOF_INT_FRAME_MASK) == 0) fail("INT_STATUS.FRAME not set by frame 1");
   if (irq_frame !== 1'b0) fail("irq_frame high with INT_ENABLE at its reset value");
   void'(scoreboard.check_flow(case_name, 1, 1, test_case.frame[1].words, 1'b0));
+  report_timing(expected_frames[1].stream, 1);
   check_statistics(expected_frames[1]);
   ended_frames.push_back(expected_frames[1]);
   reg_expect(DOF_FRAMES_COMPLETE_OFFSET, 1, "FRAMES_COMPLETE after presetn");
@@ -491,7 +531,7 @@ task automatic test_access_after_register_reset();
   @(negedge clk);
   presetn = 1'b0;
   repeat (RESET_CYCLES) @(negedge clk);
-  presetn = 1'b1;
+  presetn  = 1'b1;
   released = cycle;
   u_apb.access(DOF_ID_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
   $display("ID read started at cycle %0d, completed at %0d, presetn released at %0d",
@@ -507,7 +547,7 @@ task automatic test_access_after_register_reset();
   @(negedge clk);
   presetn = 1'b0;
   repeat (RESET_CYCLES) @(negedge clk);
-  presetn = 1'b1;
+  presetn  = 1'b1;
   released = cycle;
   u_apb.access(DOF_CTRL_OFFSET[11:0], 1'b1, DOF_CTRL_ENABLE_MASK, 4'hf, 1'b1, data, error);
   $display("CTRL write started at cycle %0d, completed at %0d, presetn released at %0d",
@@ -527,6 +567,7 @@ task automatic test_stream_after_engine_reset();
   reset_all();
   program_registers(1'b0);
   expect_no_error_irq = 1'b1;
+  start_row_irq_check();
 
   @(negedge clk);
   rst_n = 1'b0;

@@ -229,9 +229,11 @@ module tb;
   task automatic finish_test();
     int total;
     total = errors + ((scoreboard != null) ? scoreboard.errors : 0);
-    $display("cycles %0d, stream beats %0d, dram writes %0d reads %0d, apb accesses %0d (%0d wait states)",
-             cycle, u_stream.beats_accepted, u_dram.writes_accepted, u_dram.reads_accepted,
-             u_apb.accesses, u_apb.wait_states);
+    report_row_irq();
+    $display(
+        "cycles %0d, stream beats %0d, dram writes %0d reads %0d, apb accesses %0d (%0d wait states)",
+        cycle, u_stream.beats_accepted, u_dram.writes_accepted, u_dram.reads_accepted,
+        u_apb.accesses, u_apb.wait_states);
     if (total == 0) $display("TEST %s PASSED", test_name);
     else $display("TEST %s FAILED with %0d errors", test_name, total);
     $finish;
@@ -285,14 +287,19 @@ module tb;
     end
   end
 
-  // acknowledged flow bursts to the scoreboard; an error response stops the row checks,
-  // because rows issued before an abort may complete after a failed one
+  // acknowledged flow bursts to the scoreboard; an error response on B or R stops the row
+  // checks, because rows issued before an abort may complete after a failed one
   bit rows_paused = 1'b0;
   bit error_response_seen = 1'b0;
   longint unsigned error_response_cycle = 0;
 
   always @(posedge clk) begin
     completion_t completion;
+    if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rresp[1] && !error_response_seen) begin
+      error_response_seen = 1'b1;
+      error_response_cycle = cycle;
+      rows_paused = 1'b1;
+    end
     while (u_dram.completions.size() != 0) begin
       completion = u_dram.completions.pop_front();
       if (completion.resp != 2'b00 && !error_response_seen) begin
@@ -325,10 +332,10 @@ module tb;
 
   task automatic reset_all();
     @(negedge clk);
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     presetn = 1'b0;
     repeat (RESET_CYCLES) @(negedge clk);
-    rst_n = 1'b1;
+    rst_n   = 1'b1;
     presetn = 1'b1;
     repeat (RESET_CYCLES) @(posedge clk);
   endtask
@@ -349,8 +356,9 @@ module tb;
     logic [31:0] data;
     u_apb.read(offset[11:0], data);
     if ((data & mask) !== (expected & mask)) begin
-      fail($sformatf("%s: register 0x%03h reads 0x%08h, expected 0x%08h", what, offset, data,
-                     expected & mask));
+      fail($sformatf(
+           "%s: register 0x%03h reads 0x%08h, expected 0x%08h", what, offset, data, expected & mask
+           ));
     end
   endtask
 
@@ -377,7 +385,7 @@ module tb;
   end
 
   initial begin
-    rst_n = 1'b0;
+    rst_n   = 1'b0;
     presetn = 1'b0;
     read_settings();
     void'($urandom(seed));
@@ -404,6 +412,9 @@ module tb;
       "reset_release": test_reset_release();
       "truncated_first_frame": test_truncated_first_frame();
       "statistics": test_statistics();
+      "stream_fault": test_stream_fault();
+      "memory_source": test_memory_source();
+      "register_reset_running": test_register_reset_running();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
@@ -414,8 +425,15 @@ module tb;
                    !m_axi_arvalid && !m_axi_bready && !m_axi_rready && !pready)
   else
     fail($sformatf(
-        "a port handshake is open while rst_n is low: tready %b awvalid %b wvalid %b arvalid %b bready %b rready %b pready %b",
-        s_axis_tready, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_bready, m_axi_rready, pready));
+         "a port handshake is open while rst_n is low: tready %b awvalid %b wvalid %b arvalid %b bready %b rready %b pready %b",
+         s_axis_tready,
+         m_axi_awvalid,
+         m_axi_wvalid,
+         m_axi_arvalid,
+         m_axi_bready,
+         m_axi_rready,
+         pready
+         ));
   assert property (@(posedge clk) !presetn |-> !pready && !irq_frame && !irq_row && !irq_error)
   else fail("pready or an interrupt is high while presetn is low");
 
@@ -424,14 +442,24 @@ module tb;
                    m_axi_awvalid |-> m_axi_awlen <= 8'd15 && m_axi_awaddr[5:0] == 6'd0 &&
                    m_axi_awcache == 4'b0011 && m_axi_awprot == 3'b000 &&
                    (m_axi_awid == 2'(DOF_AXI_ID_PYRAMID) || m_axi_awid == 2'(DOF_AXI_ID_FLOW)))
-  else fail($sformatf("write burst id %0d addr 0x%010h len %0d breaks the interface rules",
-                      m_axi_awid, m_axi_awaddr, m_axi_awlen));
+  else
+    fail($sformatf(
+         "write burst id %0d addr 0x%010h len %0d breaks the interface rules",
+         m_axi_awid,
+         m_axi_awaddr,
+         m_axi_awlen
+         ));
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_arvalid |-> m_axi_arlen <= 8'd15 && m_axi_araddr[5:0] == 6'd0 &&
                    m_axi_arcache == 4'b0011 && m_axi_arprot == 3'b000 &&
                    (m_axi_arid == 2'(DOF_AXI_ID_BAND) || m_axi_arid == 2'(DOF_AXI_ID_SOURCE)))
-  else fail($sformatf("read burst id %0d addr 0x%010h len %0d breaks the interface rules",
-                      m_axi_arid, m_axi_araddr, m_axi_arlen));
+  else
+    fail($sformatf(
+         "read burst id %0d addr 0x%010h len %0d breaks the interface rules",
+         m_axi_arid,
+         m_axi_araddr,
+         m_axi_arlen
+         ));
   assert property (@(posedge clk) disable iff (!rst_n)
                    m_axi_arvalid && m_axi_arid == 2'(DOF_AXI_ID_BAND) |-> m_axi_arlen == 8'd3)
   else fail($sformatf("band read of %0d beats", m_axi_arlen + 1));
@@ -443,8 +471,9 @@ module tb;
       rst_n, 3
   ) |-> m_axi_bready)
   else fail("bready low outside reset");
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   !$isunknown({s_axis_tready, irq_frame, irq_row, irq_error}))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {s_axis_tready, irq_frame, irq_row, irq_error}
+  ))
   else fail("unknown tready or interrupt output");
 
 endmodule
