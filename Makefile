@@ -44,6 +44,8 @@ OPEN_TOOLS := verilator slang sby bitwuzla $(PYTHON)
 include tools/tools.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
+include dv/model/model.mk
+include dv/params/params.mk
 
 .PHONY: ci lint test elab synth coverage check-tools clean FORCE
 

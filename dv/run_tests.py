@@ -40,6 +40,8 @@ class Test:
     timeout: int = 600
     compile_options: list = field(default_factory=list)
     plusargs: list = field(default_factory=list)
+    opt_fast: str = ""
+    opt_large: str = ""
 
 
 @dataclass
@@ -76,7 +78,10 @@ def parse_list(path):
                 test.compile_options.append(word)
             elif word.startswith("opt_fast="):
                 # compiler optimization of the model's hot code, for very large builds
-                test.compile_options += ["-MAKEFLAGS", "OPT_FAST=" + word[len("opt_fast="):]]
+                test.opt_fast = word[len("opt_fast="):]
+                test.compile_options += ["-MAKEFLAGS", "OPT_FAST=" + test.opt_fast]
+            elif word.startswith("opt_large="):
+                test.opt_large = word[len("opt_large="):]
             elif word.startswith("+"):
                 test.plusargs.append(word)
             else:
@@ -97,23 +102,23 @@ def parse_known(path):
 
 
 def run_command(command, timeout, log_path):
+    # the log is written while the command runs, so a long run can be followed and a
+    # time-out keeps what was printed
     start = time.monotonic()
     log_path.parent.mkdir(parents=True, exist_ok=True)
-    try:
-        completed = subprocess.run(
-            command, cwd=ROOT, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-            text=True, errors="replace", timeout=timeout)
-        output = completed.stdout
-        code = completed.returncode
-    except subprocess.TimeoutExpired as expired:
-        output = expired.stdout or ""
-        if isinstance(output, bytes):
-            output = output.decode(errors="replace")
-        code = None
-    except OSError as error:
-        output = str(error)
-        code = -1
-    log_path.write_text(" ".join(shlex.quote(word) for word in command) + "\n" + output)
+    header = " ".join(shlex.quote(word) for word in command) + "\n"
+    with open(log_path, "w") as log:
+        log.write(header)
+        log.flush()
+        try:
+            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+        except subprocess.TimeoutExpired:
+            code = None
+        except OSError as error:
+            log.write(str(error))
+            code = -1
+    output = log_path.read_text(errors="replace")[len(header):]
     return code, output, time.monotonic() - start
 
 
@@ -147,25 +152,59 @@ class Runner:
         self.builds = {}
 
     def build_key(self, test):
-        text = "\n".join([test.files, test.top] + test.compile_options)
+        words = [test.files, test.top] + test.compile_options
+        if test.opt_large:
+            words.append("opt_large=" + test.opt_large)
+        text = "\n".join(words)
         return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
     def verilator_build(self, test):
         key = self.build_key(test)
         folder = self.build / "verilator" / key
+        options = test.compile_options
+        if test.opt_large:
+            options = [word if word != "OPT_FAST=" + test.opt_fast else "OPT_FAST=" + test.opt_large
+                       for word in options]
         command = (shlex.split(self.arguments.verilator) + VERILATOR_OPTIONS + [
             "-j", str(self.arguments.build_jobs),
             "-Mdir", str(folder),
             "--top-module", test.top,
             "-o", "simulation",
             "-f", test.files,
-        ] + test.compile_options)
+        ] + options)
         code, output, _ = run_command(command, self.arguments.build_timeout, folder / "build.log")
         if code is None:
             return key, f"build time-out after {self.arguments.build_timeout} s"
         if code != 0:
             return key, "build error: " + (first_error(output) or f"exit code {code}")
+        if test.opt_large:
+            return key, self.rebuild_small_files(test, folder)
         return key, ""
+
+    def rebuild_small_files(self, test, folder):
+        """Compile every generated file but the largest again at opt_fast, and link."""
+        # The largest file holds the testbench's initial blocks as one coroutine, which the
+        # compiler optimizes for most of an hour and which runs little, so it keeps opt_large.
+        sources = sorted(folder.glob(f"V{test.top}*.cpp"), key=lambda path: path.stat().st_size)
+        marker = folder / f"opt_fast{test.opt_fast}.done"
+        if not sources:
+            return "build error: no generated sources"
+        if marker.exists() and all(marker.stat().st_mtime >= path.stat().st_mtime
+                                   for path in folder.glob("*.o")):
+            return ""
+        for source in sources[:-1]:
+            source.with_suffix(".o").unlink(missing_ok=True)
+        (folder / "simulation").unlink(missing_ok=True)
+        # the precompiled header holds the first flags, so these files go without it
+        command = ["make", "-C", str(folder), "-f", f"V{test.top}.mk",
+                   "-j", str(self.arguments.build_jobs), "OPT_FAST=" + test.opt_fast,
+                   "VK_PCH_I_FAST="]
+        code, output, _ = run_command(command, self.arguments.build_timeout,
+                                      folder / "build_opt_fast.log")
+        if code != 0:
+            return "build error: " + (first_error(output) or f"exit code {code}")
+        marker.touch()
+        return ""
 
     def run_verilator(self, test):
         error = self.builds.get(self.build_key(test), "not built")
@@ -232,6 +271,8 @@ def main():
     parser.add_argument("--sim-command", default="")
     parser.add_argument("--only", default="", help="regular expression on test names")
     parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--plusarg", action="append", default=[],
+                        help="plusarg added to every simulation run, such as +cases=DIR")
     arguments = parser.parse_args()
 
     tests = []
@@ -248,6 +289,9 @@ def main():
     duplicates = sorted({name for name in names if names.count(name) > 1})
     if arguments.only:
         tests = [test for test in tests if re.search(arguments.only, test.name)]
+    for test in tests:
+        if "python" not in test.tools:
+            test.plusargs += arguments.plusarg
     known = parse_known(arguments.known)
     runner = Runner(arguments)
 

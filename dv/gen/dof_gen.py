@@ -40,6 +40,37 @@ CASES = {
     "rotate_96x64_nomedian": ("rotate", 96, 64, 12, 3, 2, 2, False, 218, 21),
     "two_object8_96x64_nomedian": ("two_object", 96, 64, 8, 3, 3, 1, False, 0, 22),
     "translate_1920x8": ("translate", 1920, 8, 12, 2, 0, 1, False, 0, 57),
+    "translate_320x16": ("translate", 320, 16, 12, 2, 1, 1, False, 0, 61),
+    "translate_2048x16": ("translate", 2048, 16, 8, 2, 0, 1, False, 0, 62),
+    "translate_128x64_l5": ("translate", 128, 64, 12, 5, 2, 1, False, 0, 63),
+    "clamp7_96x48": ("translate", 96, 48, 12, 3, 3, 2, False, 0, 64),
+    "translate_64x32_w11": ("translate", 64, 32, 12, 2, 3, 2, False, 0, 65),
+    "clamp7_128x48": ("translate", 128, 48, 12, 3, 3, 2, False, 0, 66),
+    "translate7_128x48": ("translate", 128, 48, 12, 3, 3, 2, False, 0, 66),
+    "translate1_2048x16": ("translate", 2048, 16, 8, 2, 0, 1, False, 0, 62),
+    "translate1_512x32_l5": ("translate", 512, 32, 12, 5, 2, 1, False, 0, 67),
+}
+
+# full-size cases, written only when named and never committed
+LARGE_CASES = {
+    "translate_1920x1080": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
+    "translate_1920x1080_pair": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
+    "translate_1920x1080_first": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
+}
+
+# the build that a case needs where it is not the default, and scene motion in the case's
+# own pixels
+OPTIONS = {
+    "translate_320x16": {"max_width": 320},
+    "translate_2048x16": {"max_width": 3840},
+    "translate_128x64_l5": {"max_levels": 5},
+    "clamp7_96x48": {"v_range": 7, "velocity": (3.0, 10.0)},
+    "clamp7_128x48": {"v_range": 7, "velocity": (-4.0, -11.0)},
+    "translate7_128x48": {"v_range": 7, "velocity": (1.0, 2.0)},
+    "translate1_2048x16": {"max_width": 3840, "velocity": (1.5, 0.5)},
+    "translate1_512x32_l5": {"max_levels": 5, "velocity": (1.5, -0.5)},
+    "translate_1920x1080_pair": {"frames": 2},
+    "translate_1920x1080_first": {"frames": 1},
 }
 
 # stream faults of a case. A short line is padded with its last pixel before the model runs,
@@ -55,11 +86,13 @@ FAULTS = {
 }
 
 
-def config(entry, v_range):
+def config(entry, v_range, options):
     _, width, height, bits, levels, window_sel, iterations, median, threshold, _ = entry
     return model.Config(width=width, height=height, levels=levels, window_sel=window_sel,
                         iterations=iterations, input_12bit=(bits == 12), median_en=median,
-                        conf_threshold=threshold, v_range=v_range)
+                        conf_threshold=threshold, v_range=v_range,
+                        max_width=options.get("max_width", 1920),
+                        max_levels=options.get("max_levels", 4))
 
 
 def header():
@@ -79,10 +112,17 @@ def stats_words(result):
 
 def generate(name, entry, out_dir, v_range):
     scene_name, width, height, bits, *_, seed = entry
-    cfg = config(entry, v_range)
-    scene = scenes.SCENES[scene_name](width, height, seed)
+    options = OPTIONS.get(name, {})
+    v_range = options.get("v_range", v_range)
+    count = options.get("frames", FRAMES)
+    cfg = config(entry, v_range, options)
+    scene_options = {}
+    if "velocity" in options:
+        scale = scenes.FULL_WIDTH / width
+        scene_options["velocity"] = tuple(speed * scale for speed in options["velocity"])
+    scene = scenes.SCENES[scene_name](width, height, seed, **scene_options)
     upper_seed = seed + 1000 if bits == 8 else None
-    tdata = scenes.frames(scene, FRAMES, bits, upper_seed)
+    tdata = scenes.frames(scene, count, bits, upper_seed)
     faults = FAULTS.get(name, {})
     if "short_frame" in faults:
         row = tdata[faults["short_frame"]][faults["short_row"]]
@@ -102,7 +142,7 @@ def generate(name, entry, out_dir, v_range):
         "median_en": int(cfg.median_en),
         "conf_threshold": cfg.conf_threshold,
         "v_range": v_range,
-        "frames": FRAMES,
+        "frames": count,
         "seed": seed,
         **faults,
     }
@@ -123,7 +163,9 @@ def generate(name, entry, out_dir, v_range):
         write_hex(os.path.join(case_dir, "cut_stats.hex"), stats_words(cut), 8)
         print(f"{name}: frame {index} cut after {rows} rows, valid words {cut.valid_count}")
     valid = [result.valid_count for result in results]
-    print(f"{name}: valid words per frame {valid}")
+    clamped = [int((np.abs(model.unpack_words(result.words)[1]) == 32 * v_range).sum())
+               for result in results]
+    print(f"{name}: valid words per frame {valid}, words at the vertical clamp {clamped}")
 
 
 def main():
@@ -132,9 +174,12 @@ def main():
     parser.add_argument("--v-range", type=int, default=31)
     parser.add_argument("cases", nargs="*", help="case names (default: all)")
     args = parser.parse_args()
+    known = {**CASES, **LARGE_CASES}
     names = args.cases or list(CASES)
     for name in names:
-        generate(name, CASES[name], args.out, args.v_range)
+        if name not in known:
+            parser.error(f"unknown case {name}")
+        generate(name, known[name], args.out, args.v_range)
 
 
 if __name__ == "__main__":

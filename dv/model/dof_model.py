@@ -28,10 +28,29 @@ class Config:
     median_en: bool = False
     conf_threshold: int = 0
     v_range: int = 31
+    max_width: int = 1920
+    max_levels: int = 4
 
     @property
     def window(self):
         return window_size(self.window_sel)
+
+    def check(self):
+        """Raise ValueError where the build or the frame is outside the specification's ranges."""
+        limits = (
+            ("max_width", self.max_width, 320, 3840),
+            ("max_levels", self.max_levels, 2, 5),
+            ("v_range", self.v_range, 7, 31),
+            ("width", self.width, 16, self.max_width),
+            ("height", self.height, 1, 4095),
+            ("levels", self.levels, 1, self.max_levels),
+            ("window_sel", self.window_sel, 0, 3),
+            ("iterations", self.iterations, 1, 3),
+            ("conf_threshold", self.conf_threshold, 0, 255),
+        )
+        for name, value, low, high in limits:
+            if not low <= value <= high:
+                raise ValueError(f"{name} {value} outside [{low}, {high}]")
 
 
 @dataclass
@@ -476,6 +495,7 @@ def stats(words, grid_height=None):
 
 def flow_frame(frame, search_pyramid, cfg):
     """Run one frame; search_pyramid is the previous frame's pyramid or None."""
+    cfg.check()
     bits = 12 if cfg.input_12bit else 8
     images = pyramid(frame, cfg.levels, bits)
     sizes = level_sizes(cfg.width, cfg.height, cfg.levels)

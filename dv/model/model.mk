@@ -1,7 +1,10 @@
-MODEL_BUILD := build/model
+MODEL_BUILD ?= $(BUILD)/model
 PYTHON ?= python3
 
-.PHONY: model-test model-cases model-cases-check accuracy accuracy-small
+.PHONY: model model-test model-cases model-cases-check model-schedule accuracy accuracy-small
+
+# the model's own checks, the committed cases and the row schedule
+model: model-test model-cases-check model-schedule
 
 model-test:
 	$(PYTHON) dv/model/test_model.py
@@ -11,12 +14,14 @@ model-cases:
 
 # regenerate every case and require the committed files to match
 model-cases-check:
-	rm -rf $(MODEL_BUILD)/cases
-	mkdir -p $(MODEL_BUILD)/cases
-	$(PYTHON) dv/gen/dof_gen.py --out $(MODEL_BUILD)/cases
-	for name in $$(ls $(MODEL_BUILD)/cases); do \
-	  diff -r dv/tests/cases/$$name $(MODEL_BUILD)/cases/$$name || exit 1; \
-	done
+	$(PYTHON) dv/model/check_cases.py
+
+# row completion schedule at 1920x1080, L=4, W=11, K=1
+model-schedule:
+	mkdir -p $(MODEL_BUILD)
+	$(PYTHON) dv/model/dof_schedule.py --size 1920x1080 --levels 4 --window 11 --iterations 1 \
+	  --line-period 8500 > $(MODEL_BUILD)/schedule.txt; \
+	  status=$$?; cat $(MODEL_BUILD)/schedule.txt; exit $$status
 
 accuracy-small:
 	mkdir -p $(MODEL_BUILD)

@@ -9,6 +9,7 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import dof_model as model  # noqa: E402
+import dof_schedule as schedule  # noqa: E402
 
 
 def sine_texture(width, height, shift_x=0.0, shift_y=0.0, seed=5, waves=24):
@@ -213,6 +214,58 @@ class Flow(unittest.TestCase):
         self.assertEqual(list(dy), [3, 2])
 
 
+class BuildParameters(unittest.TestCase):
+    def test_ranges(self):
+        model.Config(width=3840, height=8, levels=5, max_width=3840, max_levels=5,
+                     v_range=7).check()
+        for options in ({"width": 1936}, {"width": 8}, {"levels": 5}, {"v_range": 6},
+                        {"v_range": 32}, {"max_width": 4096, "width": 64},
+                        {"max_levels": 6, "levels": 6}, {"iterations": 4}):
+            settings = dict(width=64, height=16, levels=2)
+            settings.update(options)
+            with self.assertRaises(ValueError, msg=str(options)):
+                model.flow_frame(sine_texture(16, 8), None, model.Config(**settings))
+
+    def test_vertical_clamp(self):
+        previous = sine_texture(96, 48)
+        current = sine_texture(96, 48, 2.0, 10.0)
+        for v_range in (7, 31):
+            cfg = model.Config(width=96, height=48, levels=3, window_sel=3, iterations=2,
+                               v_range=v_range)
+            result = model.flow_sequence([previous, current], cfg)[1]
+            for level, level_result in enumerate(result.levels):
+                limit = (v_range * 64) >> level
+                self.assertTrue(np.abs(level_result.flow_y).max() <= limit)
+                self.assertTrue(np.abs(level_result.guess_y).max() <= limit)
+            _, out_y, conf = model.unpack_words(result.words)
+            at_clamp = (out_y == 32 * v_range) & (conf > 0)
+            if v_range == 7:
+                self.assertTrue(at_clamp.sum() > 100, at_clamp.sum())
+            else:
+                self.assertFalse(at_clamp.any())
+
+    def test_five_levels(self):
+        previous = sine_texture(128, 64)
+        current = sine_texture(128, 64, 3.0, -1.5)
+        cfg = model.Config(width=128, height=64, levels=5, window_sel=2, max_levels=5)
+        result = model.flow_sequence([previous, current], cfg)[1]
+        self.assertEqual([level.flow_x.shape for level in result.levels],
+                         [(64, 128), (32, 64), (16, 32), (8, 16), (4, 8)])
+        self.assertTrue(np.abs(result.levels[4].flow_x).max() <= (127 * 64) >> 4)
+        self.assertTrue(result.valid_count > 0.9 * 128 * 64)
+
+    def test_wide_frame(self):
+        previous = sine_texture(2048, 16)
+        current = sine_texture(2048, 16, 1.5, 0.5)
+        cfg = model.Config(width=2048, height=16, levels=2, window_sel=1, iterations=2,
+                           max_width=3840)
+        result = model.flow_sequence([previous, current], cfg)[1]
+        out_x, _, conf = model.unpack_words(result.words)
+        self.assertEqual(result.words.shape, (16, 2048))
+        inner = (slice(4, -4), slice(8, -8))
+        self.assertTrue(abs(np.median(out_x[inner][conf[inner] > 0]) / 32 - 1.5) <= 1 / 16)
+
+
 class FloatModel(unittest.TestCase):
     def test_agrees_with_fixed(self):
         import dof_float
@@ -270,6 +323,93 @@ class Output(unittest.TestCase):
         self.assertEqual(int(tile_x[1, 1]), 2)
         self.assertEqual(int(tile_y[7, 7]), 7)
         self.assertEqual(int(np.abs(tile_x).sum()), 3)
+
+
+class RowSchedule(unittest.TestCase):
+    def small(self, **options):
+        settings = dict(width=64, height=16, levels=2, window=5, iterations=1, line_period=400,
+                        vblank=4, frames=2)
+        settings.update(options)
+        return schedule.Schedule(schedule.Config(**settings)).run()
+
+    def test_line_cycles(self):
+        cfg = schedule.Config(1920, 1080)
+        self.assertEqual(schedule.line_cycles(cfg), 7810)
+        self.assertEqual(sum(schedule.row_slots(w, 1, cfg.pass_slots) << (3 - level)
+                             for level, (w, _) in
+                             enumerate(schedule.level_sizes(1920, 1080, 4))), 20400)
+
+    def test_pass_slots(self):
+        self.assertEqual(schedule.Config(64, 16, window=11).pass_slots, 16)
+        self.assertEqual(schedule.Config(64, 16, window=5).pass_slots, 17)
+        self.assertEqual(schedule.row_slots(16, 2, 17), 33)
+        self.assertEqual(schedule.row_slots(20, 3, 16), 2 * 16 + 16 + 2 * 16 + 4)
+
+    def test_ring_depths(self):
+        cfg = schedule.Config(1920, 1080)
+        self.assertEqual(schedule.lookahead_rows(4, 5), [69, 33, 15, 6])
+        self.assertEqual(schedule.i_depths(cfg), [80, 48, 24, 16])
+        self.assertEqual(schedule.j_depths(cfg), [80, 48, 32, 24])
+
+    def test_input_lookahead(self):
+        sizes = schedule.level_sizes(1920, 1080, 4)
+        ahead = [schedule.input_row_needed(sizes, 5, 0, y) - y for y in range(1080 - 80)]
+        self.assertEqual(max(ahead), 69)
+
+    def test_rows_in_order_without_overlap(self):
+        for options in ({}, {"iterations": 3}, {"levels": 1}, {"window": 11, "warp_rows": 1}):
+            result = self.small(**options)
+            for frame in result.frames:
+                rows = sorted(frame.rows, key=lambda row: row.first_slot)
+                for before, after in zip(rows, rows[1:]):
+                    self.assertLess(before.last_slot, after.first_slot)
+                for level, (_, height) in enumerate(frame.sizes):
+                    order = [row.row for row in frame.rows if row.level == level]
+                    self.assertEqual(order, list(range(height)))
+
+    def test_dependencies_met(self):
+        result = self.small(levels=3, width=96, height=40, window=7, iterations=2)
+        cfg = result.cfg
+        for frame in result.frames:
+            for row in frame.rows:
+                width, height = frame.sizes[row.level]
+                last_i = min(row.row + cfg.half + 1, height - 1)
+                self.assertLess(frame.present[row.level][last_i], row.start)
+                if row.level + 1 < cfg.levels:
+                    coarse = frame.by_level[row.level + 1]
+                    coarse_last = frame.sizes[row.level + 1][1] - 1
+                    for needed in (row.row // 2, min((row.row + 1) // 2, coarse_last)):
+                        self.assertLess(coarse[needed].complete, row.start)
+                if row.level == 0 and row.row >= 2:
+                    self.assertLess(frame.by_level[0][row.row - 2].complete, row.start)
+
+    def test_choice_policy(self):
+        result = self.small(levels=3, width=96, height=40, window=11)
+        for frame in result.frames:
+            for slot, level, row, ready in frame.choices:
+                self.assertIn(level, ready)
+                upcoming = {other: min(record.row for record in frame.rows
+                                       if record.level == other and record.first_slot >= slot)
+                            for other in ready}
+                self.assertEqual(upcoming[level], row)
+                best = min(ready, key=lambda other: (upcoming[other] << other, -other))
+                self.assertEqual(best, level)
+
+    def test_slot_times(self):
+        result = self.small(window=11)
+        frame = result.frames[0]
+        self.assertEqual(result.slot_time(frame, 16) - result.slot_time(frame, 0), 16 * 3 + 1)
+        self.assertEqual(result.slot_time(frame, 15) - result.slot_time(frame, 0), 15 * 3)
+
+    def test_full_hd_tail_and_latency(self):
+        cfg = schedule.Config(1920, 1080, frames=1)
+        result = schedule.Schedule(cfg).run()
+        frame = result.frames[0]
+        tail = (frame.end - frame.line_end[-1]) / cfg.line_period
+        self.assertTrue(60 < tail < 66, tail)
+        worst = max(solved for solved, _ in result.latencies(frame)) / cfg.line_period
+        self.assertTrue(69 < worst < 96, worst)
+        self.assertTrue(max(result.ring_check()) < 0)
 
 
 if __name__ == "__main__":

@@ -1,0 +1,18 @@
+MEASURE_BUILD ?= $(BUILD)/measure-1080p
+MEASURE_CASES := $(MEASURE_BUILD)/cases
+MEASURE_CASE_NAMES := translate_1920x1080 translate_1920x1080_pair translate_1920x1080_first
+MEASURE_INPUTS := dv/gen/dof_gen.py dv/gen/dof_scenes.py dv/model/dof_model.py
+
+.PHONY: measure-1080p
+
+# 1920x1080 latency, backpressure and schedule runs, outside CI; the frames stay in the build folder
+measure-1080p: $(foreach name,$(MEASURE_CASE_NAMES),$(MEASURE_CASES)/$(name)/cfg)
+	@status=0; \
+	$(PYTHON) dv/run_tests.py --jobs 2 --build-jobs 2 --build-timeout 7200 --build $(MEASURE_BUILD) \
+	  --plusarg +cases=$(MEASURE_CASES) dv/params/measure.list || status=1; \
+	$(PYTHON) dv/params/measure_1080p.py $(MEASURE_BUILD)/logs | tee $(MEASURE_BUILD)/figures.txt || status=1; \
+	exit $$status
+
+$(MEASURE_CASES)/%/cfg: $(MEASURE_INPUTS)
+	mkdir -p $(MEASURE_CASES)
+	$(PYTHON) dv/gen/dof_gen.py --out $(MEASURE_CASES) $*
