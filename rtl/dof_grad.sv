@@ -20,11 +20,9 @@ module dof_grad
     input dof_ring_ptr_t                   frame_base,
     input logic          [FRAME_CNT_W-1:0] frame_base_number,
 
-    input  logic                  group_valid,
-    output logic                  group_ready,
-    input  group_t                group,
-    input  logic   [HEIGHT_W-1:0] group_height,
-    input  logic   [  SLOT_W-1:0] group_i_slot,
+    input  logic   group_valid,
+    output logic   group_ready,
+    input  group_t group,
 
     output logic                     i_word_valid,
     input  logic                     i_word_ready,
@@ -40,10 +38,9 @@ module dof_grad
     output dof_ring_ptr_t write_ptr,
     input  dof_ring_ptr_t release_ptr,
 
-    output logic                tensor_valid,
-    input  logic                tensor_ready,
-    output tensor_t             tensor,
-    output logic    [CTX_W-1:0] tensor_ctx
+    output logic    tensor_valid,
+    input  logic    tensor_ready,
+    output tensor_t tensor
 );
 
   localparam int unsigned GROUP_DEPTH = 2;
@@ -114,8 +111,8 @@ module dof_grad
           row_first: group.row_first,
           row_last: group.row_last,
           parity: parity,
-          height: group_height,
-          i_slot: group_i_slot,
+          height: group.height,
+          i_slot: group.i_slot,
           frame: group.frame.frame
       };
 
@@ -548,7 +545,6 @@ module dof_grad
   // determinant, trace and confidence
   logic conf_valid;
   dof_tensor_t conf_tensor;
-  logic [CTX_W-1:0] conf_ctx;
 
   dof_grad_conf u_conf (
       .clk         (clk),
@@ -556,29 +552,23 @@ module dof_grad
       .sum_valid   (sum_valid),
       .sum         (sum),
       .tensor_valid(conf_valid),
-      .tensor      (conf_tensor),
-      .tensor_ctx  (conf_ctx)
+      .tensor      (conf_tensor)
   );
 
-  typedef struct packed {
-    dof_tensor_t      tensor;
-    logic [CTX_W-1:0] ctx;
-  } output_t;
-
-  output_t output_head;
+  dof_tensor_t output_head;
   logic output_valid;
   logic tensor_accept;
 
   /* verilator lint_off PINCONNECTEMPTY */
   dof_fifo #(
       .DEPTH    (TENSOR_DEPTH),
-      .payload_t(output_t)
+      .payload_t(dof_tensor_t)
   ) u_tensors (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (conf_valid && !flushing),
       .in_ready (),
-      .in_data  ('{tensor: conf_tensor, ctx: conf_ctx}),
+      .in_data  (conf_tensor),
       .out_valid(output_valid),
       .out_ready(tensor_ready || flushing),
       .out_data (output_head),
@@ -587,8 +577,7 @@ module dof_grad
   /* verilator lint_on PINCONNECTEMPTY */
 
   assign tensor_valid = output_valid && !flushing;
-  assign tensor = output_head.tensor;
-  assign tensor_ctx = output_head.ctx;
+  assign tensor = output_head;
   assign tensor_accept = tensor_valid && tensor_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -607,24 +596,18 @@ module dof_grad
   assert property (@(posedge clk) disable iff (!rst_n)
       group_valid && !group_ready && !abort |=> abort || group_valid && $stable(
       group
-  ) && $stable(
-      group_height
-  ) && $stable(
-      group_i_slot
   ));
 
   a_tensor_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       tensor_valid && !tensor_ready && !abort |=> abort || tensor_valid && $stable(
       tensor
-  ) && $stable(
-      tensor_ctx
   ));
 
   a_group_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       group_valid |-> group.count != '0 && 32'(group.count) <= GROUP_PIX &&
-      group_height != '0 && (group.row_first == (group.x == '0)));
+      group.height != '0 && (group.row_first == (group.x == '0)));
 
   a_credit_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(credit) <= TENSOR_DEPTH);
@@ -646,14 +629,14 @@ module dof_grad
   end
 
   always_ff @(posedge clk) begin
-    if (tensor_accept) last_ctx <= tensor_ctx;
+    if (tensor_accept) last_ctx <= tensor.ctx;
   end
 
   a_tensor_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       tensor_accept && !first_tensor |->
-      tensor_ctx == last_ctx + 1'b1 && tensor_ctx[GROUP_IDX_W-1:0] != '0 ||
-      tensor_ctx == {!last_ctx[CTX_W-1], GROUP_IDX_W'(0)});
+      tensor.ctx == last_ctx + 1'b1 && tensor.ctx[GROUP_IDX_W-1:0] != '0 ||
+      tensor.ctx == {!last_ctx[CTX_W-1], GROUP_IDX_W'(0)});
 
   a_quiet_while_flushing :
   assert property (@(posedge clk) disable iff (!rst_n)

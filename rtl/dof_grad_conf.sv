@@ -2,13 +2,12 @@ module dof_grad_conf
   import dof_pkg::*;
   import dof_grad_pkg::*;
 (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      sum_valid,
-    input  dof_grad_sum_t             sum,
-    output logic                      tensor_valid,
-    output dof_tensor_t               tensor,
-    output logic          [CTX_W-1:0] tensor_ctx
+    input  logic          clk,
+    input  logic          rst_n,
+    input  logic          sum_valid,
+    input  dof_grad_sum_t sum,
+    output logic          tensor_valid,
+    output dof_tensor_t   tensor
 );
 
   localparam int unsigned HALF_W = 16;
@@ -239,12 +238,12 @@ module dof_grad_conf
 
   assign tensor_valid = stage_valid[STAGES];
   assign tensor = '{
+          ctx: stage_sum[STAGES].ctx,
           gxx: stage_sum[STAGES].gxx,
           gxy: stage_sum[STAGES].gxy,
           gyy: stage_sum[STAGES].gyy,
           conf: s9_conf
       };
-  assign tensor_ctx = stage_sum[STAGES].ctx;
 
 `ifndef SYNTHESIS
   a_det_non_negative :

@@ -256,7 +256,8 @@ package dof_pkg;
     logic [WORD_IDX_W-1:0] word;
   } dof_word_req_t;
 
-  // group of up to 16 consecutive pixels of one row of one level
+  // group of up to 16 consecutive pixels of one row of one level, with the
+  // level height and the ring slot of the row
   typedef struct packed {
     logic [LEVEL_W-1:0]      level;
     logic [Y_W-1:0]          row;
@@ -265,11 +266,14 @@ package dof_pkg;
     logic                    row_first;
     logic                    row_last;
     logic                    level_last;
+    logic [HEIGHT_W-1:0]     height;
+    logic [SLOT_W-1:0]       i_slot;
     dof_frame_t              frame;
   } dof_group_t;
 
   // structure tensor of one pixel, grad to solve, in issue order
   typedef struct packed {
+    logic [CTX_W-1:0]      ctx;
     logic [G_W-1:0]        gxx;
     logic signed [G_W-1:0] gxy;
     logic [G_W-1:0]        gyy;

@@ -53,8 +53,6 @@ module dof_sched
     output logic                            group_valid,
     input  logic                            group_ready,
     output dof_group_t                      group,
-    output logic          [   HEIGHT_W-1:0] group_height,
-    output logic          [     SLOT_W-1:0] group_i_slot,
     input  logic          [ (1<<CTX_W)-1:0] context_ready,
     output logic                            issue_valid,
     output logic                            issue_first,
@@ -554,10 +552,13 @@ module dof_sched
 
   // a group is announced to grad once the issue side has room for it
   assign group_valid  = generated_valid && next_free;
-  assign group        = generated;
-  assign group_height = level_heights[generated.level];
-  assign group_i_slot = table_i_slot[half];
   assign group_accept = group_valid && group_ready;
+
+  always_comb begin
+    group        = generated;
+    group.height = level_heights[generated.level];
+    group.i_slot = table_i_slot[half];
+  end
 
   dof_sched_issue u_issue (
       .clk            (clk),

@@ -18,7 +18,6 @@ module dof_solve
     input  logic                     tensor_valid,
     output logic                     tensor_ready,
     input  tensor_t                  tensor,
-    input  logic      [   CTX_W-1:0] tensor_ctx,
     input  logic                     issue_valid,
     // the window slots and position of an issue are for the warp
     /* verilator lint_off UNUSEDSIGNAL */
@@ -48,7 +47,7 @@ module dof_solve
   logic tensor_accepted_last;
   logic [CONTEXTS-1:0] context_loaded;
 
-  assign tensor_ready  = !abort && !tensor_accepted_last && !context_loaded[tensor_ctx];
+  assign tensor_ready  = !abort && !tensor_accepted_last && !context_loaded[tensor.ctx];
   assign tensor_accept = tensor_valid && tensor_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,7 +79,6 @@ module dof_solve
       .conf_threshold  (cfg.conf_threshold),
       .tensor_valid    (tensor_accept),
       .tensor          (tensor),
-      .tensor_ctx      (tensor_ctx),
       .field_write     (field_write),
       .field_ctx       (field_ctx),
       .field_a         (field_a),
@@ -188,7 +186,7 @@ module dof_solve
       for (int index = 0; index < CONTEXTS; index++) begin
         if (abort && !context_kept[index] || context_retire[index]) begin
           context_loaded[index] <= 1'b0;
-        end else if (tensor_accept && tensor_ctx == CTX_W'(index)) begin
+        end else if (tensor_accept && tensor.ctx == CTX_W'(index)) begin
           context_loaded[index] <= 1'b1;
         end
         if (abort && !context_kept[index] || context_retire[index]) begin
@@ -241,8 +239,6 @@ module dof_solve
   assert property (@(posedge clk) disable iff (!rst_n)
       tensor_valid && !tensor_ready && !abort |=> abort || tensor_valid && $stable(
       tensor
-  ) && $stable(
-      tensor_ctx
   ));
 
   a_mismatch_after_issue :
@@ -295,7 +291,7 @@ module dof_solve
 
   a_no_reload_before_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tensor_accept |-> !context_loaded[tensor_ctx]);
+      tensor_accept |-> !context_loaded[tensor.ctx]);
 `endif
 
 endmodule

@@ -12,7 +12,6 @@ module dof_solve_gside
     input  logic        [      CONF_W-1:0] conf_threshold,
     input  logic                           tensor_valid,
     input  dof_tensor_t                    tensor,
-    input  logic        [       CTX_W-1:0] tensor_ctx,
     output logic                           field_write,
     output logic        [       CTX_W-1:0] field_ctx,
     output logic        [      NORM_W-1:0] field_a,
@@ -65,7 +64,7 @@ module dof_solve_gside
       a_gxy  <= tensor.gxy;
       a_gyy  <= tensor.gyy;
       a_conf <= tensor.conf;
-      a_ctx  <= tensor_ctx;
+      a_ctx  <= tensor.ctx;
     end
   end
 

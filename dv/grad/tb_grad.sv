@@ -32,8 +32,6 @@ module tb;
   logic group_valid;
   logic group_ready;
   dof_group_t group;
-  logic [HEIGHT_W-1:0] group_height;
-  logic [SLOT_W-1:0] group_i_slot;
   logic i_word_valid;
   logic i_word_ready;
   dof_word_req_t i_word_req;
@@ -48,7 +46,6 @@ module tb;
   logic tensor_valid;
   logic tensor_ready;
   dof_tensor_t tensor;
-  logic [CTX_W-1:0] tensor_ctx;
 
   dof_grad dut (
       .clk              (clk),
@@ -61,8 +58,6 @@ module tb;
       .group_valid      (group_valid),
       .group_ready      (group_ready),
       .group            (group),
-      .group_height     (group_height),
-      .group_i_slot     (group_i_slot),
       .i_word_valid     (i_word_valid),
       .i_word_ready     (i_word_ready),
       .i_word_req       (i_word_req),
@@ -76,8 +71,7 @@ module tb;
       .release_ptr      (release_ptr),
       .tensor_valid     (tensor_valid),
       .tensor_ready     (tensor_ready),
-      .tensor           (tensor),
-      .tensor_ctx       (tensor_ctx)
+      .tensor           (tensor)
   );
 
   // vectors
@@ -208,8 +202,8 @@ module tb;
         group.row_last <= entry[0];
         group.level_last <= 1'b0;
         group.frame <= '{frame: FRAME_CNT_W'(frame), buffer: frame[0], reference_ok: 1'b1};
-        group_height <= HEIGHT_W'(level_h[level]);
-        group_i_slot <= SLOT_W'((i_base[frame][level] + row) % store_rows(STORE_I, level));
+        group.height <= HEIGHT_W'(level_h[level]);
+        group.i_slot <= SLOT_W'((i_base[frame][level] + row) % store_rows(STORE_I, level));
         groups_sent <= groups_sent + 1;
       end
     end
@@ -250,14 +244,14 @@ module tb;
           row_start_cycle[level] = cycle;
         end
         if (tensor.gxx != want[103:72] || tensor.gxy != want[71:40] ||
-            tensor.gyy != want[39:8] || tensor.conf != want[7:0] || tensor_ctx != want_ctx) begin
+            tensor.gyy != want[39:8] || tensor.conf != want[7:0] || tensor.ctx != want_ctx) begin
           if (errors < 20) begin
             logic signed [31:0] want_xy;
             want_xy = want[71:40];
             $error(
                 "frame %0d level %0d (%0d,%0d): G %0d %0d %0d conf %0d ctx %0d, expected G %0d %0d %0d conf %0d ctx %0d",
                 frame, level, column, row, tensor.gxx, tensor.gxy, tensor.gyy, tensor.conf,
-                tensor_ctx, want[103:72], want_xy, want[39:8], want[7:0], want_ctx);
+                tensor.ctx, want[103:72], want_xy, want[39:8], want[7:0], want_ctx);
           end
           errors++;
         end
@@ -366,8 +360,6 @@ module tb;
     string path;
     int unsigned offset;
     group = '0;
-    group_height = '0;
-    group_i_slot = '0;
     errors = 0;
     checked = 0;
     cycle = 0;

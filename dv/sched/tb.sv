@@ -70,8 +70,6 @@ module tb;
   dof_frame_t                      band_frame;
   dof_ring_ptr_t                   band_frame_base;
   logic          [   HEIGHT_W-1:0] band_frame_rows;
-  logic          [   HEIGHT_W-1:0] group_height;
-  logic          [     SLOT_W-1:0] group_i_slot;
   logic          [   CONTEXTS-1:0] context_ready;
   logic                            group_valid;
   logic                            group_ready;
@@ -141,8 +139,6 @@ module tb;
       .band_frame      (band_frame),
       .band_frame_base (band_frame_base),
       .band_frame_rows (band_frame_rows),
-      .group_height    (group_height),
-      .group_i_slot    (group_i_slot),
       .context_ready   (context_ready),
       .group_valid     (group_valid),
       .group_ready     (group_ready),
@@ -718,10 +714,10 @@ module tb;
       if (group.row_last != (group.x + count == level_w[group.level])) fail("group row_last");
       if (group.level_last != (group.row_last && group.row == level_h[group.level] - 1))
         fail("group level_last");
-      if (group_height != HEIGHT_W'(level_h[group.level]) &&
-          !(truncate != 0 && group_height == HEIGHT_W'((height + (1 << group.level) - 1) >> group.level)))
+      if (group.height != HEIGHT_W'(level_h[group.level]) &&
+          !(truncate != 0 && group.height == HEIGHT_W'((height + (1 << group.level) - 1) >> group.level)))
         fail("group height");
-      if (group_i_slot != SLOT_W'((i_base_of[back_index][group.level] + group.row) % i_rows(
+      if (group.i_slot != SLOT_W'((i_base_of[back_index][group.level] + group.row) % i_rows(
               group.level
           )))
         fail("group I slot");

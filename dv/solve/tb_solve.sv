@@ -34,7 +34,6 @@ module tb;
   logic tensor_valid;
   logic tensor_ready;
   dof_tensor_t tensor;
-  logic [CTX_W-1:0] tensor_ctx;
   logic issue_valid;
   dof_issue_t issue;
   logic mismatch_valid;
@@ -51,7 +50,6 @@ module tb;
       .tensor_valid  (tensor_valid),
       .tensor_ready  (tensor_ready),
       .tensor        (tensor),
-      .tensor_ctx    (tensor_ctx),
       .issue_valid   (issue_valid),
       .issue         (issue),
       .mismatch_valid(mismatch_valid),
@@ -128,7 +126,7 @@ module tb;
         tensor.gxy   <= source.gxy;
         tensor.gyy   <= source.gyy;
         tensor.conf  <= source.conf;
-        tensor_ctx   <= ctx_of(group, pixel);
+        tensor.ctx   <= ctx_of(group, pixel);
         tensor_index <= tensor_index + 1;
       end
     end
