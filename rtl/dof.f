@@ -16,8 +16,11 @@ rtl/dof_solve_divider.sv
 rtl/dof_solve_gside.sv
 rtl/dof_solve_bside.sv
 rtl/dof_solve.sv
+rtl/dof_band_pkg.sv
 rtl/dof_band_fill.sv
 rtl/dof_band_written.sv
+rtl/dof_band_entries.sv
+rtl/dof_band_store.sv
 rtl/dof_band.sv
 rtl/dof_warp_bilinear.sv
 rtl/dof_warp_tree.sv
@@ -25,6 +28,7 @@ rtl/dof_warp.sv
 rtl/dof_ingest_source.sv
 rtl/dof_ingest.sv
 rtl/dof_pyr_filter.sv
+rtl/dof_pyr_track.sv
 rtl/dof_pyr_writer.sv
 rtl/dof_pyr.sv
 rtl/dof_sched_ready.sv

@@ -1,5 +1,6 @@
 module dof_band
   import dof_pkg::*;
+  import dof_band_pkg::*;
 #(
     parameter type read_req_t = dof_read_req_t,
     parameter type read_rsp_t = dof_read_rsp_t,
@@ -24,6 +25,7 @@ module dof_band
     input  logic                         frame_done,
     input  logic                         frame_aborted,
     input  logic                         frame_abort,
+    input  logic                         frame_drop,
     input  logic                         axi_drained,
 
     // final row count of the newest frame
@@ -62,76 +64,71 @@ module dof_band
     output logic        [WIN_READ_ROWS-1:0][READ_LANES-1:0][PIX_W-1:0] j_window_rsp
 );
 
-  localparam int unsigned SEQ_W = 2;
-  localparam int unsigned ENTRIES = 2;
-  localparam int unsigned ROW_W = Y_W + 1;
+  localparam int unsigned ENTRIES = BAND_ENTRIES;
   localparam int unsigned FILL_DEPTH = 4;
-  localparam int unsigned FILL_PORTS = 2;
-  localparam int unsigned WORD_W = WORD_PIX * PIX_W;
-  localparam int unsigned BEAT_PIX = AXI_DATA_W / 16;
   localparam int unsigned WORD_BYTES = WORD_PIX * 2;
   localparam int unsigned PIX_SHIFT = $clog2(WORD_PIX);
   localparam int unsigned BLOCK_WORDS = ROW_ALIGN / WORD_BYTES;
   localparam int unsigned BLOCK_SHIFT = $clog2(BLOCK_WORDS);
   localparam int unsigned PENDING_W = $clog2(BAND_OUTSTANDING + FILL_DEPTH + 2);
-  localparam int unsigned MOD_W = RING_W + SLOT_W;
-  localparam int unsigned STEP_W = $clog2(RING_W + 2);
 
-  typedef logic [SEQ_W-1:0] seq_t;
-  typedef logic [ROW_W-1:0] row_t;
-
-  typedef struct packed {
-    logic [FRAME_CNT_W-1:0] frame_number;
-    logic                   reference_ok;
-    logic                   buffer;
-    dof_ring_ptr_t          base;
-    row_t [MAX_LEVELS-1:0]  height;
-    row_t [MAX_LEVELS-1:0]  span;
-    seq_t                   seq;
-  } entry_t;
-
-  typedef struct packed {
-    seq_t                  seq;
-    logic [LEVEL_W-1:0]    level;
-    logic [SLOT_W-1:0]     slot;
-    logic [Y_W-1:0]        row;
-    logic [WORD_IDX_W-1:0] last_word;
-    logic [WORD_IDX_W-1:0] end_word;
-  } flight_t;
-
-  typedef struct packed {
-    seq_t                  seq;
-    logic [LEVEL_W-1:0]    level;
-    logic [SLOT_W-1:0]     slot;
-    logic [WORD_IDX_W-1:0] word;
-    logic                  row_end;
-    logic [WORD_W-1:0]     data;
-  } fill_t;
+  typedef dof_band_seq_t seq_t;
+  typedef dof_band_row_t row_t;
 
   function automatic logic [SLOT_W:0] ring_depth(int unsigned level);
     return (SLOT_W + 1)'(store_rows(STORE_J, level));
   endfunction
 
-  // frame entries, placed by sequence parity
-  entry_t [ENTRIES-1:0] entry;
+  // frame entries
+  dof_band_entry_t [ENTRIES-1:0] entry;
   logic [ENTRIES-1:0] entry_valid;
   logic [ENTRIES-1:0] entry_ready;
   logic [ENTRIES-1:0][MAX_LEVELS-1:0][SLOT_W-1:0] entry_slot;
+  logic [ENTRIES-1:0] generation;
   seq_t alloc_seq;
   seq_t retire_seq;
+  seq_t newest_seq;
+  logic newest_index;
+  logic drop_entry;
+  row_t [MAX_LEVELS-1:0] issued_rows;
 
   // The master holds the abort until every outstanding read has drained, and
   // discards their beats, so the band flushes for exactly that long.
   logic flushing;
 
   assign flushing = frame_abort;
+  assign newest_index = newest_seq[0];
+
+  dof_band_entries #(
+      .frame_t(frame_t)
+  ) u_entries (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .flush           (flushing),
+      .frame_drop      (frame_drop),
+      .frame_valid     (frame_valid),
+      .frame_ready     (frame_ready),
+      .frame           (frame),
+      .frame_base      (frame_base),
+      .frame_rows      (frame_rows),
+      .frame_done      (frame_done),
+      .frame_aborted   (frame_aborted),
+      .front_rows_valid(front_rows_valid),
+      .front_rows      (front_rows),
+      .issued_rows     (issued_rows),
+      .entry           (entry),
+      .entry_valid     (entry_valid),
+      .entry_ready     (entry_ready),
+      .entry_slot      (entry_slot),
+      .generation      (generation),
+      .alloc_seq       (alloc_seq),
+      .retire_seq      (retire_seq),
+      .newest_seq      (newest_seq),
+      .drop_entry      (drop_entry)
+  );
 
   function automatic logic present(seq_t seq);
     return entry_valid[seq[0]] && entry_ready[seq[0]] && entry[seq[0]].seq == seq;
-  endfunction
-
-  function automatic row_t rows_at(logic [HEIGHT_W-1:0] rows, int unsigned level);
-    return row_t'((32'(rows) + (1 << level) - 1) >> level);
   endfunction
 
   // rows of the frame at a level
@@ -150,142 +147,6 @@ module dof_band
     end
     return entry[index].span[level];
   endfunction
-
-  // Base slots are kept beside the counters, as the slot of the last base
-  // plus the rows since, reduced by restoring subtraction one step a cycle.
-  // Ring counters wrap at 2^16, which no ring depth divides, so taking the
-  // base counter modulo the depth would move the slots at the wrap.
-  logic mod_busy;
-  logic [STEP_W-1:0] mod_step;
-  logic [MAX_LEVELS-1:0][RING_W:0] remainder;
-  dof_ring_ptr_t last_base;
-  logic [MAX_LEVELS-1:0][SLOT_W-1:0] last_slot;
-  logic accept_frame;
-
-  // A frame offered during an abort is in flight, so it is taken and dropped.
-  assign frame_ready  = flushing || (!mod_busy && !entry_valid[alloc_seq[0]]);
-  assign accept_frame = frame_valid && frame_ready && !flushing;
-
-  // The final row count of a truncated frame can arrive while the frame still
-  // waits to be taken, so it is held until then.
-  logic held_valid;
-  logic [HEIGHT_W-1:0] held_rows;
-  logic [HEIGHT_W-1:0] accept_rows;
-  seq_t newest_seq;
-  logic newest_index;
-  logic rows_update;
-  row_t [MAX_LEVELS-1:0] issued_rows;
-
-  assign accept_rows = front_rows_valid ? front_rows : held_valid ? held_rows : frame_rows;
-  assign newest_seq = alloc_seq - 1'b1;
-  assign newest_index = newest_seq[0];
-  assign rows_update = front_rows_valid && !flushing && !frame_valid
-      && entry_valid[newest_index] && entry[newest_index].seq == newest_seq;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      held_valid <= 1'b0;
-      held_rows  <= '0;
-    end else if (flushing || accept_frame) begin
-      held_valid <= 1'b0;
-    end else if (front_rows_valid && frame_valid) begin
-      held_valid <= 1'b1;
-      held_rows  <= front_rows;
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_valid <= '0;
-      entry_ready <= '0;
-      alloc_seq <= '0;
-      retire_seq <= '0;
-      mod_busy <= 1'b0;
-      mod_step <= '0;
-    end else if (frame_abort) begin
-      entry_valid <= '0;
-      entry_ready <= '0;
-      retire_seq <= alloc_seq;
-      mod_busy <= 1'b0;
-    end else begin
-      if (accept_frame) begin
-        entry_valid[alloc_seq[0]] <= 1'b1;
-        entry_ready[alloc_seq[0]] <= 1'b0;
-        alloc_seq <= alloc_seq + 1'b1;
-        mod_busy <= 1'b1;
-        mod_step <= STEP_W'(RING_W + 1);
-      end else if (mod_busy) begin
-        if (mod_step == '0) begin
-          mod_busy <= 1'b0;
-          entry_ready[alloc_seq[0]^1'b1] <= 1'b1;
-        end else begin
-          mod_step <= mod_step - 1'b1;
-        end
-      end
-      // aborted frames were dropped at the abort
-      if (frame_done && !frame_aborted) begin
-        entry_valid[retire_seq[0]] <= 1'b0;
-        entry_ready[retire_seq[0]] <= 1'b0;
-        retire_seq <= retire_seq + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (accept_frame) begin
-      entry[alloc_seq[0]].frame_number <= frame.frame;
-      entry[alloc_seq[0]].reference_ok <= frame.reference_ok;
-      entry[alloc_seq[0]].buffer <= frame.buffer;
-      entry[alloc_seq[0]].base <= frame_base;
-      entry[alloc_seq[0]].seq <= alloc_seq;
-      for (int level = 0; level < MAX_LEVELS; level++) begin
-        entry[alloc_seq[0]].height[level] <= rows_at(accept_rows, level);
-        entry[alloc_seq[0]].span[level]   <= rows_at(accept_rows, level);
-      end
-      for (int level = 0; level < MAX_LEVELS; level++) begin
-        remainder[level] <= (RING_W + 1)'(last_slot[level]) +
-            (RING_W + 1)'(RING_W'(frame_base[level] - last_base[level]));
-      end
-    end else if (mod_busy) begin
-      for (int level = 0; level < MAX_LEVELS; level++) begin
-        if (mod_step != '0) begin
-          logic [MOD_W-1:0] divisor;
-          divisor = MOD_W'(ring_depth(level)) << (mod_step - 1'b1);
-          if (MOD_W'(remainder[level]) >= divisor) begin
-            remainder[level] <= remainder[level] - (RING_W + 1)'(divisor);
-          end
-        end else begin
-          entry_slot[alloc_seq[0]^1'b1][level] <= SLOT_W'(remainder[level]);
-        end
-      end
-    end
-
-    // truncation of the newest frame
-    if (rows_update) begin
-      for (int level = 0; level < MAX_LEVELS; level++) begin
-        entry[newest_index].height[level] <= rows_at(front_rows, level);
-        if (issued_rows[level] > rows_at(front_rows, level)) begin
-          entry[newest_index].span[level] <= issued_rows[level];
-        end else begin
-          entry[newest_index].span[level] <= rows_at(front_rows, level);
-        end
-      end
-    end
-  end
-
-  // last base and its slot, taken once the reduction is done so that an abort
-  // part way leaves the pair as it was
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_base <= '0;
-      last_slot <= '0;
-    end else if (!frame_abort && !accept_frame && mod_busy && mod_step == '0) begin
-      last_base <= entry[alloc_seq[0]^1'b1].base;
-      for (int level = 0; level < MAX_LEVELS; level++) begin
-        last_slot[level] <= SLOT_W'(remainder[level]);
-      end
-    end
-  end
 
   // cursors per level: next row to request, to receive and to make resident
   seq_t [MAX_LEVELS-1:0] request_seq;
@@ -351,9 +212,9 @@ module dof_band
       ahead = entry[request_seq[level][0]].base[level] + RING_W'(request_row[level])
           - j_release_ptr[level];
       open_next[level] = present(request_seq[level]) && request_loaded[level] &&
-          !start_pending[level] && !address_carry[level] &&
-          request_row[level] < level_rows(request_seq[level][0], level) && (RING_W + 1)'(ahead) <
-          (RING_W + 1)'(ring_depth(level)) && !request_step[level] && !front_rows_valid;
+          !start_pending[level] && !address_carry[level] && request_row[level] <
+          level_rows(request_seq[level][0], level) && (RING_W + 1)'(ahead) < (RING_W + 1)
+          '(ring_depth(level)) && !request_step[level] && !front_rows_valid && !frame_drop;
       wanted_next[level] = open_next[level] && entry[request_seq[level][0]].reference_ok
           && row_written[level];
     end
@@ -374,8 +235,8 @@ module dof_band
 
   always_comb begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
-      row_open[level] = row_open_q[level] && !flushing;
-      read_wanted[level] = wanted_q[level] && !flushing;
+      row_open[level] = row_open_q[level] && !flushing && !frame_drop;
+      read_wanted[level] = wanted_q[level] && !flushing && !frame_drop;
 
       // rows of a frame without a reference are resident at once
       mark_row[level] = row_open[level] && !entry[request_seq[level][0]].reference_ok
@@ -472,14 +333,20 @@ module dof_band
     end
   end
 
-  // rows in flight, in request order
-  flight_t flight_in;
-  flight_t flight_head;
-  flight_t unused_flight;
-  logic flight_pop;
+  // rows in flight, beats to store words
+  dof_band_flight_t flight_in;
+  logic received_valid;
+  logic discarded_valid;
+  logic [LEVEL_W-1:0] received_level;
+  seq_t received_seq;
+  logic [1:0] landed_valid;
+  logic [1:0] landed_live;
+  logic [1:0][LEVEL_W-1:0] landed_level;
+  seq_t [1:0] landed_seq;
 
   always_comb begin
     flight_in.seq = request_seq[chosen];
+    flight_in.generation = generation[request_seq[chosen][0]];
     flight_in.level = chosen;
     flight_in.slot = request_slot[chosen];
     flight_in.row = Y_W'(request_row[chosen]);
@@ -487,136 +354,34 @@ module dof_band
     flight_in.end_word = level_end_word[chosen];
   end
 
-  dof_band_fill #(
-      .DEPTH    (BAND_OUTSTANDING),
-      .payload_t(flight_t)
-  ) u_flight (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (frame_abort),
-      .push     (load_request),
-      .push_data(flight_in),
-      .pop      ({1'b0, flight_pop}),
-      .head     (flight_head),
-      .second   (unused_flight),
-      .count    (flight_count)
-  );
-
-  // beats to store words
-  logic beat_half;
-  logic [WORD_IDX_W-1:0] word_index;
-  logic [BEAT_PIX-1:0][PIX_W-1:0] first_half;
-  logic [BEAT_PIX-1:0][PIX_W-1:0] second_half;
-  logic beat_fire;
-  logic fill_push;
-  fill_t fill_in;
-  fill_t fill_head;
-  fill_t fill_second;
-  logic [$clog2(FILL_DEPTH+1)-1:0] fill_count;
-  logic [1:0] fill_pop;
-
-  always_comb begin
-    for (int pixel = 0; pixel < BEAT_PIX; pixel++) begin
-      second_half[pixel] = band_rsp.data[pixel*16+:PIX_W];
-    end
-  end
-
-  assign band_rsp_ready = flushing || !beat_half || 32'(fill_count) < FILL_DEPTH;
-  assign beat_fire = band_rsp_valid && band_rsp_ready && !flushing;
-  assign fill_push = beat_fire && beat_half && word_index <= flight_head.last_word;
-  assign flight_pop = beat_fire && beat_half && word_index == flight_head.end_word;
-
-  assign fill_in.seq = flight_head.seq;
-  assign fill_in.level = flight_head.level;
-  assign fill_in.slot = flight_head.slot;
-  assign fill_in.word = word_index;
-  assign fill_in.row_end = word_index == flight_head.last_word;
-  assign fill_in.data = {second_half, first_half};
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_half  <= 1'b0;
-      word_index <= '0;
-    end else if (frame_abort || flushing) begin
-      beat_half  <= 1'b0;
-      word_index <= '0;
-    end else if (beat_fire) begin
-      beat_half <= !beat_half;
-      if (beat_half) begin
-        word_index <= (word_index == flight_head.end_word) ? '0 : word_index + 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (beat_fire && !beat_half) begin
-      first_half <= second_half;
-    end
-  end
-
-  // fill buffer, written to the store only while the warp reads nothing
-  dof_band_fill #(
-      .DEPTH    (FILL_DEPTH),
-      .payload_t(fill_t)
-  ) u_fill (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (frame_abort),
-      .push     (fill_push),
-      .push_data(fill_in),
-      .pop      (fill_pop),
-      .head     (fill_head),
-      .second   (fill_second),
-      .count    (fill_count)
-  );
-
-  logic [FILL_PORTS-1:0] word_valid;
-  logic [FILL_PORTS-1:0] word_ready;
-  dof_word_req_t [FILL_PORTS-1:0] word_req;
-  logic [FILL_PORTS-1:0][WORD_W-1:0] word_wdata;
-  logic [FILL_PORTS-1:0] unused_rsp_valid;
-  logic [FILL_PORTS-1:0][WORD_W-1:0] unused_rdata;
-  logic fill_free;
-
-  // A second word goes along only when the first does not end a row. The
-  // first port always wins its bank because the window port is idle.
-  assign fill_free = !j_window_valid && !flushing && !frame_abort;
-  assign word_valid[0] = fill_free && fill_count != '0;
-  assign word_valid[1] = fill_free && 32'(fill_count) >= 2 && !fill_head.row_end;
-
-  always_comb begin
-    word_req[0].write = 1'b1;
-    word_req[0].level = fill_head.level;
-    word_req[0].slot = fill_head.slot;
-    word_req[0].word = fill_head.word;
-    word_wdata[0] = fill_head.data;
-    word_req[1].write = 1'b1;
-    word_req[1].level = fill_second.level;
-    word_req[1].slot = fill_second.slot;
-    word_req[1].word = fill_second.word;
-    word_wdata[1] = fill_second.data;
-  end
-
-  assign fill_pop = (word_valid[0] && word_ready[0]) ?
-      2'(1) + 2'(word_valid[1] && word_ready[1]) : 2'(0);
-
-  dof_line_store #(
-      .KIND (STORE_J),
-      .PIX_W(PIX_W),
-      .PORTS(FILL_PORTS)
+  dof_band_store #(
+      .read_rsp_t  (read_rsp_t),
+      .row_done_t  (row_done_t),
+      .window_req_t(window_req_t)
   ) u_store (
       .clk             (clk),
       .rst_n           (rst_n),
+      .flush           (flushing),
+      .generation      (generation),
+      .flight_push     (load_request),
+      .flight_in       (flight_in),
+      .flight_count    (flight_count),
+      .rsp_valid       (band_rsp_valid),
+      .rsp_ready       (band_rsp_ready),
+      .rsp             (band_rsp),
+      .rsp_tag         (band_rsp_tag),
+      .received_valid  (received_valid),
+      .discarded_valid (discarded_valid),
+      .received_level  (received_level),
+      .received_seq    (received_seq),
+      .landed_valid    (landed_valid),
+      .landed_live     (landed_live),
+      .landed_level    (landed_level),
+      .landed_seq      (landed_seq),
       .window_valid    (j_window_valid),
       .window_req      (j_window_req),
       .window_rsp_valid(j_window_rsp_valid),
-      .window_rsp      (j_window_rsp),
-      .word_valid      (word_valid),
-      .word_ready      (word_ready),
-      .word_req        (word_req),
-      .word_wdata      (word_wdata),
-      .word_rsp_valid  (unused_rsp_valid),
-      .word_rdata      (unused_rdata)
+      .window_rsp      (j_window_rsp)
   );
 
   // Row events per level. A row requested before its frame was cut short
@@ -627,23 +392,27 @@ module dof_band
   logic [MAX_LEVELS-1:0] resident_event;
   logic [MAX_LEVELS-1:0] received_next;
   logic [MAX_LEVELS-1:0] resident_next;
-  logic [MAX_LEVELS-1:0] head_landed;
-  logic [MAX_LEVELS-1:0] second_landed;
+  logic [MAX_LEVELS-1:0][1:0] landed_here;
+  logic [MAX_LEVELS-1:0][1:0] live_here;
+  logic [MAX_LEVELS-1:0] received_here;
+  logic [MAX_LEVELS-1:0] discarded_here;
 
   always_comb begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
-      head_landed[level] = fill_pop != '0 && fill_head.row_end && 32'(fill_head.level) == level;
-      second_landed[level] = fill_pop == 2'd2 && fill_second.row_end
-          && 32'(fill_second.level) == level;
-      received_event[level] = mark_row[level] || (fill_push && fill_in.row_end
-          && 32'(flight_head.level) == level && flight_head.seq == receive_seq[level]);
+      for (int port = 0; port < 2; port++) begin
+        landed_here[level][port] = landed_valid[port] && 32'(landed_level[port]) == level;
+        live_here[level][port]   = landed_here[level][port] && landed_live[port];
+      end
+      received_here[level] = received_valid && 32'(received_level) == level;
+      discarded_here[level] = discarded_valid && 32'(received_level) == level;
+      received_event[level] = mark_row[level]
+          || (received_here[level] && received_seq == receive_seq[level]);
       resident_event[level] = mark_row[level]
-          || (head_landed[level] && fill_head.seq == resident_seq[level])
-          || (second_landed[level] && fill_second.seq == resident_seq[level]);
-      received_next[level] = fill_push && fill_in.row_end && 32'(flight_head.level) == level
-          && flight_head.seq == receive_seq[level] + 1'b1;
-      resident_next[level] = (head_landed[level] && fill_head.seq == resident_seq[level] + 1'b1)
-          || (second_landed[level] && fill_second.seq == resident_seq[level] + 1'b1);
+          || (live_here[level][0] && landed_seq[0] == resident_seq[level])
+          || (live_here[level][1] && landed_seq[1] == resident_seq[level]);
+      received_next[level] = received_here[level] && received_seq == receive_seq[level] + 1'b1;
+      resident_next[level] = (live_here[level][0] && landed_seq[0] == resident_seq[level] + 1'b1)
+          || (live_here[level][1] && landed_seq[1] == resident_seq[level] + 1'b1);
     end
   end
 
@@ -673,7 +442,12 @@ module dof_band
       pending <= '0;
     end else begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
-        if (!request_loaded[level]) begin
+        // A drop rewinds every cursor on the dropped entry to its first row,
+        // and no cursor moves on to it in that cycle.
+        if (drop_entry && request_seq[level] == newest_seq) begin
+          request_row[level] <= '0;
+          request_loaded[level] <= 1'b0;
+        end else if (!request_loaded[level]) begin
           if (present(request_seq[level])) begin
             request_loaded[level] <= 1'b1;
             request_row[level] <= '0;
@@ -686,12 +460,14 @@ module dof_band
                 request_seq[level]
             )) && present(
                 request_seq[level] + 1'b1
-            )) begin
+            ) && !drop_entry) begin
           request_seq[level] <= request_seq[level] + 1'b1;
           request_loaded[level] <= 1'b0;
         end
 
-        if (received_event[level]) begin
+        if (drop_entry && receive_seq[level] == newest_seq) begin
+          receive_row[level] <= '0;
+        end else if (received_event[level]) begin
           receive_row[level] <= receive_row[level] + 1'b1;
         end else if ((!present(
                 receive_seq[level]
@@ -699,12 +475,14 @@ module dof_band
                 receive_seq[level][0], level
             )) && present(
                 receive_seq[level] + 1'b1
-            )) begin
+            ) && !drop_entry) begin
           receive_seq[level] <= receive_seq[level] + 1'b1;
           receive_row[level] <= row_t'(received_next[level]);
         end
 
-        if (resident_event[level]) begin
+        if (drop_entry && resident_seq[level] == newest_seq) begin
+          resident_row[level] <= '0;
+        end else if (resident_event[level]) begin
           resident_row[level] <= resident_row[level] + 1'b1;
         end else if ((!present(
                 resident_seq[level]
@@ -712,13 +490,14 @@ module dof_band
                 resident_seq[level][0], level
             )) && present(
                 resident_seq[level] + 1'b1
-            )) begin
+            ) && !drop_entry) begin
           resident_seq[level] <= resident_seq[level] + 1'b1;
           resident_row[level] <= row_t'(resident_next[level]);
         end
 
         pending[level] <= pending[level] + PENDING_W'(load_request && 32'(chosen) == level)
-            - PENDING_W'(head_landed[level]) - PENDING_W'(second_landed[level]);
+            - PENDING_W'(landed_here[level][0]) - PENDING_W'(landed_here[level][1])
+            - PENDING_W'(discarded_here[level]);
       end
     end
   end
@@ -813,7 +592,11 @@ module dof_band
                 + RING_W'(resident_row[level]);
           end
         end
-        if (present(receive_seq[level])) begin
+        if (drop_entry && receive_seq[level] == newest_seq) begin
+          // nothing reads the dropped frame's reference any more
+          received_frame[level] <= entry[newest_index].frame_number;
+          received_rows[level]  <= '0;
+        end else if (present(receive_seq[level])) begin
           // a frame without a reference reads nothing, so it holds no writer
           if (receive_row[level] >= level_rows(
                   receive_seq[level][0], level
@@ -833,24 +616,6 @@ module dof_band
   end
 
 `ifndef SYNTHESIS
-  // bases run forward from the first one after reset
-  logic base_taken;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      base_taken <= 1'b0;
-    end else if (accept_frame) begin
-      base_taken <= 1'b1;
-    end
-  end
-
-  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_base_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-        accept_frame && base_taken
-        |-> RING_W'(frame_base[level] - last_base[level]) < RING_W'(1 << (RING_W - 1)))
-    else $error("level %0d frame base behind the last one", level);
-  end
-
   assert property (@(posedge clk) disable iff (!rst_n)
       load_request |-> !start_pending[chosen] && !address_carry[chosen])
   else $error("row read issued before its address was complete");
@@ -861,38 +626,6 @@ module dof_band
       band_req
   ))
   else $error("band read request changed before acceptance");
-
-  a_response_tag :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat_fire |-> flight_count != '0 && band_rsp_tag.level == flight_head.level
-      && band_rsp_tag.row == flight_head.row)
-  else $error("band response for a row not in flight");
-
-  a_response_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      beat_fire |-> band_rsp.last == (beat_half && word_index == flight_head.end_word))
-  else $error("band response last beat off the row end");
-
-  a_padding_in_block :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      load_request |-> flight_in.end_word >= flight_in.last_word
-      && 32'(flight_in.end_word - flight_in.last_word) < BLOCK_WORDS
-      && (32'(flight_in.end_word) & (BLOCK_WORDS - 1)) == BLOCK_WORDS - 1)
-  else $error("band read padding past the 64-byte block of the row end");
-
-  a_row_end_received :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      flight_pop |-> flight_head.end_word > flight_head.last_word || fill_in.row_end)
-  else $error("band read retired without its row end");
-
-  a_fill_free :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid != '0 |-> !j_window_valid)
-  else $error("fill written while the warp reads J");
-
-  a_fill_accepted :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (!word_valid[0] || word_ready[0]) && (!word_valid[1] || word_ready[1]))
-  else $error("fill word refused in a free cycle");
 
   a_flight_room :
   assert property (@(posedge clk) disable iff (!rst_n) load_request |-> !flight_full)
@@ -967,10 +700,14 @@ module dof_band
       axi_drained |-> frame_abort && !band_rsp_valid && !band_req_valid)
   else $error("band traffic after the master drained");
 
-  a_rows_held_once :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      front_rows_valid && frame_valid |-> !held_valid)
-  else $error("final row counts of two frames held at once");
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_cursor_check
+    a_cursor_clear_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (request_seq[level] != alloc_seq || request_row[level] == '0 && !request_loaded[level])
+        && (receive_seq[level] != alloc_seq || receive_row[level] == '0)
+        && (resident_seq[level] != alloc_seq || resident_row[level] == '0))
+    else $error("level %0d cursor holds rows of a frame not in the band", level);
+  end
 
 `endif
 

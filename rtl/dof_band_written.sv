@@ -130,6 +130,12 @@ module dof_band_written
       older_rows[pyr_done.level] : newest_rows[pyr_done.level]))
   else $error("pyramid rows completed out of order");
 
+  // rows of a pyramid caught by an abort complete only while it drains
+  a_done_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pyr_done_valid && !frame_abort |-> older_open[pyr_done.level] || newest_open)
+  else $error("pyramid row of an aborted pyramid completed after the abort");
+
   a_done_started :
   assert property (@(posedge clk) disable iff (!rst_n) pyr_done_valid |-> started)
   else $error("pyramid row completed before any pyramid started");

@@ -3,6 +3,7 @@ module dof_pyr
 (
     input logic clk,
     input logic rst_n,
+    input logic abort,
 
     // only the geometry and the pyramid layout are used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -123,6 +124,7 @@ module dof_pyr
   logic          [    FRAMES-1:0][ MAX_LEVELS-1:0][OFFSET_W-1:0] entry_offset;
   logic          [    FRAMES-1:0][ MAX_LEVELS-1:0][ PITCH_W-1:0] entry_pitch;
   logic          [    FRAMES-1:0]                                entry_free;
+  logic          [    FRAMES-1:0]                                entry_aborted;
 
   logic          [     SEQ_W-1:0]                                alloc_seq;
   dof_ring_ptr_t                                                 next_base;
@@ -280,6 +282,7 @@ module dof_pyr
       entry_buffer_base  <= '0;
       entry_offset       <= '0;
       entry_pitch        <= '0;
+      entry_aborted      <= '0;
       alloc_seq          <= '0;
       next_base          <= '0;
       base_update        <= 1'b0;
@@ -310,11 +313,21 @@ module dof_pyr
         entry_pitch[alloc_entry]        <= cfg.pyr_pitch;
         entry_buffer_base[alloc_entry]  <= cfg.pyr_base[frame_info.buffer];
         entry_offset[alloc_entry]       <= cfg.pyr_level_offset;
+        entry_aborted[alloc_entry]      <= abort;
         alloc_seq                       <= alloc_seq + SEQ_W'(1);
         levels_q                        <= cfg.levels;
         frame_base_valid                <= 1'b1;
         frame_base                      <= next_base;
         frame_base_frame                <= frame_info.frame;
+      end
+
+      // every frame in flight at an abort writes no more of its pyramid
+      if (abort) begin
+        for (int entry = 0; entry < FRAMES; entry++) begin
+          if (entry_valid[entry]) begin
+            entry_aborted[entry] <= 1'b1;
+          end
+        end
       end
 
       if (pixel_fire && pixel.frame_end) begin
@@ -597,7 +610,9 @@ module dof_pyr
   ) u_writer (
       .clk               (clk),
       .rst_n             (rst_n),
+      .abort             (abort),
       .entry_valid       (entry_valid),
+      .entry_aborted     (entry_aborted),
       .entry_seq         (entry_seq),
       .entry_base        (entry_base),
       .entry_slot        (entry_slot),

@@ -7,8 +7,10 @@ module dof_pyr_writer
 ) (
     input logic clk,
     input logic rst_n,
+    input logic abort,
 
     input logic          [FRAMES-1:0]                                entry_valid,
+    input logic          [FRAMES-1:0]                                entry_aborted,
     input logic          [FRAMES-1:0][      SEQ_W-1:0]               entry_seq,
     input dof_ring_ptr_t [FRAMES-1:0]                                entry_base,
     input logic          [FRAMES-1:0][ MAX_LEVELS-1:0][  SLOT_W-1:0] entry_slot,
@@ -123,6 +125,9 @@ module dof_pyr_writer
   logic                                     last_beat_done;
   logic   [                    LEVEL_W-1:0] choice;
   logic                                     choice_valid;
+  logic                                     discard;
+  logic                                     beat_take;
+  logic   [                    ENTRY_W-1:0] choice_entry;
 
   logic                                     track_in_ready;
   logic                                     track_valid;
@@ -229,10 +234,27 @@ module dof_pyr_writer
 
   always_comb begin
     choice_width = '0;
+    choice_entry = '0;
     for (int level = 0; level < MAX_LEVELS; level++) begin
       if (choice == LEVEL_W'(level)) begin
         choice_width = width[level];
+        choice_entry = ENTRY_W'(writer_seq[level]);
       end
+    end
+  end
+
+  // Rows of a frame caught by an abort still go through the store reads, so
+  // the cursors and the ring pointers move as usual, but they reach neither
+  // the master nor the response tracker. A row cut by the abort is finished
+  // the same way, because the master drops every request and beat while it
+  // drains.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      discard <= 1'b0;
+    end else if (abort) begin
+      discard <= 1'b1;
+    end else if (state == IDLE && choice_valid && track_in_ready) begin
+      discard <= entry_aborted[choice_entry];
     end
   end
 
@@ -268,7 +290,7 @@ module dof_pyr_writer
           end
         end
         REQUEST: begin
-          if (row_write_ready) begin
+          if (row_write_ready || discard) begin
             state <= DATA;
           end
         end
@@ -285,7 +307,7 @@ module dof_pyr_writer
     end
   end
 
-  assign row_write_valid = state == REQUEST;
+  assign row_write_valid = state == REQUEST && !discard;
 
   // word reads, one word ahead of every free entry
   assign read_valid = state == DATA && issued != words && credit != '0;
@@ -344,31 +366,50 @@ module dof_pyr_writer
     beat.last = word_head.last && (half || word_head.single);
   end
 
-  assign beat_valid = word_valid;
-  assign word_pop = beat_valid && beat_ready && (half || word_head.single);
-  assign last_beat_done = beat_valid && beat_ready && beat.last;
+  assign beat_valid = word_valid && !discard;
+  assign beat_take = word_valid && (beat_ready || discard);
+  assign word_pop = beat_take && (half || word_head.single);
+  assign last_beat_done = beat_take && beat.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       half <= 1'b0;
-    end else if (beat_valid && beat_ready) begin
+    end else if (beat_take) begin
       half <= !word_pop;
     end
   end
 
   // rows waiting for their write responses
   track_t track_in;
+  logic   track_push;
+  logic   track_flush;
+  logic   abort_q;
 
   assign track_in.level = row_write.level;
   assign track_in.count = count[row_write.level];
+  assign track_push = row_write_valid && row_write_ready;
 
-  dof_fifo #(
+  // Responses still due when the master halts can return in its first
+  // cycles, so the tracker keeps taking them until the abort ends and only
+  // then drops the rows whose responses the master withheld.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= abort;
+    end
+  end
+
+  assign track_flush = abort_q && !abort;
+
+  dof_pyr_track #(
       .DEPTH    (WRITE_OUTSTANDING),
       .payload_t(track_t)
   ) u_track (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (row_write_valid && row_write_ready),
+      .flush    (track_flush),
+      .in_valid (track_push),
       .in_ready (track_in_ready),
       .in_data  (track_in),
       .out_valid(track_valid),
@@ -413,6 +454,21 @@ module dof_pyr_writer
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(credit) + 32'(word_count) <= WORD_DEPTH)
   else $error("pyramid read credit overflow");
+
+  a_abort_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort && abort_q |-> !row_write_valid && !beat_valid)
+  else $error("pyramid write offered while an abort drains");
+
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      track_flush |-> !track_push && !row_done_valid)
+  else $error("pyramid row event in the cycle its tracker is flushed");
+
+  a_aborted_row_discarded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == REQUEST && entry_aborted[ENTRY_W'(writer_seq[current])] |-> discard)
+  else $error("row of an aborted pyramid sent to the master");
 
   assert property (@(posedge clk) disable iff (!rst_n) track_count <= ($clog2(
       WRITE_OUTSTANDING + 1

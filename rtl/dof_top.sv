@@ -126,8 +126,6 @@ module dof_top
   logic                                                     group_valid;
   logic                                                     group_ready;
   dof_group_t                                               group;
-  logic               [      HEIGHT_W-1:0]                  group_height;
-  logic               [        SLOT_W-1:0]                  group_i_slot;
   logic                                                     grad_window_valid;
   dof_window_req_t                                          grad_window_req;
   logic                                                     grad_window_rsp_valid;
@@ -136,7 +134,6 @@ module dof_top
   logic                                                     tensor_valid;
   logic                                                     tensor_ready;
   dof_tensor_t                                              tensor;
-  logic               [         CTX_W-1:0]                  tensor_ctx;
 
   // band
   logic               [    MAX_LEVELS-1:0][FRAME_CNT_W-1:0] received_frame;
@@ -167,10 +164,7 @@ module dof_top
   logic                                                     back_busy;
   logic                                                     back_pending;
   logic                                                     back_aborted;
-  // unused until the band discards a dropped entry (dv/known_issues.txt)
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                     frame_drop;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                     report_valid;
   dof_outcome_e                                             report_outcome;
   logic               [   FRAME_CNT_W-1:0]                  report_frame;
@@ -341,6 +335,7 @@ module dof_top
   dof_pyr u_pyr (
       .clk                (clk),
       .rst_n              (engine_rst_n),
+      .abort              (axi_halted),
       .cfg                (cfg_front),
       .frame_info         (front_tag),
       .pixel_valid        (pixel_valid),
@@ -385,8 +380,6 @@ module dof_top
       .group_valid      (group_valid),
       .group_ready      (group_ready),
       .group            (group),
-      .group_height     (group_height),
-      .group_i_slot     (group_i_slot),
       .i_word_valid     (i_word_valid),
       .i_word_ready     (i_word_ready),
       .i_word_req       (i_word_req),
@@ -400,8 +393,7 @@ module dof_top
       .release_ptr      (grad_release_ptr),
       .tensor_valid     (tensor_valid),
       .tensor_ready     (tensor_ready),
-      .tensor           (tensor),
-      .tensor_ctx       (tensor_ctx)
+      .tensor           (tensor)
   );
 
   dof_band u_band (
@@ -416,6 +408,7 @@ module dof_top
       .frame_done        (back_end),
       .frame_aborted     (back_aborted),
       .frame_abort       (axi_halted),
+      .frame_drop        (frame_drop),
       .axi_drained       (axi_drained),
       .front_rows_valid  (front_end),
       .front_rows        (front_rows),
@@ -489,8 +482,6 @@ module dof_top
       .group_valid     (group_valid),
       .group_ready     (group_ready),
       .group           (group),
-      .group_height    (group_height),
-      .group_i_slot    (group_i_slot),
       .context_ready   (context_ready),
       .issue_valid     (issue_valid),
       .issue_first     (issue_first),
@@ -539,7 +530,6 @@ module dof_top
       .tensor_valid  (tensor_valid),
       .tensor_ready  (tensor_ready),
       .tensor        (tensor),
-      .tensor_ctx    (tensor_ctx),
       .issue_valid   (issue_first),
       .issue         (issue),
       .mismatch_valid(mismatch_valid),

@@ -8,7 +8,10 @@ rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/common/dof_ram.sv
 rtl/common/dof_line_store.sv
+rtl/dof_band_pkg.sv
 rtl/dof_band_fill.sv
 rtl/dof_band_written.sv
+rtl/dof_band_entries.sv
+rtl/dof_band_store.sv
 rtl/dof_band.sv
 dv/band/tb_band.sv

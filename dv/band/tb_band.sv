@@ -34,6 +34,7 @@ module tb;
   logic frame_done;
   logic frame_aborted;
   logic frame_abort;
+  logic frame_drop;
   logic axi_drained;
   logic front_rows_valid;
   logic [HEIGHT_W-1:0] front_rows;
@@ -70,6 +71,7 @@ module tb;
       .frame_done        (frame_done),
       .frame_aborted     (frame_aborted),
       .frame_abort       (frame_abort),
+      .frame_drop        (frame_drop),
       .axi_drained       (axi_drained),
       .front_rows_valid  (front_rows_valid),
       .front_rows        (front_rows),
@@ -141,6 +143,10 @@ module tb;
   bit abort_over;
   bit aborted_frame[MAX_FRAMES];
   int unsigned aborted_reads;
+
+  // Frame drop_frame is dropped while pending, when the next frame starts
+  // before the back end has taken it. Its reads may still be in flight.
+  int drop_frame;
 
   // rows received of a frame, fewer for one cut short or aborted
   function automatic int unsigned rows_of(int unsigned frame_number);
@@ -216,7 +222,15 @@ module tb;
     int unsigned buffer;
     int unsigned next_row[LEVELS];
     buffer = frame_number % 2;
-    wait (back_frame + 1 >= int'(frame_number));
+    if (drop_frame >= 0 && int'(frame_number) == drop_frame + 1) begin
+      wait (back_frame + 2 >= int'(frame_number));
+      @(negedge clk);
+      frame_drop = 1'b1;
+      @(negedge clk);
+      frame_drop = 1'b0;
+    end else begin
+      wait (back_frame + 1 >= int'(frame_number));
+    end
     if (abort_frame >= 0 && int'(frame_number) > abort_frame + 1) wait (abort_over);
     @(negedge clk);
     pyr_start   = 1'b1;
@@ -252,8 +266,9 @@ module tb;
           end
           row_owner[buffer][level][row] = frame_number;
           row_done_flag[buffer][level][row] = 1'b0;
-          // the master reports no write once an abort has taken effect
-          if (!frame_abort) begin
+          // the master reports no write once an abort has taken effect, and
+          // pyr writes no more rows of a frame caught by it
+          if (!frame_abort && !(abort_seen && aborted_frame[frame_number])) begin
             done_queue.push_back('{level: LEVEL_W'(level), row: Y_W'(row), buffer: buffer,
                                  due: cycle + $urandom_range(done_latency, 2)});
           end
@@ -449,6 +464,14 @@ module tb;
       @(posedge clk);
     end
     repeat (2) @(posedge clk);
+    // the scheduler releases every row before the frame base when it starts
+    // the frame after a dropped one
+    if (int'(frame_number) == drop_frame + 1) begin
+      @(negedge clk);
+      for (int unsigned level = 0; level < levels; level++) begin
+        j_release_ptr[level] = RING_W'(base_of(frame_number, level));
+      end
+    end
     for (int unsigned level = 0; level < levels; level++) begin
       int unsigned resident;
       if (32'(j_base_slot[level]) != full_base(frame_number, level) % store_rows(STORE_J, level))
@@ -568,6 +591,7 @@ module tb;
     if (!$value$plusargs("done_latency=%d", done_latency)) done_latency = 60;
     if (!$value$plusargs("abort_frame=%d", abort_frame)) abort_frame = -1;
     if (!$value$plusargs("abort_rows=%d", abort_rows)) abort_rows = 8;
+    if (!$value$plusargs("drop_frame=%d", drop_frame)) drop_frame = -1;
     abort_error   = $test$plusargs("abort_error");
     abort_armed   = 1'b0;
     aborted_reads = 0;
@@ -614,6 +638,14 @@ module tb;
       aborted_frame[abort_frame+1] = 1'b1;
       reference[abort_frame+2] = 1'b0;
     end
+    if (drop_frame >= 0) begin
+      total = frames + 1;
+      if (drop_frame < 1 || drop_frame + 3 > int'(total) || abort_frame >= 0) begin
+        $error("frame %0d cannot be dropped", drop_frame);
+        $finish;
+      end
+      reference[drop_frame+1] = 1'b0;
+    end
     level_offset[0] = 0;
     for (int unsigned level = 1; level < LEVELS; level++) begin
       level_offset[level] = level_offset[level-1] +
@@ -651,6 +683,7 @@ module tb;
       j_release_ptr[level] = RING_W'(ring_start);
     end
     pyr_start = 1'b0;
+    frame_drop = 1'b0;
     pyr_frame = '0;
     front_rows_valid = 1'b0;
     front_rows = '0;
@@ -661,6 +694,7 @@ module tb;
     for (int unsigned frame_number = 0; frame_number < total; frame_number++) begin
       back_frame = frame_number;
       if (aborted_frame[frame_number] && int'(frame_number) == abort_frame + 1) continue;
+      if (int'(frame_number) == drop_frame) continue;
       run_frame(frame_number);
     end
     if (abort_frame >= 0 && !abort_over) fail("the abort never happened");
@@ -672,7 +706,7 @@ module tb;
     for (int unsigned frame_number = 0; frame_number < total; frame_number++) begin
       if (reference[frame_number]) begin
         for (int unsigned level = 0; level < levels; level++) begin
-          if (!aborted_frame[frame_number]) begin
+          if (!aborted_frame[frame_number] && int'(frame_number) != drop_frame) begin
             expected_reads += level_size(rows_of(frame_number), level);
           end
           most_reads += level_size(height, level);

@@ -83,9 +83,12 @@ module tb;
   logic grad_word_rsp_valid;
   logic [WORD_W-1:0] grad_word_rdata;
 
+  logic abort;
+
   dof_pyr dut (
       .clk                (clk),
       .rst_n              (rst_n),
+      .abort              (abort),
       .cfg                (cfg),
       .frame_info         (frame_info),
       .pixel_valid        (pixel_valid),
@@ -128,6 +131,16 @@ module tb;
   int unsigned beats_checked;
   int unsigned stall_pixels;
   int unsigned pause_percent;
+
+  // An abort from the master holds for abort_length cycles from abort_cycle.
+  // Every frame started by then writes no more rows, and the master takes
+  // and drops whatever is offered while it lasts.
+  int unsigned abort_cycle;
+  int unsigned abort_length;
+  int unsigned abort_age;
+  int unsigned started_frames;
+  int unsigned rows_dropped;
+  bit aborted[FRAMES];
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -175,6 +188,9 @@ module tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("release_pause=%d", pause_percent)) pause_percent = 2;
+    if (!$value$plusargs("abort_cycle=%d", abort_cycle)) abort_cycle = 0;
+    if (!$value$plusargs("abort_length=%d", abort_length)) abort_length = 30;
+    for (int frame = 0; frame < FRAMES; frame++) aborted[frame] = 1'b0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case given");
     $readmemh({case_dir, "/cfg.hex"}, cfg_mem);
     width  = cfg_mem[0];
@@ -518,6 +534,36 @@ module tb;
     end
   end
 
+  // abort and the frames it ends
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort <= 1'b0;
+      abort_age <= 0;
+    end else begin
+      abort <= abort_cycle != 0 && cycle + 1 >= abort_cycle && cycle + 1 < abort_cycle + abort_length;
+      abort_age <= abort ? abort_age + 1 : 0;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      started_frames = 0;
+    end else begin
+      if (pixel_valid && pixel_ready && pixel.first) started_frames++;
+      if (abort) begin
+        for (int frame = 0; frame < FRAMES; frame++) begin
+          if (frame < started_frames) aborted[frame] = 1'b1;
+        end
+      end
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        while (expect_frame[level] < FRAMES && aborted[expect_frame[level]]) begin
+          expect_frame[level] = next_used(expect_frame[level] + 1, level);
+          expect_y[level] = 0;
+        end
+      end
+    end
+  end
+
   // pyramid writes
   typedef struct {
     int unsigned frame;
@@ -530,17 +576,31 @@ module tb;
   row_tag_t beat_queue[$];
   row_tag_t done_queue[$];
 
+  logic row_write_open;
+  logic beat_open;
+
+  assign row_write_ready = row_write_open || abort;
+  assign beat_ready = beat_open || abort;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      row_write_ready <= 1'b0;
-      beat_ready <= 1'b0;
+      row_write_open <= 1'b0;
+      beat_open <= 1'b0;
       row_done_valid <= 1'b0;
       row_done <= '0;
     end else begin
-      row_write_ready <= chance(60);
-      beat_ready <= chance(70);
+      row_write_open <= chance(60);
+      beat_open <= chance(70);
 
-      if (row_write_valid && row_write_ready) begin
+      // responses already due still return in the first cycles of an abort
+      if (abort) begin
+        beat_queue.delete();
+        if (abort_age >= 2) done_queue.delete();
+      end
+
+      if (abort && row_write_valid) begin
+        rows_dropped++;
+      end else if (row_write_valid && row_write_ready) begin
         int unsigned level;
         row_tag_t tag;
         level = row_write.level;
@@ -585,7 +645,7 @@ module tb;
         end
       end
 
-      if (beat_valid && beat_ready) begin
+      if (beat_valid && beat_ready && !abort) begin
         if (beat_queue.size() == 0) begin
           fail("beat without a row request");
         end else begin
@@ -635,10 +695,31 @@ module tb;
     end
   end
 
+  function automatic bit writes_finished();
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      if (level < levels && expect_frame[level] < FRAMES) return 1'b0;
+    end
+    return done_queue.size() == 0;
+  endfunction
+
   // end of test
   initial begin
     @(posedge rst_n);
-    wait (rows_expected != 0 && rows_checked == rows_expected && rows_completed == rows_expected);
+    if (abort_cycle != 0) begin
+      while (!(rows_expected != 0 && rows_checked == rows_expected && writes_finished())) begin
+        @(posedge clk);
+      end
+      repeat (500) @(posedge clk);
+      if (aborted[FRAMES-1] || !aborted[0] || rows_written + rows_dropped == rows_expected) begin
+        fail("the abort did not fall inside the frames");
+      end
+      $display(
+          "abort from cycle %0d for %0d cycles, %0d rows dropped, %0d never written, frames aborted %p",
+          abort_cycle, abort_length, rows_dropped, rows_expected - rows_written - rows_dropped,
+          aborted);
+    end else begin
+      wait (rows_expected != 0 && rows_checked == rows_expected && rows_completed == rows_expected);
+    end
     repeat (50) @(posedge clk);
     if (read_queue.size() != 0 || beat_queue.size() != 0) fail("transfers left over");
     $display("rows checked %0d, rows written %0d, beats %0d, stalled pixels %0d", rows_checked,
