@@ -514,7 +514,11 @@ by ``presetn``.
    * - STATUS
      - 7
      - DROPPING
-     - Stream input is dropped until the next frame start.
+     - The front end holds input that it is discarding after an abort, an
+       AXI error or a rejected start. Input is discarded up to the next frame
+       start, but the bit is 0 whenever no discarded beat is held, for
+       example between lines and once the input has stopped. Stray beats
+       before the first frame after ``rst_n`` do not set it.
    * - STATUS
      - 31:16
      - NEXT_FRAME
@@ -982,10 +986,15 @@ complete, truncated and no-reference frames the statistics are then replaced
 and INT_STATUS.FRAME is set, in the same cycle, no later than 8,192 cycles
 after the last write response. For an aborted frame INT_STATUS.FRAME is set
 when the drain ends, and frames aborted together are recorded one per cycle in
-the order of their numbers, so LAST_FRAME ends with the newest. A dropped frame
-is recorded when it is dropped. LAST_FRAME, the outcome counter and
-INT_STATUS.FRAME change in the same cycle. Precedence when several outcomes
-apply is aborted, truncated, no reference, complete.
+the order of their numbers, so LAST_FRAME ends with the newest. A back-end
+frame that is still waiting for the end of its interrupted input row when the
+drain ends is recorded when that row has ended, and the frames behind it
+follow. A dropped frame is recorded in the cycle in which it is dropped, unless
+the back end's frame ends in that cycle. The ended frame is then recorded
+first and the dropped frame in the next cycle. LAST_FRAME, the outcome counter
+and INT_STATUS.FRAME change in the same cycle. Precedence when several
+outcomes apply is aborted, truncated, no reference, complete, so a truncated
+frame without a usable reference ends truncated.
 
 Pending and dropped frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1069,7 +1078,9 @@ the front end is idle.
 
 ABORT, or an SLVERR or DECERR response, aborts. From the cycle in which it
 takes effect no new AXI request is issued, every frame in flight (front,
-pending and back) ends as aborted, and the reference flag is cleared.
+pending and back) ends as aborted, and the reference flag is cleared. This
+includes a frame that the back end has taken but not yet started, which
+issues no reads or writes.
 Outstanding transactions drain (DRAINING is 1) and their responses are
 accepted and discarded. Stream input is dropped and counted as stray up to the
 first ``s_axis_tuser`` accepted after the drain has ended, which starts the

@@ -505,7 +505,7 @@ module dof_csr
     int_events[INT_TRUNCATED] = crossing && stream_events.truncated;
     int_events[INT_EXTRA_ROWS] = crossing && stream_events.extra_rows;
     int_events[INT_STRAY] = crossing && stream_events.early_pixels;
-    int_events[INT_DROPPED] = crossing && stream_events.dropped;
+    int_events[INT_DROPPED] = record_valid && record_outcome == OUTCOME_DROPPED;
     int_events[INT_INVALID_CONFIG] = start_request && start_reject && crossing;
     int_events[INT_AXI_ERROR] = crossing && axi_error_valid;
   end
@@ -783,6 +783,10 @@ module dof_csr
   a_abort_queue_only_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_replay |-> !frame_end_valid && !abort_defer);
+
+  a_drop_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      record_valid && record_outcome == OUTCOME_DROPPED |-> int_events[INT_DROPPED] && !frame_event);
 `endif
 
 endmodule

@@ -41,7 +41,8 @@ module dof_ingest
     output dof_outcome_e                      frame_outcome,
     output logic               [HEIGHT_W-1:0] frame_rows,
     output dof_stream_events_t                events,
-    output logic               [        31:0] bp_cycles
+    output logic               [        31:0] bp_cycles,
+    output logic                              dropping
 );
 
   typedef struct packed {
@@ -245,6 +246,7 @@ module dof_ingest
   assign head_pixel = input_12bit ? head.data[PIX_W-1:0] : {head.data[7:0], 4'b0000};
   assign last_column = x == width - WIDTH_W'(1);
   assign last_row = y == height - HEIGHT_W'(1);
+  assign dropping = state == DROP && !idle;
   assign abort_request = cmd.abort_frame || drain;
   assign start_allowed = cmd.enable && !drain;
 

@@ -180,6 +180,10 @@ module dof_sched
   assign push = front_valid && front_ready;
   assign drop_newest = frame_drop || frame_abort && queued == 2'd2;
 
+  // a frame that reaches the queue during an abort is aborted at once
+  logic abort_push;
+  assign abort_push = push && frame_abort;
+
   // A drop in the cycle of a frame end is reported one cycle later, after the
   // older frame. Starts are at least two cycles apart, so one is held at most.
   logic                   drop_held;
@@ -197,10 +201,6 @@ module dof_sched
     end
   end
 
-  assign report_valid   = back_end || frame_drop || drop_held;
-  assign report_outcome = back_end ? back_outcome : OUTCOME_DROPPED;
-  assign report_frame   = back_end ? head.frame.frame : frame_drop ? newest_frame : drop_held_frame;
-
   // A pending frame dropped before its front end finished still reports its
   // row count later. That report is skipped so that it cannot land on the
   // next frame.
@@ -209,12 +209,92 @@ module dof_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       skip_rows <= 1'b0;
-    end else if (drop_newest && !newest_final && !(front_rows_valid && !skip_rows)) begin
+    end else if (abort_push || drop_newest && !newest_final && !(front_rows_valid && !skip_rows)) begin
       skip_rows <= 1'b1;
     end else if (front_rows_valid) begin
       skip_rows <= 1'b0;
     end
   end
+
+  // A frame aborted on the front end before its first pixel reached the
+  // pyramid never enters the queue. Its row count is not applied to a queued
+  // frame, and it is recorded like a frame that an abort took off the queue.
+  logic front_queued;
+  logic rows_queued;
+  logic front_lost;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_queued <= 1'b0;
+    end else if (start_accept) begin
+      front_queued <= 1'b0;
+    end else if (push) begin
+      front_queued <= 1'b1;
+    end
+  end
+
+  assign rows_queued = front_rows_valid && !skip_rows && (front_queued || push);
+  assign front_lost  = front_rows_valid && !skip_rows && !front_queued && !push;
+
+  // A frame taken off the queue by an abort is recorded as aborted once the
+  // aborted head ahead of it has ended, so that records stay in frame order.
+  localparam int unsigned ABORT_RECORDS = 2;
+
+  logic                   abort_tail;
+  logic                   abort_release;
+  logic                   head_ahead;
+  logic [FRAME_CNT_W-1:0] abort_age;
+  logic [            1:0] abort_count;
+  logic [FRAME_CNT_W-1:0] abort_frames  [ABORT_RECORDS];
+
+  assign abort_tail = drop_newest && !frame_drop;
+  assign abort_age = abort_frames[0] - head.frame.frame;
+  assign head_ahead = queued != '0 && (state == BACK_ABORT || frame_abort)
+      && !abort_age[FRAME_CNT_W-1] && abort_age != '0;
+  assign abort_release = abort_count != '0 && !back_end && !frame_drop && !drop_held && !head_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_count  <= '0;
+      abort_frames <= '{default: '0};
+    end else begin
+      logic [1:0] count;
+      count = abort_count;
+      if (abort_release) begin
+        abort_frames[0] <= abort_frames[1];
+        count = count - 1'b1;
+      end
+      if (abort_tail) begin
+        abort_frames[1'(count)] <= newest_frame;
+        count = count + 1'b1;
+      end else if (abort_push) begin
+        abort_frames[1'(count)] <= front_frame.frame;
+        count = count + 1'b1;
+      end else if (front_lost) begin
+        abort_frames[1'(count)] <= front_tag.frame;
+        count = count + 1'b1;
+      end
+      abort_count <= count;
+    end
+  end
+
+  always_comb begin
+    if (back_end) begin
+      report_outcome = back_outcome;
+      report_frame   = head.frame.frame;
+    end else if (frame_drop) begin
+      report_outcome = OUTCOME_DROPPED;
+      report_frame   = newest_frame;
+    end else if (drop_held) begin
+      report_outcome = OUTCOME_DROPPED;
+      report_frame   = drop_held_frame;
+    end else begin
+      report_outcome = OUTCOME_ABORTED;
+      report_frame   = abort_frames[0];
+    end
+  end
+
+  assign report_valid = back_end || frame_drop || drop_held || abort_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -230,7 +310,7 @@ module dof_sched
       next_queued = queued;
 
       // final row count of the newest frame
-      if (front_rows_valid && !skip_rows) begin
+      if (rows_queued && !push) begin
         if (queued == 2'd2) begin
           next_tail.rows       = front_rows;
           next_tail.rows_final = 1'b1;
@@ -249,12 +329,16 @@ module dof_sched
         next_queued = next_queued - 1'b1;
       end
 
-      if (push) begin
+      if (push && !frame_abort) begin
         descriptor_t entry;
         entry.frame      = front_frame;
         entry.base       = front_base;
         entry.rows       = front_height;
         entry.rows_final = 1'b0;
+        if (rows_queued) begin
+          entry.rows       = front_rows;
+          entry.rows_final = 1'b1;
+        end
         if (next_queued == '0) begin
           next_head = entry;
         end else begin
@@ -276,7 +360,7 @@ module dof_sched
       band_frame       <= '0;
       band_frame_base  <= '0;
       band_frame_rows  <= '0;
-    end else if (push) begin
+    end else if (push && !frame_abort) begin
       band_frame_valid <= 1'b1;
       band_frame       <= front_frame;
       band_frame_base  <= front_base;
@@ -311,7 +395,10 @@ module dof_sched
       rate_start  <= 1'b0;
       case (state)
         BACK_IDLE: begin
-          if (queued != '0 && !frame_abort && !frame_drop) begin
+          if (queued != '0 && frame_abort) begin
+            state        <= BACK_ABORT;
+            back_aborted <= 1'b1;
+          end else if (queued != '0 && !frame_drop) begin
             state        <= BACK_CONFIG;
             back_start   <= 1'b1;
             back_aborted <= 1'b0;
@@ -319,7 +406,10 @@ module dof_sched
           end
         end
         BACK_CONFIG: begin
-          if (wait_count != '0) begin
+          if (frame_abort) begin
+            state        <= BACK_ABORT;
+            back_aborted <= 1'b1;
+          end else if (wait_count != '0) begin
             wait_count <= wait_count - 1'b1;
           end else begin
             state      <= BACK_SETUP;
@@ -329,7 +419,10 @@ module dof_sched
         end
         BACK_SETUP: begin
           mod_step <= mod_step + 1'b1;
-          if (mod_step == STEP_W'(MOD_STEPS)) begin
+          if (frame_abort) begin
+            state        <= BACK_ABORT;
+            back_aborted <= 1'b1;
+          end else if (mod_step == STEP_W'(MOD_STEPS)) begin
             state       <= BACK_RUN;
             frame_start <= 1'b1;
           end
@@ -367,6 +460,26 @@ module dof_sched
     end
   end
 
+  // A head aborted before it ran has no rows in flight, credits or release
+  // offsets of its own, so it leaves them to the next frame.
+  logic launched;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launched <= 1'b0;
+    end else if (frame_start) begin
+      launched <= 1'b1;
+    end else if (back_end) begin
+      launched <= 1'b0;
+    end
+  end
+
+  logic release_running;
+  logic release_end;
+
+  assign release_running = state == BACK_RUN || (state == BACK_ABORT || state == BACK_END) && launched;
+  assign release_end = state == BACK_END && launched;
+
   assign flush = state == BACK_ABORT || (state == BACK_RUN && frame_abort);
   assign back_busy = state != BACK_IDLE;
 
@@ -378,10 +491,10 @@ module dof_sched
   always_comb begin
     if (back_aborted) begin
       back_outcome = OUTCOME_ABORTED;
-    end else if (!head.frame.reference_ok) begin
-      back_outcome = OUTCOME_NO_REFERENCE;
     end else if (head.rows != cfg.height) begin
       back_outcome = OUTCOME_TRUNCATED;
+    end else if (!head.frame.reference_ok) begin
+      back_outcome = OUTCOME_NO_REFERENCE;
     end else begin
       back_outcome = OUTCOME_COMPLETE;
     end
@@ -510,7 +623,7 @@ module dof_sched
       .rst_n         (rst_n),
       .frame_start   (frame_start),
       .hold          (state != BACK_RUN || flush),
-      .credit_restore(state == BACK_END && back_aborted),
+      .credit_restore(state == BACK_END && back_aborted && launched),
       .levels        (levels),
       .half          (half),
       .level_heights (level_heights),
@@ -639,8 +752,8 @@ module dof_sched
       .clk             (clk),
       .rst_n           (rst_n),
       .frame_start     (frame_start),
-      .running         (state == BACK_RUN || state == BACK_ABORT || state == BACK_END),
-      .frame_end       (state == BACK_END),
+      .running         (release_running),
+      .frame_end       (release_end),
       .levels          (levels),
       .half            (half),
       .level_heights   (level_heights),
@@ -674,6 +787,41 @@ module dof_sched
   a_drop_not_reference :
   assert property (@(posedge clk) disable iff (!rst_n) frame_drop |=> ##1 !front_tag.reference_ok);
 
+  a_abort_record_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_tail || abort_push || front_lost |-> 32'(abort_count) < ABORT_RECORDS || abort_release);
+
+  a_abort_record_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {abort_tail, abort_push, front_lost}
+  ));
+
+  a_abort_push_skip_free :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_push |-> !skip_rows && !rows_queued);
+
+  a_front_lost_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      front_lost |-> front_outcome == OUTCOME_ABORTED && !abort_tail);
+
+  a_abort_tail_behind_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_release |-> report_valid && report_outcome == OUTCOME_ABORTED && !head_ahead);
+
+  a_abort_ends_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_abort && queued != '0 && state != BACK_END
+      |=> back_aborted && (state == BACK_ABORT || state == BACK_END));
+
+  a_abort_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_abort |=> !back_start);
+
+  a_unlaunched_end_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n) back_end && !launched |-> back_aborted);
+
+  a_truncated_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_end && !back_aborted && head.rows != cfg.height |-> report_outcome == OUTCOME_TRUNCATED);
+
   a_report_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(drop_held && (back_end || frame_drop)));
 
@@ -693,8 +841,7 @@ module dof_sched
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !band_frame_valid || band_frame_ready);
 
   a_rows_for_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      front_rows_valid && !skip_rows |-> queued != '0 || push);
+  assert property (@(posedge clk) disable iff (!rst_n) rows_queued |-> queued != '0 || push);
 
   a_start_end_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) !(back_start && back_end));

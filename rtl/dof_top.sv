@@ -78,6 +78,7 @@ module dof_top
 
   // front end
   logic                                                     ingest_frame_start;
+  logic                                                     ingest_dropping;
   logic                                                     frame_accept;
   logic                                                     frame_reject;
   logic                                                     pixel_valid;
@@ -277,7 +278,7 @@ module dof_top
       .pending          (back_pending),
       .ref_valid        (ref_valid),
       .draining         (axi_halted),
-      .dropping         (1'b0),
+      .dropping         (ingest_dropping),
       .next_frame       (next_frame),
       .line_cycles      (line_cycles),
       .front_end        (front_end),
@@ -329,7 +330,8 @@ module dof_top
       .frame_outcome   (front_outcome),
       .frame_rows      (front_rows),
       .events          (stream_events),
-      .bp_cycles       (bp_cycles)
+      .bp_cycles       (bp_cycles),
+      .dropping        (ingest_dropping)
   );
 
   dof_pyr u_pyr (

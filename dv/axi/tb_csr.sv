@@ -38,6 +38,7 @@ module tb;
   logic front_busy;
   logic back_busy;
   logic pending;
+  logic dropping;
   logic flow_row_done;
   logic frame_end_valid;
   dof_outcome_e frame_end_outcome;
@@ -137,7 +138,7 @@ module tb;
       .pending          (pending),
       .ref_valid        (1'b0),
       .draining         (draining),
-      .dropping         (1'b0),
+      .dropping         (dropping),
       .next_frame       (next_frame),
       .line_cycles      (24'd7810),
       .front_end        (front_end),
@@ -1166,6 +1167,48 @@ module tb;
     if (!irq_frame) fail("irq_frame low after the drain");
   endtask
 
+  // a dropped frame sets DROPPED and counts, but sets no FRAME
+  task automatic test_drop_records();
+    reset_both();
+    next_frame = 16'd31;
+    write_reg(12'h074, 32'h0000_1000);
+
+    dropping = 1'b1;
+    expect_reg(12'h010, 32'h001F_0080);
+    dropping = 1'b0;
+    expect_reg(12'h010, 32'h001F_0000);
+
+    frame_end_valid   = 1'b1;
+    frame_end_outcome = OUTCOME_DROPPED;
+    frame_end_number  = 16'd30;
+    @(negedge clk);
+    frame_end_valid = 1'b0;
+    expect_reg(12'h020, {16'd30, 13'd0, 3'(OUTCOME_DROPPED)});
+    expect_reg(12'h040, 32'd1);
+    expect_reg(12'h070, 32'h0000_1000);
+    repeat (2) @(negedge clk);
+    if (!irq_error) fail("irq_error low with DROPPED pending and enabled");
+
+    // the older frame ends in the next cycle, as the scheduler orders them
+    frame_end_valid   = 1'b1;
+    frame_end_outcome = OUTCOME_DROPPED;
+    frame_end_number  = 16'd32;
+    @(negedge clk);
+    frame_end_outcome = OUTCOME_COMPLETE;
+    frame_end_number  = 16'd29;
+    @(negedge clk);
+    frame_end_valid = 1'b0;
+    expect_reg(12'h020, {16'd29, 13'd0, 3'(OUTCOME_COMPLETE)});
+    expect_reg(12'h040, 32'd2);
+    expect_reg(12'h034, 32'd1);
+    expect_reg(12'h070, 32'h0000_1001);
+
+    write_reg(12'h070, 32'h0000_1001);
+    expect_reg(12'h070, 32'h0000_0000);
+    repeat (2) @(negedge clk);
+    if (irq_error) fail("irq_error high after DROPPED was cleared");
+  endtask
+
   // abort pulses, and the replayed records in their order
   int unsigned abort_pulses;
   logic [15:0] replay_numbers[$];
@@ -1208,6 +1251,7 @@ module tb;
     front_busy = 1'b0;
     back_busy = 1'b0;
     pending = 1'b0;
+    dropping = 1'b0;
     flow_row_done = 1'b0;
     frame_end_valid = 1'b0;
     frame_end_outcome = OUTCOME_NONE;
@@ -1237,6 +1281,7 @@ module tb;
       "back_copy": test_back_copy();
       "bp_cycles": test_bp_cycles();
       "abort_records": test_abort_records();
+      "drop_records": test_drop_records();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 

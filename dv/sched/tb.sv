@@ -91,7 +91,7 @@ module tb;
   dof_outcome_e                    report_outcome;
   logic          [FRAME_CNT_W-1:0] report_frame;
 
-  // reports are frame ends, and one drop where a start finds a frame pending
+  // the outcome of a frame end is the report of its cycle
   assign back_outcome = report_outcome;
 
 
@@ -162,8 +162,19 @@ module tb;
   int unsigned level_w[MAX_LEVELS];
   int unsigned level_h[MAX_LEVELS];
   int unsigned truncate = 0;
+  int unsigned truncate_frame = 1;
   int abort_frame = -1;
   int unsigned abort_after = 500;
+  int unsigned abort_hold = 1;
+  int unsigned abort_when = 0;
+  int unsigned abort_left = 0;
+  logic abort_applied = 1'b0;
+  logic abort_since_end = 1'b0;
+  dof_outcome_e reported[int];
+  logic started_frames[int];
+  int last_ordered = -1;
+  int unsigned queue_aborts = 0;
+  int unsigned unlaunched_seen = 0;
   logic frame_abort = 1'b0;
   longint unsigned abort_cycle;
   logic aborting = 1'b0;
@@ -206,6 +217,7 @@ module tb;
   int unsigned front_written[MAX_LEVELS];
   int unsigned front_base_now[MAX_LEVELS];
   logic front_active;
+  logic front_cut = 1'b0;
   int unsigned blank_wait;
   int unsigned front_pushed;
   int unsigned front_stall;
@@ -374,8 +386,11 @@ module tb;
     void'($value$plusargs("grad_delay=%d", grad_delay));
     void'($value$plusargs("rate_check=%d", rate_check));
     void'($value$plusargs("truncate=%d", truncate));
+    void'($value$plusargs("truncate_frame=%d", truncate_frame));
     void'($value$plusargs("abort_frame=%d", abort_frame));
     void'($value$plusargs("abort_after=%d", abort_after));
+    void'($value$plusargs("abort_hold=%d", abort_hold));
+    void'($value$plusargs("abort_when=%d", abort_when));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("ring_skip=%d", ring_skip));
     void'($value$plusargs("drop_frame=%d", drop_frame));
@@ -390,7 +405,7 @@ module tb;
     for (int unsigned frame = 0; frame < frames + 1; frame++) begin
       int unsigned fh[MAX_LEVELS];
       int unsigned rows;
-      rows = (frame == 1 && truncate != 0) ? truncate : height;
+      rows = (frame == truncate_frame && truncate != 0) ? truncate : height;
       for (int unsigned level = 0; level < MAX_LEVELS; level++)
       fh[level] = (rows + (1 << level) - 1) >> level;
       frame_h.push_back(fh);
@@ -540,7 +555,18 @@ module tb;
       if (front_valid && front_ready) begin
         front_valid <= 1'b0;
       end
-      if (!front_active && front_index < frames && !front_valid) begin
+      // A frame that has reached the queue by the end of an abort cycle is
+      // aborted, and the front end ends it with the rows it has, as ingest
+      // does. No frame starts while the abort is held.
+      if (frame_abort && front_active && (!front_valid || front_ready)) front_cut <= 1'b1;
+      if (front_cut && front_active && !front_valid) begin
+        front_cut        <= 1'b0;
+        front_active     <= 1'b0;
+        front_rows_valid <= 1'b1;
+        front_rows       <= HEIGHT_W'(front_written[0] == 0 ? 1 : front_written[0]);
+        front_index      <= front_index + 1;
+        blank_wait       <= 10;
+      end else if (!front_active && front_index < frames && !front_valid && !frame_abort) begin
         if (blank_wait != 0) begin
           blank_wait <= blank_wait - 1;
         end else if (dropping_next && !start_taken) begin
@@ -683,17 +709,25 @@ module tb;
       end
       if (update_valid && in_flight_last[update.ctx]) context_ready[update.ctx] <= 1'b0;
       if (band_frame_valid) begin
-        if (band_frame_base[0] != RING_W'(i_base_of[band_frames_seen][0]) ||
-            band_frame.frame != FRAME_CNT_W'(band_frames_seen) ||
-            band_frame_rows != HEIGHT_W'(height))
+        int unsigned expected;
+        // frames that reached the queue during the abort never go to the band
+        expected = band_frames_seen;
+        while (expected < int'(band_frame.frame) && reported.exists(
+            expected
+        ) && reported[expected] == OUTCOME_ABORTED && !started_frames.exists(
+            expected
+        ))
+        expected++;
+        if (band_frame_base[0] != RING_W'(i_base_of[expected][0]) ||
+            band_frame.frame != FRAME_CNT_W'(expected) || band_frame_rows != HEIGHT_W'(height))
           fail($sformatf(
                "frame %0d handed to the band as %0d base %0d rows %0d",
-               band_frames_seen,
+               expected,
                band_frame.frame,
                band_frame_base[0],
                band_frame_rows
                ));
-        band_frames_seen <= band_frames_seen + 1;
+        band_frames_seen <= expected + 1;
       end
     end
   end
@@ -966,15 +1000,35 @@ module tb;
     end
   end
 
-  // abort command inside one back frame
+  // One abort, held for abort_hold cycles as the drain of the AXI master holds
+  // it. It hits abort_after cycles into back frame abort_frame, or while the
+  // frame after it is pending, or as the frame before it ends with it pending.
   always @(posedge clk) begin
-    frame_abort <= 1'b0;
-    if (rst_n && back_active && !aborting && int'(back_index) == abort_frame &&
-        cycle == back_started + abort_after) begin
+    logic trigger;
+    trigger = 1'b0;
+    if (rst_n && abort_frame >= 0 && !abort_applied) begin
+      case (abort_when)
+        0:
+        trigger = back_active && int'(back_index) == abort_frame &&
+            cycle == back_started + abort_after;
+        1:
+        trigger = back_active && int'(back_index) == abort_frame && back_pending && !back_end &&
+            cycle > back_started + 16;
+        default: trigger = back_end && int'(back_frame.frame) + 1 == abort_frame && back_pending;
+      endcase
+    end
+    if (trigger) begin
+      abort_applied <= 1'b1;
+      abort_left <= abort_hold - 1;
       frame_abort <= 1'b1;
-      aborting = 1'b1;
-      $display("cycle %0d: abort in back frame %0d", cycle, back_index);
+      if (abort_when != 2) aborting = 1'b1;
+      $display("cycle %0d: abort in back frame %0d, pending %0b", cycle, back_frame.frame,
+               back_pending);
       abort_cycle = cycle;
+    end else if (abort_left != 0) begin
+      abort_left <= abort_left - 1;
+    end else begin
+      frame_abort <= 1'b0;
     end
   end
 
@@ -1127,9 +1181,15 @@ module tb;
           for (int unsigned x = 0; x < COLUMNS_MAX; x++) shadow[level][row][x] = -1;
         end
       end
-      if (back_end) begin
+      if (back_end && !back_active) begin
+        // a head aborted before it ran ends without a start
+        if (!abort_since_end) fail("back frame end outside a frame");
+        if (!back_aborted || back_outcome != OUTCOME_ABORTED)
+          fail($sformatf("frame %0d ended unstarted as %s", back_frame.frame, back_outcome.name()));
+        $display("cycle %0d: frame %0d aborted before it ran", cycle, back_frame.frame);
+        unlaunched_seen++;
+      end else if (back_end) begin
         longint unsigned expected;
-        if (!back_active) fail("back frame end outside a frame");
         if (aborting) begin
           // unfinished level-0 rows give their buffers back with the abort
           if (!back_aborted || back_outcome != OUTCOME_ABORTED) fail("aborted frame outcome");
@@ -1138,8 +1198,8 @@ module tb;
           announced.delete();
         end else begin
           if (back_aborted) fail("frame aborted");
-          if (back_outcome != (!back_frame.reference_ok ? OUTCOME_NO_REFERENCE :
-                               level_h[0] != height ? OUTCOME_TRUNCATED : OUTCOME_COMPLETE))
+          if (back_outcome != (level_h[0] != height ? OUTCOME_TRUNCATED :
+                               !back_frame.reference_ok ? OUTCOME_NO_REFERENCE : OUTCOME_COMPLETE))
             fail($sformatf("outcome %s", back_outcome.name()));
           for (int unsigned level = 0; level < levels; level++)
           for (int unsigned y = 0; y < level_h[level]; y++)
@@ -1167,6 +1227,11 @@ module tb;
                  line_cycles);
         if (back_index + 1 == frames) begin
           if (drop_frame >= 0 && drops_seen != 1) fail($sformatf("%0d drops", drops_seen));
+          if (abort_frame >= 0 && !abort_applied) fail("the abort never found its frame");
+          for (int number = 0; number + 1 < int'(frames); number++)
+          if (!reported.exists(number)) fail($sformatf("frame %0d never reported", number));
+          $display("%0d frames reported, %0d aborted off the queue, %0d aborted unstarted",
+                   reported.num(), queue_aborts, unlaunched_seen);
           if (errors == 0) $display("PASS");
           else $fatal(1, "FAIL: %0d errors", errors);
           $finish;
@@ -1175,16 +1240,38 @@ module tb;
     end
   end
 
-  // reports are frame ends, and one drop where a start finds a frame pending
+  // Every frame is reported once. Drops are reported as they happen, every
+  // other report in frame order, and a frame taken off the queue by the abort
+  // is reported aborted after the head.
   always @(posedge clk) begin
-    if (rst_n && report_valid !== (back_end || frame_drop))
-      fail("report without a frame end or drop");
+    if (frame_abort) abort_since_end <= 1'b1;
+    else if (back_end) abort_since_end <= 1'b0;
+    if (rst_n && back_start) started_frames[int'(back_frame.frame)] = 1'b1;
+    if (rst_n && back_end && !report_valid) fail("frame end without a report");
     if (rst_n && back_end && report_frame !== back_frame.frame) fail("report of another frame");
-    if (rst_n && frame_drop) begin
-      $display("cycle %0d: frame %0d dropped", cycle, report_frame);
-      if (int'(report_frame) != drop_frame || report_outcome != OUTCOME_DROPPED)
-        fail($sformatf("frame %0d reported %s", report_frame, report_outcome.name()));
-      drops_seen++;
+    if (rst_n && report_valid) begin
+      int number;
+      number = int'(report_frame);
+      if (reported.exists(number)) fail($sformatf("frame %0d reported twice", number));
+      reported[number] = report_outcome;
+      if (report_outcome == OUTCOME_DROPPED) begin
+        $display("cycle %0d: frame %0d dropped", cycle, number);
+        if (number != drop_frame) fail($sformatf("frame %0d dropped", number));
+        drops_seen++;
+      end else begin
+        if (number <= last_ordered)
+          fail($sformatf("frame %0d reported after frame %0d", number, last_ordered));
+        last_ordered = number;
+        if (!back_end) begin
+          $display("cycle %0d: frame %0d aborted off the queue", cycle, number);
+          if (report_outcome != OUTCOME_ABORTED)
+            fail($sformatf("frame %0d reported %s", number, report_outcome.name()));
+          if (!abort_applied) fail($sformatf("frame %0d aborted with no abort", number));
+          if (started_frames.exists(number))
+            fail($sformatf("frame %0d aborted off the queue after it started", number));
+          queue_aborts++;
+        end
+      end
     end
     if (rst_n && frame_drop !== (start_accept && dropping_next))
       fail("drop without a start while a frame is pending");
