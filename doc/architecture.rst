@@ -201,11 +201,26 @@ is the LINE_CYCLES figure of doc/interface.rst, 7810 cycles at 1920 x 1080,
 L = 4, W = 11 and K = 1, which every sched test of the default build checks.
 
 Pixel contexts are numbered {group parity, pixel index}, 32 in all. The
-parity alternates with every group that sched accepts. A group is issued only
-when no context of its parity is still in flight and the G side of each of its
-pixels is solved, so one group can drain while the next one starts. dof_grad
-tags each tensor with the same context number, and dof_solve keeps the G-side
-results of each context until its last iteration.
+parity alternates with every group that sched accepts. A group starts only
+when no context of its parity is still in flight and the G side of its first
+pixel is solved, so one group can drain while the next one starts. Every
+further pixel waits in its first pass, with its slot left idle, until its own
+G side is solved. dof_grad tags each tensor with the same context number, and
+dof_solve keeps the G-side results of each context until its last iteration.
+
+Sched announces a group to dof_grad in the cycle after the group before it
+starts. The first tensor is accepted by dof_solve 15 cycles later and its G
+side is solved 21 cycles after that, so a group starts at least 38 cycles
+after the one before it. A full group at S = 3 takes 49 cycles including its
+maintenance cycle, so the wait shows only after the short last group of a row
+whose width is not a multiple of 16. The first tensor of a row takes 45 to 56
+cycles instead of 15, so the first group of every row starts up to 31 cycles
+late. At 1920 x 1080, L = 4, W = 11 and K = 1 that adds about 60 cycles to the
+7,810 of LINE_CYCLES per input line. At S = 2 (W = 5 and 7) with
+K = 1 a full group takes 38 to 40 cycles instead of 33, about 2.4 cycles per
+pixel rather than 2.06. At 1920 x 1080 and L = 4 that is about 6,250 cycles
+per input line against a LINE_CYCLES of 5,260, which still fits the line
+period. With K > 1 the passes of a group are long enough to hide the wait.
 
 Level l row r is ready when:
 

@@ -98,31 +98,30 @@ module dof_sched_issue
     assign parity_busy[parity] = |pending[parity*GROUP_PIX+:GROUP_PIX];
   end
 
-  logic                   promote;
-  logic                   selected_valid;
-  entry_t                 selected;
-  logic   [   ITER_W-1:0] selected_iteration;
-  logic   [   PASS_W-1:0] selected_pass;
-  logic   [   PASS_W-1:0] pass_length;
-  logic                   pass_end;
-  logic                   do_issue;
-  logic                   last_iteration;
-  logic   [    CTX_W-1:0] issue_context;
-  logic   [   PASS_W-1:0] count;
+  logic                promote;
+  logic                selected_valid;
+  entry_t              selected;
+  logic   [ITER_W-1:0] selected_iteration;
+  logic   [PASS_W-1:0] selected_pass;
+  logic   [PASS_W-1:0] pass_length;
+  logic                pass_end;
+  logic                do_issue;
+  logic                last_iteration;
+  logic   [ CTX_W-1:0] issue_context;
+  logic   [PASS_W-1:0] count;
+  logic                tensor_wait;
 
-  // every pixel of the group has its G side solved
-  logic   [GROUP_PIX-1:0] tensors_ready;
+  // A pixel waits in its first pass until its own G side is solved. Waiting
+  // for the whole group at promotion would expose the tensor latency of
+  // dof_grad and the G side once per group.
+  assign tensor_wait = current_valid && iteration == ITER_W'(1) &&
+      pass_slot < PASS_W'(current.group.count) &&
+      !context_ready[{current.parity, GROUP_IDX_W'(pass_slot)}];
 
-  always_comb begin
-    for (int unsigned pixel = 0; pixel < GROUP_PIX; pixel++) begin
-      tensors_ready[pixel] = context_ready[{next_entry.parity, GROUP_IDX_W'(pixel)}] ||
-          pixel >= int'(next_entry.group.count);
-    end
-  end
-
-  assign promote = slot_start && !current_valid && next_valid && !flush && &tensors_ready &&
+  assign promote = slot_start && !current_valid && next_valid && !flush &&
+      context_ready[{next_entry.parity, GROUP_IDX_W'(0)}] &&
       guess_ready[next_entry.parity] && !parity_busy[next_entry.parity];
-  assign selected_valid = slot_start && !flush && (current_valid || promote);
+  assign selected_valid = slot_start && !flush && (current_valid && !tensor_wait || promote);
   assign selected = current_valid ? current : next_entry;
   assign selected_iteration = current_valid ? iteration : ITER_W'(1);
   assign selected_pass = current_valid ? pass_slot : '0;
