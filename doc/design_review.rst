@@ -4,10 +4,13 @@ Design review
 Each row below is a fault found in the plan before design started, worked
 through as a concrete failing case, and the change that removed it. DR-1 to
 DR-11 come from the review of the first plan. DR-12 to DR-16 come from a
-second pass over the revised plan and are settled in doc/interface.rst. The
+second pass over the revised plan and are settled in doc/interface.rst.
+DR-17 to DR-26 are the cases of error recovery, commands and resets that the
+top-level recovery tests exercise, also settled in doc/interface.rst. The
 last column names the registered tests that check each fix and what they
-check, and doc/test_plan.rst gives the full test list. A test marked planned
-does not exist yet.
+check, and doc/test_plan.rst gives the full test list. From DR-17 on, a row
+is covered only when its tests pass, and planned otherwise, with the tests
+named. A test marked planned in DR-1 to DR-16 does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +29,7 @@ does not exist yet.
        after every abort.
      - A frame without a usable reference marks each J row resident without a
        read and reports it to the first interlock as fetched.
-     - top_smoke (test exists, fails: listed as a known issue) and the other
+     - top_smoke and the other
        top-level flow tests run the first frame after ``rst_n`` without a
        reference and check its outcome, its zero words and its completion.
        Planned: top_first_frame (after ENABLE, no band reads),
@@ -42,8 +45,8 @@ does not exist yet.
      - Each level is a ring whose row counter runs on across frames, each frame
        starts at the next multiple of 8, and rows are written only into
        released slots.
-     - top_back_to_back_frames (test exists, fails: listed as a known issue)
-       and top_back_to_back_96x64 (test exists, fails: listed as a known issue)
+     - top_back_to_back_frames
+       and top_back_to_back_96x64
        check every word and pyramid row of three frames at 0 and 2 lines of
        blanking (heights 90 and 64). band_ring_wrap runs the band across the
        wrap of the ring counter. Planned: formal_ring_two_frames
@@ -57,10 +60,9 @@ does not exist yet.
        frame, ended with all rows and without abort, with equal geometry and
        layout. A rejected start, a drop, a truncation and an abort clear the
        reference flag.
-     - top_truncated_then_clean (test exists, fails: listed as a known issue),
+     - top_truncated_then_clean,
        top_truncated_first_frame (test exists, fails: listed as a known issue)
-       and top_rejected_between_frames (test exists, fails: listed as a known
-       issue) check that the frame after a cut or a rejected start runs without
+       and top_rejected_between_frames check that the frame after a cut or a rejected start runs without
        a reference and the one after it is valid
    * - DR-4
      - high
@@ -82,8 +84,7 @@ does not exist yet.
        rejected. With nothing in flight it is accepted without a usable
        reference.
      - csr_registers checks that a start with a changed geometry is rejected
-       while a frame is in flight (unit level). top_geometry_change (test
-       exists, fails: listed as a known issue) changes the geometry with a
+       while a frame is in flight (unit level). top_geometry_change changes the geometry with a
        frame in flight and while idle
    * - DR-6
      - high
@@ -93,7 +94,7 @@ does not exist yet.
        ``s_axis_tuser`` that never comes. Both hang until reset.
      - ENABLE, SOURCE_MEMORY, START and ABORT are live commands. In memory
        mode the drop after an abort ends at the next START.
-     - top_mode_switch (test exists, fails: listed as a known issue) switches
+     - top_mode_switch switches
        SOURCE_MEMORY during a stream frame, during a memory frame and while
        idle. top_source_error_restart (test exists, fails: listed as a known
        issue) returns DECERR on a source read and restarts with corrected
@@ -108,8 +109,7 @@ does not exist yet.
      - The sched tests check at every issue that the coarse rows it reads are
        complete and not overwritten, with slow J rows in
        sched_slow_j_96x64_l4_w11_k1, sched_slow_j_96x64_l4_w5_k2 and
-       sched_slow_j_96x64_l2_w9_k1. top_coarse_store_stall (test exists, fails:
-       listed as a known issue) holds band reads for 12 line periods at L = 4.
+       sched_slow_j_96x64_l2_w9_k1. top_coarse_store_stall holds band reads for 12 line periods at L = 4.
        Planned: formal_coarse_store
    * - DR-8
      - medium
@@ -151,7 +151,7 @@ does not exist yet.
        which holds the largest sum.
      - grad_checkerboard_w11 checks G and the confidence of the full-scale
        checkerboard at W = 11 against the model, and solve_checkerboard_w11 its
-       solution. top_checkerboard (test exists, fails: listed as a known issue)
+       solution. top_checkerboard
        runs it through the top level in 12-bit mode, and the 8-bit mode is
        planned
    * - DR-12
@@ -164,7 +164,7 @@ does not exist yet.
        configuration, never a mix.
      - csr_cfg_hold checks a frame start between the two halves of a base
        write, with and without CFG_HOLD, and before any accepted frame.
-       top_cfg_hold (test exists, fails: listed as a known issue) rewrites the
+       top_cfg_hold rewrites the
        flow base under CFG_HOLD with a frame start between its two halves
    * - DR-13
      - high
@@ -186,10 +186,7 @@ does not exist yet.
        ``dof_reset_sync``. Copies, commands, events and status between the
        domains are blocked from one cycle before either internal reset
        asserts. Port handshakes are gated directly from the pins.
-     - top_engine_reset_mid_traffic (test exists, fails: listed as a known
-       issue), top_register_reset_mid_traffic (test exists, fails: listed as a
-       known issue) and top_stream_after_engine_reset (test exists, fails:
-       listed as a known issue) reset each domain alone in mid-traffic, or
+     - top_engine_reset_mid_traffic, top_register_reset_mid_traffic and top_stream_after_engine_reset reset each domain alone in mid-traffic, or
        present a frame start across the release of ``rst_n``.
        csr_reset_crossing places each reset at a series of phases around a
        frame start and a frame-end event, and axi_reset_mid_traffic resets
@@ -214,8 +211,117 @@ does not exist yet.
      - ``pready`` is held low while either internal reset is asserted,
        including the release cycles, so the access completes only when the
        engine can act on it.
-     - top_access_after_engine_reset (test exists, fails: listed as a known
-       issue) and top_access_after_register_reset (test exists, fails: listed
-       as a known issue) and top_reset_release (test exists, fails: listed as a
-       known issue) start accesses in the first cycle after each reset rises.
+     - top_access_after_engine_reset and top_access_after_register_reset and top_reset_release start accesses in the first cycle after each reset rises.
        csr_access_after_reset checks the same at the unit level
+   * - DR-17
+     - high
+     - An SLVERR on one client while the others have bursts outstanding, for
+       example a level-0 pyramid write of row 40 with band reads and flow
+       writes in flight. If only the failing client stops, the next frame
+       reads a J row that was never written and its flow is reported valid.
+     - Any SLVERR or DECERR aborts every frame in flight. No request is issued
+       from that cycle, outstanding bursts drain and their responses are
+       discarded, and the first error is captured with client, response,
+       address and a count.
+     - Planned: top_flow_write_error, top_flow_write_decerr,
+       top_pyramid_write_error, top_pyramid_write_decerr,
+       top_flow_write_error_busy, top_pyramid_write_decerr_busy,
+       top_band_read_slverr, top_band_read_decerr, top_source_read_slverr and
+       top_source_read_decerr (tests exist, fail: listed as known issues)
+   * - DR-18
+     - high
+     - ABORT while frame N+1 is pending. The pending frame holds no AXI state,
+       so a drain that ends the frames with outstanding bursts leaves it with
+       no outcome, LAST_FRAME skips its number and software waits for it.
+       ABORT during a drain started by an error would start a second drain
+       and record the frames twice.
+     - Every frame in flight (front, pending and back) ends aborted, recorded
+       one per cycle in number order when the drain ends. An ABORT or error
+       during a drain joins it.
+     - Planned: top_abort_then_clean, top_abort_pending and
+       top_abort_during_drain (tests exist, fail: listed as known issues)
+   * - DR-19
+     - medium
+     - ABORT in the cycle in which a frame's last flow write response is
+       accepted. The frame is counted both complete and aborted, or neither,
+       and the outcome counters no longer add up to FRAMES_STARTED.
+     - The frame ends complete when its last response is accepted in or before
+       the abort's cycle and aborted otherwise. Every frame has exactly one
+       outcome.
+     - Planned: top_abort_at_frame_end_before, top_abort_at_frame_end_same and
+       top_abort_at_frame_end_after (tests exist, fail: listed as known
+       issues)
+   * - DR-20
+     - medium
+     - A 20-pixel line in a 64-pixel frame. Without padding the next line fills
+       the row and every later row is shifted by 44 pixels. A line of 75
+       pixels spills 11 pixels into the next row the same way.
+     - A short line is padded with its last pixel and a long line's excess is
+       dropped. Both are counted (SHORT_LINES, LONG_LINES) and set INT LINE.
+     - Covered: top_short_line, top_long_line and top_malformed_stream
+   * - DR-21
+     - high
+     - A frame cut after 2 rows at L = 2. Level 1 has one row, but a schedule
+       sized from HEIGHT waits for level-0 rows that never arrive and the
+       engine hangs. A cut in mid-frame or in the tail of the frame before
+       meets the same wait.
+     - H(0) of a truncated frame is the number of rows received, the levels
+       follow the rounding rule, and the frame ends truncated without being a
+       reference.
+     - Planned: top_truncated_in_tail (tail) and top_truncated_first_frame
+       (tests exist, fail: listed as known issues). top_truncated_early
+       (cut after 2 rows) and top_truncated_then_clean (cut after 10 rows)
+       pass
+   * - DR-22
+     - medium
+     - ``s_axis_tuser`` on pixel 20 of row 10. Taken as a pixel, the new
+       frame's first row is lost and both frames are misaligned.
+     - The beat starts the next frame. The current frame is truncated with that
+       line padded, and the new frame has no usable reference.
+     - Covered: top_tuser_mid_line
+   * - DR-23
+     - high
+     - A pyramid base or level pitch rewritten while the frame before is still
+       in the back end. The new frame's pyramid lands where the band still
+       reads J, or the band reads J at the new pitch.
+     - The rule of DR-5 covers the whole pyramid layout. A start whose layout
+       differs from a frame in flight or pending is rejected, and accepted
+       without a usable reference once nothing is in flight.
+     - Covered: top_geometry_change, whose second configuration changes the
+       geometry and with it every pyramid offset and pitch, in flight and
+       while idle
+   * - DR-24
+     - high
+     - ``rst_n`` alone with write bursts half transferred. After the release
+       the master sends new write data that the interconnect pairs with the
+       old address, or takes a response of an abandoned burst as its own.
+     - From the pin's falling edge no address or data are issued and no
+       response is accepted, and the master keeps no record of the bursts.
+       ``rst_n`` must be applied with the reset of the interconnect and the
+       memory. ``presetn`` alone leaves frames in flight running on their own
+       copies.
+     - Covered: top_engine_reset_mid_traffic, top_engine_reset_all_busy,
+       top_register_reset_mid_traffic and top_register_reset_running
+   * - DR-25
+     - medium
+     - ``presetn`` falls in the first cycle of an APB write. The write either
+       completes into a register file that is in reset and is lost, or
+       completes before the reset and is cleared by it, so software cannot
+       tell whether it took effect.
+     - The access waits with ``pready`` low and completes after both internal
+       resets have released, so a completed write takes effect.
+     - Covered: top_register_reset_in_access, top_access_after_register_reset
+       and top_reset_release
+   * - DR-26
+     - medium
+     - A memory-source START written while the front end still reads the
+       previous frame. Taken at once it overwrites the front copy of the frame
+       in progress, and dropping the frame before it would lose a frame that
+       software started.
+     - START is held one deep and taken when the front end and the pending slot
+       are free, so memory-source frames are never dropped. The source mode is
+       not part of the reference rule, so a stream frame and a memory-source
+       frame can each be the other's reference.
+     - Covered: top_memory_source_back_to_back,
+       top_source_reference_stream_first and
+       top_source_reference_memory_first

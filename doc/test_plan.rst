@@ -75,8 +75,8 @@ only part of the row.
        that are not multiples of 8 or of a ring depth
      - Every word and pyramid row, no slot overwritten while referenced
        (backpressure allowed)
-     - top_back_to_back_frames (test exists, fails: listed as a known issue),
-       top_back_to_back_96x64 (test exists, fails: listed as a known issue),
+     - top_back_to_back_frames,
+       top_back_to_back_96x64,
        three frames each
      - DR-2
    * - formal_ring_two_frames
@@ -88,9 +88,9 @@ only part of the row.
      - Frame cut after 10 rows, then two clean frames
      - Outcome truncated with 10 rows, next frame no reference, the third
        valid
-     - top_truncated_then_clean (test exists, fails: listed as a known issue),
+     - top_truncated_then_clean,
        top_truncated_first_frame (test exists, fails: listed as a known issue),
-       top_truncated_early (test exists, fails: listed as a known issue), a
+       top_truncated_early, a
        frame cut after 2 rows
      - DR-3
    * - top_rejected_between_frames
@@ -118,13 +118,13 @@ only part of the row.
      - WIDTH, HEIGHT, LEVELS, a base, an offset and a pitch changed with frames
        in flight and while idle, both source modes
      - Rejected while in flight, accepted when idle without a reference
-     - top_geometry_change (test exists, fails: listed as a known issue)
+     - top_geometry_change
      - DR-5
    * - top_mode_switch
      - SOURCE_MEMORY switched both ways between frames and during a frame
      - ``s_axis_tready`` follows the live select when the front end is idle,
        the frame in progress is unaffected, no hang
-     - top_mode_switch (test exists, fails: listed as a known issue)
+     - top_mode_switch
      - DR-6
    * - top_source_error_restart
      - DECERR on a source read, then a corrected START
@@ -134,7 +134,7 @@ only part of the row.
    * - top_coarse_store_stall
      - DRAM latency stall on level-0 band reads while coarse rows are ready
      - Every word, no coarse row overwritten while referenced
-     - top_coarse_store_stall (test exists, fails: listed as a known issue).
+     - top_coarse_store_stall.
        sched_slow_j_96x64_l4_w11_k1 and two more sched tests at the unit level
      - DR-7
    * - formal_coarse_store
@@ -217,16 +217,24 @@ only part of the row.
        ``rst_n`` rises
      - ``pready`` low until the internal reset releases, the START is acted
        on, the read returns the reset state
-     - top_access_after_engine_reset (test exists, fails: listed as a known
-       issue)
+     - top_access_after_engine_reset
      - DR-16
    * - top_access_after_register_reset
      - APB read of ID and write of CTRL in the first cycle after ``presetn``
        rises
      - ``pready`` low until the internal reset releases, then reset values and
        the write takes effect
-     - top_access_after_register_reset, top_reset_release (test exists, fails: listed as a known issue)
+     - top_access_after_register_reset, top_reset_release
      - DR-16
+   * - top_register_reset_in_access
+     - ``presetn`` falling in the first cycle of the access phase of a CTRL
+       read and of the setup phase of an INT_ENABLE write, with one frame in
+       the back end and the next in the front end
+     - ``pready`` low until both internal resets release, the read returns the
+       reset value, the write takes effect, both frames complete, the next
+       frame has no reference and the one after is valid
+     - top_register_reset_in_access
+     - DR-25
    * - top_stream_after_engine_reset
      - Stream beat with ``s_axis_tuser`` presented in the first cycle after
        ``rst_n`` rises
@@ -284,8 +292,7 @@ only part of the row.
      - Padding, dropping, SHORT_LINES, LONG_LINES, rows received
      - ingest_malformed, ingest_malformed_seed5, ingest_malformed_seed9.
        top_malformed_stream, top_short_line and top_long_line at the top
-       level, and top_tuser_mid_line (test exists, fails: listed as a known
-       issue)
+       level, and top_tuser_mid_line
      -
    * - ingest_extra_and_stray
      - Unit: rows past HEIGHT, beats before the first ``s_axis_tuser``,
@@ -331,23 +338,34 @@ only part of the row.
        in and after
      - Complete when the response is in or before the abort cycle, aborted
        otherwise, exactly one outcome per frame
-     - planned
-     -
+     - top_abort_at_frame_end_before, top_abort_at_frame_end_same and
+       top_abort_at_frame_end_after, with the response one cycle before, in
+       and one cycle after the abort's cycle and the next frame pending (tests
+       exist, fail: listed as known issues)
+     - DR-19
    * - top_memory_source
      - Memory-source frames back to back with START written while busy
      - ``s_axis_tready`` low, no drop, source reads at most 8 outstanding
-     - top_memory_source, top_memory_source_pitch (SRC_PITCH of 4,160 bytes)
-       and top_memory_source_1920 (1920 x 8, the default MAX_WIDTH), each
-       test exists and fails (listed as a known issue). Every test checks the
-       outstanding limits of the master
-     -
+     - top_memory_source_back_to_back, which writes each START as soon as the
+       one before it is taken and requires one to be seen held.
+       top_memory_source, top_memory_source_pitch (SRC_PITCH of 4,160 bytes)
+       and top_memory_source_1920 (1920 x 8, the default MAX_WIDTH) pass, except top_memory_source_1920, which timed out (listed as a known issue).
+       Every test checks the outstanding limits of the master
+     - DR-26
+   * - top_source_reference
+     - Stream, memory-source and stream frames, and the reverse, with
+       SOURCE_MEMORY switched once the front end of the frame before is idle
+     - The second and third frames complete against a reference from the
+       other source
+     - top_source_reference_stream_first, top_source_reference_memory_first
+     - DR-26
    * - top_statistics
      - Frames with known motion, with and without median
      - VALID_COUNT, all 64 tile means, STATS_FRAME, FRAME interrupt after
        statistics
-     - top_statistics_median (test exists, fails: listed as a known issue),
-       top_statistics_rotate (test exists, fails: listed as a known issue),
-       top_statistics_two_object (test exists, fails: listed as a known issue),
+     - top_statistics_median,
+       top_statistics_rotate,
+       top_statistics_two_object,
        with the median on. top_statistics_rotate_median_off and
        top_statistics_two_object_median_off (test exists, fails: listed as a
        known issue) with it off
@@ -369,76 +387,94 @@ only part of the row.
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs
-     - planned
+     - counted: PENDING seen once (top_register_reset_running), START_HELD not seen in the make run
      - DR-4
    * - cp_interlock_wait
      - Cover point
      - Each interlock waits at least once (small frames, slow band reads or
        slow writes)
-     - planned
+     - not counted, not visible at the ports
      - DR-2
    * - cp_i_store_full
      - Cover point
      - ``s_axis_tready`` low because the I stores are full
-     - planned
+     - counted as stream stalls: hit in top_back_to_back_frames and top_stream_after_engine_reset
      - DR-13
    * - cp_abort_in_state
      - Cover point
      - Abort with front only, front and back, pending, and idle
-     - planned
+     - counted: only one unclassified abort (top_registers) in the make run, because the failing abort tests stop at their first error. Idle, front, back, front and back, pending and draining not hit
      - DR-1
    * - cp_event_clear_same_cycle
      - Cover point
      - W1C and event in one cycle, for FRAME, ROW, AXI_ERROR
-     - planned
+     - counted: ROW hit once (top_row_irq_every_row), FRAME not hit, AXI_ERROR not counted (``irq_error`` is an OR of seven bits)
      -
    * - cp_copy_same_cycle
      - Cover point
      - Configuration write in the cycle of a frame start
-     - planned
+     - counted, not hit
      - DR-12
    * - cp_error_each_client
      - Cover point
      - SLVERR and DECERR on each of the four IDs
-     - injected by the top_*_error, top_*_slverr and top_*_decerr tests, not
-       counted as a cover point
+     - counted, not hit in the make run, because every error test stops at its first failure before the summary
      - DR-6
    * - cp_partial_group
      - Cover point
      - A row end with a group of fewer than 16 pixels, for K = 1 and K > 1
-     - planned
+     - counted: K = 1 and K > 1 both hit
      -
    * - cp_short_slot_wait
      - Cover point
      - K > 1 with 2-cycle slots, where sched waits for the iteration spacing
-     - planned
+     - not counted, not visible at the ports
      -
    * - cp_flow_clamp
      - Cover point
      - Flow reaches the horizontal and the vertical clamp at every level
-     - planned
+     - counted at level 0, not hit
      -
    * - cp_singular
      - Cover point
      - Singular G and confidence below the threshold
-     - planned
+     - counted at level 0: threshold 0 (top_flow_l2_w7_12bit) and a set threshold (top_flow_l4_w11_k3, top_statistics_rotate) both hit
      - DR-11
    * - cp_coarse_store_full
      - Cover point
      - A coarse row not ready only because its store is full
-     - planned
+     - not counted, not visible at the ports
      - DR-7
    * - cp_ring_wrap
      - Cover point
      - The ring row counter wraps past 2^16 (in the proof, from an
        unconstrained starting count)
-     - planned
+     - not counted, not visible at the ports
      - DR-2
    * - cp_reset_in_state
      - Cover point
      - Each reset alone while idle, during a frame, during a drain
-     - planned
+     - counted: each reset alone while idle and during a frame hit, during a drain not hit
      - DR-14
+
+Status
+------
+
+The Test column names tests that exist. A test named there passes unless the
+row says that it fails, in which case it is listed with its first failure in
+dv/known_issues.txt. Everything marked planned has no test yet.
+
+The top-level tests were run with ``make test TESTS='^top_'``, which runs
+every Verilator line and every simulator line of dv/tb/tests.list. The tests
+that failed were run on the RTL before the latest fixes to sched, csr, band
+and pyr. Of them, only top_abort_at_frame_end_before, _same and _after,
+top_source_error_restart and top_truncated_in_tail were run again in the
+simulator on the current RTL, and each line of dv/known_issues.txt says which
+run its first failure comes from. Cover points were
+counted in the Verilator runs. The bins hit by no test are listed in the
+Covers column of their rows, and ``cp_interlock_wait``,
+``cp_short_slot_wait``, ``cp_coarse_store_full`` and ``cp_ring_wrap`` are not
+counted, because the ports do not show them (dv/tb/README.rst).
 
 Unit tests
 ----------

@@ -422,13 +422,15 @@ task automatic check_frame_end(expected_frame_t frame);
          ));
   end
   if (frame.check_words) begin
-    void'(scoreboard.check_flow(
-        case_name,
-        frame.case_frame,
-        frame.number,
-        test_case.frame[frame.case_frame].words,
-        frame.expect_zero
-    ));
+    if (scoreboard.check_flow(
+            case_name,
+            frame.case_frame,
+            frame.number,
+            test_case.frame[frame.case_frame].words,
+            frame.expect_zero
+        ) == 0 && !frame.expect_zero) begin
+      cover_words(test_case.frame[frame.case_frame].words, test_case.conf_threshold);
+    end
     check_statistics(frame);
   end
   report_timing(frame.stream, frame.number);

@@ -216,6 +216,7 @@ task automatic check_words(dof_tb_expect frame);
   end else begin
     $display("flow %s: %0d words match%s", frame.name, frame.rows * frame.layout.width,
              frame.zero ? " (all zero)" : "");
+    if (!frame.zero) cover_words(frame.words, frame.source.conf_threshold);
   end
 endtask
 
@@ -763,9 +764,12 @@ task automatic test_source_error_restart();
   scoreboard.reset_rows();
   rows_paused = 1'b0;
 
+  // clearing VALID keeps CLIENT, RESP and the address of the capture
   reg_write(DOF_AXI_ERR_INFO_OFFSET, DOF_AXI_ERR_INFO_VALID_MASK);
-  reg_expect(DOF_AXI_ERR_INFO_OFFSET, field(1, DOF_AXI_ERR_INFO_COUNT_SHIFT),
+  reg_expect(DOF_AXI_ERR_INFO_OFFSET, field(DOF_AXI_ID_SOURCE, DOF_AXI_ERR_INFO_CLIENT_SHIFT
+             ) | field(3, DOF_AXI_ERR_INFO_RESP_SHIFT) | field(1, DOF_AXI_ERR_INFO_COUNT_SHIFT),
              "AXI_ERR_INFO after clearing VALID");
+  reg_expect(DOF_AXI_ERR_ADDR_LO_OFFSET, bad_addr[31:0], "AXI_ERR_ADDR_LO after clearing VALID");
   reg_write(DOF_SRC_BASE_LO_OFFSET, layout.src_base[31:0]);
   reg_write(DOF_SRC_BASE_HI_OFFSET, 32'(layout.src_base[39:32]));
   load_source_frame(0);

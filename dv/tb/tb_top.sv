@@ -230,6 +230,7 @@ module tb;
     int total;
     total = errors + ((scoreboard != null) ? scoreboard.errors : 0);
     report_row_irq();
+    report_cover();
     $display(
         "cycles %0d, stream beats %0d, dram writes %0d reads %0d, apb accesses %0d (%0d wait states)",
         cycle, u_stream.beats_accepted, u_dram.writes_accepted, u_dram.reads_accepted,
@@ -374,6 +375,8 @@ module tb;
   `include "tb_flow.svh"
   `include "tb_tests.svh"
   `include "tb_recovery.svh"
+  `include "tb_review.svh"
+  `include "tb_cover.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, while the
@@ -415,6 +418,10 @@ module tb;
       "stream_fault": test_stream_fault();
       "memory_source": test_memory_source();
       "register_reset_running": test_register_reset_running();
+      "abort_at_frame_end": test_abort_at_frame_end();
+      "memory_source_back_to_back": test_memory_source_back_to_back();
+      "source_reference": test_source_reference();
+      "register_reset_in_access": test_register_reset_in_access();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
