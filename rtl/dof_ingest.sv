@@ -116,6 +116,7 @@ module dof_ingest
   logic                          last_row;
   logic                          idle;
   logic                          frame_done;
+  logic                          blank_marker;
 
   logic                          port_start_fire;
   logic                          port_stall;
@@ -158,9 +159,10 @@ module dof_ingest
 
   // A start beat that finds the front end idle is started as it is accepted,
   // so the configuration is taken in that cycle. Otherwise it is started when
-  // it reaches the head of the line buffer.
+  // it reaches the head of the line buffer. A start beat in the cycle of an
+  // ABORT command is stray, like the beats after it.
   assign start_early = s_axis_tvalid && s_axis_tready && s_axis_tuser && start_allowed
-      && !cmd.source_memory && idle && !early_wait && !early_answered;
+      && !cmd.abort_frame && !cmd.source_memory && idle && !early_wait && !early_answered;
   assign frame_start = start_early || start_late || memory_start;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -348,7 +350,7 @@ module dof_ingest
 
         START: begin
           if (answer && answer_accept) begin
-            state        <= abort_request ? DROP : ACTIVE;
+            state        <= abort_request ? MARK : ACTIVE;
             source_frame <= 1'b0;
             width        <= early_answered ? early_width : cfg_front.width;
             height       <= early_answered ? early_height : cfg_front.height;
@@ -356,8 +358,8 @@ module dof_ingest
             x            <= '0;
             y            <= '0;
             overrun      <= 1'b0;
-            truncating   <= 1'b0;
-            aborting     <= 1'b0;
+            truncating   <= abort_request;
+            aborting     <= abort_request;
           end else if (answer) begin
             state <= DROP;
           end
@@ -427,7 +429,7 @@ module dof_ingest
       // memory-source start and its answer
       if (memory_start || state == FETCH) begin
         if (source_answer && frame_accept) begin
-          state        <= abort_request ? DROP : ACTIVE;
+          state        <= abort_request ? MARK : ACTIVE;
           source_frame <= 1'b1;
           width        <= cfg_front.width;
           height       <= cfg_front.height;
@@ -435,8 +437,8 @@ module dof_ingest
           x            <= '0;
           y            <= '0;
           overrun      <= 1'b0;
-          truncating   <= 1'b0;
-          aborting     <= 1'b0;
+          truncating   <= abort_request;
+          aborting     <= abort_request;
         end else if (source_answer) begin
           state <= DROP;
         end else begin
@@ -446,13 +448,18 @@ module dof_ingest
     end
   end
 
+  // An aborted frame that sent no pixel still ends with its frame end event, but
+  // its marker stays off the pixel port because pyr opens a frame only on a
+  // first pixel.
+  assign blank_marker = state == MARK && x == '0 && y == '0;
+
   // output register
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pixel_valid <= 1'b0;
       pixel       <= '0;
     end else if (stage_ready) begin
-      pixel_valid <= emit;
+      pixel_valid <= emit && !blank_marker;
       if (emit) begin
         pixel <= emit_pixel;
       end
@@ -605,6 +612,18 @@ module dof_ingest
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(users_queued) <= 32'(line_count) + 32'(head_valid))
   else $error("more start beats counted than buffered");
+
+  assert property (@(posedge clk) disable iff (!rst_n) cmd.abort_frame |-> !start_early)
+  else $error("frame start taken in the abort cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == START && answer && answer_accept || state == FETCH && source_answer
+      && frame_accept) && abort_request |=> state == MARK && aborting)
+  else $error("accepted frame aborted before its first pixel without a frame end");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      blank_marker && stage_ready |=> frame_end && frame_outcome == OUTCOME_ABORTED && !pixel_valid)
+  else $error("aborted frame without pixels ended wrongly");
 `endif
 
 endmodule

@@ -1,0 +1,221 @@
+module tb;
+  import dof_pkg::*;
+
+  localparam int unsigned WIDTH = 8;
+  localparam int unsigned HEIGHT = 4;
+  localparam int unsigned DRAIN_CYCLES = 30;
+  localparam int unsigned WATCHDOG = 20000;
+
+  logic clk;
+  logic rst_n;
+
+  dof_cmd_t cmd;
+  logic drain;
+  logic s_axis_tvalid;
+  logic s_axis_tready;
+  logic [IN_W-1:0] s_axis_tdata;
+  logic s_axis_tuser;
+  logic s_axis_tlast;
+  logic frame_start;
+  logic frame_accept;
+  dof_cfg_t cfg_front;
+  logic pixel_valid;
+  logic pixel_ready;
+  dof_pixel_t pixel;
+  logic frame_end;
+  dof_outcome_e frame_outcome;
+  logic [HEIGHT_W-1:0] frame_rows;
+
+  dof_ingest dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .port_enable     (rst_n),
+      .cmd             (cmd),
+      .drain           (drain),
+      .s_axis_tvalid   (s_axis_tvalid),
+      .s_axis_tready   (s_axis_tready),
+      .s_axis_tdata    (s_axis_tdata),
+      .s_axis_tuser    (s_axis_tuser),
+      .s_axis_tlast    (s_axis_tlast),
+      .frame_start     (frame_start),
+      .frame_accept    (frame_accept),
+      .frame_reject    (1'b0),
+      .cfg_front       (cfg_front),
+      .pending         (1'b0),
+      .start_taken     (),
+      .source_req_valid(),
+      .source_req_ready(1'b0),
+      .source_req      (),
+      .source_rsp_valid(1'b0),
+      .source_rsp_ready(),
+      .source_rsp      ('0),
+      .pixel_valid     (pixel_valid),
+      .pixel_ready     (pixel_ready),
+      .pixel           (pixel),
+      .frame_end       (frame_end),
+      .frame_outcome   (frame_outcome),
+      .frame_rows      (frame_rows),
+      .events          (),
+      .bp_cycles       (),
+      .dropping        ()
+  );
+
+  int unsigned edge_case;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  int unsigned starts = 0;
+  int unsigned pixels = 0;
+  int unsigned firsts = 0;
+  dof_outcome_e outcomes[$];
+  int unsigned rows[$];
+
+  // abort on the accepted start beat, or one cycle after it
+  logic abort_on_beat;
+  logic abort_next;
+  int unsigned drain_left;
+
+  assign cmd.enable = 1'b1;
+  assign cmd.source_memory = 1'b0;
+  assign cmd.start = 1'b0;
+  assign cmd.abort_frame = abort_next
+      || abort_on_beat && s_axis_tvalid && s_axis_tready && s_axis_tuser;
+
+  // every start is accepted in its own cycle
+  assign frame_accept = frame_start;
+  assign pixel_ready = 1'b1;
+
+  always_comb begin
+    cfg_front = '0;
+    cfg_front.width = WIDTH_W'(WIDTH);
+    cfg_front.height = HEIGHT_W'(HEIGHT);
+    cfg_front.input_12bit = 1'b1;
+  end
+
+  task automatic fail(string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %0d: %s", cycle, message);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = !clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog expired");
+  end
+
+  // drain after every abort
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      drain <= 1'b0;
+      drain_left <= 0;
+    end else if (cmd.abort_frame) begin
+      drain <= 1'b1;
+      drain_left <= DRAIN_CYCLES;
+    end else if (drain_left > 1) begin
+      drain_left <= drain_left - 1;
+    end else begin
+      drain <= 1'b0;
+      drain_left <= 0;
+    end
+  end
+
+  // monitor
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (frame_start) starts++;
+      if (pixel_valid && pixel_ready) begin
+        pixels++;
+        if (pixel.first) begin
+          firsts++;
+          if (pixel.pixel != PIX_W'(12'h100)) fail("first pixel not from the clean frame");
+        end
+        if (firsts == 0) fail("pixel before the first pixel of a frame");
+      end
+      if (frame_end) begin
+        outcomes.push_back(frame_outcome);
+        rows.push_back(int'(frame_rows));
+      end
+    end
+  end
+
+  task automatic send(logic [IN_W-1:0] data, bit user, bit last);
+    bit accepted;
+    s_axis_tvalid <= 1'b1;
+    s_axis_tdata  <= data;
+    s_axis_tuser  <= user;
+    s_axis_tlast  <= last;
+    do begin
+      @(negedge clk);
+      accepted = s_axis_tready;
+      @(posedge clk);
+    end while (!accepted);
+    abort_on_beat <= 1'b0;
+  endtask
+
+  task automatic send_frame(int unsigned base);
+    for (int unsigned y = 0; y < HEIGHT; y++) begin
+      for (int unsigned x = 0; x < WIDTH; x++) begin
+        send(IN_W'(base + y * WIDTH + x), x == 0 && y == 0, x == WIDTH - 1);
+      end
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("edge=%d", edge_case)) edge_case = 1;
+    rst_n = 1'b0;
+    s_axis_tvalid = 1'b0;
+    s_axis_tdata = '0;
+    s_axis_tuser = 1'b0;
+    s_axis_tlast = 1'b0;
+    abort_on_beat = 1'b0;
+    abort_next = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // the start beat meets the abort command, or the abort follows it
+    if (edge_case == 1) abort_on_beat <= 1'b1;
+    send(IN_W'(12'h200), 1'b1, 1'b0);
+    if (edge_case == 2) begin
+      abort_next <= 1'b1;
+      @(posedge clk);
+      abort_next <= 1'b0;
+    end
+    for (int unsigned x = 1; x < WIDTH; x++) send(IN_W'(12'h200 + x), 1'b0, x == WIDTH - 1);
+    s_axis_tvalid <= 1'b0;
+    wait (!drain);
+    repeat (5) @(posedge clk);
+
+    // clean frame after the drain
+    send_frame(12'h100);
+    s_axis_tvalid <= 1'b0;
+    repeat (200) @(posedge clk);
+
+    if (pixels != WIDTH * HEIGHT)
+      fail($sformatf("%0d pixels, expected %0d", pixels, WIDTH * HEIGHT));
+    if (firsts != 1) fail($sformatf("%0d first pixels, expected 1", firsts));
+    if (edge_case == 1) begin
+      if (starts != 1) fail($sformatf("%0d frame starts, expected 1", starts));
+      if (outcomes.size() != 1) begin
+        fail($sformatf("%0d frame ends, expected 1", outcomes.size()));
+      end else if (outcomes[0] != OUTCOME_COMPLETE || rows[0] != HEIGHT) begin
+        fail("clean frame ended wrongly");
+      end
+    end else begin
+      if (starts != 2) fail($sformatf("%0d frame starts, expected 2", starts));
+      if (outcomes.size() != 2) begin
+        fail($sformatf("%0d frame ends, expected 2", outcomes.size()));
+      end else begin
+        if (outcomes[0] != OUTCOME_ABORTED || rows[0] != 0) fail("aborted frame ended wrongly");
+        if (outcomes[1] != OUTCOME_COMPLETE || rows[1] != HEIGHT) fail("clean frame ended wrongly");
+      end
+    end
+    if (errors != 0) $fatal(1, "ingest abort test failed: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
