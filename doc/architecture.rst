@@ -130,7 +130,7 @@ which the updated flow can be issued. The warp delivers the mismatch
 WARP_LATENCY cycles after the last cycle of the slot, the b side of the solver
 delivers the update SOLVE_B_LATENCY cycles after the mismatch, and sched needs
 its own two stages (the context write and the issue register) before it can
-issue the pixel again. With the figures below the loop is S + 32 cycles.
+issue the pixel again. With the figures below the loop is S + 33 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -141,11 +141,11 @@ issue the pixel again. With the figures below the loop is S + 32 cycles.
      - Counted
      - Checked by
    * - STORE_READ_LATENCY (``dof_pkg``)
-     - 2
+     - 3
      - from an accepted window or word request to its data
      - line_store_random
    * - WARP_LATENCY (``dof_warp``)
-     - 19, 18, 17 at WARP_ROWS 4, 2, 1
+     - 20, 19, 18 at WARP_ROWS 4, 2, 1
      - from the last cycle of a slot to the mismatch
      - warp_rows4, warp_rows2, warp_rows1
    * - SOLVE_B_LATENCY (``dof_solve``)
@@ -161,11 +161,11 @@ issue the pixel again. With the figures below the loop is S + 32 cycles.
      - from the update to the next issue of its context
      -
 
-Sched uses a WARP_LATENCY of 19 in every build, so at WARP_ROWS 2 and 1 the
+Sched uses a WARP_LATENCY of 20 in every build, so at WARP_ROWS 2 and 1 the
 loop holds one or two cycles of margin. Every pass of a group but the last
-occupies P = max(16, ceil((S + 32) / S)) slots, and the slots beyond the
+occupies P = max(16, ceil((S + 33) / S)) slots, and the slots beyond the
 group's pixels are left idle, as doc/algorithm.rst defines. The loop therefore
-fits in a 16-slot pass with 3-cycle slots and needs one extra slot per pass
+fits in a 16-slot pass with 3-cycle slots and needs two extra slots per pass
 with 2-cycle slots.
 
 .. list-table::
@@ -179,21 +179,21 @@ with 2-cycle slots.
      - Pass of a full group, K > 1
    * - W = 11 or 9
      - 3
-     - 35 cycles, 12 slots
+     - 36 cycles, 12 slots
      - 16
      - fits in 12 of 16 slots (36 of 48 cycles)
    * - W = 7 or 5
      - 2
-     - 34 cycles, 17 slots
-     - 17
-     - does not fit, so the pass takes 17 slots with one idle
+     - 35 cycles, 18 slots
+     - 18
+     - does not fit, so the pass takes 18 slots with two idle
 
 These figures follow from the latencies above through ``loop_slots_of`` in
 ``dof_sched``. The sched tests with K > 1 (sched_64x16_l1_w11_k2,
 sched_64x16_l2_w7_k3 and sched_64x16_l1_w5_k3 among them) answer every issue
 through stand-ins at exactly these latencies and fail if a pixel is issued
 before its update or with a stale flow. sched_rate_128x64_l3_w5_k2 checks
-LINE_CYCLES and the length of a W = 5, K = 2 frame with P = 17. The real warp
+LINE_CYCLES and the length of a W = 5, K = 2 frame with P = 18. The real warp
 and solver close the loop only in the top-level tests, which run K > 1 at
 W = 11 (top_flow_l4_w11_k3 and top_checkerboard), W = 9
 (top_statistics_rotate) and W = 7 (top_statistics_median). The resulting rate
@@ -271,7 +271,7 @@ window, so their timing never depends on which J rows the flow selects.
 Each store has numbered word ports behind the window port. A word port is
 accepted only in a cycle in which its bank is used neither by the window port
 nor by a lower-numbered word port, so the port number is its priority. Both
-the window port and the word ports return read data STORE_READ_LATENCY (2)
+the window port and the word ports return read data STORE_READ_LATENCY (3)
 cycles after acceptance.
 
 .. list-table::
@@ -624,8 +624,8 @@ Budgets
    * - solver rate
      - one solve every 2 cycles
    * - iteration loop, WARP_ROWS = 4
-     - S + 32 cycles, which is 12 slots at W = 11 (within 16 slots and 48
-       cycles) and 17 slots at W = 5 and 7 (one extra slot per pass for K > 1)
+     - S + 33 cycles, which is 12 slots at W = 11 (within 16 slots and 48
+       cycles) and 18 slots at W = 5 and 7 (two extra slots per pass for K > 1)
    * - level-0 row y ready
      - after input row y + 69 (L = 4, W = 11)
    * - back-end tail after the last input row

@@ -219,6 +219,7 @@ module dof_csr
   logic                    row_event;
   logic                    start_write;
   logic                    abort_write;
+  logic                    abort_command;
   logic                    frame_event;
   logic                    outcome_valid;
   cfg_t  [            1:0] frame_copy;
@@ -427,7 +428,18 @@ module dof_csr
   assign cmd.enable = ctrl[0] && crossing;
   assign cmd.source_memory = ctrl[1] && crossing;
   assign cmd.start = start_held && crossing;
-  assign cmd.abort_frame = abort_write;
+
+  // The abort leaves through a register so that no APB input reaches the
+  // engine in the cycle of the write.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_command <= 1'b0;
+    end else begin
+      abort_command <= abort_write;
+    end
+  end
+
+  assign cmd.abort_frame = abort_command && crossing;
 
   // row progress of the back end's frame
   always_ff @(posedge clk or negedge rst_n) begin

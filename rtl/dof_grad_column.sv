@@ -249,14 +249,13 @@ module dof_grad_column
     end
   end
 
-  // 2: gradients, old column sums
+  // 2: gradients
   logic signed [GRAD_W-1:0] s1_ix;
   logic signed [GRAD_W-1:0] s1_iy;
   logic signed [GRAD_W-1:0] s2_ix;
   logic signed [GRAD_W-1:0] s2_iy;
   logic signed [GRAD_W-1:0] s2_leave_x;
   logic signed [GRAD_W-1:0] s2_leave_y;
-  logic [COLUMN_SUM_W-1:0] s2_old;
   logic [COLUMN_SUM_W-1:0] sum_rdata;
 
   assign s1_ix = signed'(GRAD_W'(s1_right)) - signed'(GRAD_W'(s1_left));
@@ -268,11 +267,10 @@ module dof_grad_column
       s2_iy <= s1_iy;
       s2_leave_x <= s1_leave_x;
       s2_leave_y <= s1_leave_y;
-      s2_old <= stage_control[1].clear ? '0 : sum_rdata;
     end
   end
 
-  // 3: entering gradients times the row weight
+  // 3: entering gradients times the row weight, old column sums
   logic signed [WEIGHTED_W-1:0] s3_weighted_x;
   logic signed [WEIGHTED_W-1:0] s3_weighted_y;
   logic signed [GRAD_W-1:0] s3_ix;
@@ -292,7 +290,7 @@ module dof_grad_column
       s3_iy <= s2_iy;
       s3_leave_x <= s2_leave_x;
       s3_leave_y <= s2_leave_y;
-      s3_old <= s2_old;
+      s3_old <= stage_control[2].clear ? '0 : sum_rdata;
     end
   end
 
@@ -354,9 +352,12 @@ module dof_grad_column
   assign sum_address = sum_write ? stage_control[STAGES].address :
       REGION_BASE[job.level] + SUM_ADDR_W'(column_index);
 
+  // The request is registered per macro row for timing, so the old sums
+  // arrive in stage 2 and every write lands one cycle after its stage.
   dof_ram #(
-      .WORDS(SUM_WORDS),
-      .WIDTH(COLUMN_SUM_W)
+      .WORDS        (SUM_WORDS),
+      .WIDTH        (COLUMN_SUM_W),
+      .ADDRESS_STAGE(1'b1)
   ) u_sums (
       .clk   (clk),
       .rst_n (rst_n),

@@ -52,6 +52,7 @@ module dof_grad_fetch
 
   localparam int unsigned WORDS_W = WORD_IDX_W + 1;
   localparam int unsigned LATENCY = STORE_READ_LATENCY;
+  localparam int unsigned INFLIGHT_W = $clog2(LATENCY + 1);
 
   typedef enum logic [1:0] {
     STREAM_MID  = 2'd0,
@@ -63,28 +64,27 @@ module dof_grad_fetch
     return WORDS_W'((32'(width) + WORD_PIX - 1) / WORD_PIX);
   endfunction
 
-  if (STORE_READ_LATENCY != 2) begin : g_latency_check
-    $error("the response routing below is built for a read latency of two cycles");
-  end
-
   // I words: mid, up and down rows of every word in turn
   stream_e stream;
   logic [WORDS_W-1:0] i_word;
   logic i_accept;
   logic [2:0] stream_credit;
   logic i_word_credit;
-  logic [1:0] inflight_valid;
-  logic [1:0] inflight_drop;
+  logic [LATENCY-1:0] inflight_valid;
+  logic [LATENCY-1:0] inflight_drop;
   logic i_waiting;
   word_req_t i_waiting_req;
   word_req_t i_job_req;
   stream_e inflight_stream[LATENCY];
-  logic [2:0][1:0] inflight_count;
+  logic [2:0][INFLIGHT_W-1:0] inflight_count;
 
   always_comb begin
     for (int index = 0; index < 3; index++) begin
-      inflight_count[index] = 2'(inflight_valid[0] && inflight_stream[0] == stream_e'(index)) +
-          2'(inflight_valid[1] && inflight_stream[1] == stream_e'(index));
+      inflight_count[index] = '0;
+      for (int stage = 0; stage < LATENCY; stage++) begin
+        inflight_count[index] += INFLIGHT_W'(inflight_valid[stage] &&
+                                             inflight_stream[stage] == stream_e'(index));
+      end
     end
     stream_credit[STREAM_MID]  = 32'(mid_count) + 32'(inflight_count[STREAM_MID]) < MID_DEPTH;
     stream_credit[STREAM_UP]   = 32'(up_count) + 32'(inflight_count[STREAM_UP]) < SIDE_DEPTH;
@@ -131,8 +131,8 @@ module dof_grad_fetch
       inflight_valid <= '0;
       inflight_drop <= '0;
     end else begin
-      inflight_valid <= {inflight_valid[0], i_accept};
-      inflight_drop  <= {inflight_drop[0], clear};
+      inflight_valid <= {inflight_valid[LATENCY-2:0], i_accept};
+      inflight_drop  <= {inflight_drop[LATENCY-2:0], clear};
       if (clear) begin
         stream <= STREAM_MID;
         i_word <= '0;
@@ -149,13 +149,15 @@ module dof_grad_fetch
 
   always_ff @(posedge clk) begin
     inflight_stream[0] <= stream;
-    inflight_stream[1] <= inflight_stream[0];
+    for (int stage = 1; stage < LATENCY; stage++) begin
+      inflight_stream[stage] <= inflight_stream[stage-1];
+    end
   end
 
   // responses to requests accepted during a clear are dropped
   logic i_word_push;
 
-  assign i_word_push = i_word_rsp_valid && !inflight_drop[1] && !clear;
+  assign i_word_push = i_word_rsp_valid && !inflight_drop[LATENCY-1] && !clear;
 
   dof_grad_stream #(
       .DEPTH(MID_DEPTH),
@@ -164,7 +166,7 @@ module dof_grad_fetch
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .push     (i_word_push && inflight_stream[1] == STREAM_MID),
+      .push     (i_word_push && inflight_stream[LATENCY-1] == STREAM_MID),
       .push_data(i_word_rdata),
       .pop      (mid_pop),
       .head     (mid_head),
@@ -181,7 +183,7 @@ module dof_grad_fetch
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .push     (i_word_push && inflight_stream[1] == STREAM_UP),
+      .push     (i_word_push && inflight_stream[LATENCY-1] == STREAM_UP),
       .push_data(i_word_rdata),
       .pop      (up_pop),
       .head     (up_head),
@@ -196,7 +198,7 @@ module dof_grad_fetch
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .push     (i_word_push && inflight_stream[1] == STREAM_DOWN),
+      .push     (i_word_push && inflight_stream[LATENCY-1] == STREAM_DOWN),
       .push_data(i_word_rdata),
       .pop      (down_pop),
       .head     (down_head),
@@ -206,8 +208,8 @@ module dof_grad_fetch
 
   // leaving row words from the Ix/Iy store
   logic [WORDS_W-1:0] leave_word;
-  logic [1:0] leave_inflight;
-  logic [1:0] leave_drop;
+  logic [LATENCY-1:0] leave_inflight;
+  logic [LATENCY-1:0] leave_drop;
   logic leave_waiting;
   word_req_t leave_waiting_req;
   word_req_t leave_job_req;
@@ -220,8 +222,7 @@ module dof_grad_fetch
   // a row is in the store once the write pointer has passed its counter
   assign leave_distance = write_ptr[leave_job.level] - leave_job.leave_counter;
   assign leave_present = leave_distance != '0 && !leave_distance[RING_W-1];
-  assign leave_credit = 32'(leave_count) + 32'(leave_inflight[0]) + 32'(leave_inflight[1]) <
-      SIDE_DEPTH;
+  assign leave_credit = 32'(leave_count) + 32'($countones(leave_inflight)) < SIDE_DEPTH;
 
   assign leave_job_word_valid = leave_job_valid && leave_job.leave && leave_present && leave_credit;
   assign leave_word_valid = clear ? leave_waiting : leave_job_word_valid;
@@ -258,8 +259,8 @@ module dof_grad_fetch
       leave_inflight <= '0;
       leave_drop <= '0;
     end else begin
-      leave_inflight <= {leave_inflight[0], leave_accept};
-      leave_drop <= {leave_drop[0], clear};
+      leave_inflight <= {leave_inflight[LATENCY-2:0], leave_accept};
+      leave_drop <= {leave_drop[LATENCY-2:0], clear};
       if (clear) begin
         leave_word <= '0;
       end else if (leave_job_ready) begin
@@ -277,7 +278,7 @@ module dof_grad_fetch
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .push     (leave_word_rsp_valid && !leave_drop[1] && !clear),
+      .push     (leave_word_rsp_valid && !leave_drop[LATENCY-1] && !clear),
       .push_data(leave_word_rdata),
       .pop      (leave_pop),
       .head     (leave_head),
@@ -300,13 +301,13 @@ module dof_grad_fetch
   ));
 
   a_i_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) i_word_rsp_valid == inflight_valid[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) i_word_rsp_valid == inflight_valid[LATENCY-1]);
 
   a_stream_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) stream <= STREAM_DOWN);
 
   a_leave_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) leave_word_rsp_valid == leave_inflight[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) leave_word_rsp_valid == leave_inflight[LATENCY-1]);
 
   a_no_push_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n)

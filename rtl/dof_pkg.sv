@@ -225,7 +225,7 @@ package dof_pkg;
   // banked line stores
   localparam int unsigned STORE_BANKS = 16;
   localparam int unsigned STORE_ROW_BANKS = 8;
-  localparam int unsigned STORE_READ_LATENCY = 2;
+  localparam int unsigned STORE_READ_LATENCY = 3;
 
   // window read: one ring slot per window row, already clamped to the frame
   function automatic int unsigned max_rows(int unsigned which);

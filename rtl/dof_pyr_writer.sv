@@ -54,7 +54,7 @@ module dof_pyr_writer
 );
 
   localparam int unsigned WORDS_W = WORD_IDX_W + 1;
-  localparam int unsigned WORD_DEPTH = 4;
+  localparam int unsigned WORD_DEPTH = 5;
   localparam int unsigned CREDIT_W = $clog2(WORD_DEPTH + 1);
   localparam int unsigned BEAT_PIX = AXI_DATA_W / 16;
   localparam int unsigned HIGH_W = AXI_ADDR_W - OFFSET_W;
@@ -149,6 +149,9 @@ module dof_pyr_writer
     logic present;
     logic cleared;
     logic used;
+    logic waiting;
+    logic start_armed;
+    logic [OFFSET_W:0] start_low;
 
     assign entry = ENTRY_W'(writer_seq[level]);
     assign height = HEIGHT_W'(({1'b0, entry_height[entry]} + (HEIGHT_W + 1)'((1 << SHIFT) - 1))
@@ -158,9 +161,8 @@ module dof_pyr_writer
     assign cleared = band_clear(
         entry_frame[entry], row[level], interlock_frame[level], interlock_rows[level]
     );
-    assign start[level] = !active[level] && entry_valid[entry]
-        && entry_seq[entry] == writer_seq[level] && used
-        && (ahead(
+    assign waiting = !active[level] && entry_valid[entry] && entry_seq[entry] == writer_seq[level];
+    assign start[level] = waiting && start_armed && used && (ahead(
         level_seq[level], writer_seq[level]
     ) || level_active[level]);
     assign skip[level] = !active[level] && entry_valid[entry]
@@ -169,6 +171,20 @@ module dof_pyr_writer
         && !(state != IDLE && current == LEVEL_W'(level));
     assign ready[level] = active[level] && !finish[level] && present && cleared
         && !address_carry[level];
+
+    // Start one cycle after the entry is seen, so the first row address comes
+    // from a register and not from the entry mux and its adder.
+    always_ff @(posedge clk) begin
+      start_low <= {1'b0, entry_buffer_base[entry][OFFSET_W-1:0]} + {1'b0, entry_offset[entry][level]};
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        start_armed <= 1'b0;
+      end else begin
+        start_armed <= waiting && !skip[level];
+      end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -189,8 +205,7 @@ module dof_pyr_writer
           row[level] <= '0;
           count[level] <= entry_base[entry][level];
           slot[level] <= entry_slot[entry][level];
-          {address_carry[level], address_low[level]} <= {1'b0, entry_buffer_base[entry][OFFSET_W-1:0]}
-              + {1'b0, entry_offset[entry][level]};
+          {address_carry[level], address_low[level]} <= start_low;
           address_high[level] <= entry_buffer_base[entry][AXI_ADDR_W-1:OFFSET_W];
           pitch[level] <= entry_pitch[entry][level];
           width[level]   <= WIDTH_W'(({1'b0, entry_width[entry]}

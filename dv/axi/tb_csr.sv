@@ -1130,8 +1130,10 @@ module tb;
     write_reg(12'h074, 32'h0000_0001);
     next_frame = 16'd20;
 
-    // an abort pulses the command once, also during a drain
+    // an abort pulses the command once, in the cycle after the write, also
+    // during a drain
     write_reg(12'h00C, 32'd2);
+    @(negedge clk);
     if (abort_pulses != 1) fail($sformatf("one ABORT write gave %0d pulses", abort_pulses));
     draining = 1'b1;
     expect_reg(12'h010, 32'h0014_0041);
@@ -1146,6 +1148,7 @@ module tb;
       repeat (3) @(negedge clk);
     end
     write_reg(12'h00C, 32'd2);
+    @(negedge clk);
     if (abort_pulses != 2) fail("ABORT during the drain not presented once");
     expect_reg(12'h020, 32'd0);
     expect_reg(12'h03C, 32'd0);

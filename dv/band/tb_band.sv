@@ -423,9 +423,7 @@ module tb;
       check_req.width = WIDTH_W'(w);
       check_pending = 1'b1;
       wait (!check_pending);
-      @(posedge clk);
-      @(posedge clk);
-      @(posedge clk);
+      repeat (STORE_READ_LATENCY + 1) @(posedge clk);
       #0.25;
       if (!j_window_rsp_valid) fail("window response missing");
       for (int unsigned index = 0; index < WIN_READ_ROWS; index++) begin

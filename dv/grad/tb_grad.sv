@@ -156,20 +156,24 @@ module tb;
     return word;
   endfunction
 
-  logic i_pending;
-  logic [I_WORD_W-1:0] i_data;
+  // the I store answers STORE_READ_LATENCY cycles after acceptance
+  localparam int unsigned I_DELAY = STORE_READ_LATENCY - 1;
+
+  logic [I_DELAY-1:0] i_pending;
+  logic [I_WORD_W-1:0] i_data[I_DELAY];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      i_pending <= 1'b0;
+      i_pending <= '0;
       i_word_rsp_valid <= 1'b0;
       i_word_ready <= 1'b0;
     end else begin
       i_word_ready <= $urandom_range(99) < ready_percent;
-      i_pending <= i_word_valid && i_word_ready;
-      if (i_word_valid && i_word_ready) i_data <= i_word(i_word_req);
-      i_word_rsp_valid <= i_pending;
-      i_word_rdata <= i_data;
+      i_pending <= I_DELAY'({i_pending, i_word_valid && i_word_ready});
+      if (i_word_valid && i_word_ready) i_data[0] <= i_word(i_word_req);
+      for (int stage = 1; stage < I_DELAY; stage++) i_data[stage] <= i_data[stage-1];
+      i_word_rsp_valid <= i_pending[I_DELAY-1];
+      i_word_rdata <= i_data[I_DELAY-1];
     end
   end
 
@@ -274,12 +278,16 @@ module tb;
   end
 
   // window reads of finished Ix/Iy rows, taking bank cycles from the writes
-  // requests are registered here, so the response comes three cycles later
-  logic [2:0] window_pending;
-  int unsigned window_frame[3];
-  int unsigned window_level[3];
-  int unsigned window_row[3];
-  int window_x[3];
+  // requests are registered here, so the response comes one cycle after the
+  // store's latency
+  localparam int unsigned WINDOW_DELAY = STORE_READ_LATENCY + 1;
+  localparam int unsigned WINDOW_LAST = WINDOW_DELAY - 1;
+
+  logic [WINDOW_DELAY-1:0] window_pending;
+  int unsigned window_frame[WINDOW_DELAY];
+  int unsigned window_level[WINDOW_DELAY];
+  int unsigned window_row[WINDOW_DELAY];
+  int window_x[WINDOW_DELAY];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -287,8 +295,8 @@ module tb;
       window_pending <= '0;
     end else begin
       window_valid   <= 1'b0;
-      window_pending <= {window_pending[1:0], 1'b0};
-      for (int stage = 1; stage < 3; stage++) begin
+      window_pending <= {window_pending[WINDOW_DELAY-2:0], 1'b0};
+      for (int stage = 1; stage < WINDOW_DELAY; stage++) begin
         window_frame[stage] <= window_frame[stage-1];
         window_level[stage] <= window_level[stage-1];
         window_row[stage] <= window_row[stage-1];
@@ -330,22 +338,23 @@ module tb;
           end
         end
       end
-      if (window_rsp_valid != window_pending[2]) begin
+      if (window_rsp_valid != window_pending[WINDOW_LAST]) begin
         $error("window response off its latency");
         errors++;
       end
-      if (window_pending[2]) begin
+      if (window_pending[WINDOW_LAST]) begin
         for (int lane = 0; lane < READ_LANES; lane++) begin
           int column;
           logic [25:0] want;
-          column = clamp(window_x[2] + lane, 0, level_w[window_level[2]] - 1);
-          want = ixy[image_base[window_frame[2]][window_level[2]] +
-                     window_row[2] * level_w[window_level[2]] + column];
+          column = clamp(window_x[WINDOW_LAST] + lane, 0, level_w[window_level[WINDOW_LAST]] - 1);
+          want = ixy[image_base[window_frame[WINDOW_LAST]][window_level[WINDOW_LAST]] +
+                     window_row[WINDOW_LAST] * level_w[window_level[WINDOW_LAST]] + column];
           for (int row = 0; row < WIN_READ_ROWS; row++) begin
             if (window_rsp[row][lane] != want) begin
               if (errors < 20) begin
-                $error("Ix/Iy frame %0d level %0d (%0d,%0d): %07h, expected %07h", window_frame[2],
-                       window_level[2], column, window_row[2], window_rsp[row][lane], want);
+                $error("Ix/Iy frame %0d level %0d (%0d,%0d): %07h, expected %07h",
+                       window_frame[WINDOW_LAST], window_level[WINDOW_LAST], column,
+                       window_row[WINDOW_LAST], window_rsp[row][lane], want);
               end
               errors++;
             end
