@@ -86,8 +86,9 @@ FAULTS = {
 }
 
 
-def config(entry, v_range, options):
+def config(entry, v_range, options=None):
     _, width, height, bits, levels, window_sel, iterations, median, threshold, _ = entry
+    options = options or {}
     return model.Config(width=width, height=height, levels=levels, window_sel=window_sel,
                         iterations=iterations, input_12bit=(bits == 12), median_en=median,
                         conf_threshold=threshold, v_range=v_range,
