@@ -20,25 +20,25 @@ for every pixel. Registers are reached over APB4.
 ## Features
 
 All ten units are written in their final microarchitecture and pass their own
-testbenches. The top level runs frames end to end on small sizes: a frame
-without a usable reference writes every word as 0, and the frames after it
-write every flow word equal to the bit-exact model, with the pyramid in DRAM
-and the frame statistics equal to the model as well. Several top-level tests
-still fail, and each one is listed with its reason in `dv/known_issues.txt`.
+testbenches. The top level runs frames end to end on small sizes and at every
+corner of the build parameters: a frame without a usable reference writes every
+word as 0, and the frames after it write every flow word equal to the bit-exact
+model, with the pyramid in DRAM and the frame statistics equal to the model as
+well. Top-level tests that still fail are listed with their first failure in
+`dv/known_issues.txt`.
 
 | Feature | State |
 |---|---|
 | AXI4-Stream input, 8- or 12-bit, short and long lines, extra rows, stray pixels | built, unit and top-level tests |
-| Pyramid of 1 to MAX_LEVELS levels, written to two DRAM buffers with both interlocks | built, unit tests; top level on small frames |
+| Memory-source mode, rows read over AXI with SRC_BASE and SRC_PITCH | built, unit and top-level tests |
+| Pyramid of 1 to MAX_LEVELS levels, written to two DRAM buffers with both interlocks | built, unit and top-level tests |
 | Gradients, structure tensor, det, trace and confidence | built, unit tests against the model |
 | Solver with block normalization, reciprocal dividers and per-level clamps | built, unit tests against the model |
 | Band prefetch, bilinear warp and mismatch vector | built, unit tests against the model |
-| Wavefront scheduler, K of 1 to 3, coarse flow upsampling, row release | built, unit tests with an abstract datapath |
-| Flow word packing, row writes, valid count and 8x8 tile means | built, unit tests; statistics checked at the top level |
-| Registers, interrupts, configuration copies, CFG_HOLD, reset domains | built, unit tests |
-| 3x3 median of valid vectors | not built, words pass through |
-| Memory-source mode | not built, the source-read client exists in `dof_axi` |
-| Frame drops, abort and AXI error recovery at the top level | partly built, top-level tests fail |
+| Wavefront scheduler, K of 1 to 3, coarse flow upsampling, row release, frame drops | built, unit tests with an abstract datapath |
+| 3x3 median of valid vectors, flow word packing, row writes, valid count and 8x8 tile means | built, unit and top-level tests |
+| Registers, interrupts, configuration copies, CFG_HOLD, reset domains | built, unit and top-level tests |
+| Abort, AXI error recovery and truncated frames | built; several top-level tests fail (`dv/known_issues.txt`) |
 
 The specification is in `doc/interface.rst` (ports, registers, lifecycle,
 errors and resets) and `doc/algorithm.rst` (the fixed-point algorithm and the
@@ -63,28 +63,39 @@ make ci        # make lint elab mutants-ci test
 | `make mutants-ci` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test` | Every test of `dv/*/tests.list` and `formal/tests.list` (unit, top-level, reference-model and property-checker tests), closing with `N passed, N failed` |
 | `make formal` | SymbiYosys proofs of the AXI master and the line store, outside CI (`formal/README.rst`) |
-| `make -f dv/model/model.mk accuracy` | Fixed-point model against the float64 model at 1920x1080, outside CI |
+| `make accuracy` | Fixed-point model against the float64 model at 1920x1080, outside CI |
+| `make model` | Model tests, the check that every generated case is current, and the model's row schedule |
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, outside CI |
+| `make coverage` | Line and branch coverage of the passing top-level tests under Verilator, outside CI for its run time |
+| `make measure-1080p` | Three 1920x1080 frames at L=4, W=11, K=1 with the figures of the latency and throughput targets, outside CI |
 
-`make test TESTS=regex` runs the tests whose names match. `dv/README.rst`
+`make test TESTS=regex` runs the tests whose names match. The top-level
+testbench is built once for the default build and once for each parameter
+corner of `dv/params/tests.list`, each with its own flow test. `dv/README.rst`
 describes how a test is registered and when it passes. The lint waivers, each
 with its reason, are in `rtl/lint_waivers.vlt`.
 
 ## Measured results
 
-Every figure below names the target that measured it. No target has measured
-the latency and throughput targets at 1920x1080, the full-size synthesis or a
-layout yet.
+Every figure below names the target that measured it.
 
 | Figure | Value | Target |
 |---|---|---|
-| Mean angular error, fixed point against float64, 1920x1080, L=4, W=11, K=1, five sequences | within 0.004 degrees (limit 0.5) | `make -f dv/model/model.mk accuracy` |
-| Confident pixels within 1/8 px of float64, same runs | 98.85 % to 99.98 % (limit 95 %) | `make -f dv/model/model.mk accuracy` |
+| Mean angular error, fixed point against float64, 1920x1080, L=4, W=11, K=1, five sequences | within 0.004 degrees (limit 0.5) | `make accuracy` |
+| Confident pixels within 1/8 px of float64, same runs | 98.85 % to 99.98 % (limit 95 %) | `make accuracy` |
 | Same at 320x180, every sequence | differences at most 0.06 degrees, at least 99.97 % | `make test` (`model_accuracy_320x180`) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 644 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
-| b-side latency of dof_solve | 12 cycles | `make test` (solve tests) |
-| Warp latency, WARP_ROWS 4, 2, 1 | 19, 18, 17 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Cycles per input line at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
+| Warp latency, WARP_ROWS 4, 2, 1 | 20, 19, 18 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
+| Cycles per input line in the schedule at 1920 wide, L=4, W=11, K=1 (LINE_CYCLES) | 7,810 (line period 8,500) | `make test` (sched tests) |
+| Stream backpressure, first 1920x1080 frame, L=4, W=11, K=1, DRAM latency random up to 2 us | 2,588,948 cycles (target 0), measured before the scheduler's group start was changed | `make measure-1080p` |
+| Worst row completion after its input row, same run | 99.53 line periods (target 96), same RTL as above | `make measure-1080p` |
+| Row completion cycles for two different images at a fixed DRAM latency, first frame | equal for every row | `make measure-1080p` |
+| Sustained cycles per input line, 320x32, L=4, W=11, K=1, fixed latency 20 | 1,290 against 1,302 of LINE_CYCLES (1,808 before the group start change) | a 320-wide run of the top-level testbench, outside the make targets |
+| Synthesis of the default build, ASAP7 slow corner | 474,939 um2 (macros 399,883, cells 75,056), 88,888 flops, no latches | `make synth` |
+| SRAM macros | 458: fakeram_256x64 x 392, fakeram7_256x256 x 36, fakeram_512x8 x 8, fakeram7_128x64 x 12, fakeram7_2048x39 x 6, fakeram_256x128 x 4, 1,190,400 bytes | `make synth` |
+| Worst setup path by the synthesis tool's layout estimate | +4.9 ps at 1,739 ps (warp bilinear product) | `make synth` |
+| Worst setup path before buffering | -318.1 ps from the rst_n port into the AXI band splitter, 2,715 endpoints failing | `make synth` |
+| Line and branch coverage of rtl/, seven passing top-level tests | 96.4 % of lines, 94.9 % of branches | `make coverage` |
 | Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
 
 ## Known issues
@@ -93,16 +104,17 @@ Tests that are known to fail are listed, with a reason each, in
 `dv/known_issues.txt`. They still run in every `make test` and are reported
 there. Beyond the failing tests:
 
-- The 3x3 median and memory-source mode are not built.
-- Frame drops, abort and AXI error recovery do not yet complete at the top level.
-- A 64x16 frame completes its first flow row only after its last input row; the 1920x1080 latency and throughput targets have not been measured.
-- The band unit's read responses run past the row end at level widths of 96 and 160, which stops every top-level test at those widths.
-- Synthesis of single units meets 575 MHz only by the synthesis tool's own layout estimate; its timing report before buffering shows negative slack on the nets that drive macro address pins and on paths from input ports. No layout has been run.
+- The 1920x1080 targets are missed as last measured: the first frame saw 2,588,948 cycles of stream backpressure and a worst row completion of 99.53 line periods (targets 0 and 96). That run predates the change of the scheduler's group start, which brought a 320-wide frame to within 1 % of LINE_CYCLES; `make measure-1080p` has not been run since, and no three-frame 1920x1080 run has completed.
+- At W = 5 and 7 with K = 1 a group can start only every 38 to 40 cycles against a slot pass of 33, about 6,250 cycles per 1920-wide input line against a LINE_CYCLES of 5,260 (doc/architecture.rst). It fits the line period but LINE_CYCLES understates it.
+- Timing closes only by the synthesis tool's layout estimate (+4.9 ps). Before buffering, 2,715 endpoints fail, the worst being the rst_n port into the AXI band splitter (-318.1 ps), the warp bilinear products (about -210 ps) and a grad confidence stage (about -208 ps). Two attempts were made at the clock; no layout has been run.
+- The SRAM macros hold 1,190,400 bytes, about 16 % over the specification's budget of about 1 MB.
+- Line and branch coverage was measured once, on the seven top-level tests that passed before the median and memory-source mode were built; it is not part of CI.
+- Cover points that no test hits are listed in doc/test_plan.rst; four internal cover points are not counted by the testbench.
+- BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
+- Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
+- sched, pyr and band still keep their own copies of the front-frame descriptor; a shared struct is not yet in dof_pkg.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
-- dof_sched takes each frame's I ring base modulo the ring depth; because the 16-bit ring counter wraps at a value that is no multiple of 80, 48 or 24, rows on either side of the wrap would share slots after about 60 frames at 1920x1080. The J and I rings of band and pyr carry the slot forward and are not affected.
-- csr copies the back configuration from the front copy when the back end takes a frame; if the next frame has already started, the back end would take that frame's settings. Frame drops, which would prevent it, are not built.
-- dof_grad and dof_solve have no abort input, so a group announced before an abort can leave a tensor loaded in the solver.
-- Line and branch coverage is not measured yet, and the AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full.
+- The AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full. The scheduler, band and row-bound proofs of the specification are not written.
 
 ## Tools
 
