@@ -464,14 +464,14 @@ The Test column names tests that exist. A test named there passes unless the
 row says that it fails, in which case it is listed with its first failure in
 dv/known_issues.txt. Everything marked planned has no test yet.
 
-The top-level tests were run with ``make test TESTS='^top_'``, which runs
-every Verilator line and every simulator line of dv/tb/tests.list. The tests
-that failed were run on the RTL before the latest fixes to sched, csr, band
-and pyr. Of them, only top_abort_at_frame_end_before, _same and _after,
-top_source_error_restart and top_truncated_in_tail were run again in the
-simulator on the current RTL, and each line of dv/known_issues.txt says which
-run its first failure comes from. Cover points were
-counted in the Verilator runs. The bins hit by no test are listed in the
+The last full run was ``make ci`` on a clean clone, with every Verilator and
+simulator line of every tests.list. Its top-level tests of the default build
+ran on the current RTL, and each failure is listed with its first failure in
+dv/known_issues.txt. In that run the parameter-corner builds of
+dv/params/tests.list stopped because the C++ compiler ran out of memory with
+eight top-level builds at once, so their tests have not run on the current RTL;
+the runner now builds at most two top-level testbenches at a time. Cover points
+were counted in the Verilator runs. The bins hit by no test are listed in the
 Covers column of their rows, and ``cp_interlock_wait``,
 ``cp_short_slot_wait``, ``cp_coarse_store_full`` and ``cp_ring_wrap`` are not
 counted, because the ports do not show them (dv/tb/README.rst).

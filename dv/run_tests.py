@@ -9,6 +9,7 @@ import re
 import shlex
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -150,6 +151,8 @@ class Runner:
         self.arguments = arguments
         self.build = (ROOT / arguments.build).resolve()
         self.builds = {}
+        # top-level builds take 6 to 9 GB each in the C++ compiler
+        self.large_builds = threading.BoundedSemaphore(arguments.large_builds)
 
     def build_key(self, test):
         words = [test.files, test.top] + test.compile_options
@@ -159,6 +162,12 @@ class Runner:
         return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
     def verilator_build(self, test):
+        if test.opt_fast:
+            with self.large_builds:
+                return self.verilator_build_one(test)
+        return self.verilator_build_one(test)
+
+    def verilator_build_one(self, test):
         key = self.build_key(test)
         folder = self.build / "verilator" / key
         options = test.compile_options
@@ -270,6 +279,8 @@ def main():
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--sim-command", default="")
     parser.add_argument("--only", default="", help="regular expression on test names")
+    parser.add_argument("--large-builds", type=int, default=2,
+                        help="builds with opt_fast (the top-level testbench) at once")
     parser.add_argument("--build-timeout", type=int, default=900)
     parser.add_argument("--plusarg", action="append", default=[],
                         help="plusarg added to every simulation run, such as +cases=DIR")

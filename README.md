@@ -20,12 +20,13 @@ for every pixel. Registers are reached over APB4.
 ## Features
 
 All ten units are written in their final microarchitecture and pass their own
-testbenches. The top level runs frames end to end on small sizes and at every
-corner of the build parameters: a frame without a usable reference writes every
+testbenches. The top level runs frames end to end on small sizes in the default
+build: a frame without a usable reference writes every
 word as 0, and the frames after it write every flow word equal to the bit-exact
 model, with the pyramid in DRAM and the frame statistics equal to the model as
-well. Top-level tests that still fail are listed with their first failure in
-`dv/known_issues.txt`.
+well. Each parameter corner of the build has its own flow tests, several of
+which still fail. Top-level tests that fail are listed with their first failure
+in `dv/known_issues.txt`.
 
 | Feature | State |
 |---|---|
@@ -114,6 +115,8 @@ there. Beyond the failing tests:
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - sched, pyr and band still keep their own copies of the front-frame descriptor; a shared struct is not yet in dof_pkg.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
+- `make test` builds the top-level testbench eight times (the default and each parameter corner), and the C++ compiler takes 6 to 9 GB for each, so at most two of these builds run at once. `make ci` therefore takes about an hour on an 8-core machine, over the half hour that CI aims at.
+- The line-store checker of formal/ (and its simulation test formal_sva_line_store) still assumes a store read latency of 2, so it fails at the current latency of 3.
 - The AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full. The scheduler, band and row-bound proofs of the specification are not written.
 
 ## Tools
