@@ -39,7 +39,7 @@ in `dv/known_issues.txt`.
 | Wavefront scheduler, K of 1 to 3, coarse flow upsampling, row release, frame drops | built, unit tests with an abstract datapath |
 | 3x3 median of valid vectors, flow word packing, row writes, valid count and 8x8 tile means | built, unit and top-level tests |
 | Registers, interrupts, configuration copies, CFG_HOLD, reset domains | built, unit and top-level tests |
-| Abort, AXI error recovery and truncated frames | built; several top-level tests fail (`dv/known_issues.txt`) |
+| Abort, AXI error recovery, frame drops and truncated frames | built, top-level tests with errors on every client; an abort at a frame's last write response and a cut in the previous frame's tail still fail (`dv/known_issues.txt`) |
 
 The specification is in `doc/interface.rst` (ports, registers, lifecycle,
 errors and resets) and `doc/algorithm.rst` (the fixed-point algorithm and the
