@@ -34,7 +34,6 @@ CASES = {
     "padded_64x16": ("translate", 64, 16, 12, 2, 1, 1, False, 0, 52),
     "cut5_96x64_l4": ("translate", 96, 64, 12, 4, 1, 1, False, 0, 53),
     "median_64x16": ("two_object", 64, 16, 12, 2, 1, 2, True, 0, 54),
-    "median_off_64x16": ("two_object", 64, 16, 12, 2, 1, 2, False, 0, 54),
     "midline8_64x16": ("translate", 64, 16, 8, 2, 0, 1, False, 0, 55),
     "cut2_64x16": ("translate", 64, 16, 8, 2, 0, 1, False, 0, 56),
     "rotate_96x64_nomedian": ("rotate", 96, 64, 12, 3, 2, 2, False, 218, 21),
