@@ -6,7 +6,7 @@ module dof_band
     parameter type read_rsp_t = dof_read_rsp_t,
     parameter type row_done_t = dof_row_done_t,
     parameter type window_req_t = dof_window_req_t,
-    parameter type frame_t = dof_frame_t
+    parameter type frame_t = dof_front_frame_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,8 +20,6 @@ module dof_band
     input  logic                         frame_valid,
     output logic                         frame_ready,
     input  frame_t                       frame,
-    input  dof_ring_ptr_t                frame_base,
-    input  logic          [HEIGHT_W-1:0] frame_rows,
     input  logic                         frame_done,
     input  logic                         frame_aborted,
     input  logic                         frame_abort,
@@ -109,8 +107,6 @@ module dof_band
       .frame_valid     (frame_valid),
       .frame_ready     (frame_ready),
       .frame           (frame),
-      .frame_base      (frame_base),
-      .frame_rows      (frame_rows),
       .frame_done      (frame_done),
       .frame_aborted   (frame_aborted),
       .front_rows_valid(front_rows_valid),

@@ -2,7 +2,7 @@ module dof_band_entries
   import dof_pkg::*;
   import dof_band_pkg::*;
 #(
-    parameter type frame_t = dof_frame_t,
+    parameter type frame_t = dof_front_frame_t,
     parameter type entry_t = dof_band_entry_t
 ) (
     input logic clk,
@@ -14,8 +14,6 @@ module dof_band_entries
     input  logic                         frame_valid,
     output logic                         frame_ready,
     input  frame_t                       frame,
-    input  dof_ring_ptr_t                frame_base,
-    input  logic          [HEIGHT_W-1:0] frame_rows,
     input  logic                         frame_done,
     input  logic                         frame_aborted,
 
@@ -74,7 +72,7 @@ module dof_band_entries
   logic rows_update;
   logic newest_index;
 
-  assign accept_rows = front_rows_valid ? front_rows : held_valid ? held_rows : frame_rows;
+  assign accept_rows = front_rows_valid ? front_rows : held_valid ? held_rows : frame.rows;
   assign newest_seq = alloc_seq - 1'b1;
   assign newest_index = newest_seq[0];
   assign rows_update = front_rows_valid && !flush && !frame_valid && !frame_drop
@@ -146,10 +144,10 @@ module dof_band_entries
 
   always_ff @(posedge clk) begin
     if (accept_frame) begin
-      entry[alloc_seq[0]].frame_number <= frame.frame;
-      entry[alloc_seq[0]].reference_ok <= frame.reference_ok;
-      entry[alloc_seq[0]].buffer <= frame.buffer;
-      entry[alloc_seq[0]].base <= frame_base;
+      entry[alloc_seq[0]].frame_number <= frame.frame.frame;
+      entry[alloc_seq[0]].reference_ok <= frame.frame.reference_ok;
+      entry[alloc_seq[0]].buffer <= frame.frame.buffer;
+      entry[alloc_seq[0]].base <= frame.base;
       entry[alloc_seq[0]].seq <= alloc_seq;
       for (int level = 0; level < MAX_LEVELS; level++) begin
         entry[alloc_seq[0]].height[level] <= rows_at(accept_rows, level);
@@ -157,7 +155,7 @@ module dof_band_entries
       end
       for (int level = 0; level < MAX_LEVELS; level++) begin
         remainder[level] <= (RING_W + 1)'(last_slot[level]) +
-            (RING_W + 1)'(RING_W'(frame_base[level] - last_base[level]));
+            (RING_W + 1)'(RING_W'(frame.base[level] - last_base[level]));
       end
     end else if (mod_busy) begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
@@ -215,7 +213,7 @@ module dof_band_entries
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_base_check
     assert property (@(posedge clk) disable iff (!rst_n)
         accept_frame && base_taken
-        |-> RING_W'(frame_base[level] - last_base[level]) < RING_W'(1 << (RING_W - 1)))
+        |-> RING_W'(frame.base[level] - last_base[level]) < RING_W'(1 << (RING_W - 1)))
     else $error("level %0d frame base behind the last one", level);
   end
 

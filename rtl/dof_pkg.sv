@@ -222,6 +222,13 @@ package dof_pkg;
   // written (or resident) or released
   typedef logic [MAX_LEVELS-1:0][RING_W-1:0] dof_ring_ptr_t;
 
+  // front-frame descriptor, taken at the first pixel of a frame
+  typedef struct packed {
+    dof_frame_t          frame;
+    dof_ring_ptr_t       base;
+    logic [HEIGHT_W-1:0] rows;
+  } dof_front_frame_t;
+
   // banked line stores
   localparam int unsigned STORE_BANKS = 16;
   localparam int unsigned STORE_ROW_BANKS = 8;

@@ -20,9 +20,8 @@ module dof_pyr
     output dof_ring_ptr_t done_ptr,
     output dof_ring_ptr_t written_ptr,
 
-    output logic                            frame_base_valid,
-    output dof_ring_ptr_t                   frame_base,
-    output logic          [FRAME_CNT_W-1:0] frame_base_frame,
+    output logic             front_valid,
+    output dof_front_frame_t front,
 
     input logic          [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] interlock_frame,
     input dof_ring_ptr_t                                   interlock_rows,
@@ -288,11 +287,10 @@ module dof_pyr
       base_update        <= 1'b0;
       base_entry         <= '0;
       levels_q           <= LEVELS_W'(1);
-      frame_base_valid   <= 1'b0;
-      frame_base         <= '0;
-      frame_base_frame   <= '0;
+      front_valid        <= 1'b0;
+      front              <= '0;
     end else begin
-      frame_base_valid <= 1'b0;
+      front_valid      <= 1'b0;
       base_update      <= 1'b0;
 
       for (int entry = 0; entry < FRAMES; entry++) begin
@@ -316,9 +314,10 @@ module dof_pyr
         entry_aborted[alloc_entry]      <= abort;
         alloc_seq                       <= alloc_seq + SEQ_W'(1);
         levels_q                        <= cfg.levels;
-        frame_base_valid                <= 1'b1;
-        frame_base                      <= next_base;
-        frame_base_frame                <= frame_info.frame;
+        front_valid                     <= 1'b1;
+        front.frame                     <= frame_info;
+        front.base                      <= next_base;
+        front.rows                      <= cfg.height;
       end
 
       // every frame in flight at an abort writes no more of its pyramid

@@ -20,9 +20,7 @@ module dof_sched
     output logic                            ref_valid,
     input  logic                            front_valid,
     output logic                            front_ready,
-    input  dof_frame_t                      front_frame,
-    input  dof_ring_ptr_t                   front_base,
-    input  logic          [   HEIGHT_W-1:0] front_height,
+    input  dof_front_frame_t                front,
     input  logic                            front_rows_valid,
     input  logic          [   HEIGHT_W-1:0] front_rows,
     input  dof_outcome_e                    front_outcome,
@@ -47,9 +45,7 @@ module dof_sched
     output logic                            fill_allowed,
     output logic                            band_frame_valid,
     input  logic                            band_frame_ready,
-    output dof_frame_t                      band_frame,
-    output dof_ring_ptr_t                   band_frame_base,
-    output logic          [   HEIGHT_W-1:0] band_frame_rows,
+    output dof_front_frame_t                band_frame,
     output logic                            group_valid,
     input  logic                            group_ready,
     output dof_group_t                      group,
@@ -109,16 +105,11 @@ module dof_sched
   localparam slot_table_t SLOT_LENGTHS = slot_table();
   localparam loop_table_t LOOP_SLOTS = loop_table();
 
-  // back frame and one pending frame
-  typedef struct packed {
-    dof_frame_t          frame;
-    dof_ring_ptr_t       base;
-    logic [HEIGHT_W-1:0] rows;
-    logic                rows_final;
-  } descriptor_t;
-
-  descriptor_t                    head;
-  descriptor_t                    tail;
+  // back frame and one pending frame, each with a flag for its final row count
+  dof_front_frame_t               head;
+  dof_front_frame_t               tail;
+  logic                           head_final;
+  logic                           tail_final;
   logic         [            1:0] queued;
   dof_outcome_e                   back_outcome;
   logic                           push;
@@ -174,7 +165,7 @@ module dof_sched
   assign pop = state == BACK_END;
   assign pending = queued == 2'd2 || queued == 2'd1 && state == BACK_IDLE;
   assign newest_frame = (queued == 2'd2) ? tail.frame.frame : head.frame.frame;
-  assign newest_final = (queued == 2'd2) ? tail.rows_final : head.rows_final;
+  assign newest_final = (queued == 2'd2) ? tail_final : head_final;
   assign frame_drop = start_accept && pending && !frame_abort;
   assign front_ready = running && queued != 2'd2;
   assign push = front_valid && front_ready;
@@ -268,7 +259,7 @@ module dof_sched
         abort_frames[1'(count)] <= newest_frame;
         count = count + 1'b1;
       end else if (abort_push) begin
-        abort_frames[1'(count)] <= front_frame.frame;
+        abort_frames[1'(count)] <= front.frame.frame;
         count = count + 1'b1;
       end else if (front_lost) begin
         abort_frames[1'(count)] <= front_tag.frame;
@@ -298,25 +289,31 @@ module dof_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head   <= '0;
-      tail   <= '0;
-      queued <= '0;
+      head       <= '0;
+      tail       <= '0;
+      head_final <= 1'b0;
+      tail_final <= 1'b0;
+      queued     <= '0;
     end else begin
-      descriptor_t next_head;
-      descriptor_t next_tail;
+      dof_front_frame_t next_head;
+      dof_front_frame_t next_tail;
+      logic next_head_final;
+      logic next_tail_final;
       logic [1:0] next_queued;
-      next_head   = head;
-      next_tail   = tail;
-      next_queued = queued;
+      next_head       = head;
+      next_tail       = tail;
+      next_head_final = head_final;
+      next_tail_final = tail_final;
+      next_queued     = queued;
 
       // final row count of the newest frame
       if (rows_queued && !push) begin
         if (queued == 2'd2) begin
-          next_tail.rows       = front_rows;
-          next_tail.rows_final = 1'b1;
+          next_tail.rows  = front_rows;
+          next_tail_final = 1'b1;
         end else begin
-          next_head.rows       = front_rows;
-          next_head.rows_final = 1'b1;
+          next_head.rows  = front_rows;
+          next_head_final = 1'b1;
         end
       end
 
@@ -325,31 +322,32 @@ module dof_sched
       end
 
       if (pop) begin
-        next_head   = next_tail;
-        next_queued = next_queued - 1'b1;
+        next_head       = next_tail;
+        next_head_final = next_tail_final;
+        next_queued     = next_queued - 1'b1;
       end
 
       if (push && !frame_abort) begin
-        descriptor_t entry;
-        entry.frame      = front_frame;
-        entry.base       = front_base;
-        entry.rows       = front_height;
-        entry.rows_final = 1'b0;
+        dof_front_frame_t entry;
+        entry = front;
         if (rows_queued) begin
-          entry.rows       = front_rows;
-          entry.rows_final = 1'b1;
+          entry.rows = front_rows;
         end
         if (next_queued == '0) begin
-          next_head = entry;
+          next_head       = entry;
+          next_head_final = rows_queued;
         end else begin
-          next_tail = entry;
+          next_tail       = entry;
+          next_tail_final = rows_queued;
         end
         next_queued = next_queued + 1'b1;
       end
 
-      head   <= next_head;
-      tail   <= next_tail;
-      queued <= next_queued;
+      head       <= next_head;
+      tail       <= next_tail;
+      head_final <= next_head_final;
+      tail_final <= next_tail_final;
+      queued     <= next_queued;
     end
   end
 
@@ -358,13 +356,9 @@ module dof_sched
     if (!rst_n) begin
       band_frame_valid <= 1'b0;
       band_frame       <= '0;
-      band_frame_base  <= '0;
-      band_frame_rows  <= '0;
     end else if (push && !frame_abort) begin
       band_frame_valid <= 1'b1;
-      band_frame       <= front_frame;
-      band_frame_base  <= front_base;
-      band_frame_rows  <= front_height;
+      band_frame       <= front;
     end else if (band_frame_ready) begin
       band_frame_valid <= 1'b0;
     end
@@ -431,13 +425,13 @@ module dof_sched
           if (frame_abort) begin
             state        <= BACK_ABORT;
             back_aborted <= 1'b1;
-          end else if (frame_done && !busy && head.rows_final && !frame_start
+          end else if (frame_done && !busy && head_final && !frame_start
               && flow_rows == head.rows && stats_done) begin
             state <= BACK_END;
           end
         end
         BACK_ABORT: begin
-          if (!busy && head.rows_final) begin
+          if (!busy && head_final) begin
             state <= BACK_END;
           end
         end
@@ -828,7 +822,7 @@ module dof_sched
   a_front_held :
   assume property (@(posedge clk) disable iff (!rst_n)
       front_valid && !front_ready |=> front_valid && $stable(
-      {front_frame, front_base}
+      front
   ));
 
   a_group_held :

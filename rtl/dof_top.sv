@@ -102,9 +102,8 @@ module dof_top
   dof_ring_ptr_t                                            i_write_ptr;
   dof_ring_ptr_t                                            i_done_ptr;
   dof_ring_ptr_t                                            i_release_ptr;
-  logic                                                     pyr_frame_valid;
-  dof_ring_ptr_t                                            pyr_frame_base;
-  logic               [   FRAME_CNT_W-1:0]                  pyr_frame_number;
+  logic                                                     pyr_front_valid;
+  dof_front_frame_t                                         pyr_front;
   logic                                                     pyr_req_valid;
   logic                                                     pyr_req_ready;
   dof_row_write_t                                           pyr_req;
@@ -141,9 +140,7 @@ module dof_top
   dof_ring_ptr_t                                            received_rows;
   logic                                                     band_frame_valid;
   logic                                                     band_frame_ready;
-  dof_frame_t                                               band_frame;
-  dof_ring_ptr_t                                            band_frame_base;
-  logic               [      HEIGHT_W-1:0]                  band_frame_rows;
+  dof_front_frame_t                                         band_frame;
   dof_ring_ptr_t                                            j_resident_ptr;
   dof_ring_ptr_t                                            j_release_ptr;
   logic               [    MAX_LEVELS-1:0][     SLOT_W-1:0] j_base_slot;
@@ -347,9 +344,8 @@ module dof_top
       .write_ptr          (i_write_ptr),
       .done_ptr           (i_done_ptr),
       .written_ptr        (i_written_ptr),
-      .frame_base_valid   (pyr_frame_valid),
-      .frame_base         (pyr_frame_base),
-      .frame_base_frame   (pyr_frame_number),
+      .front_valid        (pyr_front_valid),
+      .front              (pyr_front),
       .interlock_frame    (received_frame),
       .interlock_rows     (received_rows),
       .row_write_valid    (pyr_req_valid),
@@ -376,9 +372,9 @@ module dof_top
       .rst_n            (engine_rst_n),
       .abort            (axi_halted),
       .cfg              (cfg_back),
-      .frame_base_valid (pyr_frame_valid),
-      .frame_base       (pyr_frame_base),
-      .frame_base_number(pyr_frame_number),
+      .frame_base_valid (pyr_front_valid),
+      .frame_base       (pyr_front.base),
+      .frame_base_number(pyr_front.frame.frame),
       .group_valid      (group_valid),
       .group_ready      (group_ready),
       .group            (group),
@@ -405,8 +401,6 @@ module dof_top
       .frame_valid       (band_frame_valid),
       .frame_ready       (band_frame_ready),
       .frame             (band_frame),
-      .frame_base        (band_frame_base),
-      .frame_rows        (band_frame_rows),
       .frame_done        (back_end),
       .frame_aborted     (back_aborted),
       .frame_abort       (axi_halted),
@@ -419,8 +413,8 @@ module dof_top
       .j_base_slot       (j_base_slot),
       .received_frame    (received_frame),
       .received_rows     (received_rows),
-      .pyr_start         (pyr_frame_valid),
-      .pyr_frame         (pyr_frame_number),
+      .pyr_start         (pyr_front_valid),
+      .pyr_frame         (pyr_front.frame.frame),
       .pyr_levels        (cfg_front.levels),
       .pyr_done_valid    (pyr_done_valid),
       .pyr_done          (pyr_done),
@@ -449,11 +443,9 @@ module dof_top
       .front_tag       (front_tag),
       .next_frame      (next_frame),
       .ref_valid       (ref_valid),
-      .front_valid     (pyr_frame_valid),
+      .front_valid     (pyr_front_valid),
       .front_ready     (front_ready),
-      .front_frame     (front_tag),
-      .front_base      (pyr_frame_base),
-      .front_height    (cfg_front.height),
+      .front           (pyr_front),
       .front_rows_valid(front_end),
       .front_rows      (front_rows),
       .front_outcome   (front_outcome),
@@ -479,8 +471,6 @@ module dof_top
       .band_frame_valid(band_frame_valid),
       .band_frame_ready(band_frame_ready),
       .band_frame      (band_frame),
-      .band_frame_base (band_frame_base),
-      .band_frame_rows (band_frame_rows),
       .group_valid     (group_valid),
       .group_ready     (group_ready),
       .group           (group),

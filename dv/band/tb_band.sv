@@ -28,9 +28,7 @@ module tb;
 
   logic frame_valid;
   logic frame_ready;
-  dof_frame_t frame;
-  dof_ring_ptr_t frame_base;
-  logic [HEIGHT_W-1:0] frame_rows;
+  dof_front_frame_t frame;
   logic frame_done;
   logic frame_aborted;
   logic frame_abort;
@@ -66,8 +64,6 @@ module tb;
       .frame_valid       (frame_valid),
       .frame_ready       (frame_ready),
       .frame             (frame),
-      .frame_base        (frame_base),
-      .frame_rows        (frame_rows),
       .frame_done        (frame_done),
       .frame_aborted     (frame_aborted),
       .frame_abort       (frame_abort),
@@ -563,13 +559,13 @@ module tb;
       wait (front_frame >= int'(frame_number));
       @(negedge clk);
       frame_valid = 1'b1;
-      frame.frame = FRAME_CNT_W'(frame_number);
-      frame.buffer = frame_number[0];
-      frame.reference_ok = reference[frame_number];
+      frame.frame.frame = FRAME_CNT_W'(frame_number);
+      frame.frame.buffer = frame_number[0];
+      frame.frame.reference_ok = reference[frame_number];
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-        frame_base[level] = RING_W'(base_of(frame_number, level));
+        frame.base[level] = RING_W'(base_of(frame_number, level));
       end
-      frame_rows = HEIGHT_W'(height);
+      frame.rows = HEIGHT_W'(height);
       @(posedge clk);
       while (!frame_ready) @(posedge clk);
       #0.5 frame_valid = 1'b0;

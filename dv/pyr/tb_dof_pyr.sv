@@ -49,9 +49,8 @@ module tb;
   dof_ring_ptr_t write_ptr;
   dof_ring_ptr_t done_ptr;
   dof_ring_ptr_t written_ptr;
-  logic frame_base_valid;
-  dof_ring_ptr_t frame_base;
-  logic [FRAME_CNT_W-1:0] frame_base_frame;
+  logic front_valid;
+  dof_front_frame_t front;
   logic [FRAME_CNT_W-1:0] interlock_frame;
   logic [MAX_LEVELS-1:0][Y_W:0] interlock_rows;
 
@@ -98,9 +97,8 @@ module tb;
       .write_ptr          (write_ptr),
       .done_ptr           (done_ptr),
       .written_ptr        (written_ptr),
-      .frame_base_valid   (frame_base_valid),
-      .frame_base         (frame_base),
-      .frame_base_frame   (frame_base_frame),
+      .front_valid        (front_valid),
+      .front              (front),
       .interlock_frame    (band_frame),
       .interlock_rows     (band_rows),
       .row_write_valid    (row_write_valid),
@@ -330,11 +328,12 @@ module tb;
     for (int frame = 0; frame < FRAMES; frame++) base_known[frame] = 1'b0;
     forever begin
       @(posedge clk);
-      if (rst_n && frame_base_valid) begin
+      if (rst_n && front_valid) begin
         if (base_seen >= FRAMES) begin
           fail("extra frame base");
         end else begin
-          if (frame_base_frame != FRAME_CNT_W'(FIRST_FRAME + base_seen)) fail("frame base tag");
+          if (front.frame.frame != FRAME_CNT_W'(FIRST_FRAME + base_seen)) fail("frame base tag");
+          if (front.rows != cfg.height) fail("frame descriptor rows");
           for (int level = 0; level < MAX_LEVELS; level++) begin
             int unsigned want;
             if (base_seen == 0) begin
@@ -344,13 +343,13 @@ module tb;
                   + ((level < levels) ? level_h[base_seen-1][level] : 0);
               want = ((want + 7) / 8 * 8) % (1 << RING_W);
             end
-            frame_base_of[base_seen][level] = frame_base[level];
-            if (frame_base[level] != RING_W'(want)) begin
+            frame_base_of[base_seen][level] = front.base[level];
+            if (front.base[level] != RING_W'(want)) begin
               fail($sformatf(
                    "frame %0d level %0d base %0d, expected %0d",
                    base_seen,
                    level,
-                   frame_base[level],
+                   front.base[level],
                    want
                    ));
             end

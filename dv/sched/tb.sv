@@ -50,8 +50,7 @@ module tb;
   dof_cfg_t                        cfg;
   logic                            front_valid;
   logic                            front_ready;
-  dof_frame_t                      front_frame;
-  dof_ring_ptr_t                   front_base;
+  dof_front_frame_t                front;
   logic                            front_rows_valid;
   logic          [   HEIGHT_W-1:0] front_rows;
   logic                            back_start;
@@ -67,9 +66,7 @@ module tb;
   dof_ring_ptr_t                   j_release_ptr;
   logic                            fill_allowed;
   logic                            band_frame_valid;
-  dof_frame_t                      band_frame;
-  dof_ring_ptr_t                   band_frame_base;
-  logic          [   HEIGHT_W-1:0] band_frame_rows;
+  dof_front_frame_t                band_frame;
   logic          [   CONTEXTS-1:0] context_ready;
   logic                            group_valid;
   logic                            group_ready;
@@ -109,9 +106,7 @@ module tb;
       .ref_valid       (),
       .front_valid     (front_valid),
       .front_ready     (front_ready),
-      .front_frame     (front_frame),
-      .front_base      (front_base),
-      .front_height    (HEIGHT_W'(height)),
+      .front           (front),
       .front_rows_valid(front_rows_valid),
       .front_rows      (front_rows),
       .front_outcome   (OUTCOME_COMPLETE),
@@ -137,8 +132,6 @@ module tb;
       .band_frame_valid(band_frame_valid),
       .band_frame_ready(1'b1),
       .band_frame      (band_frame),
-      .band_frame_base (band_frame_base),
-      .band_frame_rows (band_frame_rows),
       .context_ready   (context_ready),
       .group_valid     (group_valid),
       .group_ready     (group_ready),
@@ -536,8 +529,7 @@ module tb;
       front_valid      <= 1'b0;
       front_rows_valid <= 1'b0;
       front_rows       <= '0;
-      front_frame      <= '0;
-      front_base       <= '0;
+      front            <= '0;
       front_pushed     <= 0;
       start_accept     <= 1'b0;
       start_taken      <= 1'b0;
@@ -584,11 +576,12 @@ module tb;
         end else begin
           front_active <= 1'b1;
           front_valid <= 1'b1;
-          front_frame.frame <= FRAME_CNT_W'(front_index);
-          front_frame.buffer <= front_index[0];
-          front_frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1;
+          front.frame.frame <= FRAME_CNT_W'(front_index);
+          front.frame.buffer <= front_index[0];
+          front.frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1;
+          front.rows <= HEIGHT_W'(height);
           for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-            front_base[level] <= RING_W'(i_base_of[front_index][level]);
+            front.base[level] <= RING_W'(i_base_of[front_index][level]);
             front_base_now[level] <= i_base_of[front_index][level];
             front_written[level] <= 0;
             if (level < levels) i_write_ptr[level] <= RING_W'(i_base_of[front_index][level]);
@@ -712,20 +705,20 @@ module tb;
         int unsigned expected;
         // frames that reached the queue during the abort never go to the band
         expected = band_frames_seen;
-        while (expected < int'(band_frame.frame) && reported.exists(
+        while (expected < int'(band_frame.frame.frame) && reported.exists(
             expected
         ) && reported[expected] == OUTCOME_ABORTED && !started_frames.exists(
             expected
         ))
         expected++;
-        if (band_frame_base[0] != RING_W'(i_base_of[expected][0]) ||
-            band_frame.frame != FRAME_CNT_W'(expected) || band_frame_rows != HEIGHT_W'(height))
+        if (band_frame.base[0] != RING_W'(i_base_of[expected][0]) ||
+            band_frame.frame.frame != FRAME_CNT_W'(expected) || band_frame.rows != HEIGHT_W'(height))
           fail($sformatf(
                "frame %0d handed to the band as %0d base %0d rows %0d",
                expected,
-               band_frame.frame,
-               band_frame_base[0],
-               band_frame_rows
+               band_frame.frame.frame,
+               band_frame.base[0],
+               band_frame.rows
                ));
         band_frames_seen <= expected + 1;
       end
