@@ -28,7 +28,6 @@ rtl/dof_warp.sv
 rtl/dof_ingest_source.sv
 rtl/dof_ingest.sv
 rtl/dof_pyr_filter.sv
-rtl/dof_pyr_track.sv
 rtl/dof_pyr_writer.sv
 rtl/dof_pyr.sv
 rtl/dof_sched_ready.sv

@@ -52,21 +52,23 @@ module dof_band_store
   localparam int unsigned BLOCK_WORDS = ROW_ALIGN / (WORD_PIX * 2);
 
   flight_t flight_head;
-  flight_t unused_flight;
   logic flight_pop;
+  logic flight_ready;
+  logic flight_valid;
 
-  dof_band_fill #(
+  dof_fifo_flop #(
       .DEPTH    (BAND_OUTSTANDING),
       .payload_t(flight_t)
   ) u_flight (
       .clk      (clk),
       .rst_n    (rst_n),
       .flush    (flush),
-      .push     (flight_push),
-      .push_data(flight_in),
-      .pop      ({1'b0, flight_pop}),
-      .head     (flight_head),
-      .second   (unused_flight),
+      .in_valid (flight_push),
+      .in_ready (flight_ready),
+      .in_data  (flight_in),
+      .out_valid(flight_valid),
+      .out_ready(flight_pop),
+      .out_data (flight_head),
       .count    (flight_count)
   );
 
@@ -211,6 +213,14 @@ module dof_band_store
   assign landed_seq[1]   = fill_second.seq;
 
 `ifndef SYNTHESIS
+  a_flight_room :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_push && !flush |-> flight_ready)
+  else $error("band read pushed with every flight entry taken");
+
+  a_flight_pop :
+  assert property (@(posedge clk) disable iff (!rst_n) flight_pop |-> flight_valid)
+  else $error("band read retired with none in flight");
+
   a_response_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
       beat_fire |-> flight_count != '0 && rsp_tag.level == flight_head.level

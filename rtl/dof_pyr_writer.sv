@@ -417,7 +417,7 @@ module dof_pyr_writer
 
   assign track_flush = abort_q && !abort;
 
-  dof_pyr_track #(
+  dof_fifo_flop #(
       .DEPTH    (WRITE_OUTSTANDING),
       .payload_t(track_t)
   ) u_track (
@@ -474,6 +474,14 @@ module dof_pyr_writer
   assert property (@(posedge clk) disable iff (!rst_n)
       abort && abort_q |-> !row_write_valid && !beat_valid)
   else $error("pyramid write offered while an abort drains");
+
+  a_track_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) track_push && !track_flush |-> track_in_ready)
+  else $error("row tracker overflow");
+
+  a_track_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) row_done_valid && !track_flush |-> track_valid)
+  else $error("row tracker popped while empty");
 
   a_flush_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -6,6 +6,7 @@ rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeram7_2048x39.sv
+rtl/common/dof_fifo_flop.sv
 rtl/common/dof_ram.sv
 rtl/common/dof_line_store.sv
 rtl/dof_band_pkg.sv

@@ -3,6 +3,7 @@ module tb_queue #(
     parameter int unsigned WIDTH = 16,
     parameter bit SKID = 1'b0,
     parameter bit EXPECT_RAM = 1'b0,
+    parameter bit FLUSH = 1'b0,
     parameter int unsigned PHASE_CYCLES = 1500,
     parameter int unsigned PHASES = 16
 );
@@ -22,6 +23,9 @@ module tb_queue #(
   logic out_ready;
   payload_t out_data;
   logic [COUNT_W-1:0] count;
+  logic flush;
+  int unsigned flush_percent;
+  int unsigned flushes;
 
   payload_t expected[$];
   int unsigned errors;
@@ -51,6 +55,22 @@ module tb_queue #(
         .out_data (out_data)
     );
     assign count = COUNT_W'(expected.size());
+  end else if (FLUSH) begin : g_flush
+    dof_fifo_flop #(
+        .DEPTH    (DEPTH),
+        .payload_t(payload_t)
+    ) dut (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .flush    (flush),
+        .in_valid (in_valid),
+        .in_ready (in_ready),
+        .in_data  (in_data),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_data),
+        .count    (count)
+    );
   end else begin : g_fifo
     dof_fifo #(
         .DEPTH    (DEPTH),
@@ -84,7 +104,7 @@ module tb_queue #(
         errors++;
         $error("count %0d, scoreboard holds %0d", count, expected.size());
       end
-      if (out_valid && out_ready) begin
+      if (out_valid && out_ready && !flush) begin
         transfers++;
         window_transfers++;
         if (expected.size() == 0) begin
@@ -98,7 +118,11 @@ module tb_queue #(
           void'(expected.pop_front());
         end
       end
-      if (in_valid && in_ready) begin
+      // a flush takes neither this cycle's pop nor its push
+      if (flush) begin
+        flushes++;
+        expected.delete();
+      end else if (in_valid && in_ready) begin
         expected.push_back(in_data);
       end
     end
@@ -115,6 +139,7 @@ module tb_queue #(
       in_data  = payload_t'({$urandom, $urandom, $urandom, $urandom});
     end
     out_ready = ($urandom_range(99) < out_percent);
+    flush = FLUSH && ($urandom_range(999) < flush_percent);
   endtask
 
   task automatic apply_reset();
@@ -122,6 +147,7 @@ module tb_queue #(
     rst_n = 1'b0;
     in_valid = 1'b0;
     out_ready = 1'b0;
+    flush = 1'b0;
     repeat (3) @(posedge clk);
     #2;
     expected.delete();
@@ -166,6 +192,9 @@ module tb_queue #(
     in_valid  = 1'b0;
     out_ready = 1'b0;
     in_data   = '0;
+    flush     = 1'b0;
+    flushes   = 0;
+    flush_percent = 0;
     repeat (4) @(posedge clk);
     #2;
     rst_n    = 1'b1;
@@ -176,9 +205,22 @@ module tb_queue #(
     in_percent  = 0;
     repeat (CAPACITY + 8) step();
 
+    // flush from full, then at random in the second half of the phases
+    if (FLUSH) begin
+      fill_to_capacity();
+      #1 flush = 1'b1;
+      @(posedge clk);
+      #1 flush = 1'b0;
+      if (count != '0 || out_valid || !in_ready) begin
+        errors++;
+        $error("flush left count %0d, out_valid %b, in_ready %b", count, out_valid, in_ready);
+      end
+    end
+
     for (int unsigned phase = 0; phase < PHASES; phase++) begin
       in_percent  = rates[phase%4];
       out_percent = rates[(phase/4)%4];
+      flush_percent = (phase >= PHASES / 2) ? 5 : 0;
       if (phase == PHASES / 2) begin
         apply_reset();
       end
@@ -187,7 +229,8 @@ module tb_queue #(
       repeat (200) step();
 
       // full rate both sides must give a transfer every cycle
-      if (in_percent == 100 && out_percent == 100 && CAPACITY >= 2 && window_transfers != 200) begin
+      if (in_percent == 100 && out_percent == 100 && flush_percent == 0 && CAPACITY >= 2
+          && window_transfers != 200) begin
         errors++;
         $error("%0d transfers in 200 cycles at full rate", window_transfers);
       end
@@ -195,7 +238,12 @@ module tb_queue #(
 
     in_percent  = 0;
     out_percent = 100;
+    flush_percent = 0;
     repeat (CAPACITY + 8) step();
+    if (FLUSH && flushes < PHASES) begin
+      errors++;
+      $error("only %0d flushes", flushes);
+    end
     if (expected.size() != 0) begin
       errors++;
       $error("%0d entries never came out", expected.size());

@@ -13,7 +13,6 @@ rtl/common/dof_fifo_ram.sv
 rtl/common/dof_fifo.sv
 rtl/common/dof_line_store.sv
 rtl/dof_pyr_filter.sv
-rtl/dof_pyr_track.sv
 rtl/dof_pyr_writer.sv
 rtl/dof_pyr.sv
 dv/pyr/tb_dof_pyr.sv

@@ -40,6 +40,7 @@ module dof_fifo #(
     ) u_fifo (
         .clk      (clk),
         .rst_n    (rst_n),
+        .flush    (1'b0),
         .in_valid (in_valid),
         .in_ready (in_ready),
         .in_data  (in_data),

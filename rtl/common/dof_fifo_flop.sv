@@ -5,6 +5,7 @@ module dof_fifo_flop #(
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
+    input  logic                   flush,
     input  logic                   in_valid,
     output logic                   in_ready,
     input  payload_t               in_data,
@@ -42,9 +43,13 @@ module dof_fifo_flop #(
     end
   end
 
-  // pointers and count
+  // pointers and count; a flush empties the queue and drops this cycle's push
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      write_ptr <= '0;
+      read_ptr  <= '0;
+      count     <= '0;
+    end else if (flush) begin
       write_ptr <= '0;
       read_ptr  <= '0;
       count     <= '0;
@@ -62,7 +67,7 @@ module dof_fifo_flop #(
   end
 
   always_ff @(posedge clk) begin
-    if (in_fire) begin
+    if (in_fire && !flush) begin
       entries[write_ptr] <= in_data;
     end
   end
@@ -73,15 +78,18 @@ module dof_fifo_flop #(
 
   a_out_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && !out_ready |=> out_valid && $stable(
+      out_valid && !out_ready && !flush |=> out_valid && $stable(
       out_data
   ));
 
   a_in_held :
   assume property (@(posedge clk) disable iff (!rst_n)
-      in_valid && !in_ready |=> in_valid && $stable(
+      in_valid && !in_ready && !flush |=> in_valid && $stable(
       in_data
   ));
+
+  a_flush_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> count == '0);
 
   a_pointers_agree :
   assert property (@(posedge clk) disable iff (!rst_n)

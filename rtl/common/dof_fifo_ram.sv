@@ -152,6 +152,7 @@ module dof_fifo_ram #(
   ) u_queue (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (1'b0),
       .in_valid (inflight),
       .in_ready (queue_ready),
       .in_data  (queue_in_data),
