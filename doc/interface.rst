@@ -1243,8 +1243,10 @@ Requests that meet
      - No effect.
    * - START and ABORT in one write
      - The abort takes effect and the start is held until the drain ends.
-   * - ABORT in the cycle a frame's last write response is accepted
-     - That frame ends complete. Every other frame in flight ends aborted.
+   * - ABORT in the cycle a frame's last flow write response is accepted, or
+       later while its statistics are still being computed
+     - That frame ends complete with its statistics, possibly during the
+       drain. Every other frame in flight ends aborted.
    * - ABORT and an AXI error response in one cycle
      - One abort. The error is captured.
    * - ABORT in the cycle an ``s_axis_tuser`` beat is accepted

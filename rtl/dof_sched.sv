@@ -32,6 +32,8 @@ module dof_sched
     output logic                            back_start,
     output logic                            back_end,
     output logic                            back_aborted,
+    output logic                            back_flushed,
+    output logic                            back_written,
     output logic                            back_busy,
     output logic                            back_pending,
     output dof_frame_t                      back_frame,
@@ -129,6 +131,9 @@ module dof_sched
   } back_state_e;
 
   back_state_e state;
+
+  // the back frame's last flow row was written by the time an abort came
+  logic committed;
 
   // nothing is taken while in reset
   logic running;
@@ -240,7 +245,7 @@ module dof_sched
 
   assign abort_tail = drop_newest && !frame_drop;
   assign abort_age = abort_frames[0] - head.frame.frame;
-  assign head_ahead = queued != '0 && (state == BACK_ABORT || frame_abort)
+  assign head_ahead = queued != '0 && (state == BACK_ABORT || frame_abort || committed)
       && !abort_age[FRAME_CNT_W-1] && abort_age != '0;
   assign abort_release = abort_count != '0 && !back_end && !frame_drop && !drop_held && !head_ahead;
 
@@ -422,7 +427,7 @@ module dof_sched
           end
         end
         BACK_RUN: begin
-          if (frame_abort) begin
+          if (frame_abort && !back_written) begin
             state        <= BACK_ABORT;
             back_aborted <= 1'b1;
           end else if (frame_done && !busy && head_final && !frame_start
@@ -454,6 +459,23 @@ module dof_sched
     end
   end
 
+  // An abort that reaches the back end in or after the cycle of the frame's
+  // last flow row write response leaves the frame to end complete. Its band
+  // entry is still dropped at the abort, and its statistics are kept.
+  assign back_written = state == BACK_RUN && head_final
+      && (flow_rows == head.rows || flow_row_done && flow_rows + 1'b1 == head.rows);
+  assign back_flushed = back_aborted || committed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed <= 1'b0;
+    end else if (state == BACK_END) begin
+      committed <= 1'b0;
+    end else if (frame_abort && back_written) begin
+      committed <= 1'b1;
+    end
+  end
+
   // A head aborted before it ran has no rows in flight, credits or release
   // offsets of its own, so it leaves them to the next frame.
   logic launched;
@@ -474,7 +496,7 @@ module dof_sched
   assign release_running = state == BACK_RUN || (state == BACK_ABORT || state == BACK_END) && launched;
   assign release_end = state == BACK_END && launched;
 
-  assign flush = state == BACK_ABORT || (state == BACK_RUN && frame_abort);
+  assign flush = state == BACK_ABORT || (state == BACK_RUN && frame_abort && !back_written);
   assign back_busy = state != BACK_IDLE;
 
   // back_end is taken while the frame is still at the head of the queue
@@ -803,8 +825,13 @@ module dof_sched
 
   a_abort_ends_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_abort && queued != '0 && state != BACK_END
+      frame_abort && queued != '0 && state != BACK_END && !back_written && !committed
       |=> back_aborted && (state == BACK_ABORT || state == BACK_END));
+
+  a_written_head_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_abort && back_written |=> committed && !back_aborted
+      && (state == BACK_RUN || state == BACK_END));
 
   a_abort_no_take :
   assert property (@(posedge clk) disable iff (!rst_n) frame_abort |=> !back_start);

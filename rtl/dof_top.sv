@@ -162,6 +162,8 @@ module dof_top
   logic                                                     back_busy;
   logic                                                     back_pending;
   logic                                                     back_aborted;
+  logic                                                     back_flushed;
+  logic                                                     back_written;
   logic                                                     frame_drop;
   logic                                                     report_valid;
   dof_outcome_e                                             report_outcome;
@@ -402,7 +404,7 @@ module dof_top
       .frame_ready       (band_frame_ready),
       .frame             (band_frame),
       .frame_done        (back_end),
-      .frame_aborted     (back_aborted),
+      .frame_aborted     (back_flushed),
       .frame_abort       (axi_halted),
       .frame_drop        (frame_drop),
       .axi_drained       (axi_drained),
@@ -457,6 +459,8 @@ module dof_top
       .back_start      (back_start),
       .back_end        (back_end),
       .back_aborted    (back_aborted),
+      .back_flushed    (back_flushed),
+      .back_written    (back_written),
       .back_busy       (back_busy),
       .back_pending    (back_pending),
       .back_frame      (back_frame),
@@ -538,6 +542,7 @@ module dof_top
       .frame_abort    (axi_halted),
       .frame_end      (back_end),
       .frame_aborted  (back_aborted),
+      .frame_written  (back_written),
       .result_valid   (result_valid),
       .result         (result),
       .flow_credit    (flow_credit),

@@ -118,6 +118,8 @@ module tb;
       .back_start      (back_start),
       .back_end        (back_end),
       .back_aborted    (back_aborted),
+      .back_flushed    (),
+      .back_written    (),
       .back_busy       (back_busy),
       .back_pending    (back_pending),
       .back_frame      (back_frame),
@@ -160,6 +162,9 @@ module tb;
   int unsigned abort_after = 500;
   int unsigned abort_hold = 1;
   int unsigned abort_when = 0;
+  int unsigned abort_delay = 0;
+  int unsigned rows_written = 0;
+  int unsigned since_written = 0;
   int unsigned abort_left = 0;
   logic abort_applied = 1'b0;
   logic abort_since_end = 1'b0;
@@ -384,6 +389,7 @@ module tb;
     void'($value$plusargs("abort_after=%d", abort_after));
     void'($value$plusargs("abort_hold=%d", abort_hold));
     void'($value$plusargs("abort_when=%d", abort_when));
+    void'($value$plusargs("abort_delay=%d", abort_delay));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("ring_skip=%d", ring_skip));
     void'($value$plusargs("drop_frame=%d", drop_frame));
@@ -995,10 +1001,15 @@ module tb;
 
   // One abort, held for abort_hold cycles as the drain of the AXI master holds
   // it. It hits abort_after cycles into back frame abort_frame, or while the
-  // frame after it is pending, or as the frame before it ends with it pending.
+  // frame after it is pending, or as the frame before it ends with it pending,
+  // or abort_delay cycles after the last flow row of abort_frame is written,
+  // which leaves that frame complete.
   always @(posedge clk) begin
     logic trigger;
     trigger = 1'b0;
+    if (back_start) rows_written = 0;
+    else if (flow_credit) rows_written++;
+    since_written = (flow_credit || back_start) ? 0 : since_written + 1;
     if (rst_n && abort_frame >= 0 && !abort_applied) begin
       case (abort_when)
         0:
@@ -1007,14 +1018,15 @@ module tb;
         1:
         trigger = back_active && int'(back_index) == abort_frame && back_pending && !back_end &&
             cycle > back_started + 16;
-        default: trigger = back_end && int'(back_frame.frame) + 1 == abort_frame && back_pending;
+        2: trigger = back_end && int'(back_frame.frame) + 1 == abort_frame && back_pending;
+        default: trigger = 1'b0;
       endcase
     end
     if (trigger) begin
       abort_applied <= 1'b1;
       abort_left <= abort_hold - 1;
       frame_abort <= 1'b1;
-      if (abort_when != 2) aborting = 1'b1;
+      if (abort_when < 2) aborting = 1'b1;
       $display("cycle %0d: abort in back frame %0d, pending %0b", cycle, back_frame.frame,
                back_pending);
       abort_cycle = cycle;
@@ -1022,6 +1034,22 @@ module tb;
       abort_left <= abort_left - 1;
     end else begin
       frame_abort <= 1'b0;
+    end
+  end
+
+  // The abort after the last flow row is set at the falling edge, so that
+  // with abort_delay 0 the scheduler sees it with the row's completion.
+  always @(negedge clk) begin
+    if (rst_n && abort_frame >= 0 && !abort_applied && abort_when == 3 && back_active
+        && int'(back_index) == abort_frame && !back_end
+        && (abort_delay == 0 ? flow_credit && rows_written + 1 == level_h[0] :
+            rows_written == level_h[0] && since_written + 1 == abort_delay)) begin
+      abort_applied <= 1'b1;
+      abort_left <= abort_hold - 1;
+      frame_abort <= 1'b1;
+      $display("cycle %0d: abort %0d cycles after the last flow row of back frame %0d", cycle,
+               abort_delay, back_frame.frame);
+      abort_cycle = cycle;
     end
   end
 

@@ -50,6 +50,7 @@ module tb_post;
       .frame_abort    (frame_abort),
       .frame_end      (1'b0),
       .frame_aborted  (1'b0),
+      .frame_written  (1'b0),
       .result_valid   (result_valid),
       .result         (result),
       .flow_credit    (flow_credit),
