@@ -42,9 +42,9 @@ module dof_band
     // pyramid rows written
     input logic                        pyr_start,
     input logic      [FRAME_CNT_W-1:0] pyr_frame,
-    input logic      [   LEVELS_W-1:0] pyr_levels,
     input logic                        pyr_done_valid,
     input row_done_t                   pyr_done,
+    input logic      [FRAME_CNT_W-1:0] pyr_done_frame,
 
     // band reads
     output logic      band_req_valid,
@@ -169,19 +169,14 @@ module dof_band
   dof_band_written #(
       .row_done_t(row_done_t)
   ) u_written (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .frame_abort     (frame_abort),
-      .pyr_start       (pyr_start),
-      .pyr_frame       (pyr_frame),
-      .pyr_levels      (pyr_levels),
-      .front_rows_valid(front_rows_valid),
-      .front_rows      (front_rows),
-      .pyr_done_valid  (pyr_done_valid),
-      .pyr_done        (pyr_done),
-      .query_frame     (query_frame),
-      .query_row       (query_row),
-      .query_written   (row_written)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pyr_done_valid(pyr_done_valid),
+      .pyr_done      (pyr_done),
+      .pyr_done_frame(pyr_done_frame),
+      .query_frame   (query_frame),
+      .query_row     (query_row),
+      .query_written (row_written)
   );
 
   always_comb begin

@@ -34,6 +34,7 @@ module dof_pyr
     output dof_beat_t      beat,
     input  logic           row_done_valid,
     input  dof_row_done_t  row_done,
+    output logic [FRAME_CNT_W-1:0] row_done_frame,
 
     input  logic                                                           window_valid,
     input  dof_window_req_t                                                window_req,
@@ -641,6 +642,7 @@ module dof_pyr
       .beat              (beat),
       .row_done_valid    (row_done_valid),
       .row_done          (row_done),
+      .row_done_frame    (row_done_frame),
       .writer_seq        (writer_seq),
       .sent_ptr          (sent_ptr),
       .written_ptr       (written_ptr)

@@ -47,6 +47,7 @@ module dof_pyr_writer
     /* verilator lint_off UNUSEDSIGNAL */
     input  dof_row_done_t  row_done,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic [FRAME_CNT_W-1:0] row_done_frame,
 
     output logic          [MAX_LEVELS-1:0][SEQ_W-1:0] writer_seq,
     output dof_ring_ptr_t                             sent_ptr,
@@ -66,8 +67,9 @@ module dof_pyr_writer
   } word_t;
 
   typedef struct packed {
-    logic [LEVEL_W-1:0] level;
-    logic [RING_W-1:0]  count;
+    logic [FRAME_CNT_W-1:0] frame;
+    logic [LEVEL_W-1:0]     level;
+    logic [RING_W-1:0]      count;
   } track_t;
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -400,6 +402,7 @@ module dof_pyr_writer
   logic   track_flush;
   logic   abort_q;
 
+  assign track_in.frame = entry_frame[ENTRY_W'(writer_seq[row_write.level])];
   assign track_in.level = row_write.level;
   assign track_in.count = count[row_write.level];
   assign track_push = row_write_valid && row_write_ready;
@@ -432,6 +435,9 @@ module dof_pyr_writer
       .out_data (track_head),
       .count    (track_count)
   );
+
+  // the band attributes each row done to its pyramid by this frame number
+  assign row_done_frame = track_head.frame;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

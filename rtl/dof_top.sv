@@ -112,6 +112,7 @@ module dof_top
   dof_beat_t                                                pyr_beat;
   logic                                                     pyr_done_valid;
   dof_row_done_t                                            pyr_done;
+  logic               [   FRAME_CNT_W-1:0]                  pyr_done_frame;
   logic                                                     i_window_valid;
   dof_window_req_t                                          i_window_req;
   logic                                                     i_window_rsp_valid;
@@ -358,6 +359,7 @@ module dof_top
       .beat               (pyr_beat),
       .row_done_valid     (pyr_done_valid),
       .row_done           (pyr_done),
+      .row_done_frame     (pyr_done_frame),
       .window_valid       (i_window_valid),
       .window_req         (i_window_req),
       .window_rsp_valid   (i_window_rsp_valid),
@@ -417,9 +419,9 @@ module dof_top
       .received_rows     (received_rows),
       .pyr_start         (pyr_front_valid),
       .pyr_frame         (pyr_front.frame.frame),
-      .pyr_levels        (cfg_front.levels),
       .pyr_done_valid    (pyr_done_valid),
       .pyr_done          (pyr_done),
+      .pyr_done_frame    (pyr_done_frame),
       .band_req_valid    (band_req_valid),
       .band_req_ready    (band_req_ready),
       .band_req          (band_req),

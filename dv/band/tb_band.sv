@@ -14,6 +14,7 @@ module tb;
     logic [LEVEL_W-1:0] level;
     logic [Y_W-1:0]     row;
     int unsigned        buffer;
+    int unsigned        frame;
     int unsigned        due;
   } done_event_t;
 
@@ -45,6 +46,7 @@ module tb;
   logic [FRAME_CNT_W-1:0] pyr_frame;
   logic pyr_done_valid;
   dof_row_done_t pyr_done;
+  logic [FRAME_CNT_W-1:0] pyr_done_frame;
   logic band_req_valid;
   logic band_req_ready;
   dof_read_req_t band_req;
@@ -78,9 +80,9 @@ module tb;
       .received_rows     (received_rows),
       .pyr_start         (pyr_start),
       .pyr_frame         (pyr_frame),
-      .pyr_levels        (LEVELS_W'(levels)),
       .pyr_done_valid    (pyr_done_valid),
       .pyr_done          (pyr_done),
+      .pyr_done_frame    (pyr_done_frame),
       .band_req_valid    (band_req_valid),
       .band_req_ready    (band_req_ready),
       .band_req          (band_req),
@@ -266,6 +268,7 @@ module tb;
           // pyr writes no more rows of a frame caught by it
           if (!frame_abort && !(abort_seen && aborted_frame[frame_number])) begin
             done_queue.push_back('{level: LEVEL_W'(level), row: Y_W'(row), buffer: buffer,
+                                 frame: frame_number,
                                  due: cycle + $urandom_range(done_latency, 2)});
           end
           next_row[level]++;
@@ -302,6 +305,7 @@ module tb;
       row_done_flag[item.buffer][item.level][item.row] = 1'b1;
       pyr_done_valid <= 1'b1;
       pyr_done <= '{level: item.level, row: item.row};
+      pyr_done_frame <= FRAME_CNT_W'(item.frame);
     end
   end
 

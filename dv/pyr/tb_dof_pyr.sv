@@ -72,6 +72,8 @@ module tb;
   dof_beat_t beat;
   logic row_done_valid;
   dof_row_done_t row_done;
+  logic [FRAME_CNT_W-1:0] row_done_frame;
+  int unsigned done_frame_want;
   logic window_valid;
   dof_window_req_t window_req;
   logic window_rsp_valid;
@@ -109,6 +111,7 @@ module tb;
       .beat               (beat),
       .row_done_valid     (row_done_valid),
       .row_done           (row_done),
+      .row_done_frame     (row_done_frame),
       .window_valid       (window_valid),
       .window_req         (window_req),
       .window_rsp_valid   (window_rsp_valid),
@@ -689,8 +692,16 @@ module tb;
         row_done_valid <= 1'b1;
         row_done.level <= LEVEL_W'(tag.level);
         row_done.row   <= Y_W'(tag.y);
+        done_frame_want <= tag.frame;
         rows_completed++;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && row_done_valid && row_done_frame != FRAME_CNT_W'(FIRST_FRAME + done_frame_want)) begin
+      fail($sformatf("row done of frame %0d tagged %0d", FIRST_FRAME + done_frame_want,
+                     row_done_frame));
     end
   end
 
