@@ -593,11 +593,6 @@ module tb;
     abort_error   = $test$plusargs("abort_error");
     abort_armed   = 1'b0;
     aborted_reads = 0;
-    if (cut_frame >= 0 && (cut_frame + 1 >= MAX_FRAMES || REFERENCE[cut_frame+1]
-        || cut_rows == 0)) begin
-      $error("frame %0d cannot be cut: the frame after it must have no reference", cut_frame);
-      $finish;
-    end
 
     // pyramids hold every level, and a frame may use fewer of them
     if (!$value$plusargs("levels=%d", levels)) levels = LEVELS;
@@ -643,6 +638,11 @@ module tb;
         $finish;
       end
       reference[drop_frame+1] = 1'b0;
+    end
+    if (cut_frame >= 0 && (cut_frame + 1 >= MAX_FRAMES || reference[cut_frame+1]
+        || cut_rows == 0)) begin
+      $error("frame %0d cannot be cut: the frame after it must have no reference", cut_frame);
+      $finish;
     end
     level_offset[0] = 0;
     for (int unsigned level = 1; level < LEVELS; level++) begin
