@@ -316,6 +316,13 @@ task automatic test_engine_reset();
   scoreboard.expect_rows(stream, 0, test_case.width, test_case.height);
   stream = queue_case_frame(1, busy_all ? 4 : vblank_lines);
   scoreboard.expect_rows(stream, 1, test_case.width, test_case.height);
+
+  // with +frame_irq_pending frame 0's FRAME interrupt is pending at the reset
+  if ($test$plusargs("frame_irq_pending")) begin
+    limit = cycle + frame_limit(test_case.height);
+    while (irq_frame !== 1'b1 && cycle < limit) @(posedge clk);
+    if (irq_frame !== 1'b1) fail("frame 0 never raised irq_frame before the reset");
+  end
   while (!(u_stream.row_end.exists(
       stream
   ) && u_stream.row_end[stream].exists(
@@ -371,7 +378,12 @@ task automatic test_engine_reset();
   reg_read(DOF_FRAMES_STARTED_OFFSET, started);
   reg_read(DOF_FRAMES_COMPLETE_OFFSET, complete);
   reg_read(DOF_FRAMES_NO_REF_OFFSET, no_reference);
+
+  // Frame 0 can have ended before the reset with its interrupt pending, and
+  // irq_frame follows the clear one cycle later.
   reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  repeat (2) @(posedge clk);
+  if (irq_frame !== 1'b0) fail("irq_frame high after INT_STATUS was cleared");
 
   // three frames again, numbered from 0
   for (int frame = 0; frame < test_case.frames; frame++) begin
