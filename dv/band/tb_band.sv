@@ -131,12 +131,14 @@ module tb;
 
   // An abort hits back frame abort_frame after abort_rows of its level-0
   // rows, once the next frame has started, and ends both. With abort_error it
-  // comes from a failed beat in the middle of a row read, whose later beats
-  // the master drops.
+  // comes from a failed beat in the middle of the read of level-0 row
+  // abort_rows or a later one, taken after the next frame has started, and
+  // the master drops the later beats.
   int abort_frame;
   int unsigned abort_rows;
   bit abort_error;
   bit abort_armed;
+  dof_read_req_t armed_request;
   bit abort_seen;
   bit abort_over;
   bit aborted_frame[MAX_FRAMES];
@@ -347,6 +349,11 @@ module tb;
         if (row >= row_done_flag[buffer][level].size() || !row_done_flag[buffer][level][row])
           fail($sformatf("level %0d row %0d read before its write completed", level, row));
         read_queue.push_back('{request: taken_request, due: cycle + $urandom_range(150, 8)});
+        if (abort_error && !abort_armed && !abort_seen && front_frame > abort_frame
+            && level == 0 && row >= abort_rows && buffer == (abort_frame + 1) % 2) begin
+          abort_armed   = 1'b1;
+          armed_request = taken_request;
+        end
       end
       band_req_ready <= $urandom_range(9) < 7;
 
@@ -357,7 +364,8 @@ module tb;
           void'(read_queue.pop_front());
         end
       end
-      if (abort_armed && abort_error && beat_taken && !band_rsp.last && beat_index >= 2) begin
+      if (abort_armed && abort_error && beat_taken && !band_rsp.last && beat_index >= 2
+          && read_queue[0].request == armed_request) begin
         // the next beat fails
         abort_armed = 1'b0;
         abort_seen  = 1'b1;
@@ -495,7 +503,7 @@ module tb;
           break;
         end
         if (int'(frame_number) == abort_frame && level == 0 && row >= abort_rows && !abort_armed
-            && front_frame > abort_frame) begin
+            && !abort_error && front_frame > abort_frame) begin
           abort_armed = 1'b1;
         end
         resident = RING_W'(j_resident_ptr[level] - RING_W'(base_of(frame_number, level)));
@@ -517,7 +525,11 @@ module tb;
       while (!abort_seen) @(negedge clk);
       if ($urandom_range(1) == 0) wait (abort_over);
     end
-    while (front_ended < int'(frame_number)) @(negedge clk);
+    // An aborted frame releases up to the base of the frame after the one
+    // dropped with it, which is known once that frame's front end has ended.
+    while (front_ended < int'(frame_number) + (aborted_frame[frame_number] ? 1 : 0)) begin
+      @(negedge clk);
+    end
     @(negedge clk);
     for (int unsigned level = 0; level < levels; level++) begin
       j_release_ptr[level] =
