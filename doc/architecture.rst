@@ -115,6 +115,13 @@ reference marks its J rows resident without reading them and reports them to
 the first interlock as fetched, so nothing waits on rows that were never
 written.
 
+Pyr tags every row completion with the number of its frame, taken from the
+entry of its write tracker. A frame cut short in the tail of the previous one
+can start a third pyramid before the oldest has received all its write
+responses, so the band keeps only the last completed row and frame per level.
+A row is written when it belongs to an older pyramid or lies at or above that
+row of the same pyramid.
+
 Schedule
 --------
 
@@ -536,6 +543,12 @@ finished in the same way, and a frame of one row is emitted entirely by the
 sweep. An abort stops the sweep. The words already in the network drain, any
 complete flow row is written as usual, and the partial row and the held rows
 are then dropped.
+
+An abort that reaches the back end in or after the cycle of the frame's last
+flow row completion leaves that frame to end complete. Sched neither flushes
+nor aborts it, post keeps its statistics division running through the drain,
+and the band, whose entries the abort has already dropped, is told at the
+frame end that the frame has no entry left to retire.
 
 Sched counts flow row buffers through credits, one per level-0 row. The
 median holds one row that is in no flow row buffer, so dof_post returns the
