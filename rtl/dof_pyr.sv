@@ -165,6 +165,7 @@ module dof_pyr
 
   logic                                                          pixel_fire;
   logic                                                          marker;
+  logic                                                          stray_marker;
   logic                                                          alloc_ok;
   logic          [   ENTRY_W-1:0]                                alloc_entry;
   logic          [   WIDTH_W-1:0]                                pixel_x;
@@ -184,8 +185,13 @@ module dof_pyr
   assign marker = pixel.frame_end && !pixel.line_end;
   assign alloc_ok = !entry_valid[alloc_entry] && !level_active[0] && !assembly_active
       && !base_update;
-  assign pixel_ready = queue_in_ready && (pixel.first ? alloc_ok : assembly_active);
-  assign pixel_fire = pixel_valid && pixel_ready;
+
+  // A frame-end marker with no frame open, such as the end of a frame aborted
+  // before its first pixel, is taken and dropped, so it allocates no entry.
+  assign stray_marker = marker && (pixel.first || !assembly_active);
+  assign pixel_ready = stray_marker
+      || queue_in_ready && (pixel.first ? alloc_ok : assembly_active);
+  assign pixel_fire = pixel_valid && pixel_ready && !stray_marker;
 
   assign pixel_x = pixel.first ? '0 : assembly_x;
   assign pixel_count = pixel.first ? next_base[0] : assembly_count;
@@ -706,7 +712,7 @@ module dof_pyr
   else $error("pixel dropped before ready");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pixel_valid && !pixel.first |-> assembly_active)
+      pixel_valid && !pixel.first && !marker |-> assembly_active)
   else $error("pixel outside a frame");
 
   assert property (@(posedge clk) disable iff (!rst_n) marker |-> assembly_x == '0)

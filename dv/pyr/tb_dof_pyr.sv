@@ -131,6 +131,7 @@ module tb;
   int unsigned rows_completed;
   int unsigned beats_checked;
   int unsigned stall_pixels;
+  bit stray_markers;
   int unsigned pause_percent;
 
   // An abort from the master holds for abort_length cycles from abort_cycle.
@@ -191,6 +192,7 @@ module tb;
     if (!$value$plusargs("release_pause=%d", pause_percent)) pause_percent = 2;
     if (!$value$plusargs("abort_cycle=%d", abort_cycle)) abort_cycle = 0;
     if (!$value$plusargs("abort_length=%d", abort_length)) abort_length = 30;
+    stray_markers = $test$plusargs("stray_markers");
     for (int frame = 0; frame < FRAMES; frame++) aborted[frame] = 1'b0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case given");
     $readmemh({case_dir, "/cfg.hex"}, cfg_mem);
@@ -318,6 +320,25 @@ module tb;
       end
       pixel_valid <= 1'b0;
       repeat (1 + $urandom_range(200)) @(posedge clk);
+
+      // with +stray_markers the end markers of a frame aborted before its
+      // first pixel, one with the first flag and one without, are sent between
+      // frames and must be taken without starting a frame
+      if (stray_markers) begin
+        dof_pixel_t next;
+        next = '0;
+        next.first = 1'b1;
+        next.frame_end = 1'b1;
+        next.truncated = 1'b1;
+        pixel_valid <= 1'b1;
+        pixel <= next;
+        wait_pixel();
+        next.first = 1'b0;
+        pixel <= next;
+        wait_pixel();
+        pixel_valid <= 1'b0;
+        repeat (1 + $urandom_range(20)) @(posedge clk);
+      end
     end
   end
 
@@ -551,7 +572,7 @@ module tb;
     if (!rst_n) begin
       started_frames = 0;
     end else begin
-      if (pixel_valid && pixel_ready && pixel.first) started_frames++;
+      if (pixel_valid && pixel_ready && pixel.first && !pixel.frame_end) started_frames++;
       if (abort) begin
         for (int frame = 0; frame < FRAMES; frame++) begin
           if (frame < started_frames) aborted[frame] = 1'b1;
