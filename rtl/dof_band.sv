@@ -171,6 +171,8 @@ module dof_band
   ) u_written (
       .clk           (clk),
       .rst_n         (rst_n),
+      .pyr_start     (pyr_start),
+      .pyr_frame     (pyr_frame),
       .pyr_done_valid(pyr_done_valid),
       .pyr_done      (pyr_done),
       .pyr_done_frame(pyr_done_frame),

@@ -6,6 +6,8 @@ module dof_band_written
     input logic clk,
     input logic rst_n,
 
+    input logic                        pyr_start,
+    input logic      [FRAME_CNT_W-1:0] pyr_frame,
     input logic                        pyr_done_valid,
     input row_done_t                   pyr_done,
     input logic      [FRAME_CNT_W-1:0] pyr_done_frame,
@@ -25,15 +27,34 @@ module dof_band_written
   logic [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] last_frame;
   logic [MAX_LEVELS-1:0][        Y_W-1:0] last_row;
 
+  // A level that no pyramid has written for a quarter of the frame counter
+  // range is forgotten, so that the age below keeps its sign when a level
+  // comes back into use after a long run with fewer levels.
+  logic [MAX_LEVELS-1:0] stale;
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      logic [1:0] distance;
+      distance = 2'((pyr_frame - last_frame[level]) >> (FRAME_CNT_W - 2));
+      stale[level] = pyr_start && distance != '0;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       seen       <= '0;
       last_frame <= '0;
       last_row   <= '0;
-    end else if (pyr_done_valid) begin
-      seen[pyr_done.level]       <= 1'b1;
-      last_frame[pyr_done.level] <= pyr_done_frame;
-      last_row[pyr_done.level]   <= pyr_done.row;
+    end else begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        if (pyr_done_valid && 32'(pyr_done.level) == level) begin
+          seen[level]       <= 1'b1;
+          last_frame[level] <= pyr_done_frame;
+          last_row[level]   <= pyr_done.row;
+        end else if (stale[level]) begin
+          seen[level] <= 1'b0;
+        end
+      end
     end
   end
 
