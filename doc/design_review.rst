@@ -185,7 +185,8 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - Each internal reset asserts and releases synchronously through
        ``dof_reset_sync``. Copies, commands, events and status between the
        domains are blocked from one cycle before either internal reset
-       asserts. Port handshakes are gated directly from the pins.
+       asserts. Port handshakes close from the first synchronizer stage,
+       one cycle ahead of the internal reset.
      - top_engine_reset_mid_traffic, top_register_reset_mid_traffic and top_stream_after_engine_reset reset each domain alone in mid-traffic, or
        present a frame start across the release of ``rst_n``.
        csr_reset_crossing places each reset at a series of phases around a
@@ -308,8 +309,12 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        completes into a register file that is in reset and is lost, or
        completes before the reset and is cleared by it, so software cannot
        tell whether it took effect.
-     - The access waits with ``pready`` low and completes after both internal
-       resets have released, so a completed write takes effect.
+     - The ports close at the first edge that samples the pin low. An access
+       that completes at that edge is taken before the internal reset and is
+       then cleared by it, as a write one cycle earlier would be. Any later
+       access waits with ``pready`` low and completes after both internal
+       resets have released, so a write completed after the pin fell takes
+       effect.
      - Covered: top_register_reset_in_access, top_access_after_register_reset
        and top_reset_release
    * - DR-26

@@ -230,9 +230,10 @@ only part of the row.
      - ``presetn`` falling in the first cycle of the access phase of a CTRL
        read and of the setup phase of an INT_ENABLE write, with one frame in
        the back end and the next in the front end
-     - ``pready`` low until both internal resets release, the read returns the
-       reset value, the write takes effect, both frames complete, the next
-       frame has no reference and the one after is valid
+     - the read completes at the edge that first samples ``presetn`` low with
+       the value from before the reset, the write waits with ``pready`` low
+       until both internal resets release and takes effect, both frames
+       complete, the next frame has no reference and the one after is valid
      - top_register_reset_in_access
      - DR-25
    * - top_stream_after_engine_reset

@@ -12,6 +12,7 @@ module tb_reset_sync #(
   logic port_enable;
   logic reset_warning;
   logic warning_expected;
+  logic port_expected;
 
   logic history[$];
   int unsigned errors;
@@ -73,12 +74,29 @@ module tb_reset_sync #(
     end
   end
 
-  // ports close with the pin and stay closed until the release is through
-  always @(rst_n_in or rst_n_out or port_enable) begin
-    #0;
-    if (port_enable !== (rst_n_in && rst_n_out)) begin
+  // Ports close at the first edge that samples the pin low, ahead of
+  // rst_n_out, and stay closed until the release is through.
+  always @(posedge clk) begin
+    #1;
+    if (history.size() == STAGES) begin
+      port_expected = 1'b1;
+      foreach (history[index]) port_expected &= history[index];
+      if (port_enable !== port_expected) begin
+        errors++;
+        $error("port_enable %b, expected %b from the last %0d pin samples", port_enable,
+               port_expected, STAGES);
+      end
+      if (!rst_n_out && port_enable) begin
+        errors++;
+        $error("port open while rst_n_out is low");
+      end
+    end
+  end
+
+  always @(port_enable) begin
+    if ($time != last_edge && $time != 0) begin
       errors++;
-      $error("port_enable %b with pin %b and rst_n_out %b", port_enable, rst_n_in, rst_n_out);
+      $error("port_enable moved at %0t, off the clock edge at %0t", $time, last_edge);
     end
   end
 

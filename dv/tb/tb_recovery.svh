@@ -23,13 +23,14 @@ always @(posedge clk) begin
   ar_waiting <= m_axi_arvalid && !m_axi_arready;
 end
 
-// pready against the two synchronizers as modelled from the pins
+// pready against the two synchronizers as modelled from the pins. The ports
+// close from the first stage, so a transfer may still complete at the first
+// edge that samples a pin low.
 logic [1:0] engine_sync = 2'b00;
 logic [1:0] register_sync = 2'b00;
 
 always @(posedge clk) begin
-  if (psel && penable && pready === 1'b1 &&
-      (!rst_n || !presetn || !engine_sync[1] || !register_sync[1])) begin
+  if (psel && penable && pready === 1'b1 && (engine_sync != 2'b11 || register_sync != 2'b11)) begin
     fail($sformatf(
          "APB access to 0x%03h completed at cycle %0d inside a reset (pins %b%b, synchronizers %b %b)",
          paddr,
@@ -46,7 +47,7 @@ end
 
 // no transfer accepted or acknowledged until the engine's synchronizer has released
 always @(posedge clk) begin
-  if ((!rst_n || !engine_sync[1]) &&
+  if (engine_sync != 2'b11 &&
       (s_axis_tready === 1'b1 || m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1 ||
        m_axi_arvalid === 1'b1 || m_axi_bready === 1'b1 || m_axi_rready === 1'b1)) begin
     fail($sformatf(

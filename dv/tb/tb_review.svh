@@ -293,11 +293,15 @@ task automatic test_register_reset_in_access();
       released = cycle;
     end
   join
+  // The first edge that samples presetn low still completes the access, on
+  // the register values from before the reset, and the ports close after it.
   $display("CTRL read set up at cycle %0d, presetn low from the next, completed at %0d",
            u_apb.setup_cycle, u_apb.done_cycle);
-  if (u_apb.done_cycle < released + 2) fail("CTRL read completed inside the register reset");
-  if (data !== 32'h0 || error !== 1'b0) begin
-    fail($sformatf("CTRL read across presetn returned 0x%08h pslverr %0b", data, error));
+  if (u_apb.done_cycle != u_apb.setup_cycle + 1) begin
+    fail("CTRL read with presetn falling in its access phase did not complete at once");
+  end
+  if (data !== DOF_CTRL_ENABLE_MASK || error !== 1'b0) begin
+    fail($sformatf("CTRL read as presetn fell returned 0x%08h pslverr %0b", data, error));
   end
 
   // setup phase

@@ -379,8 +379,9 @@ module tb;
   `include "tb_cover.svh"
 
   // The design's own assertions start once both synchronized resets have
-  // asserted. Before that its flops hold the random start state, while the
-  // pins alone keep its ports closed, which the checks above cover.
+  // asserted. Before that its flops hold the random start state, and the
+  // first synchronizer stages close its ports from the first clock edge,
+  // which the checks above cover.
   initial begin
     $assertoff(0, u_dut);
     repeat (3) @(posedge clk);
@@ -427,12 +428,12 @@ module tb;
     finish_test();
   end
 
-  // ports closed while a reset pin is low
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready && !m_axi_awvalid && !m_axi_wvalid &&
+  // ports closed from the first edge that samples a reset pin low
+  assert property (@(posedge clk) !rst_n |=> !s_axis_tready && !m_axi_awvalid && !m_axi_wvalid &&
                    !m_axi_arvalid && !m_axi_bready && !m_axi_rready && !pready)
   else
     fail($sformatf(
-         "a port handshake is open while rst_n is low: tready %b awvalid %b wvalid %b arvalid %b bready %b rready %b pready %b",
+         "a port handshake is open after rst_n was sampled low: tready %b awvalid %b wvalid %b arvalid %b bready %b rready %b pready %b",
          s_axis_tready,
          m_axi_awvalid,
          m_axi_wvalid,
@@ -441,8 +442,8 @@ module tb;
          m_axi_rready,
          pready
          ));
-  assert property (@(posedge clk) !presetn |-> !pready && !irq_frame && !irq_row && !irq_error)
-  else fail("pready or an interrupt is high while presetn is low");
+  assert property (@(posedge clk) !presetn |=> !pready && !irq_frame && !irq_row && !irq_error)
+  else fail("pready or an interrupt is high after presetn was sampled low");
 
   // fixed fields of the memory interface
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -19,9 +19,10 @@ module dof_reset_sync #(
 
   assign rst_n_out = stages[STAGES-1];
 
-  // handshakes at the ports close as soon as the pin is asserted and open
-  // only once the synchronized reset has been released
-  assign port_enable = rst_n_in && rst_n_out;
+  // Ports close from the first stage, one cycle after the pin is sampled low
+  // and one cycle ahead of rst_n_out, so the pin is no data path into the
+  // handshakes. They open with the release of rst_n_out.
+  assign port_enable = &stages;
 
   // A low pin sample on its way to the output raises the warning, at the
   // latest in the cycle before rst_n_out falls. Logic that hands data to the
@@ -37,7 +38,10 @@ module dof_reset_sync #(
   assert property (@(posedge clk) rst_n_in |-> ##STAGES rst_n_out);
 
   a_ports_closed_in_reset :
-  assert property (@(posedge clk) !(rst_n_in && rst_n_out) |-> !port_enable);
+  assert property (@(posedge clk) !rst_n_out |-> !port_enable);
+
+  a_ports_close_ahead :
+  assert property (@(posedge clk) !rst_n_in |=> !port_enable);
 
   a_warning_ahead :
   assert property (@(posedge clk) rst_n_out && !reset_warning |=> rst_n_out);
