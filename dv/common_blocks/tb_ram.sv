@@ -1,9 +1,9 @@
 module tb_ram #(
     parameter int unsigned WORDS = 860,
     parameter int unsigned WIDTH = 192,
-    parameter int EXPECT_MACRO = -1,
+    parameter int EXPECT_MACROS = -1,
     parameter int unsigned EXPECT_ROWS = 0,
-    parameter int unsigned EXPECT_COLUMNS = 0,
+    parameter int unsigned EXPECT_BITS = 0,
     parameter bit ADDRESS_STAGE = 1'b0,
     parameter int unsigned OPERATIONS = 40000
 );
@@ -53,12 +53,15 @@ module tb_ram #(
   );
 
   // mapping
-  if (EXPECT_MACRO >= 0) begin : g_expect_macros
+  if (EXPECT_MACROS >= 0) begin : g_expect_macros
     initial begin
-      $display("macro %0d, %0d x %0d", dut.g_macros.MACRO, dut.g_macros.ROWS, dut.g_macros.COLUMNS);
-      if (dut.g_macros.MACRO != EXPECT_MACRO || dut.g_macros.ROWS != EXPECT_ROWS ||
-          dut.g_macros.COLUMNS != EXPECT_COLUMNS) begin
-        $fatal(1, "expected macro %0d, %0d x %0d", EXPECT_MACRO, EXPECT_ROWS, EXPECT_COLUMNS);
+      $display("%0d macros in %0d rows (body %0d deep, tail %0d deep), %0d bits",
+               dut.g_macros.MACRO_COUNT, dut.g_macros.ROWS, dut.g_macros.BODY_DEPTH,
+               dut.g_macros.TAIL_DEPTH, dut.g_macros.CAPACITY_BITS);
+      if (dut.g_macros.MACRO_COUNT != EXPECT_MACROS || dut.g_macros.ROWS != EXPECT_ROWS ||
+          dut.g_macros.CAPACITY_BITS != EXPECT_BITS) begin
+        $fatal(1, "expected %0d macros in %0d rows, %0d bits", EXPECT_MACROS, EXPECT_ROWS,
+               EXPECT_BITS);
       end
     end
   end else begin : g_expect_flops
