@@ -60,8 +60,14 @@ module dof_grad_fetch
     STREAM_DOWN = 2'd2
   } stream_e;
 
+  localparam int unsigned WORD_SHIFT = $clog2(WORD_PIX);
+
+  if (WORD_PIX != 1 << WORD_SHIFT) begin : g_word_check
+    $error("dof_grad_fetch needs a power-of-two WORD_PIX");
+  end
+
   function automatic logic [WORDS_W-1:0] words_of(logic [WIDTH_W-1:0] width);
-    return WORDS_W'((32'(width) + WORD_PIX - 1) / WORD_PIX);
+    return WORDS_W'((32'(width) + WORD_PIX - 1) >> WORD_SHIFT);
   endfunction
 
   // I words: mid, up and down rows of every word in turn
