@@ -30,7 +30,8 @@ foreach macro $macros {
 }
 
 set_thread_count 2
-read_rtl -top $top {*}[list_files $file_list]
+# dof_ram reports the shape and capacity of every macro array to the log
+read_rtl -top $top -define DOF_RAM_REPORT=1 {*}[list_files $file_list]
 read_sdc $sdc
 synthesize -effort medium
 

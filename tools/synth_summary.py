@@ -60,6 +60,48 @@ def estimate_paths(text):
     return sorted(paths)
 
 
+def array_shapes(text):
+    # words and width of each store, from the note that dof_ram prints once
+    # for every set of parameters
+    shapes = {}
+    for path, words, width in re.findall(r"dof_ram (\S+): (\d+) x (\d+) bits in", text):
+        shapes[store_name(path.split(".", 1)[1])] = (int(words), int(width))
+    return shapes
+
+
+def store_name(path):
+    return ".".join(part for part in path.split(".") if not part.startswith("g_"))
+
+
+def macro_instances(folder, macros):
+    netlists = list(folder.glob("*.v"))
+    if len(netlists) != 1:
+        raise Missing(f"{len(netlists)} netlists in {folder}, expected one")
+    instances = re.findall(r"^\s*(\S+)\s+\\(\S+)\s+\(", netlists[0].read_text(), re.MULTILINE)
+    return [(cell, path) for cell, path in instances if cell in macros]
+
+
+def stores(instances, shapes):
+    totals = {}
+    for cell, path in instances:
+        array = path.split(".g_macros.")[0]
+        name = store_name(array)
+        shape = SHAPE.search(cell)
+        total = totals.setdefault(name, [set(), 0, 0])
+        total[0].add(array)
+        total[1] += 1
+        total[2] += int(shape.group(1)) * int(shape.group(2))
+    lines = []
+    for name, (arrays, count, bits) in sorted(totals.items()):
+        if name not in shapes:
+            raise Missing(f"synth.log: no dof_ram note for the store {name}")
+        words, width = shapes[name]
+        data = len(arrays) * words * width
+        lines.append(f"store {name} {len(arrays)} {count} {bits // 8} {data // 8} "
+                     f"{100.0 * data / bits:.1f}")
+    return lines, sum(total[2] for total in totals.values())
+
+
 def main():
     if len(sys.argv) < 2:
         print("usage: synth_summary.py REPORT_FOLDER [MACRO..]")
@@ -75,6 +117,8 @@ def main():
         from_inputs = checks_paths(read(folder, "inputs.rpt"))
         estimated = estimate_paths(read(folder, "estimate.rpt"))
         endpoints = read(folder, "endpoints.rpt")
+        shapes = array_shapes(read(folder, "synth.log"))
+        store_figures, store_bits = stores(macro_instances(folder, macros), shapes)
     except Missing as error:
         print(f"synth summary FAILED: {error}")
         return 1
@@ -94,6 +138,10 @@ def main():
         macro_bits += bits
         macro_area += cell_area
         lines.append(f"macro {name} {count} {bits // 8}")
+    if store_bits != macro_bits:
+        print("synth summary FAILED: the macros of the netlist do not add up to those of cells.rpt")
+        return 1
+    lines += store_figures
     flops = sum(count for name, (count, _) in cells.items() if SEQUENTIAL.match(name))
     latches = sum(count for name, (count, _) in cells.items() if LATCH.match(name))
     failing = len(re.findall(r", slack -", endpoints))

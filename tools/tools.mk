@@ -18,8 +18,9 @@ ELAB_ONE = gatesyn lint --top $$top --rules chip --no-latches \
 ELAB_WARNING := ^Warning:
 ELAB_REFUSED := ^Warning: \[SV-(250|254|276)\]
 
-# full default build at the slow corner
-SYNTH_COMMAND = gatesyn tools/synth.tcl $(TOP) $(DESIGN_LIST) $(BUILD)/synth syn/dof.sdc $(PLATFORM_DIR) $(MACRO_NAMES)
+# full default build at the slow corner, with its log kept for the summary
+SYNTH_COMMAND = gatesyn tools/synth.tcl $(TOP) $(DESIGN_LIST) $(BUILD)/synth syn/dof.sdc $(PLATFORM_DIR) $(MACRO_NAMES) \
+  > $(BUILD)/synth/synth.log 2>&1; status=$$?; cat $(BUILD)/synth/synth.log; exit $$status
 
 # figures of the synthesis reports, one name and value a line; fails on a
 # missing report or section
