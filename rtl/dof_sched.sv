@@ -69,7 +69,7 @@ module dof_sched
 
   // Warp latency counts from the last cycle of a slot and solve latency from
   // the mismatch. The issue register and the context write add one cycle each.
-  localparam int unsigned WARP_LATENCY = 20;
+  localparam int unsigned WARP_LATENCY = 21;
   localparam int unsigned SOLVE_B_LATENCY = 12;
   localparam int unsigned SCHED_STAGES = 2;
   localparam int unsigned LOOP_CYCLES = WARP_LATENCY + SOLVE_B_LATENCY + SCHED_STAGES - 1;

@@ -48,8 +48,9 @@ module dof_warp
   localparam int unsigned VERTICAL_CYCLE = J_DATA_CYCLE + 2;
   localparam int unsigned TEMPORAL_CYCLE = J_DATA_CYCLE + 4;
   localparam int unsigned I_REQUEST_CYCLE = TEMPORAL_CYCLE - STORE_READ_LATENCY;
-  localparam int unsigned PRODUCT_CYCLE = TEMPORAL_CYCLE + 1;
-  localparam int unsigned GRAD_REQUEST_CYCLE = PRODUCT_CYCLE - STORE_READ_LATENCY;
+  localparam int unsigned PARTIAL_CYCLE = TEMPORAL_CYCLE + 1;
+  localparam int unsigned PRODUCT_CYCLE = PARTIAL_CYCLE + 1;
+  localparam int unsigned GRAD_REQUEST_CYCLE = PARTIAL_CYCLE - STORE_READ_LATENCY;
   localparam int unsigned TREE_CYCLE = PRODUCT_CYCLE + 1;
   localparam int unsigned TREE_TERMS = WARP_ROWS * WIN_LANES;
   localparam int unsigned TREE_LEVELS = $clog2(TREE_TERMS);
@@ -82,6 +83,9 @@ module dof_warp
   localparam slot_table_t SLOT_LENGTHS = slot_table();
   localparam int unsigned WINDOW_W = $clog2(WIN_MAX + 1);
   localparam int unsigned PRODUCT_W = 2 * GRAD_W;
+  localparam int unsigned SPLIT = 7;
+  localparam int unsigned LOW_PARTIAL_W = GRAD_W + SPLIT;
+  localparam int unsigned HIGH_PARTIAL_W = GRAD_W + IT_W - SPLIT;
   localparam int unsigned TREE_W = PRODUCT_W + TREE_LEVELS;
 
   typedef logic signed [ROW_W-1:0] row_t;
@@ -416,27 +420,61 @@ module dof_warp
     end
   end
 
-  // gradient products
-  logic [TREE_TERMS-1:0][PRODUCT_W-1:0] product_x;
-  logic [TREE_TERMS-1:0][PRODUCT_W-1:0] product_y;
+  // Each product is split at bit SPLIT of the temporal difference into two
+  // registered partial products, which are added in the next cycle. A whole
+  // 13 x 13 product after the wide fan-out of the difference does not fit in
+  // one cycle at the slow corner.
+  logic [TREE_TERMS-1:0][ LOW_PARTIAL_W-1:0] low_partial_x;
+  logic [TREE_TERMS-1:0][ LOW_PARTIAL_W-1:0] low_partial_y;
+  logic [TREE_TERMS-1:0][HIGH_PARTIAL_W-1:0] high_partial_x;
+  logic [TREE_TERMS-1:0][HIGH_PARTIAL_W-1:0] high_partial_y;
 
   always_ff @(posedge clk) begin
     for (int row = 0; row < WARP_ROWS; row++) begin
       for (int lane = 0; lane < WIN_LANES; lane++) begin
         logic signed [GRAD_W-1:0] gradient_x;
         logic signed [GRAD_W-1:0] gradient_y;
-        logic signed [  IT_W-1:0] difference;
+        logic signed [SPLIT:0] difference_low;
+        logic signed [IT_W-SPLIT-1:0] difference_high;
         gradient_x = grad_window_rsp[row][lane][GRAD_W-1:0];
         gradient_y = grad_window_rsp[row][lane][GRAD_PIX_W-1:GRAD_W];
-        difference = temporal[row][lane];
-        if (meta[PRODUCT_CYCLE].row_mask[row] && meta[PRODUCT_CYCLE].lane_mask[lane]) begin
-          product_x[row*WIN_LANES+lane] <= PRODUCT_W'(gradient_x) * PRODUCT_W'(difference);
-          product_y[row*WIN_LANES+lane] <= PRODUCT_W'(gradient_y) * PRODUCT_W'(difference);
+        difference_low = {1'b0, temporal[row][lane][SPLIT-1:0]};
+        difference_high = temporal[row][lane][IT_W-1:SPLIT];
+        if (meta[PARTIAL_CYCLE].row_mask[row] && meta[PARTIAL_CYCLE].lane_mask[lane]) begin
+          low_partial_x[row*WIN_LANES+lane] <=
+              LOW_PARTIAL_W'(gradient_x) * LOW_PARTIAL_W'(difference_low);
+          low_partial_y[row*WIN_LANES+lane] <=
+              LOW_PARTIAL_W'(gradient_y) * LOW_PARTIAL_W'(difference_low);
+          high_partial_x[row*WIN_LANES+lane] <=
+              HIGH_PARTIAL_W'(gradient_x) * HIGH_PARTIAL_W'(difference_high);
+          high_partial_y[row*WIN_LANES+lane] <=
+              HIGH_PARTIAL_W'(gradient_y) * HIGH_PARTIAL_W'(difference_high);
         end else begin
-          product_x[row*WIN_LANES+lane] <= '0;
-          product_y[row*WIN_LANES+lane] <= '0;
+          low_partial_x[row*WIN_LANES+lane]  <= '0;
+          low_partial_y[row*WIN_LANES+lane]  <= '0;
+          high_partial_x[row*WIN_LANES+lane] <= '0;
+          high_partial_y[row*WIN_LANES+lane] <= '0;
         end
       end
+    end
+  end
+
+  // gradient products
+  logic [TREE_TERMS-1:0][PRODUCT_W-1:0] product_x;
+  logic [TREE_TERMS-1:0][PRODUCT_W-1:0] product_y;
+
+  always_ff @(posedge clk) begin
+    for (int term = 0; term < TREE_TERMS; term++) begin
+      product_x[term] <= PRODUCT_W'($signed(
+          low_partial_x[term]
+      )) + (PRODUCT_W'($signed(
+          high_partial_x[term]
+      )) << SPLIT);
+      product_y[term] <= PRODUCT_W'($signed(
+          low_partial_y[term]
+      )) + (PRODUCT_W'($signed(
+          high_partial_y[term]
+      )) << SPLIT);
     end
   end
 
