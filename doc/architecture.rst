@@ -130,7 +130,7 @@ which the updated flow can be issued. The warp delivers the mismatch
 WARP_LATENCY cycles after the last cycle of the slot, the b side of the solver
 delivers the update SOLVE_B_LATENCY cycles after the mismatch, and sched needs
 its own two stages (the context write and the issue register) before it can
-issue the pixel again. With the figures below the loop is S + 33 cycles.
+issue the pixel again. With the figures below the loop is S + 34 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +145,7 @@ issue the pixel again. With the figures below the loop is S + 33 cycles.
      - from an accepted window or word request to its data
      - line_store_random
    * - WARP_LATENCY (``dof_warp``)
-     - 20, 19, 18 at WARP_ROWS 4, 2, 1
+     - 21, 20, 19 at WARP_ROWS 4, 2, 1
      - from the last cycle of a slot to the mismatch
      - warp_rows4, warp_rows2, warp_rows1
    * - SOLVE_B_LATENCY (``dof_solve``)
@@ -161,9 +161,9 @@ issue the pixel again. With the figures below the loop is S + 33 cycles.
      - from the update to the next issue of its context
      -
 
-Sched uses a WARP_LATENCY of 20 in every build, so at WARP_ROWS 2 and 1 the
+Sched uses a WARP_LATENCY of 21 in every build, so at WARP_ROWS 2 and 1 the
 loop holds one or two cycles of margin. Every pass of a group but the last
-occupies P = max(16, ceil((S + 33) / S)) slots, and the slots beyond the
+occupies P = max(16, ceil((S + 34) / S)) slots, and the slots beyond the
 group's pixels are left idle, as doc/algorithm.rst defines. The loop therefore
 fits in a 16-slot pass with 3-cycle slots and needs two extra slots per pass
 with 2-cycle slots.
@@ -179,12 +179,12 @@ with 2-cycle slots.
      - Pass of a full group, K > 1
    * - W = 11 or 9
      - 3
-     - 36 cycles, 12 slots
+     - 37 cycles, 13 slots
      - 16
-     - fits in 12 of 16 slots (36 of 48 cycles)
+     - fits in 13 of 16 slots (39 of 48 cycles)
    * - W = 7 or 5
      - 2
-     - 35 cycles, 18 slots
+     - 36 cycles, 18 slots
      - 18
      - does not fit, so the pass takes 18 slots with two idle
 
@@ -390,86 +390,103 @@ The default build (MAX_WIDTH 1920, MAX_LEVELS 4, V_RANGE 31, WARP_ROWS 4)
 holds about 940 KB of data in macros, including the two read-data FIFOs of
 dof_axi. Pixel contexts, the band's fill buffer and the smaller FIFOs are
 flops. The limit that counts is macro capacity and macro count after mapping.
-``dof_ram`` maps arrays above 4,096 bits onto the
-single-port ASAP7 fakeram macros, which have no write mask, and smaller arrays
-onto flops. For each array it takes the macro with the least capacity plus a
-fixed charge of 4,096 bits per macro, tiled as deep and as wide as needed.
-An I or J bank maps onto 256 x 64 macros, three wide and four deep, at about
-83 percent use. The default build maps as follows.
+``dof_ram`` maps arrays above 4,096 bits onto the single-port ASAP7 fakeram
+macros, which have no write mask, and smaller arrays onto flops. An array is
+built from body rows of macros of one depth and, where that costs less, one
+shallower tail row that holds the words left over. A row holds the widest
+macro of its depth as often as it fits and one or two further macros of the
+same depth for the rest of the width. Of these plans the one with the least
+capacity plus a fixed charge of 4,096 bits per macro is taken, and of two
+plans that cost the same, the one with fewer macros. The macro names below
+drop the fakeram prefix. The default build maps as follows.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 10 18 20 12 14
+   :widths: 22 8 12 24 14 10 10
 
    * - Array
      - Arrays
      - Words x bits
-     - Macro
-     - Deep x wide
+     - Body rows
+     - Tail row
+     - Macros each
      - Macros
    * - I bank
      - 16
      - 841 x 192
-     - fakeram_256x64
-     - 4 x 3
-     - 192
+     - 3 x (256x128, 256x64)
+     - 3 x 128x64
+     - 9
+     - 144
    * - Ix/Iy bank
      - 16
      - 226 x 416
-     - fakeram7_256x256
-     - 1 x 2
-     - 32
+     - 1 x (256x256, 256x128, 256x32)
+     - none
+     - 3
+     - 48
    * - J bank
      - 16
      - 864 x 192
-     - fakeram_256x64
-     - 4 x 3
-     - 192
+     - 3 x (256x128, 256x64)
+     - 3 x 128x64
+     - 9
+     - 144
    * - column sums
      - 1
      - 3,600 x 85
-     - fakeram7_2048x39
-     - 2 x 3
-     - 6
+     - 14 x (256x64, 256x32)
+     - 2 x 128x64
+     - 30
+     - 30
    * - coarse flow store
      - 1
      - 841 x 208
-     - fakeram7_256x256
-     - 4 x 1
-     - 4
+     - 3 x 256x256
+     - 4 x 128x64
+     - 7
+     - 7
    * - median rows
      - 1
      - 1,920 x 64
-     - fakeram_256x64
-     - 8 x 1
+     - 7 x 256x64
+     - 1 x 128x64
+     - 8
      - 8
    * - flow row buffers
      - 1
      - 960 x 128
-     - fakeram_256x128
-     - 4 x 1
+     - 4 x 256x128
+     - none
+     - 4
      - 4
    * - input line
-     - 1
+     - 2
      - 960 x 18
-     - fakeram_512x8
-     - 2 x 3
-     - 6
+     - 4 x 256x32
+     - none
+     - 4
+     - 8
    * - band read data FIFO (dof_axi)
-     - 1
+     - 2
      - 32 x 143
-     - fakeram7_128x64
-     - 1 x 3
+     - 1 x (128x64 three wide)
+     - none
      - 3
+     - 6
    * - source read data FIFO (dof_axi)
-     - 1
+     - 2
      - 64 x 143
-     - fakeram7_128x64
-     - 1 x 3
+     - 1 x (128x64 three wide)
+     - none
      - 3
+     - 6
 
-That is 450 macros with a capacity of about 1.18 MB, 79 percent of it used.
-The test ram_macros checks the choice for an 860 x 192 array.
+That is 405 macros with a capacity of 1,027,072 bytes, 92 percent of it used,
+against the specification's budget of 1,048,576 bytes. ``make synth`` lists the
+macros, capacity and fill of every store. The tests ram_macros,
+ram_macros_rows, ram_deep_macro and ram_macro_widths check the plan for four
+shapes, a tail row among them.
 
 Median
 ------
@@ -624,7 +641,7 @@ Budgets
    * - solver rate
      - one solve every 2 cycles
    * - iteration loop, WARP_ROWS = 4
-     - S + 33 cycles, which is 12 slots at W = 11 (within 16 slots and 48
+     - S + 34 cycles, which is 13 slots at W = 11 (within 16 slots and 48
        cycles) and 18 slots at W = 5 and 7 (two extra slots per pass for K > 1)
    * - level-0 row y ready
      - after input row y + 69 (L = 4, W = 11)

@@ -5,7 +5,7 @@ module tb;
 
   // The stand-in warp answers 20 cycles after the last cycle of a slot and the
   // stand-in solve 12 cycles later. The design needs two more cycles to reissue.
-  localparam int unsigned DATAPATH_LATENCY = 20 + 12;
+  localparam int unsigned DATAPATH_LATENCY = 21 + 12;
   localparam int unsigned LOOP_CYCLES = DATAPATH_LATENCY + 2 - 1;
   localparam int unsigned CONTEXTS = 1 << CTX_W;
   localparam int unsigned ROWS_MAX = 128;
