@@ -48,6 +48,9 @@ CASES = {
     "translate7_128x48": ("translate", 128, 48, 12, 3, 3, 2, False, 0, 66),
     "translate1_2048x16": ("translate", 2048, 16, 8, 2, 0, 1, False, 0, 62),
     "translate1_512x32_l5": ("translate", 512, 32, 12, 5, 2, 1, False, 0, 67),
+    "stripes_k3_w5_64x16": ("stripes", 64, 16, 12, 2, 0, 3, False, 0, 81),
+    "two_object_k3_w7_64x16": ("two_object", 64, 16, 12, 2, 1, 3, False, 0, 82),
+    "rotate_k3_w9_96x64": ("rotate", 96, 64, 12, 3, 2, 3, False, 0, 83),
 }
 
 # full-size cases, written only when named and never committed
