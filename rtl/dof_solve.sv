@@ -5,7 +5,9 @@ module dof_solve
     parameter type issue_t = dof_issue_t,
     parameter type mismatch_t = dof_mismatch_t,
     parameter type update_t = dof_update_t,
-    parameter int unsigned DIVIDERS = 8,
+    // each divider is owned for 22 cycles from its tensor's acceptance, so 11
+    // of them keep one tensor every 2 cycles
+    parameter int unsigned DIVIDERS = 11,
     localparam int unsigned CONTEXTS = 1 << CTX_W
 ) (
     input  logic                     clk,
@@ -45,9 +47,11 @@ module dof_solve
   // G side
   logic tensor_accept;
   logic tensor_accepted_last;
+  logic divider_available;
   logic [CONTEXTS-1:0] context_loaded;
 
-  assign tensor_ready  = !abort && !tensor_accepted_last && !context_loaded[tensor.ctx];
+  assign tensor_ready = !abort && !tensor_accepted_last && divider_available
+      && !context_loaded[tensor.ctx];
   assign tensor_accept = tensor_valid && tensor_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -73,23 +77,24 @@ module dof_solve
   dof_solve_gside #(
       .DIVIDERS(DIVIDERS)
   ) u_gside (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .abort           (abort),
-      .conf_threshold  (cfg.conf_threshold),
-      .tensor_valid    (tensor_accept),
-      .tensor          (tensor),
-      .field_write     (field_write),
-      .field_ctx       (field_ctx),
-      .field_a         (field_a),
-      .field_b         (field_b),
-      .field_c         (field_c),
-      .field_shift_bias(field_shift_bias),
-      .field_usable    (field_usable),
-      .field_conf      (field_conf),
-      .recip_write     (recip_write),
-      .recip_ctx       (recip_ctx),
-      .recip           (recip)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .abort            (abort),
+      .conf_threshold   (cfg.conf_threshold),
+      .tensor_valid     (tensor_accept),
+      .tensor           (tensor),
+      .divider_available(divider_available),
+      .field_write      (field_write),
+      .field_ctx        (field_ctx),
+      .field_a          (field_a),
+      .field_b          (field_b),
+      .field_c          (field_c),
+      .field_shift_bias (field_shift_bias),
+      .field_usable     (field_usable),
+      .field_conf       (field_conf),
+      .recip_write      (recip_write),
+      .recip_ctx        (recip_ctx),
+      .recip            (recip)
   );
 
   // context table
@@ -288,6 +293,64 @@ module dof_solve
   a_update_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid |-> context_in_flight[update.ctx]);
+
+  // context writes since the last release
+  logic [CONTEXTS-1:0] context_release;
+  logic [CONTEXTS-1:0] fields_since_release;
+  logic [CONTEXTS-1:0] recip_since_release;
+  logic [CONTEXTS-1:0] issue_since_release;
+
+  always_comb begin
+    for (int index = 0; index < CONTEXTS; index++) begin
+      context_release[index] = abort && !context_kept[index] || context_retire[index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fields_since_release <= '0;
+      recip_since_release  <= '0;
+      issue_since_release  <= '0;
+    end else begin
+      for (int index = 0; index < CONTEXTS; index++) begin
+        if (context_release[index]) begin
+          fields_since_release[index] <= 1'b0;
+          recip_since_release[index]  <= 1'b0;
+          issue_since_release[index]  <= 1'b0;
+        end else begin
+          if (field_write && field_ctx == CTX_W'(index)) fields_since_release[index] <= 1'b1;
+          if (recip_write && recip_ctx == CTX_W'(index)) recip_since_release[index] <= 1'b1;
+          if (issue_valid && issue.ctx == CTX_W'(index)) issue_since_release[index] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_fields_into_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      field_write |-> context_loaded[field_ctx] && !fields_since_release[field_ctx]
+      && !context_release[field_ctx]);
+
+  a_recip_after_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      recip_write |-> context_loaded[recip_ctx] && fields_since_release[recip_ctx]
+      && !recip_since_release[recip_ctx] && !context_release[recip_ctx]);
+
+  // the b side reads only what the G side wrote for the pixel that owns the
+  // context now
+  a_bside_reads_owner :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mismatch_valid |-> context_loaded[mismatch.ctx] && fields_since_release[mismatch.ctx]
+      && recip_since_release[mismatch.ctx] && issue_since_release[mismatch.ctx])
+  else
+    $error(
+        "b side read context %0d: owned %0d, fields %0d, reciprocal %0d, issue %0d",
+        mismatch.ctx,
+        context_loaded[mismatch.ctx],
+        fields_since_release[mismatch.ctx],
+        recip_since_release[mismatch.ctx],
+        issue_since_release[mismatch.ctx]
+    );
 
   a_no_reload_before_retire :
   assert property (@(posedge clk) disable iff (!rst_n)

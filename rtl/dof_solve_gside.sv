@@ -1,7 +1,7 @@
 module dof_solve_gside
   import dof_pkg::*;
 #(
-    parameter int unsigned DIVIDERS = 8,
+    parameter int unsigned DIVIDERS = 11,
     localparam int unsigned NORM_W = 16,
     localparam int unsigned RECIP_W = 16,
     localparam int unsigned SHIFT_BIAS_W = 7
@@ -12,6 +12,7 @@ module dof_solve_gside
     input  logic        [      CONF_W-1:0] conf_threshold,
     input  logic                           tensor_valid,
     input  dof_tensor_t                    tensor,
+    output logic                           divider_available,
     output logic                           field_write,
     output logic        [       CTX_W-1:0] field_ctx,
     output logic        [      NORM_W-1:0] field_a,
@@ -33,6 +34,42 @@ module dof_solve_gside
   localparam int unsigned SHIFT_BIAS = 47;
   localparam int unsigned DIV_IDX_W = $clog2(DIVIDERS);
 
+  // divider tokens
+  // A tensor takes the next divider in turn when it is accepted and owns it
+  // until its reciprocal is written, so a divider is never restarted while a
+  // quotient is pending, whatever the spacing of the tensors.
+  logic [DIV_IDX_W-1:0] next_divider;
+  logic [ DIVIDERS-1:0] divider_owned;
+  logic [ DIVIDERS-1:0] divider_done;
+
+  always_comb begin
+    divider_available = 1'b0;
+    for (int index = 0; index < DIVIDERS; index++) begin
+      if (next_divider == DIV_IDX_W'(index)) divider_available = !divider_owned[index];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      next_divider  <= '0;
+      divider_owned <= '0;
+    end else if (abort) begin
+      next_divider  <= '0;
+      divider_owned <= '0;
+    end else begin
+      for (int index = 0; index < DIVIDERS; index++) begin
+        if (tensor_valid && next_divider == DIV_IDX_W'(index)) begin
+          divider_owned[index] <= 1'b1;
+        end else if (divider_done[index]) begin
+          divider_owned[index] <= 1'b0;
+        end
+      end
+      if (tensor_valid) begin
+        next_divider <= (next_divider == DIV_IDX_W'(DIVIDERS - 1)) ? '0 : next_divider + 1'b1;
+      end
+    end
+  end
+
   function automatic logic [SHIFT_W-1:0] leading_one(logic [31:0] value);
     logic [SHIFT_W-1:0] index;
     index = '0;
@@ -49,6 +86,7 @@ module dof_solve_gside
   logic [G_W-1:0] a_gyy;
   logic [CONF_W-1:0] a_conf;
   logic [CTX_W-1:0] a_ctx;
+  logic [DIV_IDX_W-1:0] a_divider;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,11 +98,12 @@ module dof_solve_gside
 
   always_ff @(posedge clk) begin
     if (tensor_valid) begin
-      a_gxx  <= tensor.gxx;
-      a_gxy  <= tensor.gxy;
-      a_gyy  <= tensor.gyy;
+      a_gxx <= tensor.gxx;
+      a_gxy <= tensor.gxy;
+      a_gyy <= tensor.gyy;
       a_conf <= tensor.conf;
-      a_ctx  <= tensor.ctx;
+      a_ctx <= tensor.ctx;
+      a_divider <= next_divider;
     end
   end
 
@@ -75,6 +114,7 @@ module dof_solve_gside
   logic [G_W-1:0] b_gyy;
   logic [CONF_W-1:0] b_conf;
   logic [CTX_W-1:0] b_ctx;
+  logic [DIV_IDX_W-1:0] b_divider;
   logic [SHIFT_W-1:0] b_shift_g;
   logic [SHIFT_W-1:0] a_top;
 
@@ -95,6 +135,7 @@ module dof_solve_gside
       b_gyy <= a_gyy;
       b_conf <= a_conf;
       b_ctx <= a_ctx;
+      b_divider <= a_divider;
       b_shift_g <= (a_top > SHIFT_W'(NORM_TOP)) ? a_top - SHIFT_W'(NORM_TOP) : '0;
     end
   end
@@ -106,6 +147,7 @@ module dof_solve_gside
   logic [NORM_W-1:0] c_c;
   logic [CONF_W-1:0] c_conf;
   logic [CTX_W-1:0] c_ctx;
+  logic [DIV_IDX_W-1:0] c_divider;
   logic [SHIFT_W-1:0] c_shift_g;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -123,6 +165,7 @@ module dof_solve_gside
       c_b <= NORM_W'(b_gxy >>> b_shift_g);
       c_conf <= b_conf;
       c_ctx <= b_ctx;
+      c_divider <= b_divider;
       c_shift_g <= b_shift_g;
     end
   end
@@ -134,6 +177,7 @@ module dof_solve_gside
   logic [NORM_W-1:0] d_c;
   logic [CONF_W-1:0] d_conf;
   logic [CTX_W-1:0] d_ctx;
+  logic [DIV_IDX_W-1:0] d_divider;
   logic [SHIFT_W-1:0] d_shift_g;
   logic [2*NORM_W-1:0] d_ac;
   logic signed [2*NORM_W-1:0] d_bb;
@@ -155,6 +199,7 @@ module dof_solve_gside
       d_c <= c_c;
       d_conf <= c_conf;
       d_ctx <= c_ctx;
+      d_divider <= c_divider;
       d_shift_g <= c_shift_g;
     end
   end
@@ -166,6 +211,7 @@ module dof_solve_gside
   logic [NORM_W-1:0] e_c;
   logic [CONF_W-1:0] e_conf;
   logic [CTX_W-1:0] e_ctx;
+  logic [DIV_IDX_W-1:0] e_divider;
   logic [SHIFT_W-1:0] e_shift_g;
   logic signed [2*NORM_W-1:0] e_det;
 
@@ -185,6 +231,7 @@ module dof_solve_gside
       e_c <= d_c;
       e_conf <= d_conf;
       e_ctx <= d_ctx;
+      e_divider <= d_divider;
       e_shift_g <= d_shift_g;
     end
   end
@@ -196,6 +243,7 @@ module dof_solve_gside
   logic [NORM_W-1:0] f_c;
   logic [CONF_W-1:0] f_conf;
   logic [CTX_W-1:0] f_ctx;
+  logic [DIV_IDX_W-1:0] f_divider;
   logic [SHIFT_BIAS_W-1:0] f_shift_bias;
   logic [DIVISOR_W-1:0] f_det;
   logic [SHIFT_W-1:0] f_shift_d;
@@ -224,6 +272,7 @@ module dof_solve_gside
       f_c <= e_c;
       f_conf <= e_conf;
       f_ctx <= e_ctx;
+      f_divider <= e_divider;
       f_usable <= !e_singular && (e_conf >= threshold);
       if (e_singular) begin
         f_det <= DIVISOR_W'(1);
@@ -239,19 +288,8 @@ module dof_solve_gside
 
   // context fields and divider start
   logic [DIVISOR_W-1:0] f_divisor;
-  logic [DIV_IDX_W-1:0] next_divider;
 
   assign f_divisor = f_det << f_shift_d;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      next_divider <= '0;
-    end else if (abort) begin
-      next_divider <= '0;
-    end else if (f_valid) begin
-      next_divider <= (next_divider == DIV_IDX_W'(DIVIDERS - 1)) ? '0 : next_divider + 1'b1;
-    end
-  end
 
   assign field_write = f_valid && !abort;
   assign field_ctx = f_ctx;
@@ -262,15 +300,14 @@ module dof_solve_gside
   assign field_usable = f_usable;
   assign field_conf = f_conf;
 
-  // divider bank in rotation
+  // divider bank
   logic [DIVIDERS-1:0] divider_start;
   logic [DIVIDERS-1:0] divider_busy;
-  logic [DIVIDERS-1:0] divider_done;
   logic [DIVIDERS-1:0][RECIP_W-1:0] divider_quotient;
   logic [DIVIDERS-1:0][CTX_W-1:0] divider_ctx;
 
   for (genvar index = 0; index < DIVIDERS; index++) begin : g_divider
-    assign divider_start[index] = field_write && (next_divider == DIV_IDX_W'(index));
+    assign divider_start[index] = field_write && f_divider == DIV_IDX_W'(index);
 
     dof_solve_divider u_divider (
         .clk      (clk),
@@ -314,9 +351,18 @@ module dof_solve_gside
   a_one_divider_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(divider_done));
 
-  a_rotation_free :
+  a_accept_with_token :
+  assert property (@(posedge clk) disable iff (!rst_n) tensor_valid |-> divider_available);
+
+  a_start_owned_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      f_valid |-> !divider_busy[next_divider] || divider_done[next_divider]);
+      (divider_start & ~(divider_owned & ~divider_busy)) == '0);
+
+  a_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) (divider_done & ~divider_owned) == '0);
+
+  a_owned_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(next_divider) < DIVIDERS);
 
   a_tensor_range :
   assert property (@(posedge clk) disable iff (!rst_n) a_valid |-> !a_gxx[G_W-1] && !a_gyy[G_W-1]);

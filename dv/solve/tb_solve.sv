@@ -65,6 +65,7 @@ module tb;
   int unsigned iterations;
   int unsigned seed;
   int unsigned warp_delay;
+  int unsigned tensor_gap;
   int unsigned slot_cycles;
   int unsigned errors;
   int unsigned checked;
@@ -114,7 +115,7 @@ module tb;
       tensor_valid <= 1'b0;
     end else if (!tensor_valid || tensor_ready) begin
       tensor_valid <= 1'b0;
-      if (tensor_index < groups * GROUP && $urandom_range(3) != 0) begin
+      if (tensor_index < groups * GROUP && $urandom_range(99) >= tensor_gap) begin
         record_t source;
         int unsigned group;
         int unsigned pixel;
@@ -128,6 +129,21 @@ module tb;
         tensor.conf  <= source.conf;
         tensor.ctx   <= ctx_of(group, pixel);
         tensor_index <= tensor_index + 1;
+      end
+    end
+  end
+
+  // with +full_rate a tensor must never wait for a divider alone
+  logic full_rate;
+  int unsigned divider_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && tensor_valid && !tensor_ready && !abort && !dut.tensor_accepted_last &&
+        !dut.context_loaded[tensor.ctx]) begin
+      divider_waits++;
+      if (full_rate && divider_waits == 1) begin
+        $error("tensor for context %0d waits for a divider at cycle %0d", tensor.ctx, cycle);
+        errors++;
       end
     end
   end
@@ -273,6 +289,7 @@ module tb;
     string path;
     errors  = 0;
     checked = 0;
+    divider_waits = 0;
     cycle   = 0;
     for (int index = 0; index < CONTEXTS; index++) begin
       issued[index]  = 0;
@@ -285,6 +302,8 @@ module tb;
     end
     if (!$value$plusargs("warp_delay=%d", warp_delay)) warp_delay = 24;
     if (!$value$plusargs("slot=%d", slot_cycles)) slot_cycles = 2;
+    if (!$value$plusargs("tensor_gap=%d", tensor_gap)) tensor_gap = 25;
+    full_rate = $test$plusargs("full_rate");
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
     if (!$value$plusargs("abort_cycles=%d", abort_cycles)) abort_cycles = 1;
     header[0] = 'x;
