@@ -48,6 +48,9 @@ CASES = {
     "translate7_128x48": ("translate", 128, 48, 12, 3, 3, 2, False, 0, 66),
     "translate1_2048x16": ("translate", 2048, 16, 8, 2, 0, 1, False, 0, 62),
     "translate1_512x32_l5": ("translate", 512, 32, 12, 5, 2, 1, False, 0, 67),
+    "translate_64x32_w11_k1": ("translate", 64, 32, 12, 2, 3, 1, False, 0, 68),
+    "translate_64x32_w11_k3": ("translate", 64, 32, 12, 2, 3, 3, False, 0, 69),
+    "translate_64x16_w11_k3": ("translate", 64, 16, 12, 2, 3, 3, False, 0, 70),
 }
 
 # full-size cases, written only when named and never committed
