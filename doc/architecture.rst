@@ -208,6 +208,16 @@ further pixel waits in its first pass, with its slot left idle, until its own
 G side is solved. dof_grad tags each tensor with the same context number, and
 dof_solve keeps the G-side results of each context until its last iteration.
 
+A context is owned from the acceptance of its tensor until the update of its
+last iteration, or until an abort that finds no issue of it in flight. A tensor
+for an owned context waits at the input, and context_ready rises only with the
+reciprocal write, so sched cannot issue a pixel whose reciprocal is missing. The
+b side reads the context table only at a mismatch, and the context is released
+12 cycles later with the update, so no read follows a release. The assertion
+a_bside_reads_owner checks at every mismatch that the context is owned and that
+its G-side fields, its reciprocal and its issue were all written since its last
+release.
+
 Sched announces a group to dof_grad in the cycle after the group before it
 starts. The first tensor is accepted by dof_solve 15 cycles later and its G
 side is solved 21 cycles after that, so a group starts at least 38 cycles
@@ -585,12 +595,16 @@ in rotation) depends only on G and runs when dof_grad delivers it, outside the
 iteration loop. The b side (normalization of b, the two numerators, the
 product with the reciprocal, the update and the clamp) is inside the loop.
 
-The G side accepts at most one tensor every 2 cycles and starts its
-reciprocal on the next of 8 dividers in turn. The top quotient bit is resolved
-when a divider starts, because the normalized divisor lies in [2^30, 2^31),
-so each divider is busy for 15 cycles and is free again when its turn comes
-back 16 cycles later. This gives one reciprocal every 2 cycles, which matches
-the solver rate.
+The G side accepts at most one tensor every 2 cycles. An accepted tensor
+takes the next of 11 dividers in turn and owns it until its reciprocal is
+written, and a tensor whose divider is still owned waits at the input. The
+top quotient bit is resolved when a divider starts, because the normalized
+divisor lies in [2^30, 2^31), so a divider is busy for 15 cycles and owned for
+22, from acceptance through the six G-side stages to the reciprocal write.
+Eleven dividers therefore keep one reciprocal every 2 cycles, the solver rate,
+and the order between a tensor and its divider does not depend on the spacing
+of the tensors (solve_full_rate_k1 and solve_full_rate_k3 fail if a tensor
+ever waits for a divider).
 Every pipeline stage holds at most one 16x16 multiply or one 32-bit add. After
 each iteration the level-l flow is clamped to +-127 2^-l px horizontally and
 +-V_RANGE 2^-l px vertically, so an upsampled guess never leaves the next
