@@ -123,6 +123,41 @@ def case_random(seed, iterations, threshold, v_range, groups):
     return case
 
 
+def reciprocal_end_tensor(rng, want):
+    """Gxx, Gxy, Gyy whose reciprocal is exactly want (2^14 or 2^15), at a random scale."""
+    while True:
+        a = int(rng.integers(1 << 14, 1 << 15))
+        c = int(rng.integers(1 << 13, 1 << 15))
+        limit = int(np.floor(np.sqrt(a * c)))
+        b = np.arange(0, limit + 1, dtype=np.int64)
+        g_side = model.solve_g_side(np.full(b.shape, a), b, np.full(b.shape, c))
+        hits = np.flatnonzero(g_side.recip == want)
+        if hits.size:
+            break
+    b = int(b[rng.choice(hits)]) * (1 if rng.integers(0, 2) else -1)
+    shift = int(rng.integers(0, 17))
+    return a << shift, b << shift, c << shift
+
+
+def case_reciprocal_ends(seed, iterations, v_range, groups):
+    """Every tensor at one end of the reciprocal's range, b at random."""
+    rng = np.random.default_rng(seed)
+    case = Case(iterations, 0, v_range)
+    levels = 4
+    for _ in range(groups * GROUP):
+        want = 1 << 14 if rng.integers(0, 3) else 1 << 15
+        gxx, gxy, gyy = reciprocal_end_tensor(rng, want)
+        recip = model.solve_g_side(np.array([gxx]), np.array([gxy]), np.array([gyy])).recip
+        assert int(recip[0]) == want
+        level = int(rng.integers(0, levels))
+        guess = clamp_flow(rng, level, v_range)
+        draws = [random_b(rng) for _ in range(iterations)]
+        steps = iter(draws)
+        case.add_pixel(gxx, gxy, gyy, conf_of(gxx, gxy, gyy), level, True, guess,
+                       lambda d, s=steps: next(s))
+    return case
+
+
 def case_image(seed, iterations, threshold, v_range, image_kind, window_sel, size, levels_used):
     """Pixels of real level images: G and b as the model computes them."""
     rng = np.random.default_rng(seed)
@@ -176,6 +211,7 @@ def main():
         "stripes_w7": case_image(4, 2, 0, args.v_range, "stripes", 1, (20, 6), 1),
         "checker_w11": case_image(5, 2, 0, args.v_range, "checkerboard", 3, (16, 16), 1),
         "random_vrange7": case_random(6, 2, 0, 7, 32),
+        "recip_ends": case_reciprocal_ends(7, 2, args.v_range, 8),
     }
     for name, case in cases.items():
         case.write(os.path.join(args.out, name))
