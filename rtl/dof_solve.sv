@@ -326,6 +326,37 @@ module dof_solve
     end
   end
 
+  // tensors accepted into each context, recorded with its writes and first issue
+  int unsigned owner_serial[CONTEXTS];
+  int unsigned fields_serial[CONTEXTS];
+  int unsigned recip_serial[CONTEXTS];
+  int unsigned issue_serial[CONTEXTS];
+  logic reads_owner;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int index = 0; index < CONTEXTS; index++) begin
+        owner_serial[index]  <= 0;
+        fields_serial[index] <= 0;
+        recip_serial[index]  <= 0;
+        issue_serial[index]  <= 0;
+      end
+    end else begin
+      if (tensor_accept) owner_serial[tensor.ctx] <= owner_serial[tensor.ctx] + 1;
+      if (field_write) fields_serial[field_ctx] <= owner_serial[field_ctx];
+      if (recip_write) recip_serial[recip_ctx] <= owner_serial[recip_ctx];
+      if (issue_valid && issue.iteration == ITER_W'(1)) begin
+        issue_serial[issue.ctx] <= owner_serial[issue.ctx];
+      end
+    end
+  end
+
+  assign reads_owner = context_loaded[mismatch.ctx] && fields_since_release[mismatch.ctx]
+      && recip_since_release[mismatch.ctx] && issue_since_release[mismatch.ctx]
+      && fields_serial[mismatch.ctx] == owner_serial[mismatch.ctx]
+      && recip_serial[mismatch.ctx] == owner_serial[mismatch.ctx]
+      && issue_serial[mismatch.ctx] == owner_serial[mismatch.ctx];
+
   a_fields_into_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
       field_write |-> context_loaded[field_ctx] && !fields_since_release[field_ctx]
@@ -336,20 +367,22 @@ module dof_solve
       recip_write |-> context_loaded[recip_ctx] && fields_since_release[recip_ctx]
       && !recip_since_release[recip_ctx] && !context_release[recip_ctx]);
 
-  // the b side reads only what the G side wrote for the pixel that owns the
-  // context now
+  // The b side reads only what the G side wrote for the pixel that owns the
+  // context now, and that pixel's first issue.
   a_bside_reads_owner :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mismatch_valid |-> context_loaded[mismatch.ctx] && fields_since_release[mismatch.ctx]
-      && recip_since_release[mismatch.ctx] && issue_since_release[mismatch.ctx])
+  assert property (@(posedge clk) disable iff (!rst_n) mismatch_valid |-> reads_owner)
   else
     $error(
-        "b side read context %0d: owned %0d, fields %0d, reciprocal %0d, issue %0d",
+        "b side read context %0d: owned %0d, fields %0d, reciprocal %0d, issue %0d, tensor %0d, fields of tensor %0d, reciprocal of tensor %0d, first issue at tensor %0d",
         mismatch.ctx,
         context_loaded[mismatch.ctx],
         fields_since_release[mismatch.ctx],
         recip_since_release[mismatch.ctx],
-        issue_since_release[mismatch.ctx]
+        issue_since_release[mismatch.ctx],
+        owner_serial[mismatch.ctx],
+        fields_serial[mismatch.ctx],
+        recip_serial[mismatch.ctx],
+        issue_serial[mismatch.ctx]
     );
 
   a_no_reload_before_retire :

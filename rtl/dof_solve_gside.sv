@@ -361,7 +361,7 @@ module dof_solve_gside
   a_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n) (divider_done & ~divider_owned) == '0);
 
-  a_owned_in_range :
+  a_next_divider_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(next_divider) < DIVIDERS);
 
   a_tensor_range :

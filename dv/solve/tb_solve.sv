@@ -201,7 +201,7 @@ module tb;
       if (issued[ctx] == updated[ctx] && context_ready[ctx]) begin
         issue_valid <= 1'b1;
         issue.ctx <= ctx;
-        issue.iteration <= ITER_W'(iteration);
+        issue.iteration <= ITER_W'(iteration + 1);
         issue.last_iteration <= (iteration == iterations - 1);
         issue.level <= LEVEL_W'(source.level);
         issue.flow.x <= FLOW_X_W'(source.dx);
@@ -287,10 +287,10 @@ module tb;
 
   initial begin
     string path;
-    errors  = 0;
+    errors = 0;
     checked = 0;
     divider_waits = 0;
-    cycle   = 0;
+    cycle = 0;
     for (int index = 0; index < CONTEXTS; index++) begin
       issued[index]  = 0;
       updated[index] = 0;
