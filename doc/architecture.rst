@@ -214,9 +214,10 @@ for an owned context waits at the input, and context_ready rises only with the
 reciprocal write, so sched cannot issue a pixel whose reciprocal is missing. The
 b side reads the context table only at a mismatch, and the context is released
 12 cycles later with the update, so no read follows a release. The assertion
-a_bside_reads_owner checks at every mismatch that the context is owned and that
-its G-side fields, its reciprocal and its issue were all written since its last
-release.
+a_bside_reads_owner checks at every mismatch that the context is owned, that its
+G-side fields and its reciprocal were written since its last release by the
+tensor accepted into it last, and that the first issue of the pixel came after
+that tensor.
 
 Sched announces a group to dof_grad in the cycle after the group before it
 starts. The first tensor is accepted by dof_solve 15 cycles later and its G
