@@ -536,10 +536,12 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        WARP_LATENCY cycles after the last cycle of the slot, in the
        WARP_ROWS 4, 2 and 1 builds
    * - dof_solve
-     - solve_* (6 tests)
+     - solve_* (12 tests)
      - updates against the model at K = 1 and 3, with a confidence threshold,
        stripes, the checkerboard and the V_RANGE 7 build, each due exactly
-       SOLVE_B_LATENCY cycles after its mismatch
+       SOLVE_B_LATENCY cycles after its mismatch, reciprocals at both ends of
+       their range (2^14 and 2^15), tensors at the full rate with no wait for
+       a divider, and aborts
    * - dof_sched
      - sched_* (42 tests)
      - with stand-ins for the other units: readiness of every issued row,
