@@ -39,7 +39,7 @@ in `dv/known_issues.txt`.
 | Wavefront scheduler, K of 1 to 3, coarse flow upsampling, row release, frame drops | built, unit tests with an abstract datapath |
 | 3x3 median of valid vectors, flow word packing, row writes, valid count and 8x8 tile means | built, unit and top-level tests |
 | Registers, interrupts, configuration copies, CFG_HOLD, reset domains | built, unit and top-level tests |
-| Abort, AXI error recovery, frame drops and truncated frames | built, top-level tests with errors on every client; an abort at a frame's last write response and a cut in the previous frame's tail still fail (`dv/known_issues.txt`) |
+| Abort, AXI error recovery, frame drops and truncated frames | built, unit and top-level tests with errors on every client, aborts at a frame's last write response and frames cut in the previous frame's tail |
 
 The specification is in `doc/interface.rst` (ports, registers, lifecycle,
 errors and resets) and `doc/algorithm.rst` (the fixed-point algorithm and the
@@ -113,7 +113,6 @@ there. Beyond the failing tests:
 - Cover points that no test hits are listed in doc/test_plan.rst; four internal cover points are not counted by the testbench.
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
-- sched, pyr and band still keep their own copies of the front-frame descriptor; a shared struct is not yet in dof_pkg.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
 - `make test` builds the top-level testbench eight times (the default and each parameter corner), and the C++ compiler takes 6 to 9 GB for each, so at most two of these builds run at once. `make ci` therefore takes about an hour on an 8-core machine, over the half hour that CI aims at.
 - The line-store checker of formal/ (and its simulation test formal_sva_line_store) still assumes a store read latency of 2, so it fails at the current latency of 3.
