@@ -6,7 +6,7 @@ module dof_band
     parameter type read_rsp_t = dof_read_rsp_t,
     parameter type row_done_t = dof_row_done_t,
     parameter type window_req_t = dof_window_req_t,
-    parameter type frame_t = dof_front_frame_t
+    parameter type frame_t = dof_front_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,14 +17,14 @@ module dof_band
     /* verilator lint_on UNUSEDSIGNAL */
 
     // frames in back-end order, the oldest retired by frame_done
-    input  logic                         frame_valid,
-    output logic                         frame_ready,
-    input  frame_t                       frame,
-    input  logic                         frame_done,
-    input  logic                         frame_aborted,
-    input  logic                         frame_abort,
-    input  logic                         frame_drop,
-    input  logic                         axi_drained,
+    input  logic   frame_valid,
+    output logic   frame_ready,
+    input  frame_t frame,
+    input  logic   frame_done,
+    input  logic   frame_aborted,
+    input  logic   frame_abort,
+    input  logic   frame_drop,
+    input  logic   axi_drained,
 
     // final row count of the newest frame
     input logic                front_rows_valid,

@@ -2,7 +2,7 @@ module dof_band_entries
   import dof_pkg::*;
   import dof_band_pkg::*;
 #(
-    parameter type frame_t = dof_front_frame_t,
+    parameter type frame_t = dof_front_t,
     parameter type entry_t = dof_band_entry_t
 ) (
     input logic clk,
@@ -11,11 +11,11 @@ module dof_band_entries
     input logic frame_drop,
 
     // frames in back-end order, the oldest retired by frame_done
-    input  logic                         frame_valid,
-    output logic                         frame_ready,
-    input  frame_t                       frame,
-    input  logic                         frame_done,
-    input  logic                         frame_aborted,
+    input  logic   frame_valid,
+    output logic   frame_ready,
+    input  frame_t frame,
+    input  logic   frame_done,
+    input  logic   frame_aborted,
 
     // final row count of the newest frame, and its rows already requested
     input logic                           front_rows_valid,

@@ -30,7 +30,7 @@ module dof_band_written
   // A level that no pyramid has written for a quarter of the frame counter
   // range is forgotten, so that the age below keeps its sign when a level
   // comes back into use after a long run with fewer levels.
-  logic [MAX_LEVELS-1:0] stale;
+  logic [MAX_LEVELS-1:0]                  stale;
 
   always_comb begin
     for (int level = 0; level < MAX_LEVELS; level++) begin

@@ -227,7 +227,7 @@ package dof_pkg;
     dof_frame_t          frame;
     dof_ring_ptr_t       base;
     logic [HEIGHT_W-1:0] rows;
-  } dof_front_frame_t;
+  } dof_front_t;
 
   // banked line stores
   localparam int unsigned STORE_BANKS = 16;

@@ -20,21 +20,21 @@ module dof_pyr
     output dof_ring_ptr_t done_ptr,
     output dof_ring_ptr_t written_ptr,
 
-    output logic             front_valid,
-    output dof_front_frame_t front,
+    output logic       front_valid,
+    output dof_front_t front,
 
     input logic          [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] interlock_frame,
     input dof_ring_ptr_t                                   interlock_rows,
 
-    output logic           row_write_valid,
-    input  logic           row_write_ready,
-    output dof_row_write_t row_write,
-    output logic           beat_valid,
-    input  logic           beat_ready,
-    output dof_beat_t      beat,
-    input  logic           row_done_valid,
-    input  dof_row_done_t  row_done,
-    output logic [FRAME_CNT_W-1:0] row_done_frame,
+    output logic                             row_write_valid,
+    input  logic                             row_write_ready,
+    output dof_row_write_t                   row_write,
+    output logic                             beat_valid,
+    input  logic                             beat_ready,
+    output dof_beat_t                        beat,
+    input  logic                             row_done_valid,
+    input  dof_row_done_t                    row_done,
+    output logic           [FRAME_CNT_W-1:0] row_done_frame,
 
     input  logic                                                           window_valid,
     input  dof_window_req_t                                                window_req,
@@ -189,8 +189,7 @@ module dof_pyr
   // A frame-end marker with no frame open, such as the end of a frame aborted
   // before its first pixel, is taken and dropped, so it allocates no entry.
   assign stray_marker = marker && (pixel.first || !assembly_active);
-  assign pixel_ready = stray_marker
-      || queue_in_ready && (pixel.first ? alloc_ok : assembly_active);
+  assign pixel_ready = stray_marker || queue_in_ready && (pixel.first ? alloc_ok : assembly_active);
   assign pixel_fire = pixel_valid && pixel_ready && !stray_marker;
 
   assign pixel_x = pixel.first ? '0 : assembly_x;
@@ -297,8 +296,8 @@ module dof_pyr
       front_valid        <= 1'b0;
       front              <= '0;
     end else begin
-      front_valid      <= 1'b0;
-      base_update      <= 1'b0;
+      front_valid <= 1'b0;
+      base_update <= 1'b0;
 
       for (int entry = 0; entry < FRAMES; entry++) begin
         if (entry_free[entry]) begin

@@ -36,18 +36,18 @@ module dof_pyr_writer
     input  logic                               read_rsp_valid,
     input  logic          [WORD_PIX*PIX_W-1:0] read_rdata,
 
-    output logic           row_write_valid,
-    input  logic           row_write_ready,
-    output dof_row_write_t row_write,
-    output logic           beat_valid,
-    input  logic           beat_ready,
-    output dof_beat_t      beat,
-    input  logic           row_done_valid,
+    output logic                             row_write_valid,
+    input  logic                             row_write_ready,
+    output dof_row_write_t                   row_write,
+    output logic                             beat_valid,
+    input  logic                             beat_ready,
+    output dof_beat_t                        beat,
+    input  logic                             row_done_valid,
     // the row number only serves the order check
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_row_done_t  row_done,
+    input  dof_row_done_t                    row_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic [FRAME_CNT_W-1:0] row_done_frame,
+    output logic           [FRAME_CNT_W-1:0] row_done_frame,
 
     output logic          [MAX_LEVELS-1:0][SEQ_W-1:0] writer_seq,
     output dof_ring_ptr_t                             sent_ptr,

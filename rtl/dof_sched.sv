@@ -20,7 +20,7 @@ module dof_sched
     output logic                            ref_valid,
     input  logic                            front_valid,
     output logic                            front_ready,
-    input  dof_front_frame_t                front,
+    input  dof_front_t                      front,
     input  logic                            front_rows_valid,
     input  logic          [   HEIGHT_W-1:0] front_rows,
     input  dof_outcome_e                    front_outcome,
@@ -47,7 +47,7 @@ module dof_sched
     output logic                            fill_allowed,
     output logic                            band_frame_valid,
     input  logic                            band_frame_ready,
-    output dof_front_frame_t                band_frame,
+    output dof_front_t                      band_frame,
     output logic                            group_valid,
     input  logic                            group_ready,
     output dof_group_t                      group,
@@ -108,8 +108,8 @@ module dof_sched
   localparam loop_table_t LOOP_SLOTS = loop_table();
 
   // back frame and one pending frame, each with a flag for its final row count
-  dof_front_frame_t               head;
-  dof_front_frame_t               tail;
+  dof_front_t                     head;
+  dof_front_t                     tail;
   logic                           head_final;
   logic                           tail_final;
   logic         [            1:0] queued;
@@ -300,8 +300,8 @@ module dof_sched
       tail_final <= 1'b0;
       queued     <= '0;
     end else begin
-      dof_front_frame_t next_head;
-      dof_front_frame_t next_tail;
+      dof_front_t next_head;
+      dof_front_t next_tail;
       logic next_head_final;
       logic next_tail_final;
       logic [1:0] next_queued;
@@ -333,7 +333,7 @@ module dof_sched
       end
 
       if (push && !frame_abort) begin
-        dof_front_frame_t entry;
+        dof_front_t entry;
         entry = front;
         if (rows_queued) begin
           entry.rows = front_rows;

@@ -29,7 +29,7 @@ module tb;
 
   logic frame_valid;
   logic frame_ready;
-  dof_front_frame_t frame;
+  dof_front_t frame;
   logic frame_done;
   logic frame_aborted;
   logic frame_abort;
@@ -270,8 +270,8 @@ module tb;
           // pyr writes no more rows of a frame caught by it
           if (!frame_abort && !(abort_seen && aborted_frame[frame_number])) begin
             done_queue.push_back('{level: LEVEL_W'(level), row: Y_W'(row), buffer: buffer,
-                                 frame: frame_number,
-                                 due: cycle + $urandom_range(done_latency, 2)});
+                                 frame: frame_number, due: cycle + $urandom_range(done_latency, 2)
+                                 });
           end
           next_row[level]++;
         end

@@ -184,16 +184,16 @@ module tb_queue #(
 
   initial begin
     int unsigned rates[4] = '{10, 50, 90, 100};
-    errors    = 0;
-    cycle     = 0;
-    transfers = 0;
-    checking  = 1'b0;
-    rst_n     = 1'b0;
-    in_valid  = 1'b0;
-    out_ready = 1'b0;
-    in_data   = '0;
-    flush     = 1'b0;
-    flushes   = 0;
+    errors        = 0;
+    cycle         = 0;
+    transfers     = 0;
+    checking      = 1'b0;
+    rst_n         = 1'b0;
+    in_valid      = 1'b0;
+    out_ready     = 1'b0;
+    in_data       = '0;
+    flush         = 1'b0;
+    flushes       = 0;
     flush_percent = 0;
     repeat (4) @(posedge clk);
     #2;
@@ -218,7 +218,7 @@ module tb_queue #(
     end
 
     for (int unsigned phase = 0; phase < PHASES; phase++) begin
-      in_percent  = rates[phase%4];
+      in_percent = rates[phase%4];
       out_percent = rates[(phase/4)%4];
       flush_percent = (phase >= PHASES / 2) ? 5 : 0;
       if (phase == PHASES / 2) begin
@@ -236,7 +236,7 @@ module tb_queue #(
       end
     end
 
-    in_percent  = 0;
+    in_percent = 0;
     out_percent = 100;
     flush_percent = 0;
     repeat (CAPACITY + 8) step();

@@ -50,7 +50,7 @@ module tb;
   dof_ring_ptr_t done_ptr;
   dof_ring_ptr_t written_ptr;
   logic front_valid;
-  dof_front_frame_t front;
+  dof_front_t front;
   logic [FRAME_CNT_W-1:0] interlock_frame;
   logic [MAX_LEVELS-1:0][Y_W:0] interlock_rows;
 
@@ -712,7 +712,7 @@ module tb;
         tag = done_queue.pop_front();
         row_done_valid <= 1'b1;
         row_done.level <= LEVEL_W'(tag.level);
-        row_done.row   <= Y_W'(tag.y);
+        row_done.row <= Y_W'(tag.y);
         done_frame_want <= tag.frame;
         rows_completed++;
       end
@@ -721,8 +721,8 @@ module tb;
 
   always @(posedge clk) begin
     if (rst_n && row_done_valid && row_done_frame != FRAME_CNT_W'(FIRST_FRAME + done_frame_want)) begin
-      fail($sformatf("row done of frame %0d tagged %0d", FIRST_FRAME + done_frame_want,
-                     row_done_frame));
+      fail($sformatf(
+           "row done of frame %0d tagged %0d", FIRST_FRAME + done_frame_want, row_done_frame));
     end
   end
 
