@@ -482,9 +482,9 @@ drop the fakeram prefix. The default build maps as follows.
      - 3
      - 6
 
-That is 405 macros with a capacity of 1,027,072 bytes, 92 percent of it used,
-against the specification's budget of 1,048,576 bytes. ``make synth`` lists the
-macros, capacity and fill of every store. The tests ram_macros,
+``make synth`` reports 405 macros with a capacity of 1,027,072 bytes, 92
+percent of it used, against the specification's budget of about 1 MB
+(1,048,576 bytes), and lists the macros, capacity and fill of every store. The tests ram_macros,
 ram_macros_rows, ram_deep_macro and ram_macro_widths check the plan for four
 shapes, a tail row among them.
 
