@@ -14,6 +14,7 @@ sys.path.insert(0, os.path.join(HERE, "..", "model"))
 
 import dof_model as model  # noqa: E402
 import dof_scenes as scenes  # noqa: E402
+import dof_schedule as schedule  # noqa: E402
 
 GENERATOR = "dv/gen/dof_gen.py"
 FRAMES = 3
@@ -48,6 +49,13 @@ CASES = {
     "translate7_128x48": ("translate", 128, 48, 12, 3, 3, 2, False, 0, 66),
     "translate1_2048x16": ("translate", 2048, 16, 8, 2, 0, 1, False, 0, 62),
     "translate1_512x32_l5": ("translate", 512, 32, 12, 5, 2, 1, False, 0, 67),
+    "checkerboard8_64x16": ("checkerboard", 64, 16, 8, 2, 3, 2, False, 0, 68),
+    "stripes_256x12": ("stripes", 256, 12, 12, 4, 0, 3, False, 0, 7),
+    "odd_17x33_l4": ("translate", 17, 33, 12, 4, 1, 2, False, 0, 81),
+    "odd_63x17_l3": ("two_object", 63, 17, 8, 3, 2, 1, True, 0, 82),
+    "odd_33x63_l4": ("rotate", 33, 63, 12, 4, 3, 1, False, 200, 83),
+    "cut7_63x33_l4": ("translate", 63, 33, 12, 4, 0, 1, False, 0, 84),
+    "translate_160x87_l4": ("translate", 160, 87, 12, 4, 2, 1, False, 0, 85),
 }
 
 # full-size cases, written only when named and never committed
@@ -68,6 +76,7 @@ OPTIONS = {
     "translate7_128x48": {"v_range": 7, "velocity": (1.0, 2.0)},
     "translate1_2048x16": {"max_width": 3840, "velocity": (1.5, 0.5)},
     "translate1_512x32_l5": {"max_levels": 5, "velocity": (1.5, -0.5)},
+    "stripes_256x12": {"velocity": (100.0, 5.0)},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
 }
@@ -82,7 +91,125 @@ FAULTS = {
     "midline8_64x16": {"short_frame": 1, "short_row": 10, "short_length": 20,
                        "cut_frame": 1, "cut_rows": 11},
     "cut2_64x16": {"cut_frame": 1, "cut_rows": 2},
+    "cut7_63x33_l4": {"cut_frame": 1, "cut_rows": 7},
 }
+
+
+# random cases of the default build, one per seed, with the run settings of the testbench
+RANDOM_SEEDS = (1, 2, 3, 4, 5, 6, 7, 8, 9, 10)
+RANDOM_SCENES = ("translate", "rotate", "zoom", "two_object", "stripes")
+RANDOM_MAX_WIDTH = 200
+RANDOM_MAX_HEIGHT = 48
+RANDOM_MAX_LEVELS = 4
+RANDOM_CYCLE_BUDGET = 120000
+MIN_VBLANK_LINES = 16
+LATENCY_MAX = 1150
+WARP_ROWS = 4
+
+
+def schedule_cycles(width, levels, window_sel, iterations, pass_slots=32):
+    """LINE_CYCLES of doc/interface.rst at the default WARP_ROWS, with the testbench's P."""
+    window = model.window_size(window_sel)
+    slot = max(2, -(-window // WARP_ROWS))
+    sizes = model.level_sizes(width, 8, levels)
+    total = sum(schedule.row_slots(level_width, iterations, pass_slots) << (levels - 1 - level)
+                for level, (level_width, _) in enumerate(sizes))
+    cycles = slot * total + -(-total // schedule.PERIOD_SLOTS)
+    return -(-cycles // (1 << (levels - 1)))
+
+
+def random_scene(rng, scene_name, width):
+    """Scene options with motion in the case's own pixels."""
+    scale = scenes.FULL_WIDTH / width
+    if scene_name == "translate" or scene_name == "stripes":
+        velocity = (rng.uniform(-12.0, 12.0), rng.uniform(-6.0, 6.0))
+        return {"velocity": tuple(round(speed * scale, 3) for speed in velocity)}
+    if scene_name == "rotate":
+        return {"degrees": round(rng.uniform(-3.0, 3.0), 3)}
+    if scene_name == "zoom":
+        return {"factor": round(rng.uniform(0.96, 1.04), 4)}
+    background = (rng.uniform(-6.0, 6.0), rng.uniform(-4.0, 4.0))
+    foreground = (rng.uniform(-10.0, 10.0), rng.uniform(-6.0, 6.0))
+    return {"background": tuple(round(speed * scale, 3) for speed in background),
+            "foreground": tuple(round(speed * scale, 3) for speed in foreground)}
+
+
+def random_run(rng, width, height, levels, window_sel, iterations):
+    """Line timing, blanking and memory behaviour of one random case, or None over budget."""
+    cycles = schedule_cycles(width, levels, window_sel, iterations)
+    paced = max(cycles + cycles // 4 + 16, width + 32)
+    if rng.random() < 0.8:
+        # hblank varies from line to line, and every line stays above the paced period
+        period_min = int(paced * rng.uniform(1.0, 1.2))
+        period_max = int(period_min * rng.uniform(1.0, 1.4))
+    else:
+        # lines that may be shorter than the schedule, which then stalls the stream
+        period_min = max(width + 4, int(paced * rng.uniform(0.5, 1.0)))
+        period_max = period_min + int(rng.integers(0, 65))
+    vblank = [int(rng.integers(0, 9))]
+    for _ in range(FRAMES - 1):
+        if rng.random() < 0.75:
+            vblank.append(int(rng.integers(MIN_VBLANK_LINES, 25)))
+        else:
+            vblank.append(int(rng.integers(0, MIN_VBLANK_LINES)))
+    latency_min = int(rng.integers(20, 301))
+    latency_max = LATENCY_MAX if rng.random() < 0.5 else int(rng.integers(latency_min,
+                                                                            LATENCY_MAX + 1))
+
+    # A start while a frame is pending drops that frame, which the expected words do not
+    # model, so frame 2 must start after frame 0 has left the back end. The bound takes the
+    # whole of frame 0's schedule after its last row and eight memory round trips.
+    tail = height * cycles + 8 * latency_max + 4000
+    shortfall = tail - (height + vblank[1] + vblank[2]) * period_min
+    if shortfall >= 0:
+        vblank[2] += shortfall // period_min + 1
+    period = (period_min + period_max) // 2
+    if period * (FRAMES * height + sum(vblank)) > RANDOM_CYCLE_BUDGET:
+        return None
+    row_irq = int(rng.choice([0, 1, int(rng.integers(2, height + 1))]))
+    paced_lines = period_min >= paced and min(vblank[1:]) >= MIN_VBLANK_LINES
+    return {
+        "line_cycles": cycles,
+        "period_min": period_min,
+        "period_max": period_max,
+        "pixel_gap_pct": int(rng.choice([0, 0, 1, 3])),
+        **{f"vblank{index}": lines for index, lines in enumerate(vblank)},
+        "lat_min": latency_min,
+        "lat_max": latency_max,
+        "ready_pct": int(rng.integers(50, 101)),
+        "gap_pct": int(rng.integers(0, 41)),
+        "reorder": int(rng.integers(0, 2)),
+        "row_irq": row_irq,
+        "check_backpressure": int(paced_lines),
+    }
+
+
+def random_case(seed):
+    """Entry, options and run settings of random case seed, drawn until they fit the budget."""
+    rng = np.random.default_rng(7000 + seed)
+    while True:
+        width = int(rng.integers(16, RANDOM_MAX_WIDTH + 1))
+        if width % 16 == 0 and rng.random() < 0.75:
+            continue
+        height = int(rng.integers(8, RANDOM_MAX_HEIGHT + 1))
+        levels = int(rng.integers(1, RANDOM_MAX_LEVELS + 1))
+        window_sel = int(rng.integers(0, 4))
+        iterations = int(rng.integers(1, 4))
+        bits = int(rng.choice([8, 12]))
+        median = bool(rng.random() < 0.5)
+        threshold = 0 if rng.random() < 0.4 else int(rng.integers(1, 231))
+        scene_name = str(rng.choice(RANDOM_SCENES))
+        run = random_run(rng, width, height, levels, window_sel, iterations)
+        if run is None:
+            continue
+        entry = (scene_name, width, height, bits, levels, window_sel, iterations, median,
+                 threshold, 7100 + seed)
+        options = {"scene_options": random_scene(rng, scene_name, width), "run": run}
+        return entry, options
+
+
+for _seed in RANDOM_SEEDS:
+    CASES[f"random_{_seed}"], OPTIONS[f"random_{_seed}"] = random_case(_seed)
 
 
 def config(entry, v_range, options=None):
@@ -116,7 +243,7 @@ def generate(name, entry, out_dir, v_range):
     v_range = options.get("v_range", v_range)
     count = options.get("frames", FRAMES)
     cfg = config(entry, v_range, options)
-    scene_options = {}
+    scene_options = dict(options.get("scene_options", {}))
     if "velocity" in options:
         scale = scenes.FULL_WIDTH / width
         scene_options["velocity"] = tuple(speed * scale for speed in options["velocity"])
@@ -145,6 +272,7 @@ def generate(name, entry, out_dir, v_range):
         "frames": count,
         "seed": seed,
         **faults,
+        **options.get("run", {}),
     }
     with open(os.path.join(case_dir, "cfg"), "w") as handle:
         handle.write(header())
