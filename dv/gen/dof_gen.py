@@ -56,6 +56,7 @@ CASES = {
     "odd_33x63_l4": ("rotate", 33, 63, 12, 4, 3, 1, False, 200, 83),
     "cut7_63x33_l4": ("translate", 63, 33, 12, 4, 0, 1, False, 0, 84),
     "translate_160x87_l4": ("translate", 160, 87, 12, 4, 2, 1, False, 0, 85),
+    "drop_33x63_l4": ("translate", 33, 63, 12, 4, 3, 1, False, 0, 86),
 }
 
 # full-size cases, written only when named and never committed
@@ -77,6 +78,7 @@ OPTIONS = {
     "translate1_2048x16": {"max_width": 3840, "velocity": (1.5, 0.5)},
     "translate1_512x32_l5": {"max_levels": 5, "velocity": (1.5, -0.5)},
     "stripes_256x12": {"velocity": (100.0, 5.0)},
+    "drop_33x63_l4": {"frames": 4},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
 }
