@@ -377,6 +377,8 @@ module tb;
   `include "tb_recovery.svh"
   `include "tb_review.svh"
   `include "tb_cover.svh"
+  `include "../random/tb_random.svh"
+  `include "../random/tb_directed.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, while the
@@ -422,6 +424,14 @@ module tb;
       "memory_source_back_to_back": test_memory_source_back_to_back();
       "source_reference": test_source_reference();
       "register_reset_in_access": test_register_reset_in_access();
+      "random": test_random();
+      "enable_restart": test_enable_restart();
+      "slow_pyramid_writes": test_slow_pyramid_writes();
+      "copy_same_cycle": test_copy_same_cycle();
+      "abort_states": test_abort_states();
+      "frame_clear_same_cycle": test_frame_clear_same_cycle();
+      "reset_in_drain": test_reset_in_drain();
+      "pending_drop": test_pending_drop();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
