@@ -8,9 +8,9 @@ second pass over the revised plan and are settled in doc/interface.rst.
 DR-17 to DR-26 are the cases of error recovery, commands and resets that the
 top-level recovery tests exercise, also settled in doc/interface.rst. The
 last column names the registered tests that check each fix and what they
-check, and doc/test_plan.rst gives the full test list. From DR-17 on, a row
-is covered only when its tests pass, and planned otherwise, with the tests
-named. A test marked planned in DR-1 to DR-16 does not exist yet.
+check, and doc/test_plan.rst gives the full test list. A test named there
+passes unless the row says that it fails, in which case it is listed in
+dv/known_issues.txt. Where a part of a fix has no check, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -32,10 +32,11 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - top_smoke and the other
        top-level flow tests run the first frame after ``rst_n`` without a
        reference and check its outcome, its zero words and its completion.
-       Planned: top_first_frame (after ENABLE, no band reads),
-       formal_no_reference_progress. top_abort_then_clean (test exists, fails:
-       listed as a known issue) aborts a frame in mid-flight and checks the two
-       clean frames after it
+       top_first_frame requires no band reads in that frame and in the first
+       frame after ENABLE falls and rises. top_abort_then_clean and
+       top_abort_states abort frames in mid-flight and check the two clean
+       frames after them. The proof that every row of such a frame completes
+       (formal_no_reference_progress) is not written
    * - DR-2
      - high
      - I slots addressed as row mod depth. At level 0, 1080 mod 88 = 24, so
@@ -48,8 +49,10 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - top_back_to_back_frames
        and top_back_to_back_96x64
        check every word and pyramid row of three frames at 0 and 2 lines of
-       blanking (heights 90 and 64). band_ring_wrap runs the band across the
-       wrap of the ring counter. Planned: formal_ring_two_frames
+       blanking (heights 90 and 64), and the top_random tests at random
+       heights and blanking. band_ring_wrap runs the band across the wrap of
+       the ring counter. The two-frame proof of the rings
+       (formal_ring_two_frames) is not written
    * - DR-3
      - high
      - A frame cut after 10 rows was used as the next reference, so a clean
@@ -60,9 +63,8 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        frame, ended with all rows and without abort, with equal geometry and
        layout. A rejected start, a drop, a truncation and an abort clear the
        reference flag.
-     - top_truncated_then_clean,
-       top_truncated_first_frame (test exists, fails: listed as a known issue)
-       and top_rejected_between_frames check that the frame after a cut or a rejected start runs without
+     - top_truncated_then_clean, top_truncated_first_frame,
+       top_odd_cut7_l4 and top_rejected_between_frames check that the frame after a cut or a rejected start runs without
        a reference and the one after it is valid
    * - DR-4
      - high
@@ -71,10 +73,12 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        line periods or frame N+2 overwrites frame N+1's configuration copy.
      - A frame start while a frame is pending drops the pending frame, and the
        new frame runs without a usable reference.
-     - top_truncated_in_tail (test exists, fails: listed as a known issue) cuts
-       a frame in the tail of the one before, starts the next while it is
-       pending, and checks the drop, the outcomes and the absence of
-       backpressure
+     - top_pending_drop starts frame 2 while frame 1 is pending behind a
+       frame still in the back end, and checks the drop record, INT DROPPED,
+       frame 1's pyramid, frame 2 without a reference and frame 3 against it.
+       top_truncated_in_tail (fails: listed as a known issue) cuts a frame in
+       the tail of the one before, starts the next while it is pending, and
+       checks the drop, the outcomes and the absence of backpressure
    * - DR-5
      - high
      - Height changed between frames in flight (1080 to 1066 rows in memory
@@ -96,9 +100,8 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        mode the drop after an abort ends at the next START.
      - top_mode_switch switches
        SOURCE_MEMORY during a stream frame, during a memory frame and while
-       idle. top_source_error_restart (test exists, fails: listed as a known
-       issue) returns DECERR on a source read and restarts with corrected
-       STARTs
+       idle. top_source_error_restart returns DECERR on a source read and
+       restarts with corrected STARTs
    * - DR-7
      - high
      - Level-0 row 57 waits on a slow J read while level-1 rows 29 to 32 are
@@ -109,8 +112,9 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - The sched tests check at every issue that the coarse rows it reads are
        complete and not overwritten, with slow J rows in
        sched_slow_j_96x64_l4_w11_k1, sched_slow_j_96x64_l4_w5_k2 and
-       sched_slow_j_96x64_l2_w9_k1. top_coarse_store_stall holds band reads for 12 line periods at L = 4.
-       Planned: formal_coarse_store
+       sched_slow_j_96x64_l2_w9_k1. top_coarse_store_stall holds band reads
+       for 12 line periods at L = 4. The proof of the coarse store
+       (formal_coarse_store) is not written
    * - DR-8
      - medium
      - Writes were not budgeted. Flow and pyramid writes average 828 MB/s and
@@ -121,7 +125,11 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        their own limit of 8.
      - axi_random_latency and axi_random_latency_seed2 check that 16 writes, 16
        band reads and 8 source reads are outstanding at the peak (unit level).
-       Planned: top_full_hd_latency
+       top_flow_1920x8 and top_memory_source_1920 write full-width flow rows
+       at random latency up to 1,150 cycles. The rate at 1920 x 1080 is
+       measured by ``make measure-1080p`` outside CI, which missed both
+       targets when last run (README.md), so this fix is not shown at full
+       size
    * - DR-9
      - medium
      - The 1 MB figure counted data bits. With 16 banks per level the stores
@@ -131,7 +139,10 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        depths (I 80/48/24/16, J 80/48/32/24), bank shapes from the macro
        list. The budget is macro capacity and count.
      - ram_macros checks the macro choice for an 860 x 192 array, the shape of
-       an I or J bank. Planned: syn_default_macros, syn_layout_flops
+       an I or J bank. ``make synth`` reports the macros of the default build
+       (458 macros, 1,190,400 bytes, over the budget of about 1 MB, README.md).
+       No check of the budget and no synthesis of the MAX_WIDTH 640 build
+       (syn_default_macros, syn_layout_flops) exists
    * - DR-10
      - medium
      - The next frame's band prefill waited for the current frame's tail. At
@@ -141,7 +152,10 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - Frame N+1's band fills each level's rows as frame N releases them. The
        minimum vertical blanking is specified as 16 line periods.
      - band_sequence and band_sequence_seed5 check that rows of the next frame
-       are filled before it starts (unit level). Planned: top_min_blanking
+       are filled before it starts (unit level). top_min_blanking_87 and
+       top_flow_l4_w9_12bit run frames of 87 and 90 rows at L = 4 with 16
+       line periods of blanking and fail on any stream backpressure. The
+       1920 x 1080 case is measured only by ``make measure-1080p``
    * - DR-11
      - low
      - Full-scale 12-bit checkerboard at W = 11. trace(G) = 4,058,104,050
@@ -151,9 +165,8 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        which holds the largest sum.
      - grad_checkerboard_w11 checks G and the confidence of the full-scale
        checkerboard at W = 11 against the model, and solve_checkerboard_w11 its
-       solution. top_checkerboard
-       runs it through the top level in 12-bit mode, and the 8-bit mode is
-       planned
+       solution. top_checkerboard and top_checkerboard_8bit run it through
+       the top level in 12-bit and 8-bit mode
    * - DR-12
      - high
      - Software writes the low half of a 40-bit pyramid base, a ``tuser``
@@ -175,7 +188,10 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - An I row is released only when no pixel references it and dof_axi has
        accepted all of its pyramid write data. The I stores fill and
        ``s_axis_tready`` falls.
-     - planned: top_slow_pyramid_writes
+     - top_slow_pyramid_writes holds every AXI ready low from frame 1's
+       first row until the stream has stalled for 2,000 cycles, then checks
+       every pyramid row and flow word. The memory model cannot hold writes
+       of ID 0 alone, so band reads and flow writes stall too
    * - DR-14
      - high
      - One reset asserts while the other domain is in mid-transfer. A frame
@@ -186,8 +202,12 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        ``dof_reset_sync``. Copies, commands, events and status between the
        domains are blocked from one cycle before either internal reset
        asserts. Port handshakes are gated directly from the pins.
-     - top_engine_reset_mid_traffic, top_register_reset_mid_traffic and top_stream_after_engine_reset reset each domain alone in mid-traffic, or
-       present a frame start across the release of ``rst_n``.
+     - top_engine_reset_all_busy, top_register_reset_mid_traffic and
+       top_stream_after_engine_reset reset each domain alone in mid-traffic,
+       or present a frame start across the release of ``rst_n``, and
+       top_reset_in_drain_engine and top_reset_in_drain_register reset each
+       domain alone while an AXI error drains. top_engine_reset_mid_traffic
+       fails and is listed as a known issue.
        csr_reset_crossing places each reset at a series of phases around a
        frame start and a frame-end event, and axi_reset_mid_traffic resets
        dof_axi with bursts outstanding (unit level)
@@ -202,7 +222,8 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        DRAM space per level follows the same rule.
      - pyr_noise_75x37_l4, pyr_noise_17x5_l4 and pyr_cut_33x20_l3 check the
        pyramid rows of odd sizes and of a frame cut after 7 rows (unit level).
-       Planned: top_odd_sizes
+       top_odd_17x33_l4, top_odd_63x17_l3, top_odd_33x63_l4 and
+       top_odd_cut7_l4 check words and pyramid rows at the top level
    * - DR-16
      - medium
      - An APB access completes while the engine's reset is still in its
@@ -223,11 +244,11 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
        from that cycle, outstanding bursts drain and their responses are
        discarded, and the first error is captured with client, response,
        address and a count.
-     - Planned: top_flow_write_error, top_flow_write_decerr,
+     - top_flow_write_error, top_flow_write_decerr,
        top_pyramid_write_error, top_pyramid_write_decerr,
        top_flow_write_error_busy, top_pyramid_write_decerr_busy,
        top_band_read_slverr, top_band_read_decerr, top_source_read_slverr and
-       top_source_read_decerr (tests exist, fail: listed as known issues)
+       top_source_read_decerr
    * - DR-18
      - high
      - ABORT while frame N+1 is pending. The pending frame holds no AXI state,
@@ -238,8 +259,8 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - Every frame in flight (front, pending and back) ends aborted, recorded
        one per cycle in number order when the drain ends. An ABORT or error
        during a drain joins it.
-     - Planned: top_abort_then_clean, top_abort_pending and
-       top_abort_during_drain (tests exist, fail: listed as known issues)
+     - top_abort_then_clean, top_abort_pending, top_abort_during_drain and
+       top_abort_states
    * - DR-19
      - medium
      - ABORT in the cycle in which a frame's last flow write response is
@@ -248,9 +269,10 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - The frame ends complete when its last response is accepted in or before
        the abort's cycle and aborted otherwise. Every frame has exactly one
        outcome.
-     - Planned: top_abort_at_frame_end_before, top_abort_at_frame_end_same and
-       top_abort_at_frame_end_after (tests exist, fail: listed as known
-       issues)
+     - top_abort_at_frame_end_after passes (response one cycle after the
+       abort, frame aborted). top_abort_at_frame_end_before and
+       top_abort_at_frame_end_same fail and are listed as known issues, so the
+       complete outcome of this fix is not shown
    * - DR-20
      - medium
      - A 20-pixel line in a 64-pixel frame. Without padding the next line fills
@@ -268,10 +290,10 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - H(0) of a truncated frame is the number of rows received, the levels
        follow the rounding rule, and the frame ends truncated without being a
        reference.
-     - Planned: top_truncated_in_tail (tail) and top_truncated_first_frame
-       (tests exist, fail: listed as known issues). top_truncated_early
-       (cut after 2 rows) and top_truncated_then_clean (cut after 10 rows)
-       pass
+     - top_truncated_first_frame, top_truncated_early (cut after 2 rows),
+       top_odd_cut7_l4 (cut after 7 rows at L = 4) and top_truncated_then_clean
+       (cut after 10 rows). top_truncated_in_tail (a cut in the tail) fails and
+       is listed as a known issue
    * - DR-22
      - medium
      - ``s_axis_tuser`` on pixel 20 of row 10. Taken as a pixel, the new

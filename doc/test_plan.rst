@@ -17,11 +17,13 @@ cycles (2 us at 575 MHz), with AWREADY, WREADY and ARREADY each high in 80 % of
 cycles and an idle cycle before 20 % of B and R beats. Every top-level test
 runs with these settings except top_schedule_fixed_latency, which compares the
 completion cycle of every row between two passes and therefore needs one fixed
-latency and no backpressure. Every run prints the backpressure cycles of each
+latency and no backpressure, and the random tests, which draw their own
+settings per seed. Every run prints the backpressure cycles of each
 frame and the latency of each flow row in line periods (from the acceptance of
 its input line end to its last write response). Verilator runs every
 top-level test, and the team simulator repeats a subset of passing ones under
-names ending in ``_sim`` (dv/tb/README.rst).
+names ending in ``_sim`` (dv/tb/README.rst). The random and directed tests of
+dv/random/tests.list are registered for the simulator (dv/random/README.rst).
 
 Unless a row says otherwise, a top-level test compares every flow word, every
 pyramid row written to DRAM, LAST_FRAME, the counters and the statistics of
@@ -51,19 +53,23 @@ only part of the row.
        frames
      - No band reads, every word zero, outcome no reference, every row
        completes within the latency bound
-     - frame 0 of top_smoke and of the other flow tests, after rst_n only. The band-read check and the
-       frame after ENABLE are planned
+     - top_first_frame, which counts the band reads of frame 0 after
+       ``rst_n`` and of the first frame after ENABLE falls and rises while
+       idle (none allowed), and requires band reads in the frame after each.
+       Frame 0 of every flow test checks the words and the outcome. The
+       latency bound is not checked (the latencies are printed)
      - DR-1
    * - top_abort_then_clean
      - ABORT in mid-frame (front only, front and back, pending), then three
        clean frames
      - Outcomes aborted, drain ends, next frame no reference and completes,
        the one after is valid
-     - top_abort_then_clean (test exists, fails: listed as a known issue),
-       ABORT in mid-frame and two clean frames. top_abort_pending (test
-       exists, fails: listed as a known issue), ABORT while a frame is
-       pending. top_abort_during_drain (test exists, fails: listed as a known
-       issue), ABORT while an AXI error drains
+     - top_abort_then_clean, ABORT in mid-frame and two clean frames.
+       top_abort_pending, ABORT while a frame is pending.
+       top_abort_during_drain, ABORT while an AXI error drains.
+       top_abort_states, ABORT while idle, with the front end only, the back
+       end only, both, a frame pending and during a drain, then two clean
+       frames
      - DR-1, DR-3
    * - formal_no_reference_progress
      - Proof, first frame and frame after an abort
@@ -89,9 +95,9 @@ only part of the row.
      - Outcome truncated with 10 rows, next frame no reference, the third
        valid
      - top_truncated_then_clean,
-       top_truncated_first_frame (test exists, fails: listed as a known issue),
-       top_truncated_early, a
-       frame cut after 2 rows
+       top_truncated_first_frame,
+       top_truncated_early, a frame cut after 2 rows, and top_odd_cut7_l4, a
+       63 x 33 frame cut after 7 rows at L = 4
      - DR-3
    * - top_rejected_between_frames
      - A valid frame, a start with an invalid configuration, two valid frames
@@ -110,9 +116,12 @@ only part of the row.
      - Stream frame starts while a frame is pending, and a rejected start while
        pending
      - Drop only on an accepted start, outcome dropped in LAST_FRAME
-     - top_truncated_in_tail (test exists, fails: listed as a known issue)
-       drops a pending frame on an accepted start. The rejected start while
-       pending is planned
+     - top_pending_drop, a stream start while a frame is pending behind a
+       frame in the back end: drop counted, INT DROPPED, the dropped frame's
+       pyramid, the new frame without a reference and the next against it.
+       top_truncated_in_tail (fails: listed as a known issue) drops a pending
+       frame after a cut in the tail. The rejected start while pending is
+       planned
      - DR-4
    * - top_geometry_change
      - WIDTH, HEIGHT, LEVELS, a base, an offset and a pitch changed with frames
@@ -129,7 +138,7 @@ only part of the row.
    * - top_source_error_restart
      - DECERR on a source read, then a corrected START
      - Error captured with client 3, abort, next START runs
-     - top_source_error_restart (test exists, fails: listed as a known issue)
+     - top_source_error_restart
      - DR-6
    * - top_coarse_store_stall
      - DRAM latency stall on level-0 band reads while coarse rows are ready
@@ -147,14 +156,15 @@ only part of the row.
        up to 2 us, four frames
      - No backpressure, every row acknowledged within 96 line periods of its
        input row, LINE_CYCLES = 7810
-     - planned
+     - not in CI. ``make measure-1080p`` runs three such frames at 16 line
+       periods of blanking (measure_1080p_random) and reports both figures,
+       which missed the targets when last measured (README.md)
      - DR-8
    * - top_max_width
      - 1920 x 8 frames, the default MAX_WIDTH, L = 2, W = 5, from the stream
        and from DRAM
      - Every word and pyramid row
-     - top_flow_1920x8 and top_memory_source_1920 (tests exist, fail: listed
-       as known issues)
+     - top_flow_1920x8 and top_memory_source_1920
      -
    * - syn_default_macros
      - Synthesis of the default build
@@ -170,13 +180,16 @@ only part of the row.
      - 1920 x 1080 back-to-back frames at 16 line periods of blanking, heights
        1080 and 1077, random DRAM latency up to 2 us
      - No backpressure, latency target held
-     - planned
+     - top_min_blanking_87 and top_flow_l4_w9_12bit, 160 x 87 and 160 x 90 at
+       L = 4, W = 9, K = 1 with 16 line periods of blanking, fail on any
+       stream backpressure. The 1920 x 1080 runs and the latency target are
+       not in CI
      - DR-10
    * - top_checkerboard
      - Full-scale 12-bit checkerboard at W = 11, both input modes
      - Confidence byte and flow against the model
-     - top_checkerboard, 12-bit mode only. grad_checkerboard_w11 and solve_checkerboard_w11 at the unit
-       level
+     - top_checkerboard (12-bit) and top_checkerboard_8bit.
+       grad_checkerboard_w11 and solve_checkerboard_w11 at the unit level
      - DR-11
    * - csr_cfg_hold
      - Unit: frame starts between the two halves of a base write, with and
@@ -193,14 +206,18 @@ only part of the row.
    * - top_slow_pyramid_writes
      - AW and W backpressure on ID 0 long enough to fill the I stores
      - ``s_axis_tready`` falls, every pyramid row and flow word correct
-     - planned
+     - top_slow_pyramid_writes, which holds every AXI ready low from frame 1's
+       first row until the stream has stalled for 2,000 cycles. The memory
+       model has one ready rate for all IDs, so band reads and flow writes
+       stall as well
      - DR-13
    * - top_engine_reset_mid_traffic
      - ``rst_n`` alone during a frame, with AXI bursts outstanding, a pending
        frame and an APB access in progress, then three frames
      - Ports closed from the pin edge, register file kept, STATUS cleared,
        frame number 0, first frame no reference, then valid
-     - top_engine_reset_mid_traffic, and top_engine_reset_all_busy with
+     - top_engine_reset_mid_traffic (fails: listed as a known issue), and
+       top_engine_reset_all_busy with
        pyramid writes, flow writes and band reads all outstanding. Every test checks that no port offers a handshake from the
        pin edge until the modelled synchronizer releases
      - DR-14
@@ -246,8 +263,10 @@ only part of the row.
        truncated at an odd row
      - Level sizes rounded up, pyramid rows in DRAM at the level rule, every
        word against the model
-     - planned. pyr_noise_75x37_l4, pyr_noise_17x5_l4 and pyr_cut_33x20_l3
-       check the pyramid rows at the unit level
+     - top_odd_17x33_l4, top_odd_63x17_l3 and top_odd_33x63_l4, and
+       top_odd_cut7_l4 for the cut at an odd row. The top_random tests draw
+       widths that are mostly not multiples of 16. pyr_noise_75x37_l4, pyr_noise_17x5_l4
+       and pyr_cut_33x20_l3 check the pyramid rows at the unit level
      - DR-15
    * - csr_registers
      - Unit: every offset read and written with all strobe patterns, unmapped
@@ -264,7 +283,9 @@ only part of the row.
    * - csr_copy_race
      - Unit: configuration and CTRL writes in the cycle of a frame start
      - Copy takes the old value
-     - planned
+     - top_copy_same_cycle at the top level, for a CTRL write that clears
+       ENABLE (the start must still be taken) and a FLOW_BASE_LO write (the
+       frame must write at the old base). The unit test is planned
      -
    * - csr_commands
      - Unit: START while busy, while held, while disabled, START with ABORT,
@@ -379,15 +400,18 @@ only part of the row.
        row's last write response, and ROW_PROGRESS at every FRAME interrupt
      -
    * - top_random
-     - Random legal configurations, blanking, latency and backpressure over
-       20 seeds
+     - Random legal configurations, blanking, latency and backpressure, one
+       generated case per seed
      - Every word, outcome and counter against the model
-     - planned
+     - top_random_1 to top_random_10. Ten seeds rather than twenty keep the
+       CI time within its budget
      -
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs
-     - counted: PENDING seen once (top_register_reset_running), START_HELD not seen in the make run
+     - hit: PENDING in top_register_reset_running, top_abort_pending and
+       the abort tests, START_HELD in top_memory_source_back_to_back and the
+       source-read error tests
      - DR-4
    * - cp_interlock_wait
      - Cover point
@@ -398,32 +422,42 @@ only part of the row.
    * - cp_i_store_full
      - Cover point
      - ``s_axis_tready`` low because the I stores are full
-     - counted as stream stalls: hit in top_back_to_back_frames and top_stream_after_engine_reset
+     - counted as stream stalls: hit in top_slow_pyramid_writes (7,742
+       cycles) and top_stream_after_engine_reset
      - DR-13
    * - cp_abort_in_state
      - Cover point
      - Abort with front only, front and back, pending, and idle
-     - counted: only one unclassified abort (top_registers) in the make run, because the failing abort tests stop at their first error. Idle, front, back, front and back, pending and draining not hit
+     - hit: every state in top_abort_states, pending also in
+       top_abort_pending and the abort-at-frame-end tests, draining also in
+       top_abort_during_drain. Aborts of the other recovery tests are
+       unclassified, because no STATUS read precedes them
      - DR-1
    * - cp_event_clear_same_cycle
      - Cover point
      - W1C and event in one cycle, for FRAME, ROW, AXI_ERROR
-     - counted: ROW hit once (top_row_irq_every_row), FRAME not hit, AXI_ERROR not counted (``irq_error`` is an OR of seven bits)
+     - hit: FRAME in top_frame_clear_same_cycle, ROW in
+       top_row_irq_every_row and several top_random tests. AXI_ERROR is not
+       counted, because ``irq_error`` is an OR of seven bits and the port
+       does not show which one a W1C met
      -
    * - cp_copy_same_cycle
      - Cover point
      - Configuration write in the cycle of a frame start
-     - counted, not hit
+     - hit: a configuration write and a CTRL write in top_copy_same_cycle
      - DR-12
    * - cp_error_each_client
      - Cover point
      - SLVERR and DECERR on each of the four IDs
-     - counted, not hit in the make run, because every error test stops at its first failure before the summary
+     - hit: every client and response, in the error tests of the
+       axi_error_drain row, top_source_error_restart and
+       top_reset_in_drain_engine and _register
      - DR-6
    * - cp_partial_group
      - Cover point
      - A row end with a group of fewer than 16 pixels, for K = 1 and K > 1
-     - counted: K = 1 and K > 1 both hit
+     - hit: K = 1 in 22 tests, K > 1 in top_flow_l4_w11_k3, the rotate
+       statistics tests, top_odd_17x33_l4 and two random seeds
      -
    * - cp_short_slot_wait
      - Cover point
@@ -433,12 +467,16 @@ only part of the row.
    * - cp_flow_clamp
      - Cover point
      - Flow reaches the horizontal and the vertical clamp at every level
-     - counted at level 0, not hit
+     - counted at level 0 only, where both are hit in top_flow_clamp
+       (stripes moving 100 px at K = 3). The vertical clamp is also hit by
+       top_flow_1920x8 and two random seeds. The coarser levels are not
+       visible at the ports
      -
    * - cp_singular
      - Cover point
      - Singular G and confidence below the threshold
-     - counted at level 0: threshold 0 (top_flow_l2_w7_12bit) and a set threshold (top_flow_l4_w11_k3, top_statistics_rotate) both hit
+     - counted at level 0: threshold 0 (top_flow_l2_w7_12bit) and a set
+       threshold (top_flow_l4_w11_k3, top_statistics_rotate) both hit
      - DR-11
    * - cp_coarse_store_full
      - Cover point
@@ -454,7 +492,9 @@ only part of the row.
    * - cp_reset_in_state
      - Cover point
      - Each reset alone while idle, during a frame, during a drain
-     - counted: each reset alone while idle and during a frame hit, during a drain not hit
+     - hit: each reset alone while idle and during a frame in the reset
+       tests, during a drain in top_reset_in_drain_engine and
+       top_reset_in_drain_register
      - DR-14
 
 Status
@@ -470,11 +510,19 @@ ran on the current RTL, and each failure is listed with its first failure in
 dv/known_issues.txt. In that run the parameter-corner builds of
 dv/params/tests.list stopped because the C++ compiler ran out of memory with
 eight top-level builds at once, so their tests have not run on the current RTL;
-the runner now builds at most two top-level testbenches at a time. Cover points
-were counted in the Verilator runs. The bins hit by no test are listed in the
-Covers column of their rows, and ``cp_interlock_wait``,
-``cp_short_slot_wait``, ``cp_coarse_store_full`` and ``cp_ring_wrap`` are not
-counted, because the ports do not show them (dv/tb/README.rst).
+the runner now builds at most two top-level testbenches at a time.
+
+The cover counts in the rows above come from one simulator run of every
+top-level test of dv/tb/tests.list (without the ``_sim`` repeats) and of
+dv/random/tests.list, each with the plusargs and seed of its line, on the RTL
+of the current design. Every test of that run passed except
+top_engine_reset_mid_traffic, top_truncated_in_tail,
+top_abort_at_frame_end_before and top_abort_at_frame_end_same, which are listed
+in dv/known_issues.txt. Every counted bin was hit by at least one test. The
+AXI_ERROR case of ``cp_event_clear_same_cycle`` is not counted, and
+``cp_interlock_wait``, ``cp_short_slot_wait``, ``cp_coarse_store_full`` and
+``cp_ring_wrap`` are not counted, because the ports do not show them
+(dv/tb/README.rst).
 
 Unit tests
 ----------
