@@ -620,3 +620,71 @@ task automatic test_pending_drop();
   check_counters_all(4, 1, 0, 0, 1, 2, 0, "at the end");
   reg_expect(DOF_AXI_ERR_INFO_OFFSET, 32'h0, "AXI_ERR_INFO at the end");
 endtask
+
+// A start rejected while a frame is pending leaves that frame alone. Frame 1 waits behind
+// frame 0 as in test_pending_drop, and frame 2's start is rejected because FRAME_SIZE has
+// changed meanwhile. Frame 1 completes, and as the rejection cleared the reference, frame 2
+// streamed again runs without one and frame 3 against it.
+task automatic test_pending_reject();
+  dof_tb_expect frames[$];
+  logic [31:0] status;
+  logic [31:0] rejected;
+  longint unsigned limit;
+  int stream;
+  setup_recovery(1'b0);
+  if (test_case.frames < 4) begin
+    fail($sformatf("case %s has %0d frames, the test needs 4", case_name, test_case.frames));
+    finish_test();
+  end
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE));
+  stream = queue_stream(test_case, 1, 2, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_COMPLETE));
+  wait_row_accepted(stream, test_case.height - 1);
+  poll_status(DOF_STATUS_PENDING_MASK, "a frame pending", status);
+
+  // The start may wait in the input buffer until the front end is idle, so the changed
+  // height stays until FRAMES_REJECTED or NEXT_FRAME shows that the start was taken.
+  reg_write(DOF_FRAME_SIZE_OFFSET, frame_size_value() - field(1, DOF_FRAME_SIZE_HEIGHT_SHIFT));
+  void'(queue_stream(test_case, 2, 0, clean()));
+  limit = cycle + frame_limit(test_case.height);
+  forever begin
+    reg_read(DOF_FRAMES_REJECTED_OFFSET, rejected);
+    reg_read(DOF_STATUS_OFFSET, status);
+    if (rejected != 0 || status[31:16] != 16'd2 || cycle > limit) break;
+  end
+  $display("FRAMES_REJECTED %0d at cycle %0d, STATUS 0x%08h", rejected, cycle, status);
+  if (rejected != 1 || status[31:16] != 16'd2) begin
+    fail($sformatf(
+         "a start with a changed height while a frame is pending: FRAMES_REJECTED %0d, STATUS 0x%08h",
+         rejected,
+         status
+         ));
+  end
+  if ((status & DOF_STATUS_PENDING_MASK) == 0 && (status & DOF_STATUS_BACK_BUSY_MASK) == 0) begin
+    fail("frame 1 is neither pending nor in the back end after the rejected start");
+  end
+  reg_write(DOF_FRAME_SIZE_OFFSET, frame_size_value());
+
+  check_end(frames[0]);
+  check_end(frames[1]);
+  wait_stream_done();
+  wait_idle();
+  check_counters_all(2, 1, 0, 0, 0, 1, 1, "after the rejected start");
+  check_stream_counters(0, 0, 0, test_case.width * test_case.height,
+                        "after the rejected frame (every beat of it dropped)");
+  check_error_bits(DOF_INT_INVALID_CONFIG_MASK | DOF_INT_STRAY_MASK, "after the rejected start");
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  repeat (4) @(posedge clk);
+
+  stream = queue_stream(test_case, 2, 2, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_NO_REFERENCE));
+  check_end(frames[2]);
+  stream = queue_stream(test_case, 3, vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 3, 3, DOF_OUTCOME_COMPLETE));
+  check_end(frames[3]);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(4, 2, 0, 0, 0, 2, 1, "at the end");
+endtask

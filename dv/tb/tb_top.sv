@@ -432,6 +432,7 @@ module tb;
       "frame_clear_same_cycle": test_frame_clear_same_cycle();
       "reset_in_drain": test_reset_in_drain();
       "pending_drop": test_pending_drop();
+      "pending_reject": test_pending_reject();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
