@@ -76,7 +76,8 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
      - top_pending_drop starts frame 2 while frame 1 is pending behind a
        frame still in the back end, and checks the drop record, INT DROPPED,
        frame 1's pyramid, frame 2 without a reference and frame 3 against it.
-       top_truncated_in_tail (fails: listed as a known issue) cuts a frame in
+       top_pending_reject checks that a rejected start leaves the pending
+       frame to complete. top_truncated_in_tail (fails: listed as a known issue) cuts a frame in
        the tail of the one before, starts the next while it is pending, and
        checks the drop, the outcomes and the absence of backpressure
    * - DR-5

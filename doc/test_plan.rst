@@ -119,9 +119,10 @@ only part of the row.
      - top_pending_drop, a stream start while a frame is pending behind a
        frame in the back end: drop counted, INT DROPPED, the dropped frame's
        pyramid, the new frame without a reference and the next against it.
-       top_truncated_in_tail (fails: listed as a known issue) drops a pending
-       frame after a cut in the tail. The rejected start while pending is
-       planned
+       top_pending_reject, a start rejected for a changed height while a frame
+       is pending: the pending frame completes, the rejection is counted and
+       the next frame has no reference. top_truncated_in_tail (fails: listed
+       as a known issue) drops a pending frame after a cut in the tail
      - DR-4
    * - top_geometry_change
      - WIDTH, HEIGHT, LEVELS, a base, an offset and a pitch changed with frames
