@@ -98,7 +98,7 @@ FAULTS = {
 
 
 # random cases of the default build, one per seed, with the run settings of the testbench
-RANDOM_SEEDS = (1, 2, 3, 4, 5, 6, 7, 8, 9, 10)
+RANDOM_SEEDS = (1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 18)
 RANDOM_SCENES = ("translate", "rotate", "zoom", "two_object", "stripes")
 RANDOM_MAX_WIDTH = 200
 RANDOM_MAX_HEIGHT = 48
