@@ -323,8 +323,9 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        ``rst_n`` must be applied with the reset of the interconnect and the
        memory. ``presetn`` alone leaves frames in flight running on their own
        copies.
-     - Covered: top_engine_reset_mid_traffic, top_engine_reset_all_busy,
-       top_register_reset_mid_traffic and top_register_reset_running
+     - Covered: top_engine_reset_all_busy, top_register_reset_mid_traffic,
+       top_register_reset_running and top_reset_in_drain_engine.
+       top_engine_reset_mid_traffic fails and is listed as a known issue
    * - DR-25
      - medium
      - ``presetn`` falls in the first cycle of an APB write. The write either
