@@ -233,7 +233,9 @@ after the one before it. A full group at S = 3 takes 49 cycles including its
 maintenance cycle, so the wait shows only after the short last group of a row
 whose width is not a multiple of 16. The first tensor of a row takes 45 to 56
 cycles instead of 15, so the first group of every row starts up to 31 cycles
-late. At 1920 x 1080, L = 4, W = 11 and K = 1 that adds about 60 cycles to the
+late. These two figures were taken before the column sums waited for their
+Ix/Iy word (see Storage) and have not been measured since. The wait can add
+up to about 2 (16 - h) cycles to the first tensor of a row. At 1920 x 1080, L = 4, W = 11 and K = 1 that adds about 60 cycles to the
 7,810 of LINE_CYCLES per input line. At S = 2 (W = 5 and 7) with
 K = 1 a full group takes 38 to 40 cycles instead of 33, about 2.4 cycles per
 pixel rather than 2.06. At 1920 x 1080 and L = 4 that is about 6,250 cycles
@@ -282,8 +284,14 @@ N still reads.
 
 The window port has priority. I and Ix/Iy are read at addresses fixed by
 pixel position, so their writes and the word reads of pyr and grad use the
-bank cycles that the window port leaves, and every bank is free at least once
-per slot. J fills are written only in cycles in which the warp requests no J
+bank cycles that the window port leaves. A bank can stay busy until the next
+maintenance cycle, for example at the last rows of a level, where the clamped
+rows of a window read the same row in every cycle of the slot. For this reason
+dof_grad passes a column sum on to its window sums only once the Ix/Iy word
+that holds the column has been written, so no tensor reaches the solver before
+the gradients that the warp reads for it. Its column FIFO holds two words of
+columns (32) to keep the column pass from stalling on the columns that wait at
+the start of every row. J fills are written only in cycles in which the warp requests no J
 window, so their timing never depends on which J rows the flow selects.
 
 Each store has numbered word ports behind the window port. A word port is

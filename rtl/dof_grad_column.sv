@@ -5,7 +5,7 @@ module dof_grad_column
     parameter type word_req_t = dof_word_req_t,
     parameter int unsigned MID_DEPTH = 4,
     parameter int unsigned SIDE_DEPTH = 3,
-    parameter int unsigned COLUMN_DEPTH = 8,
+    parameter int unsigned COLUMN_DEPTH = 2 * WORD_PIX,
     parameter int unsigned WRITE_DEPTH = 4,
     localparam int unsigned MID_COUNT_W = $clog2(MID_DEPTH + 1),
     localparam int unsigned SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1)
@@ -53,6 +53,8 @@ module dof_grad_column
   localparam int unsigned COLUMN_SUM_W = 2 * COLUMN_SQ_W + COLUMN_XY_W;
   localparam int unsigned MIN_OVERLAP_WIDTH = 4;
   localparam int unsigned STAGES = 5;
+  localparam int unsigned ROW_WORDS = (level_width(0) + WORD_PIX - 1) / WORD_PIX;
+  localparam int unsigned TAG_W = $clog2(4 * MAX_LEVELS * WIN_MAX * ROW_WORDS);
 
   // column-sum regions, one per level
   function automatic int unsigned region_base(int unsigned level);
@@ -92,7 +94,25 @@ module dof_grad_column
     logic                  first;
     logic                  last;
     logic [RING_W-1:0]     counter;
+    logic [TAG_W-1:0]      word_tag;
   } control_t;
+
+  typedef struct packed {
+    dof_grad_column_t column;
+    logic [TAG_W-1:0] word_tag;
+  } column_entry_t;
+
+  // A column waits in its FIFO until the Ix/Iy word that holds it is in the
+  // store, because the warp reads that word soon after the tensor and the
+  // write can be held off by window reads for many cycles. The FIFO must hold
+  // a whole word of columns for the word end to launch behind a waiting
+  // column, and a second word keeps the column pass from stalling on the
+  // columns that wait at the start of every row. Preload passes launch words
+  // with no column, so the word numbers are wide enough for every level's
+  // preload to pass a waiting column.
+  if (COLUMN_DEPTH < WORD_PIX) begin : g_depth_check
+    $error("column FIFO shallower than one Ix/Iy word");
+  end
 
   // launch phase: reads on even cycles, writes five cycles later on odd ones
   logic phase;
@@ -165,6 +185,31 @@ module dof_grad_column
     end
   end
 
+  // Ix/Iy words numbered in launch order, and the count of those written
+  logic [TAG_W-1:0] words_launched;
+  logic [TAG_W-1:0] words_written;
+  logic [TAG_W-1:0] launch_tag;
+  logic write_accept;
+
+  assign launch_tag = words_launched + TAG_W'(job.write);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_launched <= '0;
+      words_written  <= '0;
+    end else begin
+      // words launched but never pushed are dropped in a clear
+      if (clear) begin
+        words_launched <= words_written + TAG_W'(write_count);
+      end else if (launch && job.write && word_end) begin
+        words_launched <= launch_tag;
+      end
+      if (write_accept) begin
+        words_written <= words_written + 1'b1;
+      end
+    end
+  end
+
   // pixel selection, clamped at both row ends
   logic [PIX_W-1:0] previous_pixel;
   logic [PIX_W-1:0] pick_left;
@@ -219,7 +264,8 @@ module dof_grad_column
           word_end: word_end,
           first: column_index == '0,
           last: last_column,
-          counter: job.counter
+          counter: job.counter,
+          word_tag: launch_tag
       };
     end
     for (int stage = 2; stage <= STAGES; stage++) begin
@@ -370,23 +416,34 @@ module dof_grad_column
 
   logic column_push;
   logic [$clog2(COLUMN_DEPTH+1)-1:0] column_fifo_count;
+  column_entry_t column_in;
+  column_entry_t column_head;
+  logic column_head_valid;
+  logic [TAG_W-1:0] tag_distance;
+  logic head_stored;
 
   assign column_push  = !clear && stage_valid[STAGES] && stage_control[STAGES].emit;
   assign column_count = column_fifo_count;
+  assign column_in    = '{column: updated, word_tag: stage_control[STAGES].word_tag};
+
+  assign tag_distance = column_head.word_tag - words_written;
+  assign head_stored = clear || tag_distance == '0 || tag_distance[TAG_W-1];
+  assign column_valid = column_head_valid && head_stored;
+  assign column = column_head.column;
 
   /* verilator lint_off PINCONNECTEMPTY */
   dof_fifo #(
       .DEPTH    (COLUMN_DEPTH),
-      .payload_t(dof_grad_column_t)
+      .payload_t(column_entry_t)
   ) u_columns (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (column_push),
       .in_ready (),
-      .in_data  (updated),
-      .out_valid(column_valid),
-      .out_ready(column_ready),
-      .out_data (column),
+      .in_data  (column_in),
+      .out_valid(column_head_valid),
+      .out_ready(column_ready && head_stored),
+      .out_data (column_head),
       .count    (column_fifo_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -398,7 +455,6 @@ module dof_grad_column
   dof_grad_write_t write_entry;
   dof_grad_write_t write_head;
   logic write_valid;
-  logic write_accept;
 
   always_comb begin
     word_merged = word_buffer;
@@ -482,6 +538,12 @@ module dof_grad_column
 
   a_sum_write_on_odd_phase :
   assert property (@(posedge clk) disable iff (!rst_n) sum_write |-> phase);
+
+  a_column_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      column_head_valid |->
+      TAG_W'(words_launched + 1'b1 - column_head.word_tag) < TAG_W'(1 << (TAG_W - 2)))
+  else $error("waiting column too far behind the launched Ix/Iy words");
 
   a_released_before_write :
   assert property (@(posedge clk) disable iff (!rst_n)
