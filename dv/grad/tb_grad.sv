@@ -102,6 +102,9 @@ module tb;
   int unsigned ready_percent;
   int unsigned group_gaps;
   int unsigned row_cycles;
+  bit entering_reads;
+  bit hold_writes;
+  int unsigned entering_checks;
   int unsigned row_start_cycle[MAX_LEVELS];
   int unsigned worst_row_cycles;
 
@@ -213,6 +216,16 @@ module tb;
     end
   end
 
+  // entering Ix/Iy rows to read back at their tensors
+  typedef struct {
+    int unsigned frame;
+    int unsigned level;
+    int unsigned row;
+    int x;
+  } entering_read_t;
+
+  entering_read_t entering_queue[$];
+
   // tensors, checked in issue order
   int unsigned tensor_group;
   int unsigned tensor_in_group;
@@ -259,6 +272,14 @@ module tb;
           end
           errors++;
         end
+        if (entering_reads) begin
+          entering_queue.push_back('{
+              frame: frame,
+              level: level,
+              row: row + half < level_h[level] ? row + half : level_h[level] - 1,
+              x: int'(column) - int'(half)
+          });
+        end
         checked++;
         tensor_in_group++;
         if (tensor_in_group == entry[15:8]) begin
@@ -283,7 +304,14 @@ module tb;
   localparam int unsigned WINDOW_DELAY = STORE_READ_LATENCY + 1;
   localparam int unsigned WINDOW_LAST = WINDOW_DELAY - 1;
 
+  // Holding writes reads the slot of the waiting Ix/Iy write, unchecked, for
+  // up to HOLD_CYCLES cycles, as the warp does on the clamped last row of a
+  // level between two maintenance cycles.
+  localparam int unsigned HOLD_CYCLES = 40;
+
+  int unsigned hold_count;
   logic [WINDOW_DELAY-1:0] window_pending;
+  logic [WINDOW_DELAY-1:0] window_checked;
   int unsigned window_frame[WINDOW_DELAY];
   int unsigned window_level[WINDOW_DELAY];
   int unsigned window_row[WINDOW_DELAY];
@@ -293,16 +321,49 @@ module tb;
     if (!rst_n) begin
       window_valid   <= 1'b0;
       window_pending <= '0;
+      window_checked <= '0;
+      hold_count     <= 0;
     end else begin
       window_valid   <= 1'b0;
       window_pending <= {window_pending[WINDOW_DELAY-2:0], 1'b0};
+      window_checked <= {window_checked[WINDOW_DELAY-2:0], 1'b1};
+      if (!dut.store_word_valid[1]) hold_count <= 0;
       for (int stage = 1; stage < WINDOW_DELAY; stage++) begin
         window_frame[stage] <= window_frame[stage-1];
         window_level[stage] <= window_level[stage-1];
         window_row[stage] <= window_row[stage-1];
         window_x[stage] <= window_x[stage-1];
       end
-      if ($urandom_range(1) == 0) begin
+      if (entering_queue.size() != 0) begin
+        entering_read_t entering;
+        int unsigned counter;
+        entering = entering_queue.pop_front();
+        counter = grad_base[entering.frame][entering.level] + entering.row;
+        window_valid <= 1'b1;
+        window_req.level <= LEVEL_W'(entering.level);
+        for (int row = 0; row < WIN_READ_ROWS; row++) begin
+          window_req.slot[row] <= SLOT_W'(counter % GRAD_ROWS);
+        end
+        window_req.x <= SX_W'(entering.x);
+        window_req.width <= WIDTH_W'(level_w[entering.level]);
+        window_pending[0] <= 1'b1;
+        window_frame[0] <= entering.frame;
+        window_level[0] <= entering.level;
+        window_row[0] <= entering.row;
+        window_x[0] <= entering.x;
+        entering_checks++;
+      end else if (hold_writes && dut.store_word_valid[1] && hold_count < HOLD_CYCLES) begin
+        window_valid <= 1'b1;
+        window_req.level <= dut.store_word_req[1].level;
+        for (int row = 0; row < WIN_READ_ROWS; row++) begin
+          window_req.slot[row] <= dut.store_word_req[1].slot;
+        end
+        window_req.x <= SX_W'(int'(dut.store_word_req[1].word) * WORD_PIX);
+        window_req.width <= WIDTH_W'(level_w[dut.store_word_req[1].level]);
+        window_pending[0] <= 1'b1;
+        window_checked[0] <= 1'b0;
+        hold_count <= hold_count + 1;
+      end else if ($urandom_range(1) == 0) begin
         int unsigned level;
         int unsigned low;
         int unsigned high;
@@ -342,7 +403,7 @@ module tb;
         $error("window response off its latency");
         errors++;
       end
-      if (window_pending[WINDOW_LAST]) begin
+      if (window_pending[WINDOW_LAST] && window_checked[WINDOW_LAST]) begin
         for (int lane = 0; lane < READ_LANES; lane++) begin
           int column;
           logic [25:0] want;
@@ -350,7 +411,7 @@ module tb;
           want = ixy[image_base[window_frame[WINDOW_LAST]][window_level[WINDOW_LAST]] +
                      window_row[WINDOW_LAST] * level_w[window_level[WINDOW_LAST]] + column];
           for (int row = 0; row < WIN_READ_ROWS; row++) begin
-            if (window_rsp[row][lane] != want) begin
+            if (window_rsp[row][lane] !== want) begin
               if (errors < 20) begin
                 $error("Ix/Iy frame %0d level %0d (%0d,%0d): %07h, expected %07h",
                        window_frame[WINDOW_LAST], window_level[WINDOW_LAST], column,
@@ -381,6 +442,9 @@ module tb;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("gaps=%d", group_gaps)) group_gaps = 1;
     if (!$value$plusargs("row_cycles=%d", row_cycles)) row_cycles = 0;
+    entering_reads = $test$plusargs("entering_reads");
+    hold_writes = $test$plusargs("hold_writes");
+    entering_checks = 0;
     worst_row_cycles = 0;
     if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors given");
     header[0] = 'x;
@@ -463,6 +527,7 @@ module tb;
         errors++;
       end
       accepted = groups_accepted;
+      entering_queue.delete();
       $display("abort at cycle %0d after %0d groups and %0d tensors, restart at cycle %0d",
                abort_at, accepted, checked, cycle);
       for (int level = 0; level < levels; level++) begin
@@ -494,10 +559,14 @@ module tb;
              row_cycles);
       errors++;
     end
+    if (entering_reads && entering_checks == 0) begin
+      $error("no entering Ix/Iy row was read back");
+      errors++;
+    end
     if (errors == 0 && window_checks > 0) begin
       $display(
-          "PASS: %0d tensors of %0d groups, %0d window reads, %0d cycles, worst row %0d cycles",
-          checked, group_total, window_checks, cycle, worst_row_cycles);
+          "PASS: %0d tensors of %0d groups, %0d window reads (%0d of entering rows), %0d cycles, worst row %0d cycles",
+          checked, group_total, window_checks, entering_checks, cycle, worst_row_cycles);
     end else begin
       $error("FAIL: %0d errors, %0d tensors, %0d window reads", errors, checked, window_checks);
     end
