@@ -573,10 +573,13 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
      - pyramid rows against the model's cases at odd sizes, a cut frame, a
        full ring, and the MAX_LEVELS 2 and 5 and MAX_WIDTH 320 builds
    * - dof_grad
-     - grad_* (10 tests)
+     - grad_* (15 tests)
      - G, confidence and context of every pixel against the model at W = 5 to
        11, narrow and odd widths, stripes, the full-scale checkerboard, the
-       row rate at W = 11 and 5, and a small build
+       row rate at W = 11 and 5, a small build and aborts. The grad_entering
+       tests read the entering Ix/Iy row of each tensor's window back in the
+       cycle after the tensor, while window reads of the slot being written
+       hold the store's write port for up to 40 cycles
    * - dof_band
      - band_sequence, band_sequence_seed5, band_ring_wrap
      - J rows read back through the window port, no read of a row before its
