@@ -405,9 +405,10 @@ only part of the row.
      - Random legal configurations, blanking, latency and backpressure, one
        generated case per seed
      - Every word, outcome and counter against the model
-     - top_random_1 to top_random_10, and top_random_18 (fails: listed as a
-       known issue), a seed of a wider run of 16 seeds outside CI (11 to 26)
-       whose other 15 passed. Eleven seeds rather than twenty keep the CI time
+     - top_random_1 to top_random_10, and top_random_18, a seed of a wider
+       run of 16 seeds outside CI (11 to 26) whose other 15 passed. Seed 18
+       found the warp reading an Ix/Iy word of the entering row before grad
+       had written it (see grad_entering in dof_grad). Eleven seeds rather than twenty keep the CI time
        within its budget
      -
    * - cp_pending_frame
