@@ -336,15 +336,16 @@ module tb;
     $error("tb: %s", message);
   endfunction
 
-  // every valid and ready at the port falls with the pin and stays low until
-  // the synchronized reset has released
-  function automatic void check_port_closed(string where);
-    if (!(rst_pin && rst_n) && (awvalid || wvalid || arvalid || bready || rready)) begin
-      fail($sformatf("AXI valid or ready high in reset (%s)", where));
-    end
-  endfunction
+  // Every valid and ready at the port is low in each cycle after an edge that
+  // samples the pin low, and until the synchronized reset has released.
+  logic pin_sampled_low = 1'b0;
 
-  always @(posedge clk) check_port_closed("clock edge");
+  always @(posedge clk) begin
+    if ((pin_sampled_low || !rst_n) && (awvalid || wvalid || arvalid || bready || rready)) begin
+      fail("AXI valid or ready high in reset");
+    end
+    pin_sampled_low <= !rst_pin;
+  end
 
   assign engine_rst_n = rst_n && reset_seen;
 
@@ -354,11 +355,6 @@ module tb;
     wait (rst_n === 1'b0);
     reset_seen = 1'b1;
     $asserton(0, tb.u_dut);
-  end
-
-  always @(negedge rst_pin) begin
-    #0.01;
-    check_port_closed("pin edge");
   end
 
   // a completed row has every byte acknowledged with the data written

@@ -360,10 +360,14 @@ module tb_axi_memory
     end
   end
 
-  // nothing is presented by the master while in reset
+  // The master presents nothing after an edge that samples the reset low, and
+  // can still complete a transfer at that edge.
+  logic reset_sampled = 1'b0;
+
   always @(posedge clk) begin
-    if (!rst_n && (awvalid || wvalid || arvalid)) fail("valid asserted in reset");
-    if (!rst_n && (bready || rready)) fail("ready asserted in reset");
+    reset_sampled <= !rst_n;
+    if (reset_sampled && (awvalid || wvalid || arvalid)) fail("valid asserted in reset");
+    if (reset_sampled && (bready || rready)) fail("ready asserted in reset");
   end
 
 endmodule

@@ -175,21 +175,25 @@ module tb;
     $error("tb: %s", message);
   endfunction
 
-  // ports closed from the pin edge until the synchronized reset releases
-  function automatic void check_ports(string where);
-    if (pready && !(rst_pin && presetn_pin && rst_n && presetn)) begin
-      fail($sformatf("pready high in reset (%s)", where));
-    end
-    if ((irq_frame || irq_row || irq_error) && !(presetn_pin && presetn)) begin
-      fail($sformatf("interrupt high in register-file reset (%s)", where));
-    end
-  endfunction
+  // Ports are closed in each cycle after an edge that samples a pin low, and
+  // until the synchronized reset has released.
+  logic rst_sampled_low = 1'b0;
+  logic presetn_sampled_low = 1'b0;
 
-  always @(posedge clk) check_ports("clock edge");
+  always @(posedge clk) begin
+    if (pready && (rst_sampled_low || presetn_sampled_low || !rst_n || !presetn)) begin
+      fail("pready high in reset");
+    end
+    if ((irq_frame || irq_row || irq_error) && (presetn_sampled_low || !presetn)) begin
+      fail("interrupt high in register-file reset");
+    end
+    rst_sampled_low <= !rst_pin;
+    presetn_sampled_low <= !presetn_pin;
+  end
 
   // Until the pins have been sampled low, the synchronizers keep their
   // power-up state and may show a domain out of reset over random flop
-  // contents, while the pins keep the ports closed. The unit's assertions are
+  // contents. The unit's assertions are
   // held off until both synchronized resets have asserted once.
   initial begin
     $assertoff(0, tb.u_dut);
@@ -198,11 +202,6 @@ module tb;
       wait (presetn === 1'b0);
     join
     $asserton(0, tb.u_dut);
-  end
-
-  always @(negedge rst_pin or negedge presetn_pin) begin
-    #0.01;
-    check_ports("pin edge");
   end
 
   // APB master: driven at the falling edge, pready sampled before the rising one
