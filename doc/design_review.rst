@@ -249,9 +249,8 @@ named. A test marked planned in DR-1 to DR-16 does not exist yet.
      - The frame ends complete when its last response is accepted in or before
        the abort's cycle and aborted otherwise. Every frame has exactly one
        outcome.
-     - Planned: top_abort_at_frame_end_before, top_abort_at_frame_end_same and
-       top_abort_at_frame_end_after (tests exist, fail: listed as known
-       issues)
+     - Covered: top_abort_at_frame_end_before, top_abort_at_frame_end_same and
+       top_abort_at_frame_end_after
    * - DR-20
      - medium
      - A 20-pixel line in a 64-pixel frame. Without padding the next line fills

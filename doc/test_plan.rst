@@ -104,15 +104,16 @@ only part of the row.
        to a small frame
      - Pending frame dropped and reported, new frame no reference, no
        backpressure
-     - top_truncated_in_tail (test exists, fails: listed as a known issue)
+     - top_truncated_in_tail. At unit level band_drop_cut_one_row and
+       band_drop_cut_two_rows cut the dropped frame to one and two rows while
+       the pyramid before it still waits for write responses
      - DR-4
    * - top_pending_drop
      - Stream frame starts while a frame is pending, and a rejected start while
        pending
      - Drop only on an accepted start, outcome dropped in LAST_FRAME
-     - top_truncated_in_tail (test exists, fails: listed as a known issue)
-       drops a pending frame on an accepted start. The rejected start while
-       pending is planned
+     - top_truncated_in_tail drops a pending frame on an accepted start. The
+       rejected start while pending is planned
      - DR-4
    * - top_geometry_change
      - WIDTH, HEIGHT, LEVELS, a base, an offset and a pitch changed with frames
@@ -200,8 +201,9 @@ only part of the row.
        frame and an APB access in progress, then three frames
      - Ports closed from the pin edge, register file kept, STATUS cleared,
        frame number 0, first frame no reference, then valid
-     - top_engine_reset_mid_traffic, and top_engine_reset_all_busy with
-       pyramid writes, flow writes and band reads all outstanding. Every test checks that no port offers a handshake from the
+     - top_engine_reset_mid_traffic, top_engine_reset_irq_pending with frame
+       0's FRAME interrupt pending at the reset, and top_engine_reset_all_busy
+       with pyramid writes, flow writes and band reads all outstanding. Every test checks that no port offers a handshake from the
        pin edge until the modelled synchronizer releases
      - DR-14
    * - top_register_reset_mid_traffic
@@ -341,8 +343,10 @@ only part of the row.
        otherwise, exactly one outcome per frame
      - top_abort_at_frame_end_before, top_abort_at_frame_end_same and
        top_abort_at_frame_end_after, with the response one cycle before, in
-       and one cycle after the abort's cycle and the next frame pending (tests
-       exist, fail: listed as known issues)
+       and one cycle after the abort's cycle and the next frame pending. At
+       unit level sched_abort_last_row_64x16_l3_w9_k1 and
+       sched_abort_after_last_row_64x16_l3_w9_k1 abort in and one cycle after
+       the last flow row's completion
      - DR-19
    * - top_memory_source
      - Memory-source frames back to back with START written while busy
@@ -493,7 +497,9 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
      - Checks
    * - generic blocks
      - fifo_*, skid, arbiter*, ram_*, reset_sync*
-     - FIFOs and the skid buffer against a scoreboard, round-robin order and
+     - FIFOs and the skid buffer against a scoreboard, flushes of the flop
+       FIFO from full and at random (fifo_flush, fifo_flush_one), round-robin
+       order and
        locked bursts, the RAM wrapper and its macro choice, the reset
        synchronizer at every phase of the pin edge (``dv/README.rst``)
    * - dof_csr
@@ -518,19 +524,22 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
      - window and word ports against a reference array, with every read due
        exactly STORE_READ_LATENCY cycles after acceptance
    * - dof_pyr
-     - pyr_* (13 tests)
+     - pyr_* (20 tests)
      - pyramid rows against the model's cases at odd sizes, a cut frame, a
-       full ring, and the MAX_LEVELS 2 and 5 and MAX_WIDTH 320 builds
+       full ring, end markers with no frame open (pyr_stray_markers_*), the
+       frame of every row completion, and the MAX_LEVELS 2 and 5 and
+       MAX_WIDTH 320 builds
    * - dof_grad
      - grad_* (10 tests)
      - G, confidence and context of every pixel against the model at W = 5 to
        11, narrow and odd widths, stripes, the full-scale checkerboard, the
        row rate at W = 11 and 5, and a small build
    * - dof_band
-     - band_sequence, band_sequence_seed5, band_ring_wrap
+     - band_* (16 tests)
      - J rows read back through the window port, no read of a row before its
        write has completed, rows of the next frame filled ahead of its start,
-       the wrap of the ring counter
+       the wrap of the ring counter, cut, dropped and aborted frames, and read
+       errors in the middle, near the end and on the last row of a frame
    * - dof_warp
      - warp_rows4, warp_rows2, warp_rows1
      - bx and by of every pixel-iteration against the model, due exactly
@@ -542,7 +551,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        stripes, the checkerboard and the V_RANGE 7 build, each due exactly
        SOLVE_B_LATENCY cycles after its mismatch
    * - dof_sched
-     - sched_* (42 tests)
+     - sched_* (55 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
