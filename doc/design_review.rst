@@ -271,10 +271,8 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
      - The frame ends complete when its last response is accepted in or before
        the abort's cycle and aborted otherwise. Every frame has exactly one
        outcome.
-     - top_abort_at_frame_end_after passes (response one cycle after the
-       abort, frame aborted). top_abort_at_frame_end_before and
-       top_abort_at_frame_end_same fail and are listed as known issues, so the
-       complete outcome of this fix is not shown
+     - Covered: top_abort_at_frame_end_before, top_abort_at_frame_end_same and
+       top_abort_at_frame_end_after
    * - DR-20
      - medium
      - A 20-pixel line in a 64-pixel frame. Without padding the next line fills
