@@ -1172,8 +1172,8 @@ the cycle in which the internal reset releases:
 * After an edge that samples ``presetn`` low, and while the register file's
   internal reset is asserted, ``pready`` and the interrupt outputs are low.
 
-A transfer can therefore still complete at the first rising edge at which the
-pin is low. It is taken by logic that resets one cycle later, so it has the
+A transfer can therefore still complete at the first rising edge that samples
+the pin low. It is taken by logic that resets one cycle later, so it has the
 same effect as a transfer in the cycle before the pin fell.
 
 Configuration copies, commands, events and status that cross between the
