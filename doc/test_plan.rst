@@ -158,8 +158,10 @@ only part of the row.
      -
    * - syn_default_macros
      - Synthesis of the default build
-     - Macro count and capacity near 1 MB
-     - planned. ram_macros checks the macro choice for one bank shape
+     - Macro capacity within 1,048,576 bytes, with the capacity and fill of
+       every store
+     - ``make synth``, outside CI. ram_macros, ram_macros_rows, ram_deep_macro
+       and ram_macro_widths check the plan of four array shapes
      - DR-9
    * - syn_layout_flops
      - Synthesis of the MAX_WIDTH 640, V_RANGE 15 build
@@ -178,6 +180,13 @@ only part of the row.
      - top_checkerboard, 12-bit mode only. grad_checkerboard_w11 and solve_checkerboard_w11 at the unit
        level
      - DR-11
+   * - top_flow_w5_k3
+     - Flow at K = 3 for W = 5, 7 and 9, the loop closed through the real warp
+       and solver
+     - Every flow word against the model
+     - top_flow_w5_k3, top_flow_w7_k3 and top_flow_w9_k3 (W = 11 in
+       top_flow_l4_w11_k3)
+     -
    * - csr_cfg_hold
      - Unit: frame starts between the two halves of a base write, with and
        without CFG_HOLD, and CFG_HOLD set before any accepted frame
