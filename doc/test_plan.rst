@@ -405,8 +405,8 @@ only part of the row.
        generated case per seed
      - Every word, outcome and counter against the model
      - top_random_1 to top_random_10, and top_random_18 (fails: listed as a
-       known issue), a seed of a wider run of 16 seeds outside CI (11 to 26)
-       whose other 15 passed. Eleven seeds rather than twenty keep the CI time
+       known issue), one of 40 further seeds run once outside CI (11 to 50),
+       whose other 39 passed. Eleven seeds rather than twenty keep the CI time
        within its budget
      -
    * - cp_pending_frame
