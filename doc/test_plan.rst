@@ -248,9 +248,10 @@ only part of the row.
      - ``presetn`` falling in the first cycle of the access phase of a CTRL
        read and of the setup phase of an INT_ENABLE write, with one frame in
        the back end and the next in the front end
-     - ``pready`` low until both internal resets release, the read returns the
-       reset value, the write takes effect, both frames complete, the next
-       frame has no reference and the one after is valid
+     - the read completes at the edge that first samples ``presetn`` low with
+       the value from before the reset, the write waits with ``pready`` low
+       until both internal resets release and takes effect, both frames
+       complete, the next frame has no reference and the one after is valid
      - top_register_reset_in_access
      - DR-25
    * - top_stream_after_engine_reset
@@ -587,10 +588,12 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        WARP_LATENCY cycles after the last cycle of the slot, in the
        WARP_ROWS 4, 2 and 1 builds
    * - dof_solve
-     - solve_* (6 tests)
+     - solve_* (12 tests)
      - updates against the model at K = 1 and 3, with a confidence threshold,
        stripes, the checkerboard and the V_RANGE 7 build, each due exactly
-       SOLVE_B_LATENCY cycles after its mismatch
+       SOLVE_B_LATENCY cycles after its mismatch, reciprocals at both ends of
+       their range (2^14 and 2^15), tensors at the full rate with no wait for
+       a divider, and aborts
    * - dof_sched
      - sched_* (42 tests)
      - with stand-ins for the other units: readiness of every issued row,

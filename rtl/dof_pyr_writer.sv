@@ -36,17 +36,18 @@ module dof_pyr_writer
     input  logic                               read_rsp_valid,
     input  logic          [WORD_PIX*PIX_W-1:0] read_rdata,
 
-    output logic           row_write_valid,
-    input  logic           row_write_ready,
-    output dof_row_write_t row_write,
-    output logic           beat_valid,
-    input  logic           beat_ready,
-    output dof_beat_t      beat,
-    input  logic           row_done_valid,
+    output logic                             row_write_valid,
+    input  logic                             row_write_ready,
+    output dof_row_write_t                   row_write,
+    output logic                             beat_valid,
+    input  logic                             beat_ready,
+    output dof_beat_t                        beat,
+    input  logic                             row_done_valid,
     // the row number only serves the order check
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_row_done_t  row_done,
+    input  dof_row_done_t                    row_done,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic           [FRAME_CNT_W-1:0] row_done_frame,
 
     output logic          [MAX_LEVELS-1:0][SEQ_W-1:0] writer_seq,
     output dof_ring_ptr_t                             sent_ptr,
@@ -66,8 +67,9 @@ module dof_pyr_writer
   } word_t;
 
   typedef struct packed {
-    logic [LEVEL_W-1:0] level;
-    logic [RING_W-1:0]  count;
+    logic [FRAME_CNT_W-1:0] frame;
+    logic [LEVEL_W-1:0]     level;
+    logic [RING_W-1:0]      count;
   } track_t;
 
   typedef logic [SLOT_W-1:0] slot_t;
@@ -400,6 +402,7 @@ module dof_pyr_writer
   logic   track_flush;
   logic   abort_q;
 
+  assign track_in.frame = entry_frame[ENTRY_W'(writer_seq[row_write.level])];
   assign track_in.level = row_write.level;
   assign track_in.count = count[row_write.level];
   assign track_push = row_write_valid && row_write_ready;
@@ -417,7 +420,7 @@ module dof_pyr_writer
 
   assign track_flush = abort_q && !abort;
 
-  dof_pyr_track #(
+  dof_fifo_flop #(
       .DEPTH    (WRITE_OUTSTANDING),
       .payload_t(track_t)
   ) u_track (
@@ -432,6 +435,9 @@ module dof_pyr_writer
       .out_data (track_head),
       .count    (track_count)
   );
+
+  // the band attributes each row done to its pyramid by this frame number
+  assign row_done_frame = track_head.frame;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -474,6 +480,14 @@ module dof_pyr_writer
   assert property (@(posedge clk) disable iff (!rst_n)
       abort && abort_q |-> !row_write_valid && !beat_valid)
   else $error("pyramid write offered while an abort drains");
+
+  a_track_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) track_push && !track_flush |-> track_in_ready)
+  else $error("row tracker overflow");
+
+  a_track_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) row_done_valid && !track_flush |-> track_valid)
+  else $error("row tracker popped while empty");
 
   a_flush_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -20,9 +20,7 @@ module dof_sched
     output logic                            ref_valid,
     input  logic                            front_valid,
     output logic                            front_ready,
-    input  dof_frame_t                      front_frame,
-    input  dof_ring_ptr_t                   front_base,
-    input  logic          [   HEIGHT_W-1:0] front_height,
+    input  dof_front_t                      front,
     input  logic                            front_rows_valid,
     input  logic          [   HEIGHT_W-1:0] front_rows,
     input  dof_outcome_e                    front_outcome,
@@ -34,6 +32,8 @@ module dof_sched
     output logic                            back_start,
     output logic                            back_end,
     output logic                            back_aborted,
+    output logic                            back_flushed,
+    output logic                            back_written,
     output logic                            back_busy,
     output logic                            back_pending,
     output dof_frame_t                      back_frame,
@@ -47,9 +47,7 @@ module dof_sched
     output logic                            fill_allowed,
     output logic                            band_frame_valid,
     input  logic                            band_frame_ready,
-    output dof_frame_t                      band_frame,
-    output dof_ring_ptr_t                   band_frame_base,
-    output logic          [   HEIGHT_W-1:0] band_frame_rows,
+    output dof_front_t                      band_frame,
     output logic                            group_valid,
     input  logic                            group_ready,
     output dof_group_t                      group,
@@ -69,7 +67,7 @@ module dof_sched
 
   // Warp latency counts from the last cycle of a slot and solve latency from
   // the mismatch. The issue register and the context write add one cycle each.
-  localparam int unsigned WARP_LATENCY = 20;
+  localparam int unsigned WARP_LATENCY = 21;
   localparam int unsigned SOLVE_B_LATENCY = 12;
   localparam int unsigned SCHED_STAGES = 2;
   localparam int unsigned LOOP_CYCLES = WARP_LATENCY + SOLVE_B_LATENCY + SCHED_STAGES - 1;
@@ -109,16 +107,11 @@ module dof_sched
   localparam slot_table_t SLOT_LENGTHS = slot_table();
   localparam loop_table_t LOOP_SLOTS = loop_table();
 
-  // back frame and one pending frame
-  typedef struct packed {
-    dof_frame_t          frame;
-    dof_ring_ptr_t       base;
-    logic [HEIGHT_W-1:0] rows;
-    logic                rows_final;
-  } descriptor_t;
-
-  descriptor_t                    head;
-  descriptor_t                    tail;
+  // back frame and one pending frame, each with a flag for its final row count
+  dof_front_t                     head;
+  dof_front_t                     tail;
+  logic                           head_final;
+  logic                           tail_final;
   logic         [            1:0] queued;
   dof_outcome_e                   back_outcome;
   logic                           push;
@@ -138,6 +131,9 @@ module dof_sched
   } back_state_e;
 
   back_state_e state;
+
+  // the back frame's last flow row was written by the time an abort came
+  logic committed;
 
   // nothing is taken while in reset
   logic running;
@@ -174,7 +170,7 @@ module dof_sched
   assign pop = state == BACK_END;
   assign pending = queued == 2'd2 || queued == 2'd1 && state == BACK_IDLE;
   assign newest_frame = (queued == 2'd2) ? tail.frame.frame : head.frame.frame;
-  assign newest_final = (queued == 2'd2) ? tail.rows_final : head.rows_final;
+  assign newest_final = (queued == 2'd2) ? tail_final : head_final;
   assign frame_drop = start_accept && pending && !frame_abort;
   assign front_ready = running && queued != 2'd2;
   assign push = front_valid && front_ready;
@@ -249,7 +245,7 @@ module dof_sched
 
   assign abort_tail = drop_newest && !frame_drop;
   assign abort_age = abort_frames[0] - head.frame.frame;
-  assign head_ahead = queued != '0 && (state == BACK_ABORT || frame_abort)
+  assign head_ahead = queued != '0 && (state == BACK_ABORT || frame_abort || committed)
       && !abort_age[FRAME_CNT_W-1] && abort_age != '0;
   assign abort_release = abort_count != '0 && !back_end && !frame_drop && !drop_held && !head_ahead;
 
@@ -268,7 +264,7 @@ module dof_sched
         abort_frames[1'(count)] <= newest_frame;
         count = count + 1'b1;
       end else if (abort_push) begin
-        abort_frames[1'(count)] <= front_frame.frame;
+        abort_frames[1'(count)] <= front.frame.frame;
         count = count + 1'b1;
       end else if (front_lost) begin
         abort_frames[1'(count)] <= front_tag.frame;
@@ -298,25 +294,31 @@ module dof_sched
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head   <= '0;
-      tail   <= '0;
-      queued <= '0;
+      head       <= '0;
+      tail       <= '0;
+      head_final <= 1'b0;
+      tail_final <= 1'b0;
+      queued     <= '0;
     end else begin
-      descriptor_t next_head;
-      descriptor_t next_tail;
+      dof_front_t next_head;
+      dof_front_t next_tail;
+      logic next_head_final;
+      logic next_tail_final;
       logic [1:0] next_queued;
-      next_head   = head;
-      next_tail   = tail;
-      next_queued = queued;
+      next_head       = head;
+      next_tail       = tail;
+      next_head_final = head_final;
+      next_tail_final = tail_final;
+      next_queued     = queued;
 
       // final row count of the newest frame
       if (rows_queued && !push) begin
         if (queued == 2'd2) begin
-          next_tail.rows       = front_rows;
-          next_tail.rows_final = 1'b1;
+          next_tail.rows  = front_rows;
+          next_tail_final = 1'b1;
         end else begin
-          next_head.rows       = front_rows;
-          next_head.rows_final = 1'b1;
+          next_head.rows  = front_rows;
+          next_head_final = 1'b1;
         end
       end
 
@@ -325,31 +327,32 @@ module dof_sched
       end
 
       if (pop) begin
-        next_head   = next_tail;
-        next_queued = next_queued - 1'b1;
+        next_head       = next_tail;
+        next_head_final = next_tail_final;
+        next_queued     = next_queued - 1'b1;
       end
 
       if (push && !frame_abort) begin
-        descriptor_t entry;
-        entry.frame      = front_frame;
-        entry.base       = front_base;
-        entry.rows       = front_height;
-        entry.rows_final = 1'b0;
+        dof_front_t entry;
+        entry = front;
         if (rows_queued) begin
-          entry.rows       = front_rows;
-          entry.rows_final = 1'b1;
+          entry.rows = front_rows;
         end
         if (next_queued == '0) begin
-          next_head = entry;
+          next_head       = entry;
+          next_head_final = rows_queued;
         end else begin
-          next_tail = entry;
+          next_tail       = entry;
+          next_tail_final = rows_queued;
         end
         next_queued = next_queued + 1'b1;
       end
 
-      head   <= next_head;
-      tail   <= next_tail;
-      queued <= next_queued;
+      head       <= next_head;
+      tail       <= next_tail;
+      head_final <= next_head_final;
+      tail_final <= next_tail_final;
+      queued     <= next_queued;
     end
   end
 
@@ -358,13 +361,9 @@ module dof_sched
     if (!rst_n) begin
       band_frame_valid <= 1'b0;
       band_frame       <= '0;
-      band_frame_base  <= '0;
-      band_frame_rows  <= '0;
     end else if (push && !frame_abort) begin
       band_frame_valid <= 1'b1;
-      band_frame       <= front_frame;
-      band_frame_base  <= front_base;
-      band_frame_rows  <= front_height;
+      band_frame       <= front;
     end else if (band_frame_ready) begin
       band_frame_valid <= 1'b0;
     end
@@ -428,16 +427,16 @@ module dof_sched
           end
         end
         BACK_RUN: begin
-          if (frame_abort) begin
+          if (frame_abort && !back_written) begin
             state        <= BACK_ABORT;
             back_aborted <= 1'b1;
-          end else if (frame_done && !busy && head.rows_final && !frame_start
+          end else if (frame_done && !busy && head_final && !frame_start
               && flow_rows == head.rows && stats_done) begin
             state <= BACK_END;
           end
         end
         BACK_ABORT: begin
-          if (!busy && head.rows_final) begin
+          if (!busy && head_final) begin
             state <= BACK_END;
           end
         end
@@ -457,6 +456,23 @@ module dof_sched
       flow_rows <= '0;
     end else if (flow_row_done) begin
       flow_rows <= flow_rows + 1'b1;
+    end
+  end
+
+  // An abort that reaches the back end in or after the cycle of the frame's
+  // last flow row write response leaves the frame to end complete. Its band
+  // entry is still dropped at the abort, and its statistics are kept.
+  assign back_written = state == BACK_RUN && head_final
+      && (flow_rows == head.rows || flow_row_done && flow_rows + 1'b1 == head.rows);
+  assign back_flushed = back_aborted || committed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      committed <= 1'b0;
+    end else if (state == BACK_END) begin
+      committed <= 1'b0;
+    end else if (frame_abort && back_written) begin
+      committed <= 1'b1;
     end
   end
 
@@ -480,7 +496,7 @@ module dof_sched
   assign release_running = state == BACK_RUN || (state == BACK_ABORT || state == BACK_END) && launched;
   assign release_end = state == BACK_END && launched;
 
-  assign flush = state == BACK_ABORT || (state == BACK_RUN && frame_abort);
+  assign flush = state == BACK_ABORT || (state == BACK_RUN && frame_abort && !back_written);
   assign back_busy = state != BACK_IDLE;
 
   // back_end is taken while the frame is still at the head of the queue
@@ -809,8 +825,13 @@ module dof_sched
 
   a_abort_ends_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_abort && queued != '0 && state != BACK_END
+      frame_abort && queued != '0 && state != BACK_END && !back_written && !committed
       |=> back_aborted && (state == BACK_ABORT || state == BACK_END));
+
+  a_written_head_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_abort && back_written |=> committed && !back_aborted
+      && (state == BACK_RUN || state == BACK_END));
 
   a_abort_no_take :
   assert property (@(posedge clk) disable iff (!rst_n) frame_abort |=> !back_start);
@@ -828,7 +849,7 @@ module dof_sched
   a_front_held :
   assume property (@(posedge clk) disable iff (!rst_n)
       front_valid && !front_ready |=> front_valid && $stable(
-      {front_frame, front_base}
+      front
   ));
 
   a_group_held :

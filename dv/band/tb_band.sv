@@ -14,6 +14,7 @@ module tb;
     logic [LEVEL_W-1:0] level;
     logic [Y_W-1:0]     row;
     int unsigned        buffer;
+    int unsigned        frame;
     int unsigned        due;
   } done_event_t;
 
@@ -28,9 +29,7 @@ module tb;
 
   logic frame_valid;
   logic frame_ready;
-  dof_frame_t frame;
-  dof_ring_ptr_t frame_base;
-  logic [HEIGHT_W-1:0] frame_rows;
+  dof_front_t frame;
   logic frame_done;
   logic frame_aborted;
   logic frame_abort;
@@ -47,6 +46,7 @@ module tb;
   logic [FRAME_CNT_W-1:0] pyr_frame;
   logic pyr_done_valid;
   dof_row_done_t pyr_done;
+  logic [FRAME_CNT_W-1:0] pyr_done_frame;
   logic band_req_valid;
   logic band_req_ready;
   dof_read_req_t band_req;
@@ -66,8 +66,6 @@ module tb;
       .frame_valid       (frame_valid),
       .frame_ready       (frame_ready),
       .frame             (frame),
-      .frame_base        (frame_base),
-      .frame_rows        (frame_rows),
       .frame_done        (frame_done),
       .frame_aborted     (frame_aborted),
       .frame_abort       (frame_abort),
@@ -82,9 +80,9 @@ module tb;
       .received_rows     (received_rows),
       .pyr_start         (pyr_start),
       .pyr_frame         (pyr_frame),
-      .pyr_levels        (LEVELS_W'(levels)),
       .pyr_done_valid    (pyr_done_valid),
       .pyr_done          (pyr_done),
+      .pyr_done_frame    (pyr_done_frame),
       .band_req_valid    (band_req_valid),
       .band_req_ready    (band_req_ready),
       .band_req          (band_req),
@@ -133,12 +131,14 @@ module tb;
 
   // An abort hits back frame abort_frame after abort_rows of its level-0
   // rows, once the next frame has started, and ends both. With abort_error it
-  // comes from a failed beat in the middle of a row read, whose later beats
-  // the master drops.
+  // comes from a failed beat in the middle of the read of level-0 row
+  // abort_rows or a later one, taken after the next frame has started, and
+  // the master drops the later beats.
   int abort_frame;
   int unsigned abort_rows;
   bit abort_error;
   bit abort_armed;
+  dof_read_req_t armed_request;
   bit abort_seen;
   bit abort_over;
   bit aborted_frame[MAX_FRAMES];
@@ -270,7 +270,8 @@ module tb;
           // pyr writes no more rows of a frame caught by it
           if (!frame_abort && !(abort_seen && aborted_frame[frame_number])) begin
             done_queue.push_back('{level: LEVEL_W'(level), row: Y_W'(row), buffer: buffer,
-                                 due: cycle + $urandom_range(done_latency, 2)});
+                                 frame: frame_number, due: cycle + $urandom_range(done_latency, 2)
+                                 });
           end
           next_row[level]++;
         end
@@ -306,6 +307,7 @@ module tb;
       row_done_flag[item.buffer][item.level][item.row] = 1'b1;
       pyr_done_valid <= 1'b1;
       pyr_done <= '{level: item.level, row: item.row};
+      pyr_done_frame <= FRAME_CNT_W'(item.frame);
     end
   end
 
@@ -347,6 +349,11 @@ module tb;
         if (row >= row_done_flag[buffer][level].size() || !row_done_flag[buffer][level][row])
           fail($sformatf("level %0d row %0d read before its write completed", level, row));
         read_queue.push_back('{request: taken_request, due: cycle + $urandom_range(150, 8)});
+        if (abort_error && !abort_armed && !abort_seen && front_frame > abort_frame
+            && level == 0 && row >= abort_rows && buffer == (abort_frame + 1) % 2) begin
+          abort_armed   = 1'b1;
+          armed_request = taken_request;
+        end
       end
       band_req_ready <= $urandom_range(9) < 7;
 
@@ -357,7 +364,8 @@ module tb;
           void'(read_queue.pop_front());
         end
       end
-      if (abort_armed && abort_error && beat_taken && !band_rsp.last && beat_index >= 2) begin
+      if (abort_armed && abort_error && beat_taken && !band_rsp.last && beat_index >= 2
+          && read_queue[0].request == armed_request) begin
         // the next beat fails
         abort_armed = 1'b0;
         abort_seen  = 1'b1;
@@ -495,7 +503,7 @@ module tb;
           break;
         end
         if (int'(frame_number) == abort_frame && level == 0 && row >= abort_rows && !abort_armed
-            && front_frame > abort_frame) begin
+            && !abort_error && front_frame > abort_frame) begin
           abort_armed = 1'b1;
         end
         resident = RING_W'(j_resident_ptr[level] - RING_W'(base_of(frame_number, level)));
@@ -517,7 +525,11 @@ module tb;
       while (!abort_seen) @(negedge clk);
       if ($urandom_range(1) == 0) wait (abort_over);
     end
-    while (front_ended < int'(frame_number)) @(negedge clk);
+    // An aborted frame releases up to the base of the frame after the one
+    // dropped with it, which is known once that frame's front end has ended.
+    while (front_ended < int'(frame_number) + (aborted_frame[frame_number] ? 1 : 0)) begin
+      @(negedge clk);
+    end
     @(negedge clk);
     for (int unsigned level = 0; level < levels; level++) begin
       j_release_ptr[level] =
@@ -563,13 +575,13 @@ module tb;
       wait (front_frame >= int'(frame_number));
       @(negedge clk);
       frame_valid = 1'b1;
-      frame.frame = FRAME_CNT_W'(frame_number);
-      frame.buffer = frame_number[0];
-      frame.reference_ok = reference[frame_number];
+      frame.frame.frame = FRAME_CNT_W'(frame_number);
+      frame.frame.buffer = frame_number[0];
+      frame.frame.reference_ok = reference[frame_number];
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-        frame_base[level] = RING_W'(base_of(frame_number, level));
+        frame.base[level] = RING_W'(base_of(frame_number, level));
       end
-      frame_rows = HEIGHT_W'(height);
+      frame.rows = HEIGHT_W'(height);
       @(posedge clk);
       while (!frame_ready) @(posedge clk);
       #0.5 frame_valid = 1'b0;
@@ -593,11 +605,6 @@ module tb;
     abort_error   = $test$plusargs("abort_error");
     abort_armed   = 1'b0;
     aborted_reads = 0;
-    if (cut_frame >= 0 && (cut_frame + 1 >= MAX_FRAMES || REFERENCE[cut_frame+1]
-        || cut_rows == 0)) begin
-      $error("frame %0d cannot be cut: the frame after it must have no reference", cut_frame);
-      $finish;
-    end
 
     // pyramids hold every level, and a frame may use fewer of them
     if (!$value$plusargs("levels=%d", levels)) levels = LEVELS;
@@ -643,6 +650,11 @@ module tb;
         $finish;
       end
       reference[drop_frame+1] = 1'b0;
+    end
+    if (cut_frame >= 0 && (cut_frame + 1 >= MAX_FRAMES || reference[cut_frame+1]
+        || cut_rows == 0)) begin
+      $error("frame %0d cannot be cut: the frame after it must have no reference", cut_frame);
+      $finish;
     end
     level_offset[0] = 0;
     for (int unsigned level = 1; level < LEVELS; level++) begin

@@ -49,9 +49,8 @@ module tb;
   dof_ring_ptr_t write_ptr;
   dof_ring_ptr_t done_ptr;
   dof_ring_ptr_t written_ptr;
-  logic frame_base_valid;
-  dof_ring_ptr_t frame_base;
-  logic [FRAME_CNT_W-1:0] frame_base_frame;
+  logic front_valid;
+  dof_front_t front;
   logic [FRAME_CNT_W-1:0] interlock_frame;
   logic [MAX_LEVELS-1:0][Y_W:0] interlock_rows;
 
@@ -73,6 +72,8 @@ module tb;
   dof_beat_t beat;
   logic row_done_valid;
   dof_row_done_t row_done;
+  logic [FRAME_CNT_W-1:0] row_done_frame;
+  int unsigned done_frame_want;
   logic window_valid;
   dof_window_req_t window_req;
   logic window_rsp_valid;
@@ -98,9 +99,8 @@ module tb;
       .write_ptr          (write_ptr),
       .done_ptr           (done_ptr),
       .written_ptr        (written_ptr),
-      .frame_base_valid   (frame_base_valid),
-      .frame_base         (frame_base),
-      .frame_base_frame   (frame_base_frame),
+      .front_valid        (front_valid),
+      .front              (front),
       .interlock_frame    (band_frame),
       .interlock_rows     (band_rows),
       .row_write_valid    (row_write_valid),
@@ -111,6 +111,7 @@ module tb;
       .beat               (beat),
       .row_done_valid     (row_done_valid),
       .row_done           (row_done),
+      .row_done_frame     (row_done_frame),
       .window_valid       (window_valid),
       .window_req         (window_req),
       .window_rsp_valid   (window_rsp_valid),
@@ -130,6 +131,7 @@ module tb;
   int unsigned rows_completed;
   int unsigned beats_checked;
   int unsigned stall_pixels;
+  bit stray_markers;
   int unsigned pause_percent;
 
   // An abort from the master holds for abort_length cycles from abort_cycle.
@@ -190,6 +192,7 @@ module tb;
     if (!$value$plusargs("release_pause=%d", pause_percent)) pause_percent = 2;
     if (!$value$plusargs("abort_cycle=%d", abort_cycle)) abort_cycle = 0;
     if (!$value$plusargs("abort_length=%d", abort_length)) abort_length = 30;
+    stray_markers = $test$plusargs("stray_markers");
     for (int frame = 0; frame < FRAMES; frame++) aborted[frame] = 1'b0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case given");
     $readmemh({case_dir, "/cfg.hex"}, cfg_mem);
@@ -317,6 +320,25 @@ module tb;
       end
       pixel_valid <= 1'b0;
       repeat (1 + $urandom_range(200)) @(posedge clk);
+
+      // with +stray_markers the end markers of a frame aborted before its
+      // first pixel, one with the first flag and one without, are sent between
+      // frames and must be taken without starting a frame
+      if (stray_markers) begin
+        dof_pixel_t next;
+        next = '0;
+        next.first = 1'b1;
+        next.frame_end = 1'b1;
+        next.truncated = 1'b1;
+        pixel_valid <= 1'b1;
+        pixel <= next;
+        wait_pixel();
+        next.first = 1'b0;
+        pixel <= next;
+        wait_pixel();
+        pixel_valid <= 1'b0;
+        repeat (1 + $urandom_range(20)) @(posedge clk);
+      end
     end
   end
 
@@ -330,11 +352,12 @@ module tb;
     for (int frame = 0; frame < FRAMES; frame++) base_known[frame] = 1'b0;
     forever begin
       @(posedge clk);
-      if (rst_n && frame_base_valid) begin
+      if (rst_n && front_valid) begin
         if (base_seen >= FRAMES) begin
           fail("extra frame base");
         end else begin
-          if (frame_base_frame != FRAME_CNT_W'(FIRST_FRAME + base_seen)) fail("frame base tag");
+          if (front.frame.frame != FRAME_CNT_W'(FIRST_FRAME + base_seen)) fail("frame base tag");
+          if (front.rows != cfg.height) fail("frame descriptor rows");
           for (int level = 0; level < MAX_LEVELS; level++) begin
             int unsigned want;
             if (base_seen == 0) begin
@@ -344,13 +367,13 @@ module tb;
                   + ((level < levels) ? level_h[base_seen-1][level] : 0);
               want = ((want + 7) / 8 * 8) % (1 << RING_W);
             end
-            frame_base_of[base_seen][level] = frame_base[level];
-            if (frame_base[level] != RING_W'(want)) begin
+            frame_base_of[base_seen][level] = front.base[level];
+            if (front.base[level] != RING_W'(want)) begin
               fail($sformatf(
                    "frame %0d level %0d base %0d, expected %0d",
                    base_seen,
                    level,
-                   frame_base[level],
+                   front.base[level],
                    want
                    ));
             end
@@ -549,7 +572,7 @@ module tb;
     if (!rst_n) begin
       started_frames = 0;
     end else begin
-      if (pixel_valid && pixel_ready && pixel.first) started_frames++;
+      if (pixel_valid && pixel_ready && pixel.first && !pixel.frame_end) started_frames++;
       if (abort) begin
         for (int frame = 0; frame < FRAMES; frame++) begin
           if (frame < started_frames) aborted[frame] = 1'b1;
@@ -689,9 +712,17 @@ module tb;
         tag = done_queue.pop_front();
         row_done_valid <= 1'b1;
         row_done.level <= LEVEL_W'(tag.level);
-        row_done.row   <= Y_W'(tag.y);
+        row_done.row <= Y_W'(tag.y);
+        done_frame_want <= tag.frame;
         rows_completed++;
       end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && row_done_valid && row_done_frame != FRAME_CNT_W'(FIRST_FRAME + done_frame_want)) begin
+      fail($sformatf(
+           "row done of frame %0d tagged %0d", FIRST_FRAME + done_frame_want, row_done_frame));
     end
   end
 

@@ -5,7 +5,7 @@ module tb;
 
   // The stand-in warp answers 20 cycles after the last cycle of a slot and the
   // stand-in solve 12 cycles later. The design needs two more cycles to reissue.
-  localparam int unsigned DATAPATH_LATENCY = 20 + 12;
+  localparam int unsigned DATAPATH_LATENCY = 21 + 12;
   localparam int unsigned LOOP_CYCLES = DATAPATH_LATENCY + 2 - 1;
   localparam int unsigned CONTEXTS = 1 << CTX_W;
   localparam int unsigned ROWS_MAX = 128;
@@ -50,8 +50,7 @@ module tb;
   dof_cfg_t                        cfg;
   logic                            front_valid;
   logic                            front_ready;
-  dof_frame_t                      front_frame;
-  dof_ring_ptr_t                   front_base;
+  dof_front_t                      front;
   logic                            front_rows_valid;
   logic          [   HEIGHT_W-1:0] front_rows;
   logic                            back_start;
@@ -67,9 +66,7 @@ module tb;
   dof_ring_ptr_t                   j_release_ptr;
   logic                            fill_allowed;
   logic                            band_frame_valid;
-  dof_frame_t                      band_frame;
-  dof_ring_ptr_t                   band_frame_base;
-  logic          [   HEIGHT_W-1:0] band_frame_rows;
+  dof_front_t                      band_frame;
   logic          [   CONTEXTS-1:0] context_ready;
   logic                            group_valid;
   logic                            group_ready;
@@ -109,9 +106,7 @@ module tb;
       .ref_valid       (),
       .front_valid     (front_valid),
       .front_ready     (front_ready),
-      .front_frame     (front_frame),
-      .front_base      (front_base),
-      .front_height    (HEIGHT_W'(height)),
+      .front           (front),
       .front_rows_valid(front_rows_valid),
       .front_rows      (front_rows),
       .front_outcome   (OUTCOME_COMPLETE),
@@ -123,6 +118,8 @@ module tb;
       .back_start      (back_start),
       .back_end        (back_end),
       .back_aborted    (back_aborted),
+      .back_flushed    (),
+      .back_written    (),
       .back_busy       (back_busy),
       .back_pending    (back_pending),
       .back_frame      (back_frame),
@@ -137,8 +134,6 @@ module tb;
       .band_frame_valid(band_frame_valid),
       .band_frame_ready(1'b1),
       .band_frame      (band_frame),
-      .band_frame_base (band_frame_base),
-      .band_frame_rows (band_frame_rows),
       .context_ready   (context_ready),
       .group_valid     (group_valid),
       .group_ready     (group_ready),
@@ -167,6 +162,9 @@ module tb;
   int unsigned abort_after = 500;
   int unsigned abort_hold = 1;
   int unsigned abort_when = 0;
+  int unsigned abort_delay = 0;
+  int unsigned rows_written = 0;
+  int unsigned since_written = 0;
   int unsigned abort_left = 0;
   logic abort_applied = 1'b0;
   logic abort_since_end = 1'b0;
@@ -391,6 +389,7 @@ module tb;
     void'($value$plusargs("abort_after=%d", abort_after));
     void'($value$plusargs("abort_hold=%d", abort_hold));
     void'($value$plusargs("abort_when=%d", abort_when));
+    void'($value$plusargs("abort_delay=%d", abort_delay));
     void'($value$plusargs("watchdog=%d", watchdog));
     void'($value$plusargs("ring_skip=%d", ring_skip));
     void'($value$plusargs("drop_frame=%d", drop_frame));
@@ -536,8 +535,7 @@ module tb;
       front_valid      <= 1'b0;
       front_rows_valid <= 1'b0;
       front_rows       <= '0;
-      front_frame      <= '0;
-      front_base       <= '0;
+      front            <= '0;
       front_pushed     <= 0;
       start_accept     <= 1'b0;
       start_taken      <= 1'b0;
@@ -584,11 +582,12 @@ module tb;
         end else begin
           front_active <= 1'b1;
           front_valid <= 1'b1;
-          front_frame.frame <= FRAME_CNT_W'(front_index);
-          front_frame.buffer <= front_index[0];
-          front_frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1;
+          front.frame.frame <= FRAME_CNT_W'(front_index);
+          front.frame.buffer <= front_index[0];
+          front.frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1;
+          front.rows <= HEIGHT_W'(height);
           for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-            front_base[level] <= RING_W'(i_base_of[front_index][level]);
+            front.base[level] <= RING_W'(i_base_of[front_index][level]);
             front_base_now[level] <= i_base_of[front_index][level];
             front_written[level] <= 0;
             if (level < levels) i_write_ptr[level] <= RING_W'(i_base_of[front_index][level]);
@@ -712,20 +711,20 @@ module tb;
         int unsigned expected;
         // frames that reached the queue during the abort never go to the band
         expected = band_frames_seen;
-        while (expected < int'(band_frame.frame) && reported.exists(
+        while (expected < int'(band_frame.frame.frame) && reported.exists(
             expected
         ) && reported[expected] == OUTCOME_ABORTED && !started_frames.exists(
             expected
         ))
         expected++;
-        if (band_frame_base[0] != RING_W'(i_base_of[expected][0]) ||
-            band_frame.frame != FRAME_CNT_W'(expected) || band_frame_rows != HEIGHT_W'(height))
+        if (band_frame.base[0] != RING_W'(i_base_of[expected][0]) ||
+            band_frame.frame.frame != FRAME_CNT_W'(expected) || band_frame.rows != HEIGHT_W'(height))
           fail($sformatf(
                "frame %0d handed to the band as %0d base %0d rows %0d",
                expected,
-               band_frame.frame,
-               band_frame_base[0],
-               band_frame_rows
+               band_frame.frame.frame,
+               band_frame.base[0],
+               band_frame.rows
                ));
         band_frames_seen <= expected + 1;
       end
@@ -1002,10 +1001,15 @@ module tb;
 
   // One abort, held for abort_hold cycles as the drain of the AXI master holds
   // it. It hits abort_after cycles into back frame abort_frame, or while the
-  // frame after it is pending, or as the frame before it ends with it pending.
+  // frame after it is pending, or as the frame before it ends with it pending,
+  // or abort_delay cycles after the last flow row of abort_frame is written,
+  // which leaves that frame complete.
   always @(posedge clk) begin
     logic trigger;
     trigger = 1'b0;
+    if (back_start) rows_written = 0;
+    else if (flow_credit) rows_written++;
+    since_written = (flow_credit || back_start) ? 0 : since_written + 1;
     if (rst_n && abort_frame >= 0 && !abort_applied) begin
       case (abort_when)
         0:
@@ -1014,14 +1018,15 @@ module tb;
         1:
         trigger = back_active && int'(back_index) == abort_frame && back_pending && !back_end &&
             cycle > back_started + 16;
-        default: trigger = back_end && int'(back_frame.frame) + 1 == abort_frame && back_pending;
+        2: trigger = back_end && int'(back_frame.frame) + 1 == abort_frame && back_pending;
+        default: trigger = 1'b0;
       endcase
     end
     if (trigger) begin
       abort_applied <= 1'b1;
       abort_left <= abort_hold - 1;
       frame_abort <= 1'b1;
-      if (abort_when != 2) aborting = 1'b1;
+      if (abort_when < 2) aborting = 1'b1;
       $display("cycle %0d: abort in back frame %0d, pending %0b", cycle, back_frame.frame,
                back_pending);
       abort_cycle = cycle;
@@ -1029,6 +1034,22 @@ module tb;
       abort_left <= abort_left - 1;
     end else begin
       frame_abort <= 1'b0;
+    end
+  end
+
+  // The abort after the last flow row is set at the falling edge, so that
+  // with abort_delay 0 the scheduler sees it with the row's completion.
+  always @(negedge clk) begin
+    if (rst_n && abort_frame >= 0 && !abort_applied && abort_when == 3 && back_active
+        && int'(back_index) == abort_frame && !back_end
+        && (abort_delay == 0 ? flow_credit && rows_written + 1 == level_h[0] :
+            rows_written == level_h[0] && since_written + 1 == abort_delay)) begin
+      abort_applied <= 1'b1;
+      abort_left <= abort_hold - 1;
+      frame_abort <= 1'b1;
+      $display("cycle %0d: abort %0d cycles after the last flow row of back frame %0d", cycle,
+               abort_delay, back_frame.frame);
+      abort_cycle = cycle;
     end
   end
 
