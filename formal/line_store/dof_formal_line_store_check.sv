@@ -34,6 +34,7 @@ module dof_formal_line_store_check
   localparam int unsigned BANK_W = $clog2(STORE_BANKS);
   localparam int unsigned PIX_IDX_W = $clog2(WORD_PIX);
   localparam int unsigned POSITION_W = SX_W + 2;
+  localparam int unsigned LATENCY = STORE_READ_LATENCY;
 
   typedef logic signed [POSITION_W-1:0] position_t;
 
@@ -99,24 +100,26 @@ module dof_formal_line_store_check
     end
   end
 
-  // requests two cycles back
-  logic [1:0] window_history;
-  logic [PORTS-1:0][1:0] read_history;
+  // requests of the last LATENCY cycles, newest in bit 0
+  logic [LATENCY-1:0] window_history;
+  logic [PORTS-1:0][LATENCY-1:0] read_history;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_history <= '0;
       read_history   <= '0;
     end else begin
-      window_history <= {window_history[0], window_valid};
+      window_history <= {window_history[LATENCY-2:0], window_valid};
       for (int port = 0; port < PORTS; port++) begin
-        read_history[port] <= {read_history[port][0], port_accept[port] && !word_req[port].write};
+        read_history[port] <= {
+          read_history[port][LATENCY-2:0], port_accept[port] && !word_req[port].write
+        };
       end
     end
   end
 
   // Last value written to the tracked pixel, and the value every read of it
-  // must return two cycles later. Only the lowest and highest bit of a pixel
+  // must return LATENCY cycles later. Only the lowest and highest bit of a pixel
   // are compared, which keeps the proof small, because every bit of a pixel
   // takes the same bank, address and lane select.
   function automatic logic [1:0] edge_bits(logic [PIX_W-1:0] pixel);
@@ -130,10 +133,10 @@ module dof_formal_line_store_check
   logic [PORTS-1:0] port_hits;
   position_t lane_position;
   logic window_hit;
-  logic [1:0] window_check;
-  logic [1:0][1:0] window_expected;
-  logic [PORTS-1:0][1:0] word_check;
-  logic [PORTS-1:0][1:0][1:0] word_expected;
+  logic [LATENCY-1:0] window_check;
+  logic [LATENCY-1:0][1:0] window_expected;
+  logic [PORTS-1:0][LATENCY-1:0] word_check;
+  logic [PORTS-1:0][LATENCY-1:0][1:0] word_expected;
 
   assign target_word   = WORD_IDX_W'(target_column >> PIX_IDX_W);
   assign target_pixel  = target_column[PIX_IDX_W-1:0];
@@ -177,12 +180,12 @@ module dof_formal_line_store_check
           value <= edge_bits(word_wdata[port][target_pixel*PIX_W+:PIX_W]);
         end
         word_check[port] <= {
-          word_check[port][0], port_hits[port] && !word_req[port].write && known
+          word_check[port][LATENCY-2:0], port_hits[port] && !word_req[port].write && known
         };
-        word_expected[port] <= {word_expected[port][0], value};
+        word_expected[port] <= {word_expected[port][LATENCY-2:0], value};
       end
-      window_check <= {window_check[0], window_hit && known};
-      window_expected <= {window_expected[0], value};
+      window_check <= {window_check[LATENCY-2:0], window_hit && known};
+      window_expected <= {window_expected[LATENCY-2:0], value};
     end
   end
 
@@ -203,12 +206,12 @@ module dof_formal_line_store_check
     end
   end
 
-  assign window_data_good = edge_bits(window_pixel) == window_expected[1];
+  assign window_data_good = edge_bits(window_pixel) == window_expected[LATENCY-1];
 
   always_comb begin
     for (int port = 0; port < PORTS; port++) begin
       word_data_good[port] = edge_bits(word_rdata[port][target_pixel*PIX_W+:PIX_W]) ==
-          word_expected[port][1];
+          word_expected[port][LATENCY-1];
     end
   end
 
@@ -217,9 +220,9 @@ module dof_formal_line_store_check
   assert property (@(posedge clk) disable iff (!rst_n)
       !window_valid || end_word == first_word || end_word == first_word + 1'b1);
   p_window_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) window_rsp_valid == window_history[1]);
+  assert property (@(posedge clk) disable iff (!rst_n) window_rsp_valid == window_history[LATENCY-1]);
   p_window_data :
-  assert property (@(posedge clk) disable iff (!rst_n) !window_check[1] || window_data_good);
+  assert property (@(posedge clk) disable iff (!rst_n) !window_check[LATENCY-1] || window_data_good);
 
   for (genvar port = 0; port < PORTS; port++) begin : g_port
     p_port_off_window :
@@ -232,10 +235,10 @@ module dof_formal_line_store_check
         !word_valid[port] || !port_free[port] || word_ready[port]);
     p_word_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
-        word_rsp_valid[port] == read_history[port][1]);
+        word_rsp_valid[port] == read_history[port][LATENCY-1]);
     p_word_data :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !word_check[port][1] || word_data_good[port]);
+        !word_check[port][LATENCY-1] || word_data_good[port]);
 
 `ifndef SYNTHESIS
     a_port_off_window :
@@ -248,25 +251,25 @@ module dof_formal_line_store_check
         word_valid[port] && port_free[port] |-> word_ready[port]);
     a_word_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_accept[port] && !word_req[port].write |-> ##2 word_rsp_valid[port]);
+        port_accept[port] && !word_req[port].write |-> ##LATENCY word_rsp_valid[port]);
     a_word_data :
     assert property (@(posedge clk) disable iff (!rst_n)
-        port_hits[port] && !word_req[port].write && known |-> ##2
+        port_hits[port] && !word_req[port].write && known |-> ##LATENCY
         edge_bits(
         word_rdata[port][target_pixel*PIX_W+:PIX_W]
     ) == $past(
-        value, 2
+        value, LATENCY
     ));
     a_no_stray_word :
     assert property (@(posedge clk) disable iff (!rst_n) word_rsp_valid[port] |-> $past(
-        port_accept[port] && !word_req[port].write, 2
+        port_accept[port] && !word_req[port].write, LATENCY
     ));
 `endif
   end
 
 `ifndef SYNTHESIS
   a_window_data :
-  assert property (@(posedge clk) disable iff (!rst_n) window_hit && known |-> ##2 edge_bits(
+  assert property (@(posedge clk) disable iff (!rst_n) window_hit && known |-> ##LATENCY edge_bits(
       window_pixel
   ) == $past(
       value, 2
@@ -275,9 +278,9 @@ module dof_formal_line_store_check
   assert property (@(posedge clk) disable iff (!rst_n)
       window_valid |-> end_word == first_word || end_word == first_word + 1'b1);
   a_window_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) window_valid |-> ##2 window_rsp_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) window_valid |-> ##LATENCY window_rsp_valid);
   a_no_stray_window :
-  assert property (@(posedge clk) disable iff (!rst_n) window_rsp_valid |-> $past(window_valid, 2));
+  assert property (@(posedge clk) disable iff (!rst_n) window_rsp_valid |-> $past(window_valid, LATENCY));
 `endif
 
 endmodule
