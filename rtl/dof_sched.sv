@@ -870,4 +870,240 @@ module dof_sched
       result_valid |-> state == BACK_RUN || state == BACK_ABORT);
 `endif
 
+  // readiness, iterations and order
+`ifndef SYNTHESIS
+  localparam int unsigned CONTEXTS = 1 << CTX_W;
+  localparam int unsigned PIXELS_W = WIDTH_W + HEIGHT_W;
+
+  function automatic int unsigned past_base(logic [RING_W-1:0] pointer, logic [RING_W-1:0] base);
+    logic [RING_W-1:0] difference;
+    difference = pointer - base;
+    return difference[RING_W-1] ? 0 : int'(difference);
+  endfunction
+
+  function automatic int unsigned smaller(int unsigned first, int unsigned second);
+    return (first < second) ? first : second;
+  endfunction
+
+  logic                                   check_start;
+  logic          [         LEVEL_W-1:0]   check_level;
+  int unsigned                            check_row;
+  int unsigned                            check_height;
+  int unsigned                            check_reach;
+  logic          [  MAX_LEVELS-1:0][X_W-1:0] check_next_x;
+  logic          [  MAX_LEVELS-1:0][Y_W-1:0] check_next_y;
+  logic          [  MAX_LEVELS-1:0][PIXELS_W-1:0] check_solved;
+  logic          [    CONTEXTS-1:0][LEVEL_W-1:0] check_ctx_level;
+  logic          [    CONTEXTS-1:0][X_W-1:0] check_ctx_x;
+  logic          [    CONTEXTS-1:0][Y_W-1:0] check_ctx_y;
+  logic          [    CONTEXTS-1:0][ITER_W-1:0] check_ctx_iteration;
+  logic          [    CONTEXTS-1:0]         check_ctx_final;
+  logic          [    CONTEXTS-1:0]         check_ctx_open;
+  logic                                   check_first_pass;
+  logic                                   check_final;
+  logic          [         LEVEL_W-1:0]   check_final_level;
+  logic                                   check_result;
+  logic          [             X_W-1:0]   check_result_x;
+  logic          [             Y_W-1:0]   check_result_y;
+  logic          [             X_W-1:0]   check_raster_x;
+  logic          [             Y_W-1:0]   check_raster_y;
+  logic                                   check_all_solved;
+
+  assign check_start = issue_valid && issue_first;
+  assign check_level = issue.level;
+  assign check_row = int'(issue.y);
+  assign check_height = int'(level_heights[check_level]);
+  assign check_reach = int'(half) + v_rows(int'(check_level));
+  assign check_first_pass = check_start && issue.iteration == ITER_W'(1);
+  assign check_final = update_valid && check_ctx_final[update.ctx] && !flush;
+  assign check_final_level = check_ctx_level[update.ctx];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_next_x <= '0;
+      check_next_y <= '0;
+      check_solved <= '0;
+      check_ctx_open <= '0;
+      check_ctx_final <= '0;
+      check_result <= 1'b0;
+      check_raster_x <= '0;
+      check_raster_y <= '0;
+    end else if (frame_start) begin
+      check_next_x <= '0;
+      check_next_y <= '0;
+      check_solved <= '0;
+      check_ctx_open <= '0;
+      check_result <= 1'b0;
+      check_raster_x <= '0;
+      check_raster_y <= '0;
+    end else begin
+      check_result <= check_final && check_final_level == '0;
+      check_result_x <= check_ctx_x[update.ctx];
+      check_result_y <= check_ctx_y[update.ctx];
+      if (update_valid) begin
+        check_ctx_open[update.ctx] <= 1'b0;
+      end
+      if (check_final) begin
+        check_solved[check_final_level] <= check_solved[check_final_level] + 1'b1;
+      end
+      if (check_start) begin
+        check_ctx_open[issue.ctx]      <= 1'b1;
+        check_ctx_level[issue.ctx]     <= issue.level;
+        check_ctx_x[issue.ctx]         <= issue.x;
+        check_ctx_y[issue.ctx]         <= issue.y;
+        check_ctx_iteration[issue.ctx] <= issue.iteration;
+        check_ctx_final[issue.ctx]     <= issue.last_iteration;
+      end
+      if (check_first_pass) begin
+        if (WIDTH_W'(issue.x) == level_widths[check_level] - 1'b1) begin
+          check_next_x[check_level] <= '0;
+          check_next_y[check_level] <= issue.y + 1'b1;
+        end else begin
+          check_next_x[check_level] <= issue.x + 1'b1;
+        end
+      end
+      if (result_valid) begin
+        if (WIDTH_W'(check_raster_x) == level_widths[0] - 1'b1) begin
+          check_raster_x <= '0;
+          check_raster_y <= check_raster_y + 1'b1;
+        end else begin
+          check_raster_x <= check_raster_x + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    check_all_solved = 1'b1;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      if (level < int'(levels) && check_solved[level] !=
+          PIXELS_W'(level_widths[level]) * PIXELS_W'(level_heights[level])) begin
+        check_all_solved = 1'b0;
+      end
+    end
+  end
+
+  a_issue_i_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_start |-> past_base(i_write_ptr[check_level], i_base[check_level]) >=
+      smaller(check_row + int'(half) + 2, check_height));
+
+  a_issue_j_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_start |-> past_base(j_resident_ptr[check_level], j_base[check_level]) >=
+      smaller(check_row + check_reach + 2, check_height));
+
+  a_issue_coarse_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_start && int'(check_level) + 1 < int'(levels) |-> int'(done_rows[check_level+1'b1]) >=
+      smaller((check_row + 1) / 2 + 1, int'(level_heights[check_level+1'b1])));
+
+  a_issue_i_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_start |-> past_base(i_release_ptr[check_level], i_base[check_level]) <=
+      ((check_row > int'(half)) ? check_row - int'(half) : 0));
+
+  a_issue_j_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_start |-> past_base(j_release_ptr[check_level], j_base[check_level]) <=
+      ((check_row > check_reach) ? check_row - check_reach : 0));
+
+  a_first_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_first_pass |-> issue.x == check_next_x[check_level] &&
+      issue.y == check_next_y[check_level]);
+
+  a_first_context_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_first_pass |-> !check_ctx_open[issue.ctx]);
+
+  a_next_iteration :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_start && !check_first_pass |-> !check_ctx_open[issue.ctx] &&
+      !check_ctx_final[issue.ctx] && check_ctx_level[issue.ctx] == issue.level &&
+      check_ctx_x[issue.ctx] == issue.x && check_ctx_y[issue.ctx] == issue.y &&
+      check_ctx_iteration[issue.ctx] + 1'b1 == issue.iteration);
+
+  a_last_iteration :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_start |-> issue.last_iteration == (issue.iteration == iterations));
+
+  a_result_after_final :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid == check_result);
+
+  a_result_raster :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> check_result_x == check_raster_x && check_result_y == check_raster_y);
+
+  a_result_line_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> result.line_end == (WIDTH_W'(check_raster_x) == level_widths[0] - 1'b1));
+
+  a_frame_solved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_end && !back_aborted && launched |-> check_all_solved);
+
+  // internal cover points, counted by the testbench
+  logic [3:0] cover_interlock;
+  logic       cover_coarse_full;
+  logic       cover_short_slot;
+  logic       cover_ring_wrap;
+
+  always_comb begin
+    cover_interlock   = '0;
+    cover_coarse_full = 1'b0;
+    cover_ring_wrap   = 1'b0;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      logic i_ok;
+      logic j_ok;
+      logic coarse_ok;
+      logic free_ok;
+      int unsigned height_rows;
+      height_rows = int'(level_heights[level]);
+      i_ok = int'(u_ready.i_have[level]) >= smaller(int'(u_ready.i_sum[level]), height_rows);
+      j_ok = int'(u_ready.j_have[level]) >= smaller(int'(u_ready.j_sum[level]), height_rows);
+      coarse_ok = 1'b1;
+      if (level + 1 < int'(levels)) begin
+        coarse_ok = int'(done_rows[level+1]) >= smaller(int'(u_ready.coarse_sum[level]),
+            int'(level_heights[level+1]));
+      end
+      free_ok = 1'b1;
+      if (level == 0) begin
+        free_ok = u_ready.credit != '0;
+      end else begin
+        free_ok = int'(done_rows[level-1]) >= smaller(int'(u_ready.free_sum[level]),
+            int'(level_heights[level-1]));
+      end
+      if (state == BACK_RUN && u_ready.pending[level]) begin
+        if (!i_ok) cover_interlock[0] = 1'b1;
+        if (!j_ok) cover_interlock[1] = 1'b1;
+        if (!coarse_ok) cover_interlock[2] = 1'b1;
+        if (level == 0 && !free_ok) cover_interlock[3] = 1'b1;
+        if (level != 0 && i_ok && j_ok && coarse_ok && !free_ok) cover_coarse_full = 1'b1;
+      end
+      if (state == BACK_RUN && level < int'(levels) && i_write_ptr[level] < i_base[level]) begin
+        cover_ring_wrap = 1'b1;
+      end
+    end
+  end
+
+  assign cover_short_slot = u_issue.selected_valid && !u_issue.do_issue &&
+      slot_count == SLOT_COUNT_W'(2) && iterations != ITER_W'(1);
+
+  cp_interlock_i_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_interlock[0]);
+  cp_interlock_j_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_interlock[1]);
+  cp_interlock_coarse_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_interlock[2]);
+  cp_interlock_row_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_interlock[3]);
+  cp_coarse_store_full :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_coarse_full);
+  cp_short_slot_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_short_slot);
+  cp_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_ring_wrap);
+`endif
+
 endmodule

@@ -1,0 +1,326 @@
+module dof_formal_sched
+  import dof_pkg::*;
+#(
+    parameter int unsigned LATENCY_MAX = 6,
+    localparam int unsigned LATENCY_W = $clog2(LATENCY_MAX + 1)
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input dof_cfg_t                      cfg,
+    input dof_cmd_t                      cmd,
+    input dof_cfg_t                      cfg_front,
+    input logic                          front_valid,
+    input dof_frame_t                    front_frame,
+    input dof_ring_ptr_t                 front_base,
+    input logic                          front_rows_valid,
+    input dof_ring_ptr_t                 i_write_ptr,
+    input dof_ring_ptr_t                 i_saved_ptr,
+    input dof_ring_ptr_t                 j_resident_ptr,
+    input logic                          band_frame_ready,
+    input logic                          group_ready,
+    input logic          [(1<<CTX_W)-1:0] context_ready,
+    input dof_update_t                   update_payload,
+    input logic                          flow_credit,
+    input logic                          flow_row_done,
+    input logic                          stats_done,
+    input logic          [LATENCY_W-1:0] latency
+);
+
+  localparam int unsigned HISTORY = LATENCY_MAX;
+
+  typedef logic [RING_W-1:0] ring_t;
+
+  logic                          front_busy;
+  dof_frame_t                    front_tag;
+  logic          [FRAME_CNT_W-1:0] next_frame;
+  logic                          ref_valid;
+  logic                          front_ready;
+  logic                          frame_drop;
+  logic                          report_valid;
+  dof_outcome_e                  report_outcome;
+  logic          [FRAME_CNT_W-1:0] report_frame;
+  logic                          back_start;
+  logic                          back_end;
+  logic                          back_aborted;
+  logic                          back_busy;
+  logic                          back_pending;
+  dof_frame_t                    back_frame;
+  logic          [   HEIGHT_W-1:0] back_rows;
+  dof_ring_ptr_t                 i_release_ptr;
+  dof_ring_ptr_t                 grad_release_ptr;
+  dof_ring_ptr_t                 j_release_ptr;
+  logic                          fill_allowed;
+  logic                          band_frame_valid;
+  dof_frame_t                    band_frame;
+  dof_ring_ptr_t                 band_frame_base;
+  logic          [   HEIGHT_W-1:0] band_frame_rows;
+  logic                          group_valid;
+  dof_group_t                    group;
+  logic                          issue_valid;
+  logic                          issue_first;
+  dof_issue_t                    issue;
+  logic                          update_valid;
+  dof_update_t                   update;
+  logic                          result_valid;
+  dof_result_t                   result;
+  logic          [           23:0] line_cycles;
+
+  // reset in the first cycle; the proof starts from the declared value, and
+  // this top is never built
+  /* verilator lint_off PROCASSINIT */
+  logic started = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  // one frame, with its configuration held
+  logic front_push;
+  logic pushed;
+  logic rows_reported;
+  logic front_waiting;
+  dof_cfg_t held_cfg;
+  dof_frame_t held_frame;
+  dof_ring_ptr_t held_base;
+  logic [LATENCY_W-1:0] held_latency;
+
+  assign front_push = front_valid && front_ready;
+
+  always_ff @(posedge clk) begin
+    held_cfg      <= cfg;
+    held_frame    <= front_frame;
+    held_base     <= front_base;
+    held_latency  <= latency;
+    front_waiting <= front_valid && !front_ready;
+    if (!rst_n) begin
+      pushed        <= 1'b0;
+      rows_reported <= 1'b0;
+    end else begin
+      if (front_push) begin
+        pushed <= 1'b1;
+      end
+      if (front_rows_valid) begin
+        rows_reported <= 1'b1;
+      end
+    end
+  end
+
+  // ring pointers of the neighbours
+  dof_ring_ptr_t held_i_write;
+  dof_ring_ptr_t held_i_saved;
+  dof_ring_ptr_t held_j_resident;
+  dof_ring_ptr_t frame_base;
+
+  always_ff @(posedge clk) begin
+    held_i_write    <= i_write_ptr;
+    held_i_saved    <= i_saved_ptr;
+    held_j_resident <= j_resident_ptr;
+    if (front_push) begin
+      frame_base <= front_base;
+    end
+  end
+
+  function automatic logic ahead(ring_t pointer, ring_t reference, int unsigned limit);
+    ring_t difference;
+    difference = pointer - reference;
+    return 32'(difference) <= limit;
+  endfunction
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end else begin
+      assume (rst_n);
+      assume (cfg == held_cfg && latency == held_latency);
+      assume (!front_waiting || front_valid && front_frame == held_frame && front_base == held_base);
+    end
+    assume (cfg.width >= WIDTH_W'(16) && cfg.width <= WIDTH_W'(MAX_WIDTH));
+    assume (cfg.height >= HEIGHT_W'(8) && cfg.height <= HEIGHT_W'(16));
+    assume (cfg.levels != '0 && 32'(cfg.levels) <= MAX_LEVELS);
+    assume (cfg.window_sel == '0);
+    assume (cfg.iterations != '0 && 32'(cfg.iterations) <= MAX_ITER);
+    assume (32'(latency) >= 1 && 32'(latency) <= LATENCY_MAX);
+    assume (!pushed || !front_valid);
+    assume (!front_rows_valid || pushed && !rows_reported);
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      int unsigned rows;
+      rows = (32'(cfg.height) + (1 << level) - 1) >> level;
+      if (!pushed) begin
+        // nothing of the frame is written before it is queued
+        assume (i_write_ptr[level] == front_base[level]
+                && i_saved_ptr[level] == front_base[level]
+                && j_resident_ptr[level] == front_base[level]);
+      end else begin
+        assume (ahead(i_write_ptr[level], held_i_write[level], rows));
+        assume (ahead(i_saved_ptr[level], held_i_saved[level], rows));
+        assume (ahead(j_resident_ptr[level], held_j_resident[level], rows));
+        assume (ahead(i_write_ptr[level], frame_base[level], rows));
+        assume (ahead(j_resident_ptr[level], frame_base[level], rows));
+        assume (ahead(i_saved_ptr[level], frame_base[level], rows));
+        assume (ahead(i_write_ptr[level], i_saved_ptr[level], rows));
+        // the writers never pass the rows that sched still holds
+        assume (ahead(i_write_ptr[level], i_release_ptr[level], i_rows(level)));
+        assume (ahead(j_resident_ptr[level], j_release_ptr[level], j_rows(level)));
+      end
+    end
+  end
+
+  // solver with a fixed latency from the first cycle of the slot
+  logic [HISTORY-1:0] issued;
+  logic [HISTORY-1:0][CTX_W-1:0] issued_ctx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issued <= '0;
+    end else begin
+      issued <= {issued[HISTORY-2:0], issue_valid && issue_first};
+    end
+    issued_ctx <= {issued_ctx[HISTORY-2:0], issue.ctx};
+  end
+
+  always_comb begin
+    update_valid = 1'b0;
+    update       = update_payload;
+    for (int delay = 1; delay <= HISTORY; delay++) begin
+      if (32'(latency) == delay) begin
+        update_valid = issued[delay-1];
+        update.ctx   = issued_ctx[delay-1];
+      end
+    end
+  end
+
+  // post takes a row before it frees a buffer or writes it
+  logic [HEIGHT_W-1:0] rows_emitted;
+  logic [HEIGHT_W-1:0] credits_returned;
+  logic [HEIGHT_W-1:0] rows_written;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rows_emitted     <= '0;
+      credits_returned <= '0;
+      rows_written     <= '0;
+    end else begin
+      if (result_valid && result.line_end) begin
+        rows_emitted <= rows_emitted + 1'b1;
+      end
+      if (flow_credit) begin
+        credits_returned <= credits_returned + 1'b1;
+      end
+      if (flow_row_done) begin
+        rows_written <= rows_written + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    assume (!flow_credit || credits_returned < rows_emitted);
+    assume (!flow_row_done || rows_written < rows_emitted);
+  end
+
+  dof_sched u_sched (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .cmd             (cmd),
+      .cfg_front       (cfg_front),
+      .start_accept    (1'b0),
+      .start_reject    (1'b0),
+      .front_busy      (front_busy),
+      .front_tag       (front_tag),
+      .next_frame      (next_frame),
+      .ref_valid       (ref_valid),
+      .front_valid     (front_valid),
+      .front_ready     (front_ready),
+      .front_frame     (front_frame),
+      .front_base      (front_base),
+      .front_height    (cfg.height),
+      .front_rows_valid(front_rows_valid),
+      .front_rows      (cfg.height),
+      .front_outcome   (OUTCOME_COMPLETE),
+      .frame_abort     (1'b0),
+      .frame_drop      (frame_drop),
+      .report_valid    (report_valid),
+      .report_outcome  (report_outcome),
+      .report_frame    (report_frame),
+      .back_start      (back_start),
+      .back_end        (back_end),
+      .back_aborted    (back_aborted),
+      .back_busy       (back_busy),
+      .back_pending    (back_pending),
+      .back_frame      (back_frame),
+      .back_rows       (back_rows),
+      .i_write_ptr     (i_write_ptr),
+      .i_saved_ptr     (i_saved_ptr),
+      .j_resident_ptr  (j_resident_ptr),
+      .i_release_ptr   (i_release_ptr),
+      .grad_release_ptr(grad_release_ptr),
+      .j_release_ptr   (j_release_ptr),
+      .fill_allowed    (fill_allowed),
+      .band_frame_valid(band_frame_valid),
+      .band_frame_ready(band_frame_ready),
+      .band_frame      (band_frame),
+      .band_frame_base (band_frame_base),
+      .band_frame_rows (band_frame_rows),
+      .group_valid     (group_valid),
+      .group_ready     (group_ready),
+      .group           (group),
+      .context_ready   (context_ready),
+      .issue_valid     (issue_valid),
+      .issue_first     (issue_first),
+      .issue           (issue),
+      .update_valid    (update_valid),
+      .update          (update),
+      .result_valid    (result_valid),
+      .result          (result),
+      .flow_credit     (flow_credit),
+      .flow_row_done   (flow_row_done),
+      .stats_done      (stats_done),
+      .line_cycles     (line_cycles)
+  );
+
+  dof_formal_sched_check u_check (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .front_push    (front_push),
+      .front_base    (front_base),
+      .i_write_ptr   (i_write_ptr),
+      .j_resident_ptr(j_resident_ptr),
+      .i_release_ptr (i_release_ptr),
+      .j_release_ptr (j_release_ptr),
+      .issue_valid   (issue_valid),
+      .issue_first   (issue_first),
+      .issue         (issue),
+      .update        (update),
+      .result        (result),
+      .update_valid  (update_valid),
+      .result_valid  (result_valid),
+      .flow_credit   (flow_credit),
+      .back_end      (back_end),
+      .back_aborted  (back_aborted)
+  );
+
+  // reach of the bounded proofs, and a ring counter that wraps inside a frame
+  logic wrapped;
+
+  always_comb begin
+    wrapped = 1'b0;
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      if (pushed && i_write_ptr[level] < frame_base[level]) begin
+        wrapped = 1'b1;
+      end
+    end
+  end
+
+  c_coarse_issue :
+  cover property (@(posedge clk) disable iff (!rst_n) issue_valid && issue_first && issue.level != '0);
+  c_level0_issue :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      issue_valid && issue_first && issue.level == '0);
+  c_result :
+  cover property (@(posedge clk) disable iff (!rst_n) result_valid);
+  c_ring_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) wrapped && issue_valid && issue_first);
+
+endmodule

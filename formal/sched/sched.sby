@@ -1,0 +1,70 @@
+[tasks]
+ready prove_task
+order prove_task
+reach cover_task
+
+[options]
+prove_task: mode bmc
+prove_task: depth 44
+cover_task: mode cover
+cover_task: depth 44
+
+[engines]
+prove_task: abc bmc3
+cover_task: smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_sched \
+  dof_pkg.sv \
+  dof_ram.sv \
+  fakeram_512x8.sv \
+  fakeram7_256x32.sv \
+  fakeram7_128x64.sv \
+  fakeram_256x64.sv \
+  fakeram_256x128.sv \
+  fakeram7_256x256.sv \
+  fakeram7_2048x39.sv \
+  dof_sched_ready.sv \
+  dof_sched_group.sv \
+  dof_sched_issue.sv \
+  dof_sched_coarse.sv \
+  dof_sched_release.sv \
+  dof_sched_rate.sv \
+  dof_sched_frame.sv \
+  dof_sched.sv \
+  dof_formal_sched_check.sv \
+  dof_formal_sched.sv
+prep -top dof_formal_sched
+flatten
+ready: chformal -remove c:u_check.p_* c:*p_i_present %d c:*p_j_present %d c:*p_coarse_complete %d c:*p_i_held %d c:*p_j_held %d c:*p_row_buffer %d
+order: chformal -remove c:*p_i_present c:*p_j_present c:*p_coarse_complete c:*p_i_held c:*p_j_held c:*p_row_buffer
+prove_task: chformal -remove -cover
+opt -full
+memory_map
+opt -full
+splitcells
+splitnets
+opt_clean
+opt -full
+setundef -anyseq
+
+[files]
+../../rtl/dof_pkg.sv
+../../rtl/common/dof_ram.sv
+../../rtl/macros/fakeram_512x8.sv
+../../rtl/macros/fakeram7_256x32.sv
+../../rtl/macros/fakeram7_128x64.sv
+../../rtl/macros/fakeram_256x64.sv
+../../rtl/macros/fakeram_256x128.sv
+../../rtl/macros/fakeram7_256x256.sv
+../../rtl/macros/fakeram7_2048x39.sv
+../../rtl/dof_sched_ready.sv
+../../rtl/dof_sched_group.sv
+../../rtl/dof_sched_issue.sv
+../../rtl/dof_sched_coarse.sv
+../../rtl/dof_sched_release.sv
+../../rtl/dof_sched_rate.sv
+../../rtl/dof_sched_frame.sv
+../../rtl/dof_sched.sv
+dof_formal_sched_check.sv
+dof_formal_sched.sv
