@@ -1,4 +1,4 @@
-// cover points of the test plan, counted at the ports and on checked words
+// cover points of the test plan, counted at the ports, on checked words and in sched
 
 typedef enum int {
   CP_PENDING_FRAME,
@@ -35,18 +35,17 @@ typedef enum int {
   CP_REGISTER_RESET_IDLE,
   CP_REGISTER_RESET_TRAFFIC,
   CP_REGISTER_RESET_DRAIN,
+  CP_INTERLOCK_I_ROWS,
+  CP_INTERLOCK_J_ROWS,
+  CP_INTERLOCK_COARSE_ROWS,
+  CP_INTERLOCK_ROW_BUFFER,
+  CP_SHORT_SLOT_WAIT,
+  CP_COARSE_STORE_FULL,
+  CP_RING_WRAP,
   CP_BINS
 } cover_bin_e;
 
 longint unsigned cover_count[CP_BINS];
-
-// bins whose condition lies inside the design and is not visible at its ports
-string cover_internal[$] = '{
-    "cp_interlock_wait",
-    "cp_short_slot_wait",
-    "cp_coarse_store_full",
-    "cp_ring_wrap"
-};
 
 function automatic string cover_name(cover_bin_e point);
   case (point)
@@ -84,6 +83,13 @@ function automatic string cover_name(cover_bin_e point);
     CP_REGISTER_RESET_IDLE: return "cp_reset_in_state.presetn_idle";
     CP_REGISTER_RESET_TRAFFIC: return "cp_reset_in_state.presetn_frame";
     CP_REGISTER_RESET_DRAIN: return "cp_reset_in_state.presetn_drain";
+    CP_INTERLOCK_I_ROWS: return "cp_interlock_wait.i_rows";
+    CP_INTERLOCK_J_ROWS: return "cp_interlock_wait.j_rows";
+    CP_INTERLOCK_COARSE_ROWS: return "cp_interlock_wait.coarse_rows";
+    CP_INTERLOCK_ROW_BUFFER: return "cp_interlock_wait.row_buffer";
+    CP_SHORT_SLOT_WAIT: return "cp_short_slot_wait";
+    CP_COARSE_STORE_FULL: return "cp_coarse_store_full";
+    CP_RING_WRAP: return "cp_ring_wrap";
     default: return "cp_unknown";
   endcase
 endfunction
@@ -235,6 +241,18 @@ always @(posedge clk) begin
   end
   if (irq_frame === 1'b1) cover_draining = 1'b0;
 
+  // conditions inside sched, read through the hierarchy
+  if (rst_n) begin
+    for (int lock = 0; lock < 4; lock++) begin
+      if (u_dut.u_sched.cover_interlock[lock] === 1'b1) begin
+        cover_hit(cover_bin_e'(int'(CP_INTERLOCK_I_ROWS) + lock));
+      end
+    end
+    if (u_dut.u_sched.cover_short_slot === 1'b1) cover_hit(CP_SHORT_SLOT_WAIT);
+    if (u_dut.u_sched.cover_coarse_full === 1'b1) cover_hit(CP_COARSE_STORE_FULL);
+    if (u_dut.u_sched.cover_ring_wrap === 1'b1) cover_hit(CP_RING_WRAP);
+  end
+
   if (cover_rst_n_last && !rst_n && presetn) cover_reset(1'b1);
   if (cover_presetn_last && !presetn && rst_n) cover_reset(1'b0);
   cover_rst_n_last   = rst_n;
@@ -255,8 +273,6 @@ function automatic void report_cover();
     if (cover_count[point] != 0) hit++;
     else missed = {missed, " ", cover_name(cover_bin_e'(point))};
   end
-  $display("cover summary: %0d of %0d bins hit; not hit:%s; not observable at the ports:%s", hit,
-           CP_BINS, (missed == "") ? " none" : missed, {" ", cover_internal[0], " ",
-                                                        cover_internal[1], " ", cover_internal[2],
-                                                        " ", cover_internal[3]});
+  $display("cover summary: %0d of %0d bins hit; not hit:%s", hit, CP_BINS,
+           (missed == "") ? " none" : missed);
 endfunction
