@@ -774,4 +774,25 @@ module dof_axi
       r_head_valid |-> r_head.id == AXI_ID_BAND || r_head.id == AXI_ID_SOURCE);
 `endif
 
+  // bursts retired before a drain ends
+`ifndef SYNTHESIS
+  logic [7:0] bursts_open;
+  logic [7:0] data_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bursts_open <= '0;
+      data_open   <= '0;
+    end else begin
+      bursts_open <= bursts_open + 8'(aw_fire) + 8'(ar_fire) - 8'(b_fire)
+          - 8'(r_fire && m_axi_rlast);
+      data_open <= data_open + 8'(aw_fire) - 8'(w_fire && m_axi_wlast);
+    end
+  end
+
+  a_drain_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) drained |-> bursts_open == '0 && data_open == '0)
+  else $error("drain reported with %0d bursts or %0d data bursts open", bursts_open, data_open);
+`endif
+
 endmodule

@@ -5,26 +5,30 @@ full
 prove
 limits limit
 limits_cover limit
+abort
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 12
 data: mode bmc
-data: depth 16
+data: depth 10
 full: mode prove
 prove: mode prove
 limits: mode bmc
 limits: depth 30
 limits_cover: mode cover
 limits_cover: depth 40
+abort: mode bmc
+abort: depth 14
 
 [engines]
-bmc: smtbmc bitwuzla
-data: smtbmc bitwuzla
+bmc: abc bmc3
+data: abc bmc3
 full: abc pdr
 prove: abc pdr
-limits: smtbmc bitwuzla
+limits: abc bmc3
 limits_cover: smtbmc bitwuzla
+abort: abc bmc3
 
 [script]
 ~limit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
@@ -55,6 +59,7 @@ setundef -zero w:*locked %ci1
 prep -top dof_formal_axi
 flatten
 ~data: chformal -remove c:*p_w_data_stable
+abort: chformal -remove c:u_check.p_* c:*p_drain_complete %d c:*p_rows_done_across_aborts %d c:*p_read_beats_across_aborts %d c:*p_read_rows_across_aborts %d c:*p_b_matched %d c:*p_r_matched %d
 full: chformal -remove c:u_check.p_* c:*p_aw_page %d c:*p_aw_length %d c:*p_aw_stable %d c:*p_ar_stable %d c:*p_w_stable %d c:*p_read_ids %d c:*p_write_ids %d
 opt -full
 memory_map

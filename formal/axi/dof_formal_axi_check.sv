@@ -28,6 +28,7 @@ module dof_formal_axi_check
     /* verilator lint_on UNUSEDSIGNAL */
     input logic                           abort_frame,
     input logic                           halted,
+    input logic                           drained,
     input logic          [  AXI_ID_W-1:0] m_axi_awid,
     input logic          [AXI_ADDR_W-1:0] m_axi_awaddr,
     input logic          [ AXI_LEN_W-1:0] m_axi_awlen,
@@ -209,6 +210,41 @@ module dof_formal_axi_check
     end
   end
 
+  // the same balances counted through aborts and errors, which may drop rows
+  // and beats but never add one
+  balance_t [1:0] rows_kept;
+  balance_t       band_beats_kept;
+  balance_t       source_beats_kept;
+  balance_t       band_rows_kept;
+  balance_t       source_rows_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_kept         <= '0;
+      band_beats_kept   <= '0;
+      source_beats_kept <= '0;
+      band_rows_kept    <= '0;
+      source_rows_kept  <= '0;
+    end else begin
+      for (int unsigned client = 0; client < 2; client++) begin
+        rows_kept[client] <= rows_kept[client] + BALANCE_W'(row_fire[client])
+            - BALANCE_W'(done_fire[client]);
+      end
+      band_beats_kept <= band_beats_kept + BALANCE_W'(r_fire && m_axi_rid == AXI_ID_BAND)
+          - BALANCE_W'(band_rsp_fire);
+      source_beats_kept <= source_beats_kept + BALANCE_W'(r_fire && m_axi_rid == AXI_ID_SOURCE)
+          - BALANCE_W'(source_rsp_fire);
+      band_rows_kept <= band_rows_kept + BALANCE_W'(band_req_fire)
+          - BALANCE_W'(band_rsp_fire && band_rsp.last);
+      source_rows_kept <= source_rows_kept + BALANCE_W'(source_req_fire)
+          - BALANCE_W'(source_rsp_fire && source_rsp.last);
+    end
+  end
+
+  logic settled;
+
+  assign settled = write_outstanding == '0 && read_outstanding == '0 && w_count == '0;
+
   // previous cycle, for the channel rules
   logic                  aw_waiting;
   logic                  w_waiting;
@@ -345,6 +381,19 @@ module dof_formal_axi_check
   assert property (@(posedge clk) disable iff (!rst_n)
       disturbed || (band_rows_open >= 0 && source_rows_open >= 0));
 
+  // every burst retired before the drain ends, and nothing repeated across it
+  p_drain_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) !drained || settled);
+  p_rows_done_across_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rows_kept[PYRAMID] >= 0 && rows_kept[FLOW] >= 0);
+  p_read_beats_across_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_beats_kept >= 0 && source_beats_kept >= 0);
+  p_read_rows_across_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_rows_kept >= 0 && source_rows_kept >= 0);
+
   // the limits are reached
   c_write_limit :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -442,6 +491,15 @@ module dof_formal_axi_check
   a_read_rows_once :
   assert property (@(posedge clk) disable iff (!rst_n)
       !disturbed |-> band_rows_open >= 0 && source_rows_open >= 0);
+  a_drain_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) drained |-> settled);
+  a_rows_done_across_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_fire[PYRAMID] || done_fire[FLOW] |-> rows_kept[PYRAMID] >= 0 && rows_kept[FLOW] >= 0);
+  a_read_across_aborts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_rsp_fire || source_rsp_fire |-> band_beats_kept >= 0 && source_beats_kept >= 0
+      && band_rows_kept >= 0 && source_rows_kept >= 0);
 `endif
 
 endmodule
