@@ -885,29 +885,29 @@ module dof_sched
     return (first < second) ? first : second;
   endfunction
 
-  logic                                   check_start;
-  logic          [         LEVEL_W-1:0]   check_level;
-  int unsigned                            check_row;
-  int unsigned                            check_height;
-  int unsigned                            check_reach;
-  logic          [  MAX_LEVELS-1:0][X_W-1:0] check_next_x;
-  logic          [  MAX_LEVELS-1:0][Y_W-1:0] check_next_y;
-  logic          [  MAX_LEVELS-1:0][PIXELS_W-1:0] check_solved;
-  logic          [    CONTEXTS-1:0][LEVEL_W-1:0] check_ctx_level;
-  logic          [    CONTEXTS-1:0][X_W-1:0] check_ctx_x;
-  logic          [    CONTEXTS-1:0][Y_W-1:0] check_ctx_y;
-  logic          [    CONTEXTS-1:0][ITER_W-1:0] check_ctx_iteration;
-  logic          [    CONTEXTS-1:0]         check_ctx_final;
-  logic          [    CONTEXTS-1:0]         check_ctx_open;
-  logic                                   check_first_pass;
-  logic                                   check_final;
-  logic          [         LEVEL_W-1:0]   check_final_level;
-  logic                                   check_result;
-  logic          [             X_W-1:0]   check_result_x;
-  logic          [             Y_W-1:0]   check_result_y;
-  logic          [             X_W-1:0]   check_raster_x;
-  logic          [             Y_W-1:0]   check_raster_y;
-  logic                                   check_all_solved;
+  logic                                       check_start;
+  logic        [   LEVEL_W-1:0]               check_level;
+  int unsigned                                check_row;
+  int unsigned                                check_height;
+  int unsigned                                check_reach;
+  logic        [MAX_LEVELS-1:0][     X_W-1:0] check_next_x;
+  logic        [MAX_LEVELS-1:0][     Y_W-1:0] check_next_y;
+  logic        [MAX_LEVELS-1:0][PIXELS_W-1:0] check_solved;
+  logic        [  CONTEXTS-1:0][ LEVEL_W-1:0] check_ctx_level;
+  logic        [  CONTEXTS-1:0][     X_W-1:0] check_ctx_x;
+  logic        [  CONTEXTS-1:0][     Y_W-1:0] check_ctx_y;
+  logic        [  CONTEXTS-1:0][  ITER_W-1:0] check_ctx_iteration;
+  logic        [  CONTEXTS-1:0]               check_ctx_final;
+  logic        [  CONTEXTS-1:0]               check_ctx_open;
+  logic                                       check_first_pass;
+  logic                                       check_final;
+  logic        [   LEVEL_W-1:0]               check_final_level;
+  logic                                       check_result;
+  logic        [       X_W-1:0]               check_result_x;
+  logic        [       Y_W-1:0]               check_result_y;
+  logic        [       X_W-1:0]               check_raster_x;
+  logic        [       Y_W-1:0]               check_raster_y;
+  logic                                       check_all_solved;
 
   assign check_start = issue_valid && issue_first;
   assign check_level = issue.level;
@@ -929,15 +929,15 @@ module dof_sched
       check_raster_x <= '0;
       check_raster_y <= '0;
     end else if (frame_start) begin
-      check_next_x <= '0;
-      check_next_y <= '0;
-      check_solved <= '0;
+      check_next_x   <= '0;
+      check_next_y   <= '0;
+      check_solved   <= '0;
       check_ctx_open <= '0;
-      check_result <= 1'b0;
+      check_result   <= 1'b0;
       check_raster_x <= '0;
       check_raster_y <= '0;
     end else begin
-      check_result <= check_final && check_final_level == '0;
+      check_result   <= check_final && check_final_level == '0;
       check_result_x <= check_ctx_x[update.ctx];
       check_result_y <= check_ctx_y[update.ctx];
       if (update_valid) begin
@@ -984,29 +984,35 @@ module dof_sched
   end
 
   a_issue_i_present :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_start |-> past_base(i_write_ptr[check_level], i_base[check_level]) >=
-      smaller(check_row + int'(half) + 2, check_height));
+  assert property (@(posedge clk) disable iff (!rst_n) check_start |-> past_base(
+      i_write_ptr[check_level], i_base[check_level]
+  ) >= smaller(
+      check_row + int'(half) + 2, check_height
+  ));
 
   a_issue_j_present :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_start |-> past_base(j_resident_ptr[check_level], j_base[check_level]) >=
-      smaller(check_row + check_reach + 2, check_height));
+  assert property (@(posedge clk) disable iff (!rst_n) check_start |-> past_base(
+      j_resident_ptr[check_level], j_base[check_level]
+  ) >= smaller(
+      check_row + check_reach + 2, check_height
+  ));
 
   a_issue_coarse_complete :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_start && int'(check_level) + 1 < int'(levels) |-> int'(done_rows[check_level+1'b1]) >=
-      smaller((check_row + 1) / 2 + 1, int'(level_heights[check_level+1'b1])));
+      smaller(
+      (check_row + 1) / 2 + 1, int'(level_heights[check_level+1'b1])
+  ));
 
   a_issue_i_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_start |-> past_base(i_release_ptr[check_level], i_base[check_level]) <=
-      ((check_row > int'(half)) ? check_row - int'(half) : 0));
+  assert property (@(posedge clk) disable iff (!rst_n) check_start |-> past_base(
+      i_release_ptr[check_level], i_base[check_level]
+  ) <= ((check_row > int'(half)) ? check_row - int'(half) : 0));
 
   a_issue_j_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      check_start |-> past_base(j_release_ptr[check_level], j_base[check_level]) <=
-      ((check_row > check_reach) ? check_row - check_reach : 0));
+  assert property (@(posedge clk) disable iff (!rst_n) check_start |-> past_base(
+      j_release_ptr[check_level], j_base[check_level]
+  ) <= ((check_row > check_reach) ? check_row - check_reach : 0));
 
   a_first_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1064,15 +1070,15 @@ module dof_sched
       j_ok = int'(u_ready.j_have[level]) >= smaller(int'(u_ready.j_sum[level]), height_rows);
       coarse_ok = 1'b1;
       if (level + 1 < int'(levels)) begin
-        coarse_ok = int'(done_rows[level+1]) >= smaller(int'(u_ready.coarse_sum[level]),
-            int'(level_heights[level+1]));
+        coarse_ok = int'(done_rows[level+1]) >=
+            smaller(int'(u_ready.coarse_sum[level]), int'(level_heights[level+1]));
       end
       free_ok = 1'b1;
       if (level == 0) begin
         free_ok = u_ready.credit != '0;
       end else begin
-        free_ok = int'(done_rows[level-1]) >= smaller(int'(u_ready.free_sum[level]),
-            int'(level_heights[level-1]));
+        free_ok = int'(done_rows[level-1]) >=
+            smaller(int'(u_ready.free_sum[level]), int'(level_heights[level-1]));
       end
       if (state == BACK_RUN && u_ready.pending[level]) begin
         if (!i_ok) cover_interlock[0] = 1'b1;

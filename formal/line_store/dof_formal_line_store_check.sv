@@ -280,7 +280,9 @@ module dof_formal_line_store_check
   a_window_latency :
   assert property (@(posedge clk) disable iff (!rst_n) window_valid |-> ##LATENCY window_rsp_valid);
   a_no_stray_window :
-  assert property (@(posedge clk) disable iff (!rst_n) window_rsp_valid |-> $past(window_valid, LATENCY));
+  assert property (@(posedge clk) disable iff (!rst_n) window_rsp_valid |-> $past(
+      window_valid, LATENCY
+  ));
 `endif
 
 endmodule

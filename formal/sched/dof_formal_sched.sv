@@ -1,74 +1,74 @@
 module dof_formal_sched
   import dof_pkg::*;
 #(
-    parameter int unsigned LATENCY_MAX = 6,
-    localparam int unsigned LATENCY_W = $clog2(LATENCY_MAX + 1)
+    parameter  int unsigned LATENCY_MAX = 6,
+    localparam int unsigned LATENCY_W   = $clog2(LATENCY_MAX + 1)
 ) (
-    input logic                          clk,
-    input logic                          rst_n,
-    input dof_cfg_t                      cfg,
-    input dof_cmd_t                      cmd,
-    input dof_cfg_t                      cfg_front,
-    input logic                          front_valid,
-    input dof_frame_t                    front_frame,
-    input dof_ring_ptr_t                 front_base,
-    input logic                          front_rows_valid,
-    input dof_ring_ptr_t                 i_write_ptr,
-    input dof_ring_ptr_t                 i_saved_ptr,
-    input dof_ring_ptr_t                 j_resident_ptr,
-    input logic                          band_frame_ready,
-    input logic                          group_ready,
+    input logic                           clk,
+    input logic                           rst_n,
+    input dof_cfg_t                       cfg,
+    input dof_cmd_t                       cmd,
+    input dof_cfg_t                       cfg_front,
+    input logic                           front_valid,
+    input dof_frame_t                     front_frame,
+    input dof_ring_ptr_t                  front_base,
+    input logic                           front_rows_valid,
+    input dof_ring_ptr_t                  i_write_ptr,
+    input dof_ring_ptr_t                  i_saved_ptr,
+    input dof_ring_ptr_t                  j_resident_ptr,
+    input logic                           band_frame_ready,
+    input logic                           group_ready,
     input logic          [(1<<CTX_W)-1:0] context_ready,
-    input dof_update_t                   update_payload,
-    input logic                          flow_credit,
-    input logic                          flow_row_done,
-    input logic                          stats_done,
-    input logic          [LATENCY_W-1:0] latency
+    input dof_update_t                    update_payload,
+    input logic                           flow_credit,
+    input logic                           flow_row_done,
+    input logic                           stats_done,
+    input logic          [ LATENCY_W-1:0] latency
 );
 
   localparam int unsigned HISTORY = LATENCY_MAX;
 
   typedef logic [RING_W-1:0] ring_t;
 
-  logic                          front_busy;
-  dof_frame_t                    front_tag;
+  logic                            front_busy;
+  dof_frame_t                      front_tag;
   logic          [FRAME_CNT_W-1:0] next_frame;
-  logic                          ref_valid;
-  logic                          front_ready;
-  logic                          frame_drop;
-  logic                          report_valid;
-  dof_outcome_e                  report_outcome;
+  logic                            ref_valid;
+  logic                            front_ready;
+  logic                            frame_drop;
+  logic                            report_valid;
+  dof_outcome_e                    report_outcome;
   logic          [FRAME_CNT_W-1:0] report_frame;
-  logic                          back_start;
-  logic                          back_end;
-  logic                          back_aborted;
-  logic                          back_busy;
-  logic                          back_pending;
-  dof_frame_t                    back_frame;
+  logic                            back_start;
+  logic                            back_end;
+  logic                            back_aborted;
+  logic                            back_busy;
+  logic                            back_pending;
+  dof_frame_t                      back_frame;
   logic          [   HEIGHT_W-1:0] back_rows;
-  dof_ring_ptr_t                 i_release_ptr;
-  dof_ring_ptr_t                 grad_release_ptr;
-  dof_ring_ptr_t                 j_release_ptr;
-  logic                          fill_allowed;
-  logic                          band_frame_valid;
-  dof_frame_t                    band_frame;
-  dof_ring_ptr_t                 band_frame_base;
+  dof_ring_ptr_t                   i_release_ptr;
+  dof_ring_ptr_t                   grad_release_ptr;
+  dof_ring_ptr_t                   j_release_ptr;
+  logic                            fill_allowed;
+  logic                            band_frame_valid;
+  dof_frame_t                      band_frame;
+  dof_ring_ptr_t                   band_frame_base;
   logic          [   HEIGHT_W-1:0] band_frame_rows;
-  logic                          group_valid;
-  dof_group_t                    group;
-  logic                          issue_valid;
-  logic                          issue_first;
-  dof_issue_t                    issue;
-  logic                          update_valid;
-  dof_update_t                   update;
-  logic                          result_valid;
-  dof_result_t                   result;
+  logic                            group_valid;
+  dof_group_t                      group;
+  logic                            issue_valid;
+  logic                            issue_first;
+  dof_issue_t                      issue;
+  logic                            update_valid;
+  dof_update_t                     update;
+  logic                            result_valid;
+  dof_result_t                     result;
   logic          [           23:0] line_cycles;
 
   // reset in the first cycle; the proof starts from the declared value, and
   // this top is never built
   /* verilator lint_off PROCASSINIT */
-  logic started = 1'b0;
+  logic                            started = 1'b0;
   /* verilator lint_on PROCASSINIT */
 
   always_ff @(posedge clk) begin

@@ -1,31 +1,31 @@
 module dof_formal_sched_check
   import dof_pkg::*;
 (
-    input logic            clk,
-    input logic            rst_n,
+    input logic          clk,
+    input logic          rst_n,
     // only the geometry, window and iteration fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input dof_cfg_t        cfg,
+    input dof_cfg_t      cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic            front_push,
-    input dof_ring_ptr_t   front_base,
-    input dof_ring_ptr_t   i_write_ptr,
-    input dof_ring_ptr_t   j_resident_ptr,
-    input dof_ring_ptr_t   i_release_ptr,
-    input dof_ring_ptr_t   j_release_ptr,
-    input logic            issue_valid,
-    input logic            issue_first,
+    input logic          front_push,
+    input dof_ring_ptr_t front_base,
+    input dof_ring_ptr_t i_write_ptr,
+    input dof_ring_ptr_t j_resident_ptr,
+    input dof_ring_ptr_t i_release_ptr,
+    input dof_ring_ptr_t j_release_ptr,
+    input logic          issue_valid,
+    input logic          issue_first,
     // slots, flow and reference flag are not checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input dof_issue_t      issue,
-    input dof_update_t     update,
-    input dof_result_t     result,
+    input dof_issue_t    issue,
+    input dof_update_t   update,
+    input dof_result_t   result,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic            update_valid,
-    input logic            result_valid,
-    input logic            flow_credit,
-    input logic            back_end,
-    input logic            back_aborted
+    input logic          update_valid,
+    input logic          result_valid,
+    input logic          flow_credit,
+    input logic          back_end,
+    input logic          back_aborted
 );
 
   localparam int unsigned CONTEXTS = 1 << CTX_W;
@@ -150,7 +150,7 @@ module dof_formal_sched_check
   end
 
   // level-0 results, one cycle after the final update, counted in raster order
-  logic          expect_result;
+  logic           expect_result;
   logic [X_W-1:0] expect_x;
   logic [Y_W-1:0] expect_y;
   logic [X_W-1:0] raster_x;
@@ -189,7 +189,7 @@ module dof_formal_sched_check
   need_t i_released;
   need_t j_released;
   need_t coarse_have;
-  logic coarse_checked;
+  logic  coarse_checked;
 
   always_comb begin
     need_t row;
@@ -210,8 +210,10 @@ module dof_formal_sched_check
     coarse_need = '0;
     coarse_have = '0;
     if (coarse_checked) begin
-      coarse_need = smaller(need_t'(issue.y[Y_W-1:1]) + need_t'(issue.y[0]) + need_t'(1),
-                            need_t'(level_height[issue_level+1'b1]));
+      coarse_need = smaller(
+        need_t'(issue.y[Y_W-1:1]) + need_t'(issue.y[0]) + need_t'(1),
+        need_t'(level_height[issue_level+1'b1])
+      );
       coarse_have = need_t'(coarse_done[issue_level+1'b1]);
     end
   end
