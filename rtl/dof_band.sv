@@ -711,4 +711,59 @@ module dof_band
 
 `endif
 
+  // ownership of J slots
+`ifndef SYNTHESIS
+  localparam int unsigned OWN_SLOTS = 1 << SLOT_W;
+
+  logic [RING_W-1:0] own_placed;
+  logic [MAX_LEVELS-1:0][OWN_SLOTS-1:0] own_valid;
+  logic [RING_W-1:0] own_counter[MAX_LEVELS][OWN_SLOTS];
+  logic [RING_W-1:0] own_previous;
+  logic [RING_W-1:0] own_behind;
+
+  assign own_placed   = entry[request_seq[chosen][0]].base[chosen] + RING_W'(request_row[chosen]);
+  assign own_previous = own_counter[chosen][request_slot[chosen]];
+  assign own_behind   = j_release_ptr[chosen] - own_previous;
+
+  // an abort leaves no frame that reads J, so every slot is free after it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_valid <= '0;
+    end else if (frame_abort) begin
+      own_valid <= '0;
+    end else if (load_request) begin
+      own_valid[chosen][request_slot[chosen]]   <= 1'b1;
+      own_counter[chosen][request_slot[chosen]] <= own_placed;
+    end
+  end
+
+  a_slot_owner_released :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_request && own_valid[chosen][request_slot[chosen]] |-> own_previous == own_placed
+      || own_behind != '0 && !own_behind[RING_W-1])
+  else $error("band row placed over a J row that sched has not released");
+
+  // A pointer at the base of a frame with no row resident yet also counts the
+  // rows that round the previous frame up to that base, which hold no slot.
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_own_check
+    logic [RING_W-1:0] resident_span;
+
+    assign resident_span = j_resident_ptr[level] - j_release_ptr[level];
+
+    a_resident_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        level < int'(cfg.levels) |-> resident_span[RING_W-1]
+        || 32'(resident_span) <= 32'(ring_depth(
+        level
+    )) || resident_row[level] == '0)
+    else
+      $error(
+          "level %0d: J rows resident to %0d, released to %0d, more than the ring holds",
+          level,
+          j_resident_ptr[level],
+          j_release_ptr[level]
+      );
+  end
+`endif
+
 endmodule
