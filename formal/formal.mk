@@ -1,49 +1,47 @@
-# proofs run from their own folders, as the proof files name their sources
-# relative to them, and sby returns non-zero on a failed or undecided proof
+# Proofs run from their own folders, as the proof files name their sources
+# relative to them. sby returns non-zero on a failed or undecided proof.
 FORMAL_BUILD := $(abspath $(BUILD))/formal
+FORMAL_JOBS ?= $(JOBS)
 SBY ?= sby
 
-FORMAL_AXI_TASKS := bmc data full limits limits_cover
-FORMAL_LINE_STORE_TASKS := image search gradient image_data search_data gradient_data
+# proof folder and task, one entry each; the long tasks run outside make formal
+FORMAL_TASKS := \
+  sched.ready sched.order sched.reach \
+  band.own \
+  axi.bmc axi.data axi.full axi.abort \
+  line_store.image line_store.search line_store.gradient
+FORMAL_LONG_TASKS := \
+  band.wrap \
+  axi.limits axi.limits_cover \
+  line_store.image_data line_store.search_data line_store.gradient_data
 
-.PHONY: formal formal-axi formal-axi-full formal-line-store formal-sva
+.PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-band formal-sva
 
 formal:
-	@status=0; \
-	$(MAKE) --no-print-directory formal-axi || status=1; \
-	$(MAKE) --no-print-directory formal-line-store || status=1; \
-	exit $$status
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_TASKS))
 
-formal-axi:
-	@mkdir -p $(FORMAL_BUILD)
-	@status=0; \
-	for task in $(FORMAL_AXI_TASKS); do \
-	  if (cd formal/axi && $(SBY) -f axi.sby -d $(FORMAL_BUILD)/axi_$$task $$task) \
-	      > $(FORMAL_BUILD)/axi_$$task.log 2>&1; then \
-	    echo "formal axi $$task: $$(cat $(FORMAL_BUILD)/axi_$$task/status)"; \
-	  else \
-	    echo "formal axi $$task: FAILED"; grep -h "summary" $(FORMAL_BUILD)/axi_$$task.log; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+formal-long:
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_LONG_TASKS))
 
-# the unbounded attempt, kept apart because it does not yet converge
-formal-axi-full:
-	@mkdir -p $(FORMAL_BUILD)
-	cd formal/axi && $(SBY) -f axi.sby -d $(FORMAL_BUILD)/axi_prove prove
+formal-axi: $(addprefix formal-task-,$(filter axi.%,$(FORMAL_TASKS)))
+formal-line-store: $(addprefix formal-task-,$(filter line_store.%,$(FORMAL_TASKS)))
+formal-sched: $(addprefix formal-task-,$(filter sched.%,$(FORMAL_TASKS)))
+formal-band: $(addprefix formal-task-,$(filter band.%,$(FORMAL_TASKS)))
 
-formal-line-store:
+formal-task-%: FORCE
 	@mkdir -p $(FORMAL_BUILD)
-	@status=0; \
-	for task in $(FORMAL_LINE_STORE_TASKS); do \
-	  if (cd formal/line_store && $(SBY) -f line_store.sby -d $(FORMAL_BUILD)/line_store_$$task $$task) \
-	      > $(FORMAL_BUILD)/line_store_$$task.log 2>&1; then \
-	    echo "formal line_store $$task: $$(cat $(FORMAL_BUILD)/line_store_$$task/status)"; \
-	  else \
-	    echo "formal line_store $$task: FAILED"; grep -h "summary" $(FORMAL_BUILD)/line_store_$$task.log; status=1; \
-	  fi; \
-	done; \
-	exit $$status
+	@proof=$(basename $*); task=$(subst .,,$(suffix $*)); \
+	if (cd formal/$$proof && $(SBY) -f -d $(FORMAL_BUILD)/$${proof}_$$task $$proof.sby $$task) \
+	    > $(FORMAL_BUILD)/$${proof}_$$task.log 2>&1; then \
+	  echo "formal $$proof $$task: $$(cat $(FORMAL_BUILD)/$${proof}_$$task/status)"; \
+	else \
+	  echo "formal $$proof $$task: FAILED"; grep -h "summary\|DONE\|ERROR" $(FORMAL_BUILD)/$${proof}_$$task.log | sed 's/^/  /'; \
+	  exit 1; \
+	fi
+
+# the unbounded attempt on every AXI property, which does not converge and is
+# not part of make formal
+formal-axi-full: formal-task-axi.prove
 
 # the same properties as concurrent assertions, bound into the unit testbenches
 formal-sva:

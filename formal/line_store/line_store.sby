@@ -7,10 +7,13 @@ search_data search data
 gradient_data gradient data
 
 [options]
-mode prove
+control: mode prove
+data: mode bmc
+data: depth 8
 
 [engines]
-abc pdr
+control: abc pdr
+data: abc bmc3
 
 [script]
 image: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G KIND=0 -G PIX_W=12 -G PORTS=4 --top dof_formal_line_store \

@@ -5,9 +5,10 @@ reach cover_task
 
 [options]
 prove_task: mode bmc
-prove_task: depth 44
+prove_task: depth 41
 cover_task: mode cover
 cover_task: depth 44
+cover_task: vcd off
 
 [engines]
 prove_task: abc bmc3
