@@ -793,6 +793,55 @@ module dof_axi
   a_drain_complete :
   assert property (@(posedge clk) disable iff (!rst_n) drained |-> bursts_open == '0 && data_open == '0)
   else $error("drain reported with %0d bursts or %0d data bursts open", bursts_open, data_open);
+
+  // Rows and read beats are counted through aborts and errors, which may drop
+  // some but never repeat one.
+  int pyramid_rows_kept;
+  int flow_rows_kept;
+  int band_rows_kept;
+  int source_rows_kept;
+  int band_beats_kept;
+  int source_beats_kept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pyramid_rows_kept <= 0;
+      flow_rows_kept    <= 0;
+      band_rows_kept    <= 0;
+      source_rows_kept  <= 0;
+      band_beats_kept   <= 0;
+      source_beats_kept <= 0;
+    end else begin
+      pyramid_rows_kept <= pyramid_rows_kept + int'(pyr_req_valid && pyr_req_ready && !halted)
+          - int'(pyr_done_valid);
+      flow_rows_kept <= flow_rows_kept + int'(flow_req_valid && flow_req_ready && !halted)
+          - int'(flow_done_valid);
+      band_rows_kept <= band_rows_kept + int'(band_req_valid && band_req_ready && !halted)
+          - int'(band_rsp_valid && band_rsp_ready && band_rsp.last);
+      source_rows_kept <= source_rows_kept + int'(source_req_valid && source_req_ready && !halted)
+          - int'(source_rsp_valid && source_rsp_ready && source_rsp.last);
+      band_beats_kept <= band_beats_kept + int'(r_fire && m_axi_rid == AXI_ID_BAND)
+          - int'(band_rsp_valid && band_rsp_ready);
+      source_beats_kept <= source_beats_kept + int'(r_fire && m_axi_rid == AXI_ID_SOURCE)
+          - int'(source_rsp_valid && source_rsp_ready);
+    end
+  end
+
+  a_rows_done_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pyramid_rows_kept >= 0 && flow_rows_kept >= 0 && band_rows_kept >= 0 && source_rows_kept >= 0)
+  else
+    $error(
+        "more rows completed than requested: pyramid %0d flow %0d band %0d source %0d",
+        pyramid_rows_kept,
+        flow_rows_kept,
+        band_rows_kept,
+        source_rows_kept
+    );
+
+  a_read_beats_once :
+  assert property (@(posedge clk) disable iff (!rst_n) band_beats_kept >= 0 && source_beats_kept >= 0)
+  else $error("more read beats delivered than arrived");
 `endif
 
 endmodule
