@@ -6,7 +6,7 @@ module dof_band
     parameter type read_rsp_t = dof_read_rsp_t,
     parameter type row_done_t = dof_row_done_t,
     parameter type window_req_t = dof_window_req_t,
-    parameter type frame_t = dof_frame_t
+    parameter type frame_t = dof_front_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -17,16 +17,14 @@ module dof_band
     /* verilator lint_on UNUSEDSIGNAL */
 
     // frames in back-end order, the oldest retired by frame_done
-    input  logic                         frame_valid,
-    output logic                         frame_ready,
-    input  frame_t                       frame,
-    input  dof_ring_ptr_t                frame_base,
-    input  logic          [HEIGHT_W-1:0] frame_rows,
-    input  logic                         frame_done,
-    input  logic                         frame_aborted,
-    input  logic                         frame_abort,
-    input  logic                         frame_drop,
-    input  logic                         axi_drained,
+    input  logic   frame_valid,
+    output logic   frame_ready,
+    input  frame_t frame,
+    input  logic   frame_done,
+    input  logic   frame_aborted,
+    input  logic   frame_abort,
+    input  logic   frame_drop,
+    input  logic   axi_drained,
 
     // final row count of the newest frame
     input logic                front_rows_valid,
@@ -44,9 +42,9 @@ module dof_band
     // pyramid rows written
     input logic                        pyr_start,
     input logic      [FRAME_CNT_W-1:0] pyr_frame,
-    input logic      [   LEVELS_W-1:0] pyr_levels,
     input logic                        pyr_done_valid,
     input row_done_t                   pyr_done,
+    input logic      [FRAME_CNT_W-1:0] pyr_done_frame,
 
     // band reads
     output logic      band_req_valid,
@@ -109,8 +107,6 @@ module dof_band
       .frame_valid     (frame_valid),
       .frame_ready     (frame_ready),
       .frame           (frame),
-      .frame_base      (frame_base),
-      .frame_rows      (frame_rows),
       .frame_done      (frame_done),
       .frame_aborted   (frame_aborted),
       .front_rows_valid(front_rows_valid),
@@ -173,19 +169,16 @@ module dof_band
   dof_band_written #(
       .row_done_t(row_done_t)
   ) u_written (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .frame_abort     (frame_abort),
-      .pyr_start       (pyr_start),
-      .pyr_frame       (pyr_frame),
-      .pyr_levels      (pyr_levels),
-      .front_rows_valid(front_rows_valid),
-      .front_rows      (front_rows),
-      .pyr_done_valid  (pyr_done_valid),
-      .pyr_done        (pyr_done),
-      .query_frame     (query_frame),
-      .query_row       (query_row),
-      .query_written   (row_written)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .pyr_start     (pyr_start),
+      .pyr_frame     (pyr_frame),
+      .pyr_done_valid(pyr_done_valid),
+      .pyr_done      (pyr_done),
+      .pyr_done_frame(pyr_done_frame),
+      .query_frame   (query_frame),
+      .query_row     (query_row),
+      .query_written (row_written)
   );
 
   always_comb begin

@@ -20,21 +20,21 @@ module dof_pyr
     output dof_ring_ptr_t done_ptr,
     output dof_ring_ptr_t written_ptr,
 
-    output logic                            frame_base_valid,
-    output dof_ring_ptr_t                   frame_base,
-    output logic          [FRAME_CNT_W-1:0] frame_base_frame,
+    output logic       front_valid,
+    output dof_front_t front,
 
     input logic          [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] interlock_frame,
     input dof_ring_ptr_t                                   interlock_rows,
 
-    output logic           row_write_valid,
-    input  logic           row_write_ready,
-    output dof_row_write_t row_write,
-    output logic           beat_valid,
-    input  logic           beat_ready,
-    output dof_beat_t      beat,
-    input  logic           row_done_valid,
-    input  dof_row_done_t  row_done,
+    output logic                             row_write_valid,
+    input  logic                             row_write_ready,
+    output dof_row_write_t                   row_write,
+    output logic                             beat_valid,
+    input  logic                             beat_ready,
+    output dof_beat_t                        beat,
+    input  logic                             row_done_valid,
+    input  dof_row_done_t                    row_done,
+    output logic           [FRAME_CNT_W-1:0] row_done_frame,
 
     input  logic                                                           window_valid,
     input  dof_window_req_t                                                window_req,
@@ -165,6 +165,7 @@ module dof_pyr
 
   logic                                                          pixel_fire;
   logic                                                          marker;
+  logic                                                          stray_marker;
   logic                                                          alloc_ok;
   logic          [   ENTRY_W-1:0]                                alloc_entry;
   logic          [   WIDTH_W-1:0]                                pixel_x;
@@ -184,8 +185,12 @@ module dof_pyr
   assign marker = pixel.frame_end && !pixel.line_end;
   assign alloc_ok = !entry_valid[alloc_entry] && !level_active[0] && !assembly_active
       && !base_update;
-  assign pixel_ready = queue_in_ready && (pixel.first ? alloc_ok : assembly_active);
-  assign pixel_fire = pixel_valid && pixel_ready;
+
+  // A frame-end marker with no frame open, such as the end of a frame aborted
+  // before its first pixel, is taken and dropped, so it allocates no entry.
+  assign stray_marker = marker && (pixel.first || !assembly_active);
+  assign pixel_ready = stray_marker || queue_in_ready && (pixel.first ? alloc_ok : assembly_active);
+  assign pixel_fire = pixel_valid && pixel_ready && !stray_marker;
 
   assign pixel_x = pixel.first ? '0 : assembly_x;
   assign pixel_count = pixel.first ? next_base[0] : assembly_count;
@@ -288,12 +293,11 @@ module dof_pyr
       base_update        <= 1'b0;
       base_entry         <= '0;
       levels_q           <= LEVELS_W'(1);
-      frame_base_valid   <= 1'b0;
-      frame_base         <= '0;
-      frame_base_frame   <= '0;
+      front_valid        <= 1'b0;
+      front              <= '0;
     end else begin
-      frame_base_valid <= 1'b0;
-      base_update      <= 1'b0;
+      front_valid <= 1'b0;
+      base_update <= 1'b0;
 
       for (int entry = 0; entry < FRAMES; entry++) begin
         if (entry_free[entry]) begin
@@ -316,9 +320,10 @@ module dof_pyr
         entry_aborted[alloc_entry]      <= abort;
         alloc_seq                       <= alloc_seq + SEQ_W'(1);
         levels_q                        <= cfg.levels;
-        frame_base_valid                <= 1'b1;
-        frame_base                      <= next_base;
-        frame_base_frame                <= frame_info.frame;
+        front_valid                     <= 1'b1;
+        front.frame                     <= frame_info;
+        front.base                      <= next_base;
+        front.rows                      <= cfg.height;
       end
 
       // every frame in flight at an abort writes no more of its pyramid
@@ -642,6 +647,7 @@ module dof_pyr
       .beat              (beat),
       .row_done_valid    (row_done_valid),
       .row_done          (row_done),
+      .row_done_frame    (row_done_frame),
       .writer_seq        (writer_seq),
       .sent_ptr          (sent_ptr),
       .written_ptr       (written_ptr)
@@ -705,7 +711,7 @@ module dof_pyr
   else $error("pixel dropped before ready");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pixel_valid && !pixel.first |-> assembly_active)
+      pixel_valid && !pixel.first && !marker |-> assembly_active)
   else $error("pixel outside a frame");
 
   assert property (@(posedge clk) disable iff (!rst_n) marker |-> assembly_x == '0)

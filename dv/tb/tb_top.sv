@@ -377,10 +377,13 @@ module tb;
   `include "tb_recovery.svh"
   `include "tb_review.svh"
   `include "tb_cover.svh"
+  `include "../random/tb_random.svh"
+  `include "../random/tb_directed.svh"
 
   // The design's own assertions start once both synchronized resets have
-  // asserted. Before that its flops hold the random start state, while the
-  // pins alone keep its ports closed, which the checks above cover.
+  // asserted. Before that its flops hold the random start state, and the
+  // first synchronizer stages close its ports from the first clock edge,
+  // which the checks above cover.
   initial begin
     $assertoff(0, u_dut);
     repeat (3) @(posedge clk);
@@ -422,17 +425,26 @@ module tb;
       "memory_source_back_to_back": test_memory_source_back_to_back();
       "source_reference": test_source_reference();
       "register_reset_in_access": test_register_reset_in_access();
+      "random": test_random();
+      "enable_restart": test_enable_restart();
+      "slow_pyramid_writes": test_slow_pyramid_writes();
+      "copy_same_cycle": test_copy_same_cycle();
+      "abort_states": test_abort_states();
+      "frame_clear_same_cycle": test_frame_clear_same_cycle();
+      "reset_in_drain": test_reset_in_drain();
+      "pending_drop": test_pending_drop();
+      "pending_reject": test_pending_reject();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end
 
-  // ports closed while a reset pin is low
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready && !m_axi_awvalid && !m_axi_wvalid &&
+  // ports closed from the first edge that samples a reset pin low
+  assert property (@(posedge clk) !rst_n |=> !s_axis_tready && !m_axi_awvalid && !m_axi_wvalid &&
                    !m_axi_arvalid && !m_axi_bready && !m_axi_rready && !pready)
   else
     fail($sformatf(
-         "a port handshake is open while rst_n is low: tready %b awvalid %b wvalid %b arvalid %b bready %b rready %b pready %b",
+         "a port handshake is open after rst_n was sampled low: tready %b awvalid %b wvalid %b arvalid %b bready %b rready %b pready %b",
          s_axis_tready,
          m_axi_awvalid,
          m_axi_wvalid,
@@ -441,8 +453,8 @@ module tb;
          m_axi_rready,
          pready
          ));
-  assert property (@(posedge clk) !presetn |-> !pready && !irq_frame && !irq_row && !irq_error)
-  else fail("pready or an interrupt is high while presetn is low");
+  assert property (@(posedge clk) !presetn |=> !pready && !irq_frame && !irq_row && !irq_error)
+  else fail("pready or an interrupt is high after presetn was sampled low");
 
   // fixed fields of the memory interface
   assert property (@(posedge clk) disable iff (!rst_n)
