@@ -88,7 +88,8 @@ only part of the row.
    * - formal_ring_two_frames
      - Proof over two frames
      - No row written into a slot that is not released
-     - planned
+     - the ``band`` proof of ``make formal`` for the J ring (formal/README.rst).
+       The I ring is planned
      - DR-2
    * - top_truncated_then_clean
      - Frame cut after 10 rows, then two clean frames
@@ -421,7 +422,8 @@ only part of the row.
      - Cover point
      - Each interlock waits at least once (small frames, slow band reads or
        slow writes)
-     - not counted, not visible at the ports
+     - counted in sched for I rows, J rows, coarse rows and the row buffers:
+       all four hit in top_smoke and top_flow_l2_w7_12bit (simulator runs)
      - DR-2
    * - cp_i_store_full
      - Cover point
@@ -466,7 +468,8 @@ only part of the row.
    * - cp_short_slot_wait
      - Cover point
      - K > 1 with 2-cycle slots, where sched waits for the iteration spacing
-     - not counted, not visible at the ports
+     - counted in sched: hit in top_statistics_median (W = 7, K = 2), the only
+       top-level test with 2-cycle slots and K > 1 (simulator run)
      -
    * - cp_flow_clamp
      - Cover point
@@ -485,13 +488,15 @@ only part of the row.
    * - cp_coarse_store_full
      - Cover point
      - A coarse row not ready only because its store is full
-     - not counted, not visible at the ports
+     - counted in sched: hit in top_smoke and top_flow_l2_w7_12bit (simulator
+       runs)
      - DR-7
    * - cp_ring_wrap
      - Cover point
      - The ring row counter wraps past 2^16 (in the proof, from an
        unconstrained starting count)
-     - not counted, not visible at the ports
+     - counted in sched, but no test runs the 2^16 rows it takes from reset.
+       Covered by the ``reach`` task of the scheduler proof (``make formal``)
      - DR-2
    * - cp_reset_in_state
      - Cover point
@@ -523,10 +528,10 @@ of the current design. Every test of that run passed except
 top_engine_reset_mid_traffic, top_truncated_in_tail,
 top_abort_at_frame_end_before and top_abort_at_frame_end_same, which are listed
 in dv/known_issues.txt. Every counted bin was hit by at least one test. The
-AXI_ERROR case of ``cp_event_clear_same_cycle`` is not counted, and
+AXI_ERROR case of ``cp_event_clear_same_cycle`` is not counted.
 ``cp_interlock_wait``, ``cp_short_slot_wait``, ``cp_coarse_store_full`` and
-``cp_ring_wrap`` are not counted, because the ports do not show them
-(dv/tb/README.rst).
+``cp_ring_wrap`` are counted inside sched and were added after that run, so
+their rows name the simulator runs that hit them.
 
 Unit tests
 ----------

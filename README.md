@@ -62,7 +62,7 @@ make ci        # make lint elab mutants-ci test
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `make mutants-ci` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test` | Every test of `dv/*/tests.list` and `formal/tests.list` (unit, top-level, reference-model and property-checker tests), closing with `N passed, N failed` |
-| `make formal` | SymbiYosys proofs of the AXI master and the line store, outside CI (`formal/README.rst`) |
+| `make formal` | SymbiYosys proofs of sched, the band, the AXI master and the line store, failing on any failed or undecided proof (`formal/README.rst`) |
 | `make accuracy` | Fixed-point model against the float64 model at 1920x1080, outside CI |
 | `make model` | Model tests, the check that every generated case is current, and the model's row schedule |
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, outside CI |
@@ -109,13 +109,12 @@ there. Beyond the failing tests:
 - Timing closes only by the synthesis tool's layout estimate (+4.9 ps). Before buffering, 2,715 endpoints fail, the worst being the rst_n port into the AXI band splitter (-318.1 ps), the warp bilinear products (about -210 ps) and a grad confidence stage (about -208 ps). Two attempts were made at the clock; no layout has been run.
 - The SRAM macros hold 1,190,400 bytes, about 16 % over the specification's budget of about 1 MB.
 - Line and branch coverage was measured once, on the seven top-level tests that passed before the median and memory-source mode were built; it is not part of CI.
-- Cover points that no test hits are listed in doc/test_plan.rst; four internal cover points are not counted by the testbench.
+- Cover points that no test hits are listed in doc/test_plan.rst. cp_ring_wrap is counted in sched but needs 2^16 rows from reset, so only the scheduler proof covers it.
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
 - `make test` builds the top-level testbench eight times (the default and each parameter corner), and the C++ compiler takes 6 to 9 GB for each, so at most two of these builds run at once. `make ci` therefore takes about an hour on an 8-core machine, over the half hour that CI aims at.
-- The line-store checker of formal/ (and its simulation test formal_sva_line_store) still assumes a store read latency of 2, so it fails at the current latency of 3.
-- The AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full. The scheduler, band and row-bound proofs of the specification are not written.
+- The scheduler, band and AXI proofs are bounded (formal/README.rst gives each depth and what it reaches); the scheduler proof reaches only the first pixels of a frame. The AXI 4 KB rule and the line store control properties are proved in full. The row-bound proof of the specification is not written.
 
 ## Tools
 
