@@ -14,6 +14,7 @@ abc bmc3
 read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D DOF_V_RANGE=1 --top dof_formal_band \
   dof_pkg.sv \
   dof_ram.sv \
+  dof_fifo_flop.sv \
   fakeram_512x8.sv \
   fakeram7_256x32.sv \
   fakeram7_128x64.sv \
@@ -44,6 +45,7 @@ setundef -anyseq
 [files]
 ../../rtl/dof_pkg.sv
 ../../rtl/common/dof_ram.sv
+../../rtl/common/dof_fifo_flop.sv
 ../../rtl/macros/fakeram_512x8.sv
 ../../rtl/macros/fakeram7_256x32.sv
 ../../rtl/macros/fakeram7_128x64.sv

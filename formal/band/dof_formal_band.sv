@@ -11,9 +11,9 @@ module dof_formal_band
     input dof_ring_ptr_t                   j_release_ptr,
     input logic                            pyr_start,
     input logic          [FRAME_CNT_W-1:0] pyr_frame,
-    input logic          [   LEVELS_W-1:0] pyr_levels,
     input logic                            pyr_done_valid,
     input dof_row_done_t                   pyr_done,
+    input logic          [FRAME_CNT_W-1:0] pyr_done_frame,
     input logic                            band_req_ready,
     input logic                            band_rsp_offered,
     input logic          [ AXI_DATA_W-1:0] band_rsp_data
@@ -56,7 +56,12 @@ module dof_formal_band
   dof_ring_ptr_t       first_base;
   dof_ring_ptr_t       held_release;
 
-  assign frame_push = frame_valid && frame_ready;
+  dof_front_t          front;
+
+  assign frame_push  = frame_valid && frame_ready;
+  assign front.frame = frame;
+  assign front.base  = frame_base;
+  assign front.rows  = cfg.height;
 
   always_ff @(posedge clk) begin
     held_cfg      <= cfg;
@@ -205,9 +210,7 @@ module dof_formal_band
       .cfg               (cfg),
       .frame_valid       (frame_valid),
       .frame_ready       (frame_ready),
-      .frame             (frame),
-      .frame_base        (frame_base),
-      .frame_rows        (cfg.height),
+      .frame             (front),
       .frame_done        (frame_done),
       .frame_aborted     (1'b0),
       .frame_abort       (1'b0),
@@ -222,9 +225,9 @@ module dof_formal_band
       .received_rows     (received_rows),
       .pyr_start         (pyr_start),
       .pyr_frame         (pyr_frame),
-      .pyr_levels        (pyr_levels),
       .pyr_done_valid    (pyr_done_valid),
       .pyr_done          (pyr_done),
+      .pyr_done_frame    (pyr_done_frame),
       .band_req_valid    (band_req_valid),
       .band_req_ready    (band_req_ready),
       .band_req          (band_req),

@@ -51,9 +51,10 @@ module dof_formal_sched
   dof_ring_ptr_t                   j_release_ptr;
   logic                            fill_allowed;
   logic                            band_frame_valid;
-  dof_frame_t                      band_frame;
-  dof_ring_ptr_t                   band_frame_base;
-  logic          [   HEIGHT_W-1:0] band_frame_rows;
+  dof_front_t                      band_frame;
+  dof_front_t                      front;
+  logic                            back_flushed;
+  logic                            back_written;
   logic                            group_valid;
   dof_group_t                      group;
   logic                            issue_valid;
@@ -85,7 +86,10 @@ module dof_formal_sched
   dof_ring_ptr_t held_base;
   logic [LATENCY_W-1:0] held_latency;
 
-  assign front_push = front_valid && front_ready;
+  assign front_push  = front_valid && front_ready;
+  assign front.frame = front_frame;
+  assign front.base  = front_base;
+  assign front.rows  = cfg.height;
 
   always_ff @(posedge clk) begin
     held_cfg      <= cfg;
@@ -232,9 +236,7 @@ module dof_formal_sched
       .ref_valid       (ref_valid),
       .front_valid     (front_valid),
       .front_ready     (front_ready),
-      .front_frame     (front_frame),
-      .front_base      (front_base),
-      .front_height    (cfg.height),
+      .front           (front),
       .front_rows_valid(front_rows_valid),
       .front_rows      (cfg.height),
       .front_outcome   (OUTCOME_COMPLETE),
@@ -246,6 +248,8 @@ module dof_formal_sched
       .back_start      (back_start),
       .back_end        (back_end),
       .back_aborted    (back_aborted),
+      .back_flushed    (back_flushed),
+      .back_written    (back_written),
       .back_busy       (back_busy),
       .back_pending    (back_pending),
       .back_frame      (back_frame),
@@ -260,8 +264,6 @@ module dof_formal_sched
       .band_frame_valid(band_frame_valid),
       .band_frame_ready(band_frame_ready),
       .band_frame      (band_frame),
-      .band_frame_base (band_frame_base),
-      .band_frame_rows (band_frame_rows),
       .group_valid     (group_valid),
       .group_ready     (group_ready),
       .group           (group),
