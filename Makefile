@@ -4,6 +4,7 @@ SHELL := /bin/bash
 
 BUILD ?= build
 JOBS ?= $(shell nproc)
+BUILD_JOBS ?= 2
 FLOW_HOME ?= /opt/orfs/flow
 PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
 PYTHON ?= python3
@@ -47,15 +48,23 @@ include formal/formal.mk
 include dv/model/model.mk
 include dv/params/params.mk
 
-.PHONY: ci lint test elab synth coverage check-tools clean FORCE
+.PHONY: ci lint test elab synth coverage coverage-build formal-ci check-tools clean FORCE
 
-# test runs last, so its summary closes the log
+# The top-level coverage build is the longest single step, so it starts in the
+# background and runs beside the other steps. The runner's summary line is
+# repeated by .ci/run at the end of the log.
 ci: check-tools
-	@status=0; \
+	@mkdir -p $(BUILD); \
+	status=0; \
+	$(MAKE) --no-print-directory coverage-build > $(BUILD)/coverage_build.log 2>&1 & build=$$!; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
+	$(MAKE) --no-print-directory formal-ci || status=1; \
 	$(MAKE) --no-print-directory mutants-ci || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
+	wait $$build || { echo "coverage build: FAILED"; status=1; }; \
+	cat $(BUILD)/coverage_build.log; \
+	$(MAKE) --no-print-directory coverage || status=1; \
 	exit $$status
 
 check-tools:
@@ -73,9 +82,13 @@ lint-%: FORCE
 	@$(VERILATOR_LINT) rtl/lint_waivers.vlt -f $(SIM_LIST) $($*_DEFINES)
 	@$(SLANG_LINT) -f $(SIM_LIST) $($*_DEFINES)
 
+TEST_LISTS = $(wildcard dv/*/tests.list formal/tests.list)
+
+# Verilator builds carry line coverage, so that make coverage reuses them
 test:
-	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build-jobs $(JOBS) --build-timeout 3600 --build $(BUILD)/tests \
-	  --sim-command '$(SIM_TEST_COMMAND)' $(if $(TESTS),--only '$(TESTS)') $(wildcard dv/*/tests.list formal/tests.list)
+	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --build-timeout 3600 \
+	  --build $(BUILD)/tests --coverage --sim-command '$(SIM_TEST_COMMAND)' \
+	  $(if $(TESTS),--only '$(TESTS)') $(TEST_LISTS)
 
 elab:
 	@mkdir -p $(BUILD)/elab; \
@@ -97,10 +110,32 @@ synth:
 	$(SYNTH_COMMAND)
 	@$(SYNTH_SUMMARY) | tee $(BUILD)/synth/summary.txt
 
-# outside CI for its run time: the passing top-level tests, built for line and
-# branch coverage and merged
+# Line and branch coverage of rtl/ by every Verilator test and every passing
+# top-level test of the default build. The top-level testbench is split into
+# small C++ files and its initial blocks are compiled without optimization,
+# which keeps the compiler under 4 GB.
+COVERAGE_TOP_OPTIONS := --output-split 3000 --output-split-cfuncs 300 \
+  -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
+COVERAGE_TOP_JOBS ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
+COVERAGE_RUN = $(PYTHON) dv/coverage.py --build $(BUILD)/tests --jobs $(JOBS) \
+  --build-jobs $(BUILD_JOBS) --top-build-jobs $(COVERAGE_TOP_JOBS) \
+  --top-options '$(COVERAGE_TOP_OPTIONS)' $(TEST_LISTS)
+
 coverage:
-	@$(PYTHON) dv/coverage.py --build $(BUILD)/coverage --jobs $(JOBS)
+	@$(COVERAGE_RUN)
+
+coverage-build:
+	@$(COVERAGE_RUN) --top-build-only
+
+# every proof must end in PASS; an undecided or failed task fails the step
+formal-ci:
+	@mkdir -p $(BUILD); \
+	status=0; \
+	$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 || status=1; \
+	cat $(BUILD)/formal.log; \
+	if ! grep -q '^formal ' $(BUILD)/formal.log; then echo "formal: no proof ran"; status=1; fi; \
+	if grep '^formal ' $(BUILD)/formal.log | grep -qv ': PASS$$'; then status=1; fi; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

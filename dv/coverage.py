@@ -1,10 +1,9 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of rtl/ by the top-level tests that pass."""
+"""Line and branch coverage of rtl/ by the unit tests and the top-level tests that pass."""
 
 import argparse
 import concurrent.futures
 import fnmatch
-import hashlib
 import re
 import shlex
 import subprocess
@@ -16,12 +15,6 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 import run_tests  # noqa: E402
 
 ROOT = run_tests.ROOT
-COVERAGE_OPTIONS = ["--coverage-line"]
-
-
-def build_key(test):
-    text = "\n".join([test.files, test.top] + test.compile_options + COVERAGE_OPTIONS)
-    return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
 
 def parse_exclusions(path):
@@ -88,50 +81,7 @@ def read_info(path):
 
 
 def percent(hit, total):
-    return f"{100.0 * hit / total:5.1f}%" if total else "    -"
-
-
-class Coverage:
-
-    def __init__(self, arguments):
-        self.arguments = arguments
-        self.build = (ROOT / arguments.build).resolve()
-
-    def build_folder(self, test):
-        return self.build / "verilator" / build_key(test)
-
-    def compile(self, test):
-        folder = self.build_folder(test)
-        command = (["verilator"] + run_tests.VERILATOR_OPTIONS + COVERAGE_OPTIONS + [
-            "-j", str(self.arguments.jobs),
-            "-Mdir", str(folder),
-            "--top-module", test.top,
-            "-o", "simulation",
-            "-f", test.files,
-        ] + test.compile_options)
-        code, output, _ = run_tests.run_command(command, self.arguments.build_timeout,
-                                                folder / "build.log")
-        if code is None:
-            return f"build time-out after {self.arguments.build_timeout} s"
-        if code != 0:
-            return "build error: " + (run_tests.first_error(output) or f"exit code {code}")
-        return ""
-
-    def run(self, test):
-        data = self.build / "data" / f"{test.name}.dat"
-        data.parent.mkdir(parents=True, exist_ok=True)
-        data.unlink(missing_ok=True)
-        command = [
-            str(self.build_folder(test) / "simulation"), "+verilator+rand+reset+2",
-            f"+verilator+seed+{test.seed}", f"+verilator+coverage+file+{data}"
-        ] + test.plusargs
-        timeout = test.timeout * self.arguments.timeout_scale
-        code, output, seconds = run_tests.run_command(command, timeout,
-                                                      self.build / "logs" / f"{test.name}.log")
-        passed, reason = run_tests.judge(code, output, timeout)
-        if passed and not data.exists():
-            passed, reason = False, "no coverage data written"
-        return test, passed, reason, seconds, data
+    return 100.0 * hit / total if total else 0.0
 
 
 def report(sources, exclusions, regions):
@@ -152,12 +102,14 @@ def report(sources, exclusions, regions):
 
     print(f"{'unit':10} {'lines':>15} {'':>6} {'branches':>15} {'':>6}")
     total = [0, 0, 0, 0]
-    for unit, figures in sorted(units.items()):
-        total = [a + b for a, b in zip(total, figures)]
-        print(f"{unit:10} {figures[0]:>7}/{figures[1]:<7} {percent(figures[0], figures[1])} "
-              f"{figures[2]:>7}/{figures[3]:<7} {percent(figures[2], figures[3])}")
-    print(f"{'rtl':10} {total[0]:>7}/{total[1]:<7} {percent(total[0], total[1])} "
-          f"{total[2]:>7}/{total[3]:<7} {percent(total[2], total[3])}")
+    rows = sorted(units.items()) + [("rtl", None)]
+    for unit, figures in rows:
+        if figures is None:
+            figures = total
+        else:
+            total = [a + b for a, b in zip(total, figures)]
+        print(f"{unit:10} {figures[0]:>7}/{figures[1]:<7} {percent(figures[0], figures[1]):5.1f}% "
+              f"{figures[2]:>7}/{figures[3]:<7} {percent(figures[2], figures[3]):5.1f}%")
     for pattern, reason in exclusions:
         files = sorted(source for source in excluded[reason] if fnmatch.fnmatch(source, pattern))
         print(f"excluded {pattern} ({len(files)} files): {reason}")
@@ -166,60 +118,110 @@ def report(sources, exclusions, regions):
     return total
 
 
+def select(tests, top_list, known):
+    """Every Verilator test, and every top-level test of the default build, known issues left out."""
+    chosen, left_out = [], []
+    for test in tests:
+        top_level = test.origin.startswith(top_list + ":")
+        if not top_level and "verilator" not in test.tools:
+            continue
+        if f"{test.name}:verilator" in known or test.name in known:
+            left_out.append(test.name)
+            continue
+        test.tools = ["verilator"]
+        chosen.append((test, top_level))
+    return chosen, left_out
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--list", type=Path, default=ROOT / "dv" / "tb" / "tests.list")
+    parser.add_argument("lists", nargs="+", type=Path, help="tests.list files")
+    parser.add_argument("--top-list", type=Path, default=ROOT / "dv" / "tb" / "tests.list",
+                        help="list of the top-level tests, run under Verilator whatever their simulator")
+    parser.add_argument("--top-options", default="",
+                        help="Verilator options of the top-level build")
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_issues.txt")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage_exclusions.txt")
-    parser.add_argument("--build", default="build/coverage")
+    parser.add_argument("--build", default="build/tests")
     parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--top-build-jobs", type=int, default=2)
     parser.add_argument("--build-timeout", type=int, default=3600)
     parser.add_argument("--timeout-scale", type=int, default=2)
+    parser.add_argument("--top-build-only", action="store_true",
+                        help="build the top-level testbench and stop")
+    parser.add_argument("--limit", type=float, default=90.0,
+                        help="least percentage of lines and of branches of rtl/")
     arguments = parser.parse_args()
 
     try:
-        tests = run_tests.parse_list(arguments.list.resolve())
+        tests = []
+        for path in arguments.lists:
+            tests += run_tests.parse_list(path.resolve())
         known = run_tests.parse_known(arguments.known)
         exclusions = parse_exclusions(arguments.exclusions)
         regions = source_exclusions()
+        top_list = str(arguments.top_list.resolve().relative_to(ROOT))
     except (OSError, ValueError) as error:
         print(f"FAIL  coverage inputs: {error}")
         return 1
-    tests = [test for test in tests if "verilator" in test.tools and test.name not in known]
-    skipped = sorted(name for name in known if name.startswith("top_"))
-    print(f"{len(tests)} tests, {len(skipped)} left out as known issues")
-    if not tests:
-        print("FAIL  no test selected")
+    chosen, left_out = select(tests, top_list, known)
+    top_count = sum(1 for _, top_level in chosen if top_level)
+    print(f"{len(chosen)} tests ({top_count} top-level), {len(left_out)} left out as known issues")
+    if top_count == 0 or top_count == len(chosen):
+        print("FAIL  the unit or the top-level tests are missing")
         return 1
 
-    coverage = Coverage(arguments)
-    builds = {}
-    for test in tests:
-        builds.setdefault(build_key(test), test)
-    failed = 0
-    for key, test in builds.items():
-        error = coverage.compile(test)
-        if error:
-            print(f"FAIL  build {key}: {error}")
-            return 1
+    # the top-level build is the longest, so it starts first with its own jobs
+    settings = argparse.Namespace(build=arguments.build, verilator="verilator", coverage=True,
+                                  build_jobs=arguments.build_jobs, large_builds=1,
+                                  build_timeout=arguments.build_timeout)
+    runner = run_tests.Runner(settings)
+    top_options = shlex.split(arguments.top_options)
+    for test, top_level in chosen:
+        test.timeout *= arguments.timeout_scale
+        if top_level:
+            test.compile_options += top_options
+            test.build_jobs = arguments.top_build_jobs
+    needed = {}
+    for test, top_level in sorted(chosen, key=lambda item: not item[1]):
+        if top_level or not arguments.top_build_only:
+            needed.setdefault(runner.build_key(test), test)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
+        for key, error in pool.map(runner.verilator_build, needed.values()):
+            runner.builds[key] = error
+            if error:
+                print(f"FAIL  build {key}: {error}")
+    if arguments.top_build_only:
+        error = next(iter(runner.builds.values()))
+        print(f"coverage build {next(iter(runner.builds))}: {error or 'built'}")
+        return 1 if error else 0
 
+    failed = 0
     data = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        for test, passed, reason, seconds, path in pool.map(coverage.run, tests):
-            if passed:
+        futures = [pool.submit(runner.run_one, test, "verilator") for test, _ in chosen]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            path = runner.coverage_data(result.test)
+            if result.passed and not path.exists():
+                result.passed, result.reason = False, "no coverage data written"
+            if result.passed:
                 data.append(path)
-                print(f"PASS  {test.name}  {seconds:.1f} s")
+                print(f"PASS  {result.test.name}  {result.seconds:.1f} s")
             else:
                 failed += 1
-                print(f"FAIL  {test.name}  {reason}")
+                print(f"FAIL  {result.test.name}  {result.reason}  ({result.test.origin})")
+            sys.stdout.flush()
 
     if not data:
         print("FAIL  no test passed, nothing to merge")
         return 1
-    merged = coverage.build / "merged.dat"
-    info = coverage.build / "merged.info"
+    merged = runner.build / "coverage_merged.dat"
+    info = runner.build / "coverage_merged.info"
+    info.unlink(missing_ok=True)
     command = ["verilator_coverage", "--write", str(merged), "--write-info", str(info)]
-    command += [str(path) for path in data]
+    command += [str(path) for path in sorted(data)]
     completed = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if completed.returncode != 0 or not info.exists():
         print("FAIL  merge: " + " ".join(shlex.quote(word) for word in command))
@@ -227,11 +229,18 @@ def main():
         return 1
 
     total = report(read_info(info), exclusions, regions)
-    if total[1] == 0:
-        print("FAIL  no line of rtl/ in the coverage data")
-        return 1
-    print(f"{len(data)} tests merged, {failed} failed")
-    return 1 if failed else 0
+    lines, branches = percent(total[0], total[1]), percent(total[2], total[3])
+    status = 1 if failed else 0
+    if total[1] == 0 or total[3] == 0:
+        print("FAIL  no line or no branch of rtl/ in the coverage data")
+        status = 1
+    elif lines < arguments.limit or branches < arguments.limit:
+        print(f"FAIL  coverage of rtl/ is {lines:.1f} % of lines and {branches:.1f} % of branches, "
+              f"below {arguments.limit:.0f} %")
+        status = 1
+    print(f"coverage: {len(data)} tests merged, {failed} failed, "
+          f"{lines:.1f} % of lines, {branches:.1f} % of branches")
+    return status
 
 
 if __name__ == "__main__":

@@ -28,6 +28,7 @@ VERILATOR_OPTIONS = [
     "-Wno-lint",
     "-Wno-style",
 ]
+COVERAGE_OPTIONS = ["--coverage-line"]
 
 
 @dataclass
@@ -43,6 +44,7 @@ class Test:
     plusargs: list = field(default_factory=list)
     opt_fast: str = ""
     opt_large: str = ""
+    build_jobs: int = 0
 
 
 @dataclass
@@ -156,6 +158,8 @@ class Runner:
 
     def build_key(self, test):
         words = [test.files, test.top] + test.compile_options
+        if self.arguments.coverage:
+            words += COVERAGE_OPTIONS
         if test.opt_large:
             words.append("opt_large=" + test.opt_large)
         text = "\n".join(words)
@@ -174,8 +178,10 @@ class Runner:
         if test.opt_large:
             options = [word if word != "OPT_FAST=" + test.opt_fast else "OPT_FAST=" + test.opt_large
                        for word in options]
+        if self.arguments.coverage:
+            options = COVERAGE_OPTIONS + options
         command = (shlex.split(self.arguments.verilator) + VERILATOR_OPTIONS + [
-            "-j", str(self.arguments.build_jobs),
+            "-j", str(test.build_jobs or self.arguments.build_jobs),
             "-Mdir", str(folder),
             "--top-module", test.top,
             "-o", "simulation",
@@ -215,12 +221,21 @@ class Runner:
         marker.touch()
         return ""
 
+    def coverage_data(self, test):
+        folder = self.build / "coverage"
+        folder.mkdir(parents=True, exist_ok=True)
+        return folder / f"{test.name}.dat"
+
     def run_verilator(self, test):
         error = self.builds.get(self.build_key(test), "not built")
         if error:
             return False, error, 0.0
         binary = self.build / "verilator" / self.build_key(test) / "simulation"
         command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{test.seed}"]
+        if self.arguments.coverage:
+            data = self.coverage_data(test)
+            data.unlink(missing_ok=True)
+            command.append(f"+verilator+coverage+file+{data}")
         command += test.plusargs
         log = self.build / "logs" / f"{test.name}.verilator.log"
         code, output, seconds = run_command(command, test.timeout, log)
@@ -282,6 +297,8 @@ def main():
     parser.add_argument("--large-builds", type=int, default=2,
                         help="builds with opt_fast (the top-level testbench) at once")
     parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--coverage", action="store_true",
+                        help="build for line and branch coverage and keep each run's data")
     parser.add_argument("--plusarg", action="append", default=[],
                         help="plusarg added to every simulation run, such as +cases=DIR")
     arguments = parser.parse_args()
