@@ -50,19 +50,21 @@ include dv/params/params.mk
 
 .PHONY: ci lint test elab synth coverage coverage-build formal-ci check-tools clean FORCE
 
-# The top-level coverage build is the longest single step, so it starts in the
-# background and runs beside the other steps. The runner's summary line is
-# repeated by .ci/run at the end of the log.
+# The top-level coverage build and the proofs are the longest single steps, so
+# they start in the background and run beside the others. The runner's summary
+# line is repeated by .ci/run at the end of the log.
 ci: check-tools
 	@mkdir -p $(BUILD); \
 	status=0; \
 	$(MAKE) --no-print-directory coverage-build > $(BUILD)/coverage_build.log 2>&1 & build=$$!; \
+	$(MAKE) --no-print-directory formal-ci > $(BUILD)/formal_ci.log 2>&1 & formal=$$!; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
-	$(MAKE) --no-print-directory formal-ci || status=1; \
 	$(MAKE) --no-print-directory mutants-ci || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
-	wait $$build || { echo "coverage build: FAILED"; status=1; }; \
+	wait $$formal || status=1; \
+	cat $(BUILD)/formal_ci.log; \
+	wait $$build || status=1; \
 	cat $(BUILD)/coverage_build.log; \
 	$(MAKE) --no-print-directory coverage || status=1; \
 	exit $$status
@@ -135,6 +137,7 @@ formal-ci:
 	cat $(BUILD)/formal.log; \
 	if ! grep -q '^formal ' $(BUILD)/formal.log; then echo "formal: no proof ran"; status=1; fi; \
 	if grep '^formal ' $(BUILD)/formal.log | grep -qv ': PASS$$'; then status=1; fi; \
+	if [ $$status -ne 0 ]; then echo "formal: FAILED"; fi; \
 	exit $$status
 
 clean:
