@@ -126,8 +126,11 @@ COVERAGE_RUN = $(PYTHON) dv/coverage.py --build $(BUILD)/tests --jobs $(JOBS) \
 coverage:
 	@$(COVERAGE_RUN)
 
+# a machine that limits its large jobs can name its slot command here
+COVERAGE_BUILD_PREFIX ?=
+
 coverage-build:
-	@$(COVERAGE_RUN) --top-build-only
+	@$(COVERAGE_BUILD_PREFIX) $(COVERAGE_RUN) --top-build-only
 
 # every proof must end in PASS; an undecided or failed task fails the step
 formal-ci:
