@@ -197,10 +197,21 @@ def main():
         print(f"coverage build {next(iter(runner.builds))}: {error or 'built'}")
         return 1 if error else 0
 
+    # a unit run of make test whose data is newer than its build has passed
     failed = 0
     data = []
+    to_run = []
+    for test, top_level in chosen:
+        path = runner.coverage_data(test)
+        binary = runner.build / "verilator" / runner.build_key(test) / "simulation"
+        if (not top_level and not runner.builds.get(runner.build_key(test)) and path.exists()
+                and binary.exists() and path.stat().st_mtime > binary.stat().st_mtime):
+            data.append(path)
+        else:
+            to_run.append(test)
+    print(f"{len(data)} unit runs taken from make test")
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = [pool.submit(runner.run_one, test, "verilator") for test, _ in chosen]
+        futures = [pool.submit(runner.run_one, test, "verilator") for test in to_run]
         for future in concurrent.futures.as_completed(futures):
             result = future.result()
             path = runner.coverage_data(result.test)

@@ -240,6 +240,9 @@ class Runner:
         log = self.build / "logs" / f"{test.name}.verilator.log"
         code, output, seconds = run_command(command, test.timeout, log)
         passed, reason = judge(code, output, test.timeout)
+        # only a passing run leaves its data, which make coverage then takes as it is
+        if self.arguments.coverage and not passed:
+            self.coverage_data(test).unlink(missing_ok=True)
         return passed, reason, seconds
 
     def run_sim(self, test):

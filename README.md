@@ -54,7 +54,7 @@ and SciPy, and the synthesis tool and simulator described in
 calls the same target as:
 
 ```
-make ci        # make lint elab mutants-ci test
+make ci        # make lint elab mutants-ci test formal-ci coverage
 ```
 
 | Target | Runs |
@@ -63,18 +63,23 @@ make ci        # make lint elab mutants-ci test
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `make mutants-ci` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test` | Every test of `dv/*/tests.list` and `formal/tests.list` (unit, top-level, reference-model and property-checker tests), closing with `N passed, N failed` |
-| `make formal` | SymbiYosys proofs of the AXI master and the line store, outside CI (`formal/README.rst`) |
+| `make formal` | SymbiYosys proofs of the AXI master and the line store (`formal/README.rst`); `make formal-ci` runs them in CI and fails unless every task ends in PASS |
+| `make coverage` | Line and branch coverage of `rtl/` under Verilator by the unit tests and the passing top-level tests; fails below 90 % of the lines or of the branches |
 | `make accuracy` | Fixed-point model against the float64 model at 1920x1080, outside CI |
 | `make model` | Model tests, the check that every generated case is current, and the model's row schedule |
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, outside CI |
-| `make coverage` | Line and branch coverage of the passing top-level tests under Verilator, outside CI for its run time |
+| `make formal-axi-full` | The unbounded AXI proof, outside CI because it does not yet converge |
 | `make measure-1080p` | Three 1920x1080 frames at L=4, W=11, K=1 with the figures of the latency and throughput targets, outside CI |
 
-`make test TESTS=regex` runs the tests whose names match. The top-level
-testbench is built once for the default build and once for each parameter
-corner of `dv/params/tests.list`, each with its own flow test. `dv/README.rst`
-describes how a test is registered and when it passes. The lint waivers, each
-with its reason, are in `rtl/lint_waivers.vlt`.
+`make test TESTS=regex` runs the tests whose names match. The top-level tests
+and the parameter corners of `dv/params/tests.list` run in the simulator, where
+each corner is a compile of a few seconds. Verilator builds the top-level
+testbench once, at the default parameters, for `make coverage`. `JOBS` (the
+number of processors by default) sets how many runs and builds go at once.
+`dv/README.rst` describes how a test is registered and when it passes. The lint
+waivers, each with its reason, are in `rtl/lint_waivers.vlt`.
+
+CI_FIGURES_PLACEHOLDER
 
 ## Measured results
 
