@@ -22,7 +22,7 @@ BACKPRESSURE = re.compile(r"^frame (\d+) backpressure cycles (\d+)", re.M)
 VERDICT = re.compile(r"TEST (\w+) (PASSED|FAILED)")
 SCHEDULE_MISMATCH = re.compile(r"(\d+) rows complete at a different cycle")
 CYCLES = re.compile(r"^cycles (\d+), stream beats", re.M)
-ERROR = re.compile(r"^\[(\d+)\] %Error: (.*)$", re.M)
+ERROR = re.compile(r"^ERROR: [^:]*:\d+: (.*)\n\s+Time: (\d+)", re.M)
 
 
 class Figures:
@@ -49,7 +49,7 @@ def ending(figures, run, log):
     error = ERROR.search(log)
     if error:
         # the testbench clock has a period of two time units
-        figures.note(f"{run}: stopped", f"cycle {int(error.group(1)) // 2}: {error.group(2)}")
+        figures.note(f"{run}: stopped", f"cycle {int(error.group(2)) // 2}: {error.group(1)}")
     elif cycles:
         figures.note(f"{run}: simulated cycles", cycles.group(1))
     else:
@@ -103,7 +103,7 @@ def main():
 
     figures = Figures()
     for run, kind, frames in RUNS:
-        path = arguments.logs / f"{run}.verilator.log"
+        path = arguments.logs / f"{run}.sim.log"
         try:
             log = path.read_text(errors="replace")
         except OSError:

@@ -9,7 +9,8 @@ MEASURE_INPUTS := dv/gen/dof_gen.py dv/gen/dof_scenes.py dv/model/dof_model.py
 measure-1080p: $(foreach name,$(MEASURE_CASE_NAMES),$(MEASURE_CASES)/$(name)/cfg)
 	@status=0; \
 	$(PYTHON) dv/run_tests.py --jobs 2 --build-jobs 2 --build-timeout 7200 --build $(MEASURE_BUILD) \
-	  --plusarg +cases=$(MEASURE_CASES) dv/params/measure.list || status=1; \
+	  --plusarg +cases=$(MEASURE_CASES) --sim-command '$(SIM_TEST_COMMAND)' \
+	  $(if $(TESTS),--only '$(TESTS)') dv/params/measure.list || status=1; \
 	$(PYTHON) dv/params/measure_1080p.py $(MEASURE_BUILD)/logs | tee $(MEASURE_BUILD)/figures.txt || status=1; \
 	exit $$status
 
