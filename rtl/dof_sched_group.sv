@@ -114,19 +114,24 @@ module dof_sched_group
     end
   end
 
-  // window rows clamped to the level, as offsets from the pixel row
+  // Window rows are clamped to the level, as offsets from the pixel row. The
+  // entries past the window of a narrow W repeat its last row, because a row
+  // below it may not have arrived yet and the warp reads every entry.
   typedef logic signed [HEIGHT_W+1:0] position_t;
 
   position_t top_row;
   position_t room;
+  position_t last_offset;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      top_row <= '0;
-      room    <= '0;
+      top_row     <= '0;
+      room        <= '0;
+      last_offset <= '0;
     end else begin
-      top_row <= $signed({2'b00, row}) - position_t'(half);
-      room    <= $signed({2'b00, height}) - $signed({2'b00, row}) - position_t'(1);
+      top_row     <= $signed({2'b00, row}) - position_t'(half);
+      room        <= $signed({2'b00, height}) - $signed({2'b00, row}) - position_t'(1);
+      last_offset <= (room < position_t'(half)) ? room : position_t'(half);
     end
   end
 
@@ -139,8 +144,8 @@ module dof_sched_group
         offset = DELTA_W'(entry) - DELTA_W'(half);
         if (top_row + position_t'(entry) < 0) begin
           delta[entry] <= -DELTA_W'(row);
-        end else if (position_t'(offset) > room) begin
-          delta[entry] <= DELTA_W'(room);
+        end else if (position_t'(offset) > last_offset) begin
+          delta[entry] <= DELTA_W'(last_offset);
         end else begin
           delta[entry] <= offset;
         end
