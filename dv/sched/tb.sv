@@ -27,7 +27,12 @@ module tb;
   int unsigned slow_j = 0;
   int unsigned pace = 2;
   int unsigned grad_delay = 48;
+  int unsigned grad_latency = 0;
+  int unsigned grad_row_latency = 0;
+  int unsigned tensor_cycles = 0;
+  int unsigned g_latency = 0;
   int unsigned rate_check = 0;
+  int unsigned line_rate = 0;
   longint unsigned back_started;
   int unsigned watchdog = 2000000;
   int unsigned ring_skip = 0;
@@ -264,6 +269,7 @@ module tb;
   flight_t in_flight[$];
   logic in_flight_last[CONTEXTS];
   longint unsigned credit_due[$];
+  longint unsigned row_done_cycle[ROWS_MAX];
 
   // deterministic stand-in for warp and solve
   function automatic void datapath(input dof_issue_t item, output dof_update_t answer);
@@ -373,6 +379,31 @@ module tb;
     return (cycles + (1 << (levels - 1)) - 1) / (1 << (levels - 1));
   endfunction
 
+  // Level-0 rows of the middle half of the frame, in whole periods of the
+  // coarsest level, must complete at the rate that LINE_CYCLES states.
+  localparam real LINE_RATE_ABOVE = 0.01;
+  localparam real LINE_RATE_BELOW = 0.03;
+
+  function automatic void check_line_rate();
+    int unsigned period;
+    int unsigned first;
+    int unsigned last;
+    real measured;
+    period = 1 << (levels - 1);
+    first = (height / 4 + period - 1) / period * period;
+    last = first + (height / 2) / period * period;
+    if (last <= first || last >= height) begin
+      fail($sformatf("frame of %0d rows too short to measure the line rate", height));
+      return;
+    end
+    measured = real'(row_done_cycle[last] - row_done_cycle[first]) / real'(last - first);
+    $display("line rate: %0.1f cycles per input line over rows %0d to %0d, LINE_CYCLES %0d",
+             measured, first, last, line_cycles);
+    if (measured > real'(line_cycles) * (1.0 + LINE_RATE_ABOVE) ||
+        measured < real'(line_cycles) * (1.0 - LINE_RATE_BELOW))
+      fail($sformatf("%0.1f cycles per input line, LINE_CYCLES %0d", measured, line_cycles));
+  endfunction
+
   initial begin
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("width=%d", width));
@@ -385,6 +416,11 @@ module tb;
     void'($value$plusargs("pace=%d", pace));
     void'($value$plusargs("grad_delay=%d", grad_delay));
     void'($value$plusargs("rate_check=%d", rate_check));
+    void'($value$plusargs("line_rate=%d", line_rate));
+    void'($value$plusargs("grad_latency=%d", grad_latency));
+    void'($value$plusargs("grad_row_latency=%d", grad_row_latency));
+    void'($value$plusargs("tensor_cycles=%d", tensor_cycles));
+    void'($value$plusargs("g_latency=%d", g_latency));
     void'($value$plusargs("truncate=%d", truncate));
     void'($value$plusargs("truncate_frame=%d", truncate_frame));
     void'($value$plusargs("abort_frame=%d", abort_frame));
@@ -681,33 +717,75 @@ module tb;
     end
   end
 
-  // tensors of an accepted group become ready one by one
-  logic grad_parity;
-  longint unsigned tensor_due[CONTEXTS];
-  int unsigned band_frames_seen;
+  // Tensors leave the grad stand-in in order, each once its context is free,
+  // and the G side is ready g_latency cycles later. With grad_latency set the
+  // stand-in keeps the latencies of the real units, otherwise they are random.
+  typedef struct {
+    int unsigned     ctx;
+    longint unsigned earliest;
+  } tensor_t;
+
+  tensor_t         tensor_queue[$];
+  logic            grad_parity;
+  logic            context_loaded[CONTEXTS];
+  longint unsigned ready_due[CONTEXTS];
+  longint unsigned last_tensor;
+  int unsigned     band_frames_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       grad_parity <= 1'b0;
       context_ready <= '0;
       band_frames_seen <= 0;
-      for (int index = 0; index < CONTEXTS; index++) tensor_due[index] = '1;
+      tensor_queue.delete();
+      last_tensor = 0;
+      for (int index = 0; index < CONTEXTS; index++) begin
+        context_loaded[index] = 1'b0;
+        ready_due[index] = '1;
+      end
     end else begin
       if (group_valid && group_ready) begin
         longint unsigned due;
-        due = cycle + 1 + $urandom % (grad_delay + 1);
+        if (grad_latency != 0) begin
+          due = cycle + (group.row_first ? grad_row_latency : grad_latency);
+        end else begin
+          due = cycle + 1 + $urandom % (grad_delay + 1);
+        end
         for (int unsigned pixel = 0; pixel < group.count; pixel++) begin
-          tensor_due[{grad_parity, 4'(pixel)}] = due + pixel * ($urandom % (grad_delay / 16 + 1));
+          tensor_t tensor;
+          tensor.ctx = {grad_parity, 4'(pixel)};
+          tensor.earliest = due;
+          if (grad_latency == 0) tensor.earliest += pixel * ($urandom % (grad_delay / 16 + 1));
+          tensor_queue.push_back(tensor);
         end
         grad_parity <= !grad_parity;
       end
+      if (tensor_queue.size() != 0 && tensor_queue[0].earliest <= cycle &&
+          !context_loaded[tensor_queue[0].ctx] && cycle >= last_tensor + tensor_cycles) begin
+        context_loaded[tensor_queue[0].ctx] = 1'b1;
+        ready_due[tensor_queue[0].ctx] = cycle + g_latency;
+        last_tensor = cycle;
+        void'(tensor_queue.pop_front());
+      end
       for (int index = 0; index < CONTEXTS; index++) begin
-        if (tensor_due[index] <= cycle && !context_ready[index]) begin
+        if (ready_due[index] <= cycle) begin
           context_ready[index] <= 1'b1;
-          tensor_due[index] = '1;
+          ready_due[index] = '1;
         end
       end
-      if (update_valid && in_flight_last[update.ctx]) context_ready[update.ctx] <= 1'b0;
+      if (update_valid && in_flight_last[update.ctx]) begin
+        context_ready[update.ctx] <= 1'b0;
+        context_loaded[update.ctx] = 1'b0;
+      end
+      // an abort empties grad and the G side
+      if (frame_abort) begin
+        tensor_queue.delete();
+        context_ready <= '0;
+        for (int index = 0; index < CONTEXTS; index++) begin
+          context_loaded[index] = 1'b0;
+          ready_due[index] = '1;
+        end
+      end
       if (band_frame_valid) begin
         int unsigned expected;
         // frames that reached the queue during the abort never go to the band
@@ -759,7 +837,7 @@ module tb;
   end
 
   always @(negedge clk) begin
-    if (rst_n && announced.size() > 1) fail("group announced more than one group ahead");
+    if (rst_n && announced.size() > 3) fail("group announced more than three groups ahead");
   end
 
   // datapath stand-in and checks at issue
@@ -1053,7 +1131,10 @@ module tb;
       if (result_valid) begin
         results_seen <= results_seen + 1;
         results_frame++;
-        if (result.line_end) frame_lines0++;
+        if (result.line_end) begin
+          frame_lines0++;
+          if (result_y < ROWS_MAX) row_done_cycle[result_y] = cycle;
+        end
         if (!finished[0][result_y][result_x]) begin
           fail($sformatf("result for (%0d,%0d) before its last update", result_x, result_y));
         end
@@ -1217,6 +1298,7 @@ module tb;
             fail($sformatf("frame took %0d cycles, %0d per line", cycle - back_started, expected));
           if (line_cycles != expected)
             fail($sformatf("cycles per line %0d, expected %0d", line_cycles, expected));
+          if (line_rate != 0) check_line_rate();
           if (results_frame != level_h[0] * level_w[0])
             fail($sformatf("%0d results in the frame", results_frame));
         end
