@@ -48,6 +48,9 @@ CASES = {
     "translate7_128x48": ("translate", 128, 48, 12, 3, 3, 2, False, 0, 66),
     "translate1_2048x16": ("translate", 2048, 16, 8, 2, 0, 1, False, 0, 62),
     "translate1_512x32_l5": ("translate", 512, 32, 12, 5, 2, 1, False, 0, 67),
+    "translate_96x64_w5": ("translate", 96, 64, 12, 3, 0, 1, False, 0, 72),
+    "translate_96x64_w7_k2": ("translate", 96, 64, 12, 3, 1, 2, False, 0, 73),
+    "translate_96x64_w5_k3": ("translate", 96, 64, 12, 3, 0, 3, False, 0, 74),
 }
 
 # full-size cases, written only when named and never committed
