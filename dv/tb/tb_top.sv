@@ -377,6 +377,7 @@ module tb;
   `include "tb_recovery.svh"
   `include "tb_review.svh"
   `include "tb_cover.svh"
+  `include "tb_line_rate.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, while the
