@@ -222,6 +222,27 @@ pixel rather than 2.06. At 1920 x 1080 and L = 4 that is about 6,250 cycles
 per input line against a LINE_CYCLES of 5,260, which still fits the line
 period. With K > 1 the passes of a group are long enough to hide the wait.
 
+Announcing groups further ahead would hide this wait, but dof_grad does not
+allow it yet. A pixel whose G side is solved can be issued before dof_grad has
+written the Ix/Iy word of the entering row that the warp reads for it.
+dof_grad writes such a word only at its last column and keeps its column
+engine at most COLUMN_DEPTH (8) columns ahead of the running sums, so the
+engine can stop short of the word end while dof_solve holds back a later
+tensor for a busy context. That path is read from the code of dof_grad and was
+not traced in a waveform. With the stream faster than the back end this shows
+in top_line_rate_w9_k2 (rotate_96x64), where the warp reads unknown Ix/Iy
+words of level-0 row 8 for the first pixels of row 4. With groups announced
+three ahead it also showed at the default line period (17 wrong flow words of
+translate_160x90_l4 in frame 1), so groups are announced one ahead. The tests
+``sched_line_rate_*`` and ``top_line_rate_*`` compare the cycles per input
+line with LINE_CYCLES at W = 5, 7, 9 and 11 and K = 1 to 3, and those that
+fail are listed in ``dv/known_issues.txt``.
+
+The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
+the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),
+the entries past the last window row repeat that row, because the rows below
+it may not have arrived and the warp reads every entry.
+
 Level l row r is ready when:
 
 * I rows up to r + h + 1 of level l are present (h = (W - 1) / 2, clamped to

@@ -379,28 +379,34 @@ module tb;
     return (cycles + (1 << (levels - 1)) - 1) / (1 << (levels - 1));
   endfunction
 
-  // Level-0 rows of the middle half of the frame, in whole periods of the
-  // coarsest level, must complete at the rate that LINE_CYCLES states.
+  // From its first issue to its last level-0 row a frame must take no more
+  // than its rows at LINE_CYCLES, with an allowance for the first group and
+  // the last updates, and not much less.
   localparam real LINE_RATE_ABOVE = 0.01;
   localparam real LINE_RATE_BELOW = 0.03;
+  localparam int unsigned LINE_RATE_FILL = 200;
+
+  longint unsigned first_issue_cycle;
+  bit first_issue_seen;
+
+  always @(posedge clk) begin
+    if (back_start) first_issue_seen = 1'b0;
+    if (rst_n && issue_valid && issue_first && !first_issue_seen) begin
+      first_issue_seen  = 1'b1;
+      first_issue_cycle = cycle;
+    end
+  end
 
   function automatic void check_line_rate();
-    int unsigned period;
-    int unsigned first;
-    int unsigned last;
+    longint unsigned frame_cycles;
     real measured;
-    period = 1 << (levels - 1);
-    first = (height / 4 + period - 1) / period * period;
-    last = first + (height / 2) / period * period;
-    if (last <= first || last >= height) begin
-      fail($sformatf("frame of %0d rows too short to measure the line rate", height));
-      return;
-    end
-    measured = real'(row_done_cycle[last] - row_done_cycle[first]) / real'(last - first);
-    $display("line rate: %0.1f cycles per input line over rows %0d to %0d, LINE_CYCLES %0d",
-             measured, first, last, line_cycles);
-    if (measured > real'(line_cycles) * (1.0 + LINE_RATE_ABOVE) ||
-        measured < real'(line_cycles) * (1.0 - LINE_RATE_BELOW))
+    real allowed;
+    frame_cycles = row_done_cycle[height-1] - first_issue_cycle;
+    measured = real'(frame_cycles) / real'(height);
+    allowed = real'(line_cycles) * (1.0 + LINE_RATE_ABOVE) + real'(LINE_RATE_FILL) / real'(height);
+    $display("line rate: %0d cycles for %0d rows, %0.1f per input line, LINE_CYCLES %0d",
+             frame_cycles, height, measured, line_cycles);
+    if (measured > allowed || measured < real'(line_cycles) * (1.0 - LINE_RATE_BELOW))
       fail($sformatf("%0.1f cycles per input line, LINE_CYCLES %0d", measured, line_cycles));
   endfunction
 
@@ -837,7 +843,7 @@ module tb;
   end
 
   always @(negedge clk) begin
-    if (rst_n && announced.size() > 3) fail("group announced more than three groups ahead");
+    if (rst_n && announced.size() > 1) fail("group announced more than one group ahead");
   end
 
   // datapath stand-in and checks at issue
