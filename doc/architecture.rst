@@ -222,21 +222,21 @@ pixel rather than 2.06. At 1920 x 1080 and L = 4 that is about 6,250 cycles
 per input line against a LINE_CYCLES of 5,260, which still fits the line
 period. With K > 1 the passes of a group are long enough to hide the wait.
 
-Announcing groups further ahead would hide this wait, but dof_grad does not
-allow it yet. A pixel whose G side is solved can be issued before dof_grad has
-written the Ix/Iy word of the entering row that the warp reads for it.
-dof_grad writes such a word only at its last column and keeps its column
-engine at most COLUMN_DEPTH (8) columns ahead of the running sums, so the
-engine can stop short of the word end while dof_solve holds back a later
-tensor for a busy context. That path is read from the code of dof_grad and was
-not traced in a waveform. With the stream faster than the back end this shows
-in top_line_rate_w9_k2 (rotate_96x64), where the warp reads unknown Ix/Iy
-words of level-0 row 8 for the first pixels of row 4. With groups announced
-three ahead it also showed at the default line period (17 wrong flow words of
-translate_160x90_l4 in frame 1), so groups are announced one ahead. The tests
-``sched_line_rate_*`` and ``top_line_rate_*`` compare the cycles per input
-line with LINE_CYCLES at W = 5, 7, 9 and 11 and K = 1 to 3, and those that
-fail are listed in ``dv/known_issues.txt``.
+Announcing groups further ahead would hide this wait, but the Ix/Iy store does
+not allow it yet. A pixel whose G side is solved can be issued before the
+Ix/Iy word that the warp reads for it has reached the store, because dof_grad
+writes that word through a word port, which takes only bank cycles that the
+window port and the lower-numbered word ports leave free. With the stream
+faster than the back end, top_line_rate_w9_k2 (rotate_96x64) shows it in frame
+0: the word port kept dof_grad's write of word 0 of level-0 row 8 waiting for
+more than 50 cycles while the warp issued the first pixels of row 4 and read
+that word as unknown. With groups announced two or three ahead the warp also
+read unknown Ix/Iy words of translate_160x90_l4 at a line period of 192
+cycles, and wrote 17 wrong flow words of its frame 1 at the default line
+period, so groups are announced one ahead. The tests ``sched_line_rate_*`` and
+``top_line_rate_*`` compare the cycles per input line with LINE_CYCLES at W =
+5, 7, 9 and 11 and K = 1 to 3, and those that fail are listed in
+``dv/known_issues.txt``.
 
 The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
 the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),
