@@ -63,6 +63,9 @@ CASES = {
     "cut7_63x33_l4": ("translate", 63, 33, 12, 4, 0, 1, False, 0, 84),
     "translate_160x87_l4": ("translate", 160, 87, 12, 4, 2, 1, False, 0, 85),
     "drop_33x63_l4": ("translate", 33, 63, 12, 4, 3, 1, False, 0, 86),
+    "translate_96x64_w5": ("translate", 96, 64, 12, 3, 0, 1, False, 0, 72),
+    "translate_96x64_w7_k2": ("translate", 96, 64, 12, 3, 1, 2, False, 0, 73),
+    "translate_96x64_w5_k3": ("translate", 96, 64, 12, 3, 0, 3, False, 0, 74),
 }
 
 # full-size cases, written only when named and never committed

@@ -379,6 +379,7 @@ module tb;
   `include "tb_cover.svh"
   `include "../random/tb_random.svh"
   `include "../random/tb_directed.svh"
+  `include "tb_line_rate.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
