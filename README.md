@@ -79,7 +79,32 @@ number of processors by default) sets how many runs and builds go at once.
 `dv/README.rst` describes how a test is registered and when it passes. The lint
 waivers, each with its reason, are in `rtl/lint_waivers.vlt`.
 
-CI_FIGURES_PLACEHOLDER
+### CI run time and memory
+
+`make ci` starts the top-level coverage build and the proofs in the
+background and runs lint, elaboration, the deliberate test bugs and the tests
+beside them. Coverage then takes the unit runs of `make test` and runs the
+top-level tests under Verilator. The only large compile is that coverage
+build, which splits the generated C++ into small files, so it runs on several
+processors and no compiler process holds the whole testbench.
+
+One `.ci/run` was started on this machine (8 processors, 23 GB), which other
+jobs shared at a load average of 45 to 125 throughout, so its wall-clock times
+are upper bounds. The CPU time of each finished step is taken from the
+process accounting of its shell.
+
+| Step | Wall clock | CPU time |
+|---|---|---|
+| `make lint` and `make elab` | 5 min | 59 s |
+| `make mutants-ci` | 42 min | 34 min |
+| Top-level tests and parameter corners in the simulator (84 runs, 3 at once, a separate run of `make test TESTS='^(top_\|param_)'`) | 28 min | 70 min summed over the runs |
+| Top-level coverage build, Verilator front end | over 52 min, not finished when this was written | over 6 min |
+| `make formal`, first AXI task (`bmc`, depth 20) | over 40 min, at step 18 | not read |
+
+The run had not finished when this was written, so there is no total yet, no
+coverage figure and no 2-processor estimate from it. The peak memory of the
+coverage build, sampled every 2 s as the sum over its processes, was 1.03 GB
+in the Verilator front end. Its C++ compile had not started.
 
 ## Measured results
 
@@ -101,7 +126,7 @@ Every figure below names the target that measured it.
 | SRAM macros | 458: fakeram_256x64 x 392, fakeram7_256x256 x 36, fakeram_512x8 x 8, fakeram7_128x64 x 12, fakeram7_2048x39 x 6, fakeram_256x128 x 4, 1,190,400 bytes | `make synth` |
 | Worst setup path by the synthesis tool's layout estimate | +4.9 ps at 1,739 ps (warp bilinear product) | `make synth` |
 | Worst setup path before buffering | -318.1 ps from the rst_n port into the AXI band splitter, 2,715 endpoints failing | `make synth` |
-| Line and branch coverage of rtl/, seven passing top-level tests | 96.4 % of lines, 94.9 % of branches | `make coverage` |
+| Line and branch coverage of rtl/, seven top-level tests, before the median and memory-source mode were built | 96.4 % of lines, 94.9 % of branches | `make coverage` |
 | Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
 
 ## Known issues
@@ -114,13 +139,11 @@ there. Beyond the failing tests:
 - At W = 5 and 7 with K = 1 a group can start only every 38 to 40 cycles against a slot pass of 33, about 6,250 cycles per 1920-wide input line against a LINE_CYCLES of 5,260 (doc/architecture.rst). It fits the line period but LINE_CYCLES understates it.
 - Timing closes only by the synthesis tool's layout estimate (+4.9 ps). Before buffering, 2,715 endpoints fail, the worst being the rst_n port into the AXI band splitter (-318.1 ps), the warp bilinear products (about -210 ps) and a grad confidence stage (about -208 ps). Two attempts were made at the clock; no layout has been run.
 - The SRAM macros hold 1,190,400 bytes, about 16 % over the specification's budget of about 1 MB.
-- Line and branch coverage was measured once, on the seven top-level tests that passed before the median and memory-source mode were built; it is not part of CI.
 - Cover points that no test hits are listed in doc/test_plan.rst; four internal cover points are not counted by the testbench.
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - sched, pyr and band still keep their own copies of the front-frame descriptor; a shared struct is not yet in dof_pkg.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
-- `make test` builds the top-level testbench eight times (the default and each parameter corner), and the C++ compiler takes 6 to 9 GB for each, so at most two of these builds run at once. `make ci` therefore takes about an hour on an 8-core machine, over the half hour that CI aims at.
 - The line-store checker of formal/ (and its simulation test formal_sva_line_store) still assumes a store read latency of 2, so it fails at the current latency of 3.
 - The AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full. The scheduler, band and row-bound proofs of the specification are not written.
 
