@@ -24,9 +24,9 @@ testbenches. The top level runs frames end to end on small sizes in the default
 build: a frame without a usable reference writes every
 word as 0, and the frames after it write every flow word equal to the bit-exact
 model, with the pyramid in DRAM and the frame statistics equal to the model as
-well. Each parameter corner of the build has its own flow tests, several of
-which still fail. Top-level tests that fail are listed with their first failure
-in `dv/known_issues.txt`.
+well. Each parameter corner of the build has its own flow tests, and all of
+them pass in the simulator. Top-level tests that fail are listed with their
+first failure in `dv/known_issues.txt`.
 
 | Feature | State |
 |---|---|
