@@ -46,6 +46,7 @@ include dv/mutants/mutants.mk
 include formal/formal.mk
 include dv/model/model.mk
 include dv/params/params.mk
+include syn/pnr.mk
 
 .PHONY: ci lint test elab synth coverage check-tools clean FORCE
 

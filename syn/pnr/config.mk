@@ -1,0 +1,32 @@
+export DESIGN_NAME = $(DOF_TOP)
+export DESIGN_NICKNAME = dof
+export PLATFORM = asap7
+
+# the netlist comes from the project's own synthesis run
+export SYNTH_NETLIST_FILES = $(DOF_NETLIST)
+export SDC_FILE = $(DOF_SDC)
+
+export ADDITIONAL_LEFS = $(foreach macro,$(DOF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(DOF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow and fast corners, the slow one for optimization
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 40
+export CORE_ASPECT_RATIO = 1
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# repair every failing end point
+export TNS_END_PERCENT = 100
+export HOLD_SLACK_MARGIN ?= 10
+
+# hooks
+export PRE_FLOORPLAN_TCL = $(DOF_PNR_DIR)/floorplan_start.tcl
+export POST_FLOORPLAN_TCL = $(DOF_PNR_DIR)/floorplan_end.tcl
+export POST_FINAL_REPORT_TCL = $(DOF_PNR_DIR)/signoff.tcl
