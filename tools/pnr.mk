@@ -1,0 +1,61 @@
+# synthesis, router, equivalence check and gate-level simulator of the layout
+# build, with the names that syn/pnr.mk gives
+
+PNR_LIB_DIR = $(PLATFORM_DIR)/lib/NLDM
+PNR_CELL_LIBS = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz)
+PNR_MACRO_LIBS = $(foreach name,$(MACRO_NAMES),$(PNR_LIB_DIR)/$(name).lib)
+
+# cells before macros, because the first library sets the time unit; registers
+# keep their polarity and the inner stages guide the equivalence check
+PNR_SYNTH_COMMAND = gatesyn --top $(PNR_TOP) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  --sdc $(PNR_SDC) --same-polarity --threads $(PNR_CORES) --stages $(PNR_STAGES) \
+  --stat $(PNR_BUILD)/synth/cells.txt -o $(PNR_NETLIST) $(PNR_DEFINES) -f $(DESIGN_LIST)
+
+# the stock flow with the router in place of openroad; the netlist and
+# constraints above stand for its own synthesis
+PNR_FLOW_COMMAND = MAKEFLAGS= make -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_FLOW_DIR)) \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) \
+  DOF_TOP=$(PNR_TOP) DOF_NETLIST=$(abspath $(PNR_NETLIST)) DOF_SDC=$(abspath $(PNR_SDC)) \
+  DOF_MACROS='$(MACRO_NAMES)' DOF_PNR_DIR=$(abspath syn/pnr) \
+  -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish
+
+# reference of the RTL with the macros as boxes, and the job for the routed
+# netlist; eqcheck wants its inputs one folder below where it runs
+EQUIV_REF_COMMAND = gatesyn ref --top $(PNR_TOP) $(addprefix --blackbox ,$(MACRO_NAMES)) \
+  -o $(EQUIV_DIR)/in/ref.v --findings $(EQUIV_DIR)/findings.txt $(PNR_DEFINES) -f $(DESIGN_LIST)
+
+define EQUIV_JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$(PNR_TOP)'
+verilog_design2_top: '$(PNR_TOP)'
+liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS),'$(lib)'))]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+budget_wall_s: 3000
+endef
+export EQUIV_JOB
+empty :=
+space := $(empty) $(empty)
+comma := ,
+
+EQUIV_JOB_COMMAND = printf '%s\n' "$$EQUIV_JOB" > $(EQUIV_DIR)/job.yaml
+EQUIV_COMMAND = cd $(EQUIV_DIR) && eqcheck --config job.yaml
+
+# netlist from unknown values with the kit's functional cell models
+GATE_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v) \
+  $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GATE_SIM = poppy sim -nospecify $(PNR_DEFINES) $(GATE_CELL_MODELS) $(PNR_NETLIST)
+GATE_RESET_COMMAND = $(GATE_SIM) -f dv/gate/reset.f --top tb_gate_reset --seed 1
+GATE_FLOW_COMMAND = $(GATE_SIM) -f dv/gate/flow.f --top tb --seed 1 \
+  +test=flow +case=translate8_64x16 +seed=1 +no_bp
+GATE_FLOW_PASSED = ^[[:space:]]*PASS
