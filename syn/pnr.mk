@@ -10,7 +10,8 @@ PNR_STAGES := $(PNR_BUILD)/synth/stages
 PNR_FLOW_DIR := $(PNR_BUILD)/flow
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/dof/base
 PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/dof/base
-EQUIV_DIR := $(PNR_BUILD)/equivalence
+EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
+EQUIV_DIR := $(PNR_BUILD)/equivalence/$(basename $(notdir $(EQUIV_NETLIST)))
 GATE_DIR := $(PNR_BUILD)/gate
 
 include tools/pnr.mk
@@ -38,11 +39,12 @@ pnr-flow:
 pnr-summary:
 	@$(PYTHON) syn/pnr/pnr_summary.py $(PNR_REPORTS) | tee $(PNR_BUILD)/summary.txt
 
-# routed netlist against the RTL of the same build
+# routed netlist against the RTL of the same build, or the synthesized one
+# with EQUIV_NETLIST=$(PNR_NETLIST)
 equivalence:
 	@rm -rf $(EQUIV_DIR)
 	@mkdir -p $(EQUIV_DIR)/in
-	cp $(PNR_RESULTS)/6_final.v $(EQUIV_DIR)/in/net.v
+	cp $(EQUIV_NETLIST) $(EQUIV_DIR)/in/net.v
 	cp -r $(PNR_STAGES) $(EQUIV_DIR)/in/stages
 	$(EQUIV_REF_COMMAND) > $(EQUIV_DIR)/reference.log 2>&1
 	$(EQUIV_JOB_COMMAND)
@@ -59,4 +61,4 @@ gate-reset:
 gate-flow:
 	@mkdir -p $(GATE_DIR)
 	$(GATE_FLOW_COMMAND) > $(GATE_DIR)/flow.log 2>&1
-	@grep -q '$(GATE_FLOW_PASSED)' $(GATE_DIR)/flow.log
+	@grep -q '^TEST flow PASSED' $(GATE_DIR)/flow.log

@@ -48,6 +48,7 @@ CASES = {
     "translate7_128x48": ("translate", 128, 48, 12, 3, 3, 2, False, 0, 66),
     "translate1_2048x16": ("translate", 2048, 16, 8, 2, 0, 1, False, 0, 62),
     "translate1_512x32_l5": ("translate", 512, 32, 12, 5, 2, 1, False, 0, 67),
+    "translate15_64x16": ("translate", 64, 16, 8, 2, 0, 1, False, 0, 11),
 }
 
 # full-size cases, written only when named and never committed
@@ -68,6 +69,7 @@ OPTIONS = {
     "translate7_128x48": {"v_range": 7, "velocity": (1.0, 2.0)},
     "translate1_2048x16": {"max_width": 3840, "velocity": (1.5, 0.5)},
     "translate1_512x32_l5": {"max_levels": 5, "velocity": (1.5, -0.5)},
+    "translate15_64x16": {"max_width": 640, "v_range": 15},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
 }
