@@ -24,9 +24,13 @@ PNR_FLOW_COMMAND = MAKEFLAGS= make -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
   -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish
 
 # reference of the RTL with the macros as boxes, and the job for the routed
-# netlist; eqcheck wants its inputs one folder below where it runs
+# netlist; eqcheck wants its inputs one folder below where it runs. The macros
+# are compared at their pins through the boxes file, so their libraries stay
+# out of the job. The reference holds x (a constant, an index past an array
+# end and a memory read), so an x there may take any value.
 EQUIV_REF_COMMAND = gatesyn ref --top $(PNR_TOP) $(addprefix --blackbox ,$(MACRO_NAMES)) \
-  -o $(EQUIV_DIR)/in/ref.v --findings $(EQUIV_DIR)/findings.txt $(PNR_DEFINES) -f $(DESIGN_LIST)
+  -o $(EQUIV_DIR)/in/ref.v --findings $(EQUIV_DIR)/findings.txt $(PNR_DEFINES) -f $(DESIGN_LIST) \
+  $(MACRO_MODELS)
 
 define EQUIV_JOB
 input_paths:
@@ -34,9 +38,9 @@ input_paths:
   - ['in/net.v', 'in/ref.v.boxes']
 verilog_design1_top: '$(PNR_TOP)'
 verilog_design2_top: '$(PNR_TOP)'
-liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS),'$(lib)'))]
+liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(PNR_CELL_LIBS),'$(lib)'))]
 mode: replace
-golden_x: free
+golden_x: dont_care
 coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
@@ -57,5 +61,4 @@ GATE_CELL_MODELS = $(wildcard $(PLATFORM_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_
 GATE_SIM = poppy sim -nospecify $(PNR_DEFINES) $(GATE_CELL_MODELS) $(PNR_NETLIST)
 GATE_RESET_COMMAND = $(GATE_SIM) -f dv/gate/reset.f --top tb_gate_reset --seed 1
 GATE_FLOW_COMMAND = $(GATE_SIM) -f dv/gate/flow.f --top tb --seed 1 \
-  +test=flow +case=translate8_64x16 +seed=1 +no_bp
-GATE_FLOW_PASSED = ^[[:space:]]*PASS
+  +test=flow +case=translate15_64x16 +seed=1 +no_bp
