@@ -8,10 +8,11 @@ PNR_CELL_LIBS = $(addprefix $(PNR_LIB_DIR)/,asap7sc7p5t_AO_RVT_SS_nldm_211120.li
 PNR_MACRO_LIBS = $(foreach name,$(MACRO_NAMES),$(PNR_LIB_DIR)/$(name).lib)
 
 # cells before macros, because the first library sets the time unit; registers
-# keep their polarity and the inner stages guide the equivalence check
+# keep their polarity, macros stay even where nothing reads them, and the
+# inner stages guide the equivalence check
 PNR_SYNTH_COMMAND = gatesyn --top $(PNR_TOP) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
-  --sdc $(PNR_SDC) --same-polarity --threads $(PNR_CORES) --stages $(PNR_STAGES) \
+  --sdc $(PNR_SDC) --same-polarity --keep-macros --threads $(PNR_CORES) --stages $(PNR_STAGES) \
   --stat $(PNR_BUILD)/synth/cells.txt -o $(PNR_NETLIST) $(PNR_DEFINES) -f $(DESIGN_LIST)
 
 # the stock flow with the router in place of openroad; the netlist and
