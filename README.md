@@ -69,12 +69,33 @@ make ci        # make lint elab mutants-ci test
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, outside CI |
 | `make coverage` | Line and branch coverage of the passing top-level tests under Verilator, outside CI for its run time |
 | `make measure-1080p` | Three 1920x1080 frames at L=4, W=11, K=1 with the figures of the latency and throughput targets, outside CI |
+| `make pnr` | Synthesis and layout of the MAX_WIDTH 640, V_RANGE 15 build on ASAP7 at both corners, judged by `syn/pnr/pnr_summary.py`, outside CI |
+| `make equivalence` | Equivalence check of the routed netlist against the RTL of the same build, outside CI |
+| `make gate-sim` | The synthesized netlist of that build in the simulator from unknown values: the reset check of `dv/gate/tb_gate_reset.sv` and one top-level flow test, outside CI |
 
 `make test TESTS=regex` runs the tests whose names match. The top-level
 testbench is built once for the default build and once for each parameter
 corner of `dv/params/tests.list`, each with its own flow test. `dv/README.rst`
 describes how a test is registered and when it passes. The lint waivers, each
 with its reason, are in `rtl/lint_waivers.vlt`.
+
+### Layout
+
+The layout build sets MAX_WIDTH to 640 and V_RANGE to 15 and leaves the other
+parameters at their defaults. `make pnr` synthesizes it at the slow corner and
+runs the stock OpenROAD flow scripts on ASAP7 from `syn/pnr/config.mk` and
+`syn/dof_pnr.sdc`. The clock is 575 MHz (1,739 ps) with 50 ps of uncertainty.
+Every input and output has a maximum delay of 25 % and a minimum delay of 5 %
+of the period. The fakeram macros come from the platform and are listed in
+ADDITIONAL_LEFS and ADDITIONAL_LIBS. Timing is optimized at the slow corner (WC)
+and reported at both WC and the fast corner (BC). Recovery and removal checks
+are left out of the floorplan's timing repair because the reset nets are not
+buffered until placement. The constraints hold no other exception.
+
+`syn/pnr/pnr_summary.py` reads the flow's reports and passes the run only when
+every signal net is routed, the router reports no DRC violation and neither
+corner has negative setup or hold slack. A missing report or section fails it.
+`make pnr PNR_TOP=dof_grad` takes one unit through the same settings.
 
 ## Measured results
 
@@ -96,6 +117,13 @@ Every figure below names the target that measured it.
 | SRAM macros | 458: fakeram_256x64 x 392, fakeram7_256x256 x 36, fakeram_512x8 x 8, fakeram7_128x64 x 12, fakeram7_2048x39 x 6, fakeram_256x128 x 4, 1,190,400 bytes | `make synth` |
 | Worst setup path by the synthesis tool's layout estimate | +4.9 ps at 1,739 ps (warp bilinear product) | `make synth` |
 | Worst setup path before buffering | -318.1 ps from the rst_n port into the AXI band splitter, 2,715 endpoints failing | `make synth` |
+| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), ASAP7 slow corner | 524,322 cells, 87,893 registers, 350 macros (fakeram7_128x64 x 279, fakeram_256x64 x 48, fakeram7_256x32 x 15, fakeram_512x8 x 6, fakeram7_256x256 x 2), 214,584 um2 | `make pnr-synth` |
+| Layout of that build, whole | stopped in the clock tree step, not routed (see Known issues) | `make pnr` |
+| Worst setup slack of that layout, slow corner | -1,062.96 ps after detailed placement (TNS -1,564,566 ps), -400.5 ps after the post-clock-tree setup repair (TNS -1,310,358 ps, 8,490 failing end points) | `make pnr` |
+| Worst hold slack of that layout before hold repair | -712.8 ps, 74,779 failing end points | `make pnr` |
+| Clock tree of that layout | 88,243 sinks, latency 518.0 to 785.8 ps, skew 267.7 ps | `make pnr` |
+| Synthesized netlist of the layout build from unknown values | every control output known and low in reset, known for 64 cycles after it | `make gate-sim` (`gate-reset`) |
+| Same netlist, flow test on translate15_64x16 | passed, three frames of 1,024 words equal to the model | `make gate-sim` (`gate-flow`) |
 | Line and branch coverage of rtl/, seven passing top-level tests | 96.4 % of lines, 94.9 % of branches | `make coverage` |
 | Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
 
@@ -107,7 +135,12 @@ there. Beyond the failing tests:
 
 - The 1920x1080 targets are missed as last measured: the first frame saw 2,588,948 cycles of stream backpressure and a worst row completion of 99.53 line periods (targets 0 and 96). That run predates the change of the scheduler's group start, which brought a 320-wide frame to within 1 % of LINE_CYCLES; `make measure-1080p` has not been run since, and no three-frame 1920x1080 run has completed.
 - At W = 5 and 7 with K = 1 a group can start only every 38 to 40 cycles against a slot pass of 33, about 6,250 cycles per 1920-wide input line against a LINE_CYCLES of 5,260 (doc/architecture.rst). It fits the line period but LINE_CYCLES understates it.
-- Timing closes only by the synthesis tool's layout estimate (+4.9 ps). Before buffering, 2,715 endpoints fail, the worst being the rst_n port into the AXI band splitter (-318.1 ps), the warp bilinear products (about -210 ps) and a grad confidence stage (about -208 ps). Two attempts were made at the clock; no layout has been run.
+- Timing closes only by the synthesis tool's layout estimate (+4.9 ps). Before buffering, 2,715 endpoints fail, the worst being the rst_n port into the AXI band splitter (-318.1 ps), the warp bilinear products (about -210 ps) and a grad confidence stage (about -208 ps). Two attempts were made at the clock. The layout figures are listed above.
+- The layout of the MAX_WIDTH 640 build has not been completed. At 524,322 cells it is far over the 40,000 cells that the flow is sized for, and it was run whole once. The steps up to detailed placement took 21 minutes. The run was stopped after 12 minutes in the clock tree step, during its hold repair, because it could not finish in the time available, so no route, DRC or fast-corner figure exists. No run at reduced size or unit by unit has been made. The equivalence check of the routed netlist has therefore not been run, and that of the synthesized netlist was started and stopped without an answer.
+- After placement the worst setup path runs from the read-row register of a pyr store bank (`u_pyr.u_store.g_bank[3].u_ram.g_macros.read_row[0]`) to `u_pyr.u_store.window_rsp[522]`, at -1,035.75 ps. About 1.5 ns of it is buffering of the row select to the read multiplexers of every bank, ahead of eight levels of window selection. After the post-clock-tree repair the worst end point is the write data register of a grad store bank (`u_grad.u_store.g_bank[15].u_ram.g_macros.row_wdata[43]`), at -400.5 ps.
+- The hold failures are mostly on paths from input ports (for example `m_axi_rdata` into `u_axi.u_read_slice`). The port delays of `syn/dof_pnr.sdc` are taken from the clock pin at 0 ps, while the clock reaches the registers 518 to 786 ps later. The constraints do not yet model that insertion delay.
+- At MAX_WIDTH 640 synthesis finds that nothing reads the third fakeram_512x8 column of each bank of the ingest line buffer and would drop both macros. The layout build keeps them (`--keep-macros` in `tools/pnr.mk`) so that the netlist can be compared with the RTL.
+- The equivalence job treats an x of the RTL as any value (the reference holds x from a constant, an index past an array end and a memory read), so a pass would not cover those bits.
 - The SRAM macros hold 1,190,400 bytes, about 16 % over the specification's budget of about 1 MB.
 - Line and branch coverage was measured once, on the seven top-level tests that passed before the median and memory-source mode were built; it is not part of CI.
 - Cover points that no test hits are listed in doc/test_plan.rst; four internal cover points are not counted by the testbench.
