@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Read the layout reports of one run, print its figures and judge them.
-
-The run passes when every signal net is routed, the router leaves no DRC
-violation and no corner has negative setup or hold slack. A missing report,
-a missing section or a line that cannot be read fails the run.
-"""
+"""Print the figures of one layout run and fail it on a miss or a missing report."""
 
 import argparse
 import re
