@@ -88,7 +88,8 @@ only part of the row.
    * - formal_ring_two_frames
      - Proof over two frames
      - No row written into a slot that is not released
-     - planned
+     - the ``band`` proof of ``make formal`` for the J ring (formal/README.rst).
+       The I ring is planned
      - DR-2
    * - top_truncated_then_clean
      - Frame cut after 10 rows, then two clean frames
@@ -110,7 +111,9 @@ only part of the row.
        to a small frame
      - Pending frame dropped and reported, new frame no reference, no
        backpressure
-     - top_truncated_in_tail (test exists, fails: listed as a known issue)
+     - top_truncated_in_tail. At unit level band_drop_cut_one_row and
+       band_drop_cut_two_rows cut the dropped frame to one and two rows while
+       the pyramid before it still waits for write responses
      - DR-4
    * - top_pending_drop
      - Stream frame starts while a frame is pending, and a rejected start while
@@ -121,8 +124,8 @@ only part of the row.
        pyramid, the new frame without a reference and the next against it.
        top_pending_reject, a start rejected for a changed height while a frame
        is pending: the pending frame completes, the rejection is counted and
-       the next frame has no reference. top_truncated_in_tail (fails: listed
-       as a known issue) drops a pending frame after a cut in the tail
+       the next frame has no reference. top_truncated_in_tail
+       drops a pending frame after a cut in the tail
      - DR-4
    * - top_geometry_change
      - WIDTH, HEIGHT, LEVELS, a base, an offset and a pitch changed with frames
@@ -169,8 +172,10 @@ only part of the row.
      -
    * - syn_default_macros
      - Synthesis of the default build
-     - Macro count and capacity near 1 MB
-     - planned. ram_macros checks the macro choice for one bank shape
+     - Macro capacity within 1,048,576 bytes, with the capacity and fill of
+       every store
+     - ``make synth``, outside CI. ram_macros, ram_macros_rows, ram_deep_macro
+       and ram_macro_widths check the plan of four array shapes
      - DR-9
    * - syn_layout_flops
      - Synthesis of the MAX_WIDTH 640, V_RANGE 15 build
@@ -192,6 +197,13 @@ only part of the row.
      - top_checkerboard (12-bit) and top_checkerboard_8bit.
        grad_checkerboard_w11 and solve_checkerboard_w11 at the unit level
      - DR-11
+   * - top_flow_w5_k3
+     - Flow at K = 3 for W = 5, 7 and 9, the loop closed through the real warp
+       and solver
+     - Every flow word against the model
+     - top_flow_w5_k3, top_flow_w7_k3 and top_flow_w9_k3 (W = 11 in
+       top_flow_l4_w11_k3)
+     -
    * - csr_cfg_hold
      - Unit: frame starts between the two halves of a base write, with and
        without CFG_HOLD, and CFG_HOLD set before any accepted frame
@@ -217,9 +229,9 @@ only part of the row.
        frame and an APB access in progress, then three frames
      - Ports closed from the pin edge, register file kept, STATUS cleared,
        frame number 0, first frame no reference, then valid
-     - top_engine_reset_mid_traffic (fails: listed as a known issue), and
-       top_engine_reset_all_busy with
-       pyramid writes, flow writes and band reads all outstanding. Every test checks that no port offers a handshake from the
+     - top_engine_reset_mid_traffic, top_engine_reset_irq_pending with frame
+       0's FRAME interrupt pending at the reset, and top_engine_reset_all_busy
+       with pyramid writes, flow writes and band reads all outstanding. Every test checks that no port offers a handshake from the
        pin edge until the modelled synchronizer releases
      - DR-14
    * - top_register_reset_mid_traffic
@@ -363,8 +375,10 @@ only part of the row.
        otherwise, exactly one outcome per frame
      - top_abort_at_frame_end_before, top_abort_at_frame_end_same and
        top_abort_at_frame_end_after, with the response one cycle before, in
-       and one cycle after the abort's cycle and the next frame pending (tests
-       exist, fail: listed as known issues)
+       and one cycle after the abort's cycle and the next frame pending. At
+       unit level sched_abort_last_row_64x16_l3_w9_k1 and
+       sched_abort_after_last_row_64x16_l3_w9_k1 abort in and one cycle after
+       the last flow row's completion
      - DR-19
    * - top_memory_source
      - Memory-source frames back to back with START written while busy
@@ -405,11 +419,11 @@ only part of the row.
      - Random legal configurations, blanking, latency and backpressure, one
        generated case per seed
      - Every word, outcome and counter against the model
-     - top_random_1 to top_random_10, and top_random_18, a seed of a wider
-       run of 16 seeds outside CI (11 to 26) whose other 15 passed. Seed 18
+     - top_random_1 to top_random_10, and top_random_18, one of 40 further
+       seeds run once outside CI (11 to 50), whose other 39 passed. Seed 18
        found the warp reading an Ix/Iy word of the entering row before grad
-       had written it (see grad_entering in dof_grad). Eleven seeds rather than twenty keep the CI time
-       within its budget
+       had written it (see the grad_entering tests of dof_grad). Eleven seeds
+       rather than twenty keep the CI time within its budget
      -
    * - cp_pending_frame
      - Cover point
@@ -422,7 +436,8 @@ only part of the row.
      - Cover point
      - Each interlock waits at least once (small frames, slow band reads or
        slow writes)
-     - not counted, not visible at the ports
+     - counted in sched for I rows, J rows, coarse rows and the row buffers:
+       all four hit in top_smoke and top_flow_l2_w7_12bit (simulator runs)
      - DR-2
    * - cp_i_store_full
      - Cover point
@@ -467,7 +482,8 @@ only part of the row.
    * - cp_short_slot_wait
      - Cover point
      - K > 1 with 2-cycle slots, where sched waits for the iteration spacing
-     - not counted, not visible at the ports
+     - counted in sched: hit in top_statistics_median (W = 7, K = 2), the only
+       top-level test with 2-cycle slots and K > 1 (simulator run)
      -
    * - cp_flow_clamp
      - Cover point
@@ -486,13 +502,15 @@ only part of the row.
    * - cp_coarse_store_full
      - Cover point
      - A coarse row not ready only because its store is full
-     - not counted, not visible at the ports
+     - counted in sched: hit in top_smoke and top_flow_l2_w7_12bit (simulator
+       runs)
      - DR-7
    * - cp_ring_wrap
      - Cover point
      - The ring row counter wraps past 2^16 (in the proof, from an
        unconstrained starting count)
-     - not counted, not visible at the ports
+     - counted in sched, but no test runs the 2^16 rows it takes from reset.
+       Covered by the ``reach`` task of the scheduler proof (``make formal``)
      - DR-2
    * - cp_reset_in_state
      - Cover point
@@ -524,10 +542,10 @@ of the current design. Every test of that run passed except
 top_engine_reset_mid_traffic, top_truncated_in_tail,
 top_abort_at_frame_end_before and top_abort_at_frame_end_same, which are listed
 in dv/known_issues.txt. Every counted bin was hit by at least one test. The
-AXI_ERROR case of ``cp_event_clear_same_cycle`` is not counted, and
+AXI_ERROR case of ``cp_event_clear_same_cycle`` is not counted.
 ``cp_interlock_wait``, ``cp_short_slot_wait``, ``cp_coarse_store_full`` and
-``cp_ring_wrap`` are not counted, because the ports do not show them
-(dv/tb/README.rst).
+``cp_ring_wrap`` are counted inside sched and were added after that run, so
+their rows name the simulator runs that hit them.
 
 Unit tests
 ----------
@@ -545,7 +563,9 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
      - Checks
    * - generic blocks
      - fifo_*, skid, arbiter*, ram_*, reset_sync*
-     - FIFOs and the skid buffer against a scoreboard, round-robin order and
+     - FIFOs and the skid buffer against a scoreboard, flushes of the flop
+       FIFO from full and at random (fifo_flush, fifo_flush_one), round-robin
+       order and
        locked bursts, the RAM wrapper and its macro choice, the reset
        synchronizer at every phase of the pin edge (``dv/README.rst``)
    * - dof_csr
@@ -570,9 +590,11 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
      - window and word ports against a reference array, with every read due
        exactly STORE_READ_LATENCY cycles after acceptance
    * - dof_pyr
-     - pyr_* (13 tests)
+     - pyr_* (20 tests)
      - pyramid rows against the model's cases at odd sizes, a cut frame, a
-       full ring, and the MAX_LEVELS 2 and 5 and MAX_WIDTH 320 builds
+       full ring, end markers with no frame open (pyr_stray_markers_*), the
+       frame of every row completion, and the MAX_LEVELS 2 and 5 and
+       MAX_WIDTH 320 builds
    * - dof_grad
      - grad_* (15 tests)
      - G, confidence and context of every pixel against the model at W = 5 to
@@ -582,10 +604,11 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        cycle after the tensor, while window reads of the slot being written
        hold the store's write port for up to 40 cycles
    * - dof_band
-     - band_sequence, band_sequence_seed5, band_ring_wrap
+     - band_* (16 tests)
      - J rows read back through the window port, no read of a row before its
        write has completed, rows of the next frame filled ahead of its start,
-       the wrap of the ring counter
+       the wrap of the ring counter, cut, dropped and aborted frames, and read
+       errors in the middle, near the end and on the last row of a frame
    * - dof_warp
      - warp_rows4, warp_rows2, warp_rows1
      - bx and by of every pixel-iteration against the model, due exactly
@@ -599,7 +622,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        their range (2^14 and 2^15), tensors at the full rate with no wait for
        a divider, and aborts
    * - dof_sched
-     - sched_* (42 tests)
+     - sched_* (55 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,

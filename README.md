@@ -24,8 +24,9 @@ testbenches. The top level runs frames end to end on small sizes in the default
 build: a frame without a usable reference writes every
 word as 0, and the frames after it write every flow word equal to the bit-exact
 model, with the pyramid in DRAM and the frame statistics equal to the model as
-well. Each parameter corner of the build has its own flow tests. Top-level
-tests that fail are listed with their first failure in `dv/known_issues.txt`.
+well. Each parameter corner of the build has its own flow tests, and all of
+them pass in the simulator. Top-level tests that fail are listed with their
+first failure in `dv/known_issues.txt`.
 
 | Feature | State |
 |---|---|
@@ -53,7 +54,7 @@ and SciPy, and the synthesis tool and simulator described in
 calls the same target as:
 
 ```
-make ci        # make lint elab mutants-ci test
+make ci        # make lint elab mutants-ci test formal-ci coverage
 ```
 
 | Target | Runs |
@@ -62,18 +63,69 @@ make ci        # make lint elab mutants-ci test
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `make mutants-ci` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test` | Every test of `dv/*/tests.list` and `formal/tests.list` (unit, top-level, reference-model and property-checker tests), closing with `N passed, N failed` |
-| `make formal` | SymbiYosys proofs of the AXI master and the line store, outside CI (`formal/README.rst`) |
+| `make formal` | SymbiYosys proofs of sched, the band, the AXI master and the line store, failing on any failed or undecided proof (`formal/README.rst`) |
+| `make coverage` | Line and branch coverage of `rtl/` under Verilator by the unit tests and the passing top-level tests; fails below 90 % of the lines or of the branches |
 | `make accuracy` | Fixed-point model against the float64 model at 1920x1080, outside CI |
 | `make model` | Model tests, the check that every generated case is current, and the model's row schedule |
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, outside CI |
-| `make coverage` | Line and branch coverage of the passing top-level tests under Verilator, outside CI for its run time |
+| `make formal-axi-full` | The unbounded AXI proof, outside CI because it does not yet converge |
 | `make measure-1080p` | Three 1920x1080 frames at L=4, W=11, K=1 with the figures of the latency and throughput targets, outside CI |
+| `make pnr` | Synthesis and layout of the MAX_WIDTH 640, V_RANGE 15 build on ASAP7 at both corners, judged by `syn/pnr/pnr_summary.py`, outside CI |
+| `make equivalence` | Equivalence check of the routed netlist against the RTL of the same build, outside CI |
+| `make gate-sim` | The synthesized netlist of that build in the simulator from unknown values: the reset check of `dv/gate/tb_gate_reset.sv` and one top-level flow test, outside CI |
 
-`make test TESTS=regex` runs the tests whose names match. The top-level
-testbench is built once for the default build and once for each parameter
-corner of `dv/params/tests.list`, each with its own flow test. `dv/README.rst`
-describes how a test is registered and when it passes. The lint waivers, each
-with its reason, are in `rtl/lint_waivers.vlt`.
+`make test TESTS=regex` runs the tests whose names match. The top-level tests
+and the parameter corners of `dv/params/tests.list` run in the simulator, where
+each corner is a compile of a few seconds. Verilator builds the top-level
+testbench once, at the default parameters, for `make coverage`. `JOBS` (the
+number of processors by default) sets how many runs and builds go at once.
+`dv/README.rst` describes how a test is registered and when it passes. The lint
+waivers, each with its reason, are in `rtl/lint_waivers.vlt`.
+
+### CI run time and memory
+
+`make ci` starts the top-level coverage build and the proofs in the
+background and runs lint, elaboration, the deliberate test bugs and the tests
+beside them. Coverage then takes the unit runs of `make test` and runs the
+top-level tests under Verilator. The only large compile is that coverage
+build, which splits the generated C++ into small files, so it runs on several
+processors and no compiler process holds the whole testbench.
+
+One `.ci/run` was started on this machine (8 processors, 23 GB), which other
+jobs shared at a load average of 45 to 125 throughout, so its wall-clock times
+are upper bounds. The CPU time of each finished step is taken from the
+process accounting of its shell.
+
+| Step | Wall clock | CPU time |
+|---|---|---|
+| `make lint` and `make elab` | 5 min | 59 s |
+| `make mutants-ci` | 42 min | 34 min |
+| Top-level tests and parameter corners in the simulator (84 runs, 3 at once, a separate run of `make test TESTS='^(top_\|param_)'`) | 28 min | 70 min summed over the runs |
+| Top-level coverage build, Verilator front end | over 52 min, not finished when this was written | over 6 min |
+| `make formal`, first AXI task (`bmc`, depth 20) | over 40 min, at step 18 | not read |
+
+The run had not finished when this was written, so there is no total yet, no
+coverage figure and no 2-processor estimate from it. The peak memory of the
+coverage build, sampled every 2 s as the sum over its processes, was 1.03 GB
+in the Verilator front end. Its C++ compile had not started.
+
+### Layout
+
+The layout build sets MAX_WIDTH to 640 and V_RANGE to 15 and leaves the other
+parameters at their defaults. `make pnr` synthesizes it at the slow corner and
+runs the stock OpenROAD flow scripts on ASAP7 from `syn/pnr/config.mk` and
+`syn/dof_pnr.sdc`. The clock is 575 MHz (1,739 ps) with 50 ps of uncertainty.
+Every input and output has a maximum delay of 25 % and a minimum delay of 5 %
+of the period. The fakeram macros come from the platform and are listed in
+ADDITIONAL_LEFS and ADDITIONAL_LIBS. Timing is optimized at the slow corner (WC)
+and reported at both WC and the fast corner (BC). Recovery and removal checks
+are left out of the floorplan's timing repair because the reset nets are not
+buffered until placement. The constraints hold no other exception.
+
+`syn/pnr/pnr_summary.py` reads the flow's reports and passes the run only when
+every signal net is routed, the router reports no DRC violation and neither
+corner has negative setup or hold slack. A missing report or section fails it.
+`make pnr PNR_TOP=dof_grad` takes one unit through the same settings.
 
 ## Measured results
 
@@ -95,7 +147,14 @@ Every figure below names the target that measured it.
 | SRAM macros | 458: fakeram_256x64 x 392, fakeram7_256x256 x 36, fakeram_512x8 x 8, fakeram7_128x64 x 12, fakeram7_2048x39 x 6, fakeram_256x128 x 4, 1,190,400 bytes | `make synth` |
 | Worst setup path by the synthesis tool's layout estimate | +4.9 ps at 1,739 ps (warp bilinear product) | `make synth` |
 | Worst setup path before buffering | -318.1 ps from the rst_n port into the AXI band splitter, 2,715 endpoints failing | `make synth` |
-| Line and branch coverage of rtl/, seven passing top-level tests | 96.4 % of lines, 94.9 % of branches | `make coverage` |
+| Line and branch coverage of rtl/, seven top-level tests, before the median and memory-source mode were built | 96.4 % of lines, 94.9 % of branches | `make coverage` |
+| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), ASAP7 slow corner | 524,322 cells, 87,893 registers, 350 macros (fakeram7_128x64 x 279, fakeram_256x64 x 48, fakeram7_256x32 x 15, fakeram_512x8 x 6, fakeram7_256x256 x 2), 214,584 um2 | `make pnr-synth` |
+| Layout of that build, whole | stopped in the clock tree step, not routed (see Known issues) | `make pnr` |
+| Worst setup slack of that layout, slow corner | -1,062.96 ps after detailed placement (TNS -1,564,566 ps), -400.5 ps after the post-clock-tree setup repair (TNS -1,310,358 ps, 8,490 failing end points) | `make pnr` |
+| Worst hold slack of that layout before hold repair | -712.8 ps, 74,779 failing end points | `make pnr` |
+| Clock tree of that layout | 88,243 sinks, latency 518.0 to 785.8 ps, skew 267.7 ps | `make pnr` |
+| Synthesized netlist of the layout build from unknown values | every control output known and low in reset, known for 64 cycles after it | `make gate-sim` (`gate-reset`) |
+| Same netlist, flow test on translate15_64x16 | passed, three frames of 1,024 words equal to the model | `make gate-sim` (`gate-flow`) |
 | Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
 
 ## Known issues
@@ -106,16 +165,18 @@ there. Beyond the failing tests:
 
 - The 1920x1080 targets are missed as last measured: the first frame saw 2,588,948 cycles of stream backpressure and a worst row completion of 99.53 line periods (targets 0 and 96). That run predates the change of the scheduler's group start, which brought a 320-wide frame to within 1 % of LINE_CYCLES; `make measure-1080p` has not been run since, and no three-frame 1920x1080 run has completed.
 - At W = 5 and 7 with K = 1 a group can start only every 38 to 40 cycles against a slot pass of 33, about 6,250 cycles per 1920-wide input line against a LINE_CYCLES of 5,260 (doc/architecture.rst). It fits the line period but LINE_CYCLES understates it.
-- Timing closes only by the synthesis tool's layout estimate (+4.9 ps). Before buffering, 2,715 endpoints fail, the worst being the rst_n port into the AXI band splitter (-318.1 ps), the warp bilinear products (about -210 ps) and a grad confidence stage (about -208 ps). Two attempts were made at the clock; no layout has been run.
+- Timing closes only by the synthesis tool's layout estimate (+4.9 ps). Before buffering, 2,715 endpoints fail, the worst being the rst_n port into the AXI band splitter (-318.1 ps), the warp bilinear products (about -210 ps) and a grad confidence stage (about -208 ps). Two attempts were made at the clock. The layout figures are listed above.
+- The layout of the MAX_WIDTH 640 build has not been completed. At 524,322 cells it is far over the 40,000 cells that the flow is sized for, and it was run whole once. The steps up to detailed placement took 21 minutes. The run was stopped after 12 minutes in the clock tree step, during its hold repair, because it could not finish in the time available, so no route, DRC or fast-corner figure exists. No run at reduced size or unit by unit has been made. The equivalence check of the routed netlist has therefore not been run, and that of the synthesized netlist was started and stopped without an answer.
+- After placement the worst setup path runs from the read-row register of a pyr store bank (`u_pyr.u_store.g_bank[3].u_ram.g_macros.read_row[0]`) to `u_pyr.u_store.window_rsp[522]`, at -1,035.75 ps. About 1.5 ns of it is buffering of the row select to the read multiplexers of every bank, ahead of eight levels of window selection. After the post-clock-tree repair the worst end point is the write data register of a grad store bank (`u_grad.u_store.g_bank[15].u_ram.g_macros.row_wdata[43]`), at -400.5 ps.
+- The hold failures are mostly on paths from input ports (for example `m_axi_rdata` into `u_axi.u_read_slice`). The port delays of `syn/dof_pnr.sdc` are taken from the clock pin at 0 ps, while the clock reaches the registers 518 to 786 ps later. The constraints do not yet model that insertion delay.
+- At MAX_WIDTH 640 synthesis finds that nothing reads the third fakeram_512x8 column of each bank of the ingest line buffer and would drop both macros. The layout build keeps them (`--keep-macros` in `tools/pnr.mk`) so that the netlist can be compared with the RTL.
+- The equivalence job treats an x of the RTL as any value (the reference holds x from a constant, an index past an array end and a memory read), so a pass would not cover those bits.
 - The SRAM macros hold 1,190,400 bytes, about 16 % over the specification's budget of about 1 MB.
-- Line and branch coverage was measured once, on the seven top-level tests that passed before the median and memory-source mode were built; it is not part of CI.
-- Cover points that no test hits are listed in doc/test_plan.rst; four internal cover points are not counted by the testbench.
+- Cover points that no test hits are listed in doc/test_plan.rst. cp_ring_wrap is counted in sched but needs 2^16 rows from reset, so only the scheduler proof covers it.
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
-- `make test` builds the top-level testbench eight times (the default and each parameter corner), and the C++ compiler takes 6 to 9 GB for each, so at most two of these builds run at once. `make ci` therefore takes about an hour on an 8-core machine, over the half hour that CI aims at.
-- The line-store checker of formal/ (and its simulation test formal_sva_line_store) still assumes a store read latency of 2, so it fails at the current latency of 3.
-- The AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full. The scheduler, band and row-bound proofs of the specification are not written.
+- The scheduler, band and AXI proofs are bounded (formal/README.rst gives each depth and what it reaches); the scheduler proof reaches only the first pixels of a frame. The AXI 4 KB rule and the line store control properties are proved in full. The row-bound proof of the specification is not written.
 
 ## Tools
 
