@@ -77,9 +77,9 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        frame still in the back end, and checks the drop record, INT DROPPED,
        frame 1's pyramid, frame 2 without a reference and frame 3 against it.
        top_pending_reject checks that a rejected start leaves the pending
-       frame to complete. top_truncated_in_tail (fails: listed as a known issue) cuts a frame in
-       the tail of the one before, starts the next while it is pending, and
-       checks the drop, the outcomes and the absence of backpressure
+       frame to complete. top_truncated_in_tail cuts a frame in the tail of
+       the one before, starts the next while it is pending, and checks the
+       drop, the outcomes and the absence of backpressure
    * - DR-5
      - high
      - Height changed between frames in flight (1080 to 1066 rows in memory
@@ -271,10 +271,9 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
      - The frame ends complete when its last response is accepted in or before
        the abort's cycle and aborted otherwise. Every frame has exactly one
        outcome.
-     - top_abort_at_frame_end_after passes (response one cycle after the
-       abort, frame aborted). top_abort_at_frame_end_before and
-       top_abort_at_frame_end_same fail and are listed as known issues, so the
-       complete outcome of this fix is not shown
+     - top_abort_at_frame_end_before, top_abort_at_frame_end_same and
+       top_abort_at_frame_end_after, with the last response one cycle before,
+       in and one cycle after the abort's cycle
    * - DR-20
      - medium
      - A 20-pixel line in a 64-pixel frame. Without padding the next line fills
@@ -294,8 +293,7 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        reference.
      - top_truncated_first_frame, top_truncated_early (cut after 2 rows),
        top_odd_cut7_l4 (cut after 7 rows at L = 4) and top_truncated_then_clean
-       (cut after 10 rows). top_truncated_in_tail (a cut in the tail) fails and
-       is listed as a known issue
+       (cut after 10 rows), and top_truncated_in_tail for a cut in the tail
    * - DR-22
      - medium
      - ``s_axis_tuser`` on pixel 20 of row 10. Taken as a pixel, the new
@@ -324,9 +322,9 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        ``rst_n`` must be applied with the reset of the interconnect and the
        memory. ``presetn`` alone leaves frames in flight running on their own
        copies.
-     - Covered: top_engine_reset_all_busy, top_register_reset_mid_traffic,
-       top_register_reset_running and top_reset_in_drain_engine.
-       top_engine_reset_mid_traffic fails and is listed as a known issue
+     - Covered: top_engine_reset_mid_traffic, top_engine_reset_all_busy,
+       top_register_reset_mid_traffic, top_register_reset_running and
+       top_reset_in_drain_engine
    * - DR-25
      - medium
      - ``presetn`` falls in the first cycle of an APB write. The write either

@@ -110,7 +110,7 @@ only part of the row.
        to a small frame
      - Pending frame dropped and reported, new frame no reference, no
        backpressure
-     - top_truncated_in_tail (test exists, fails: listed as a known issue)
+     - top_truncated_in_tail
      - DR-4
    * - top_pending_drop
      - Stream frame starts while a frame is pending, and a rejected start while
@@ -121,8 +121,8 @@ only part of the row.
        pyramid, the new frame without a reference and the next against it.
        top_pending_reject, a start rejected for a changed height while a frame
        is pending: the pending frame completes, the rejection is counted and
-       the next frame has no reference. top_truncated_in_tail (fails: listed
-       as a known issue) drops a pending frame after a cut in the tail
+       the next frame has no reference. top_truncated_in_tail drops a pending
+       frame after a cut in the tail
      - DR-4
    * - top_geometry_change
      - WIDTH, HEIGHT, LEVELS, a base, an offset and a pitch changed with frames
@@ -217,7 +217,7 @@ only part of the row.
        frame and an APB access in progress, then three frames
      - Ports closed from the pin edge, register file kept, STATUS cleared,
        frame number 0, first frame no reference, then valid
-     - top_engine_reset_mid_traffic (fails: listed as a known issue), and
+     - top_engine_reset_mid_traffic, and
        top_engine_reset_all_busy with
        pyramid writes, flow writes and band reads all outstanding. Every test checks that no port offers a handshake from the
        pin edge until the modelled synchronizer releases
@@ -347,8 +347,8 @@ only part of the row.
    * - axi_error_drain
      - Unit: SLVERR and DECERR for each ID, two in one cycle, during a drain
      - First error captured, no request after the abort, drain completes
-     - axi_write_slverr, axi_read_decerr, axi_abort. At the top level, each
-       test exists and fails (listed as a known issue): top_flow_write_error,
+     - axi_write_slverr, axi_read_decerr, axi_abort. At the top level,
+       top_flow_write_error,
        top_flow_write_decerr, top_pyramid_write_error,
        top_pyramid_write_decerr, and, with bursts of every client outstanding
        at the error, top_flow_write_error_busy, top_pyramid_write_decerr_busy,
@@ -363,8 +363,7 @@ only part of the row.
        otherwise, exactly one outcome per frame
      - top_abort_at_frame_end_before, top_abort_at_frame_end_same and
        top_abort_at_frame_end_after, with the response one cycle before, in
-       and one cycle after the abort's cycle and the next frame pending (tests
-       exist, fail: listed as known issues)
+       and one cycle after the abort's cycle and the next frame pending
      - DR-19
    * - top_memory_source
      - Memory-source frames back to back with START written while busy
@@ -372,8 +371,8 @@ only part of the row.
      - top_memory_source_back_to_back, which writes each START as soon as the
        one before it is taken and requires one to be seen held.
        top_memory_source, top_memory_source_pitch (SRC_PITCH of 4,160 bytes)
-       and top_memory_source_1920 (1920 x 8, the default MAX_WIDTH) pass, except top_memory_source_1920, which timed out (listed as a known issue).
-       Every test checks the outstanding limits of the master
+       and top_memory_source_1920 (1920 x 8, the default MAX_WIDTH). Every
+       test checks the outstanding limits of the master
      - DR-26
    * - top_source_reference
      - Stream, memory-source and stream frames, and the reverse, with
@@ -390,8 +389,7 @@ only part of the row.
        top_statistics_rotate,
        top_statistics_two_object,
        with the median on. top_statistics_rotate_median_off and
-       top_statistics_two_object_median_off (test exists, fails: listed as a
-       known issue) with it off
+       top_statistics_two_object_median_off with it off
      -
    * - top_row_interrupts
      - ROW_IRQ intervals 0, 1, 7 and HEIGHT
@@ -426,7 +424,7 @@ only part of the row.
    * - cp_i_store_full
      - Cover point
      - ``s_axis_tready`` low because the I stores are full
-     - counted as stream stalls: hit in top_slow_pyramid_writes (7,742
+     - counted as stream stalls: hit in top_slow_pyramid_writes (7,938
        cycles) and top_stream_after_engine_reset
      - DR-13
    * - cp_abort_in_state
@@ -460,8 +458,9 @@ only part of the row.
    * - cp_partial_group
      - Cover point
      - A row end with a group of fewer than 16 pixels, for K = 1 and K > 1
-     - hit: K = 1 in 22 tests, K > 1 in top_flow_l4_w11_k3, the rotate
-       statistics tests, top_odd_17x33_l4 and two random seeds
+     - hit: K = 1 in 24 tests, K > 1 in eight, among them
+       top_flow_l4_w11_k3, top_flow_w9_k3, the rotate statistics tests and
+       top_odd_17x33_l4
      -
    * - cp_short_slot_wait
      - Cover point
@@ -519,10 +518,9 @@ the runner now builds at most two top-level testbenches at a time.
 The cover counts in the rows above come from one simulator run of every
 top-level test of dv/tb/tests.list (without the ``_sim`` repeats) and of
 dv/random/tests.list, each with the plusargs and seed of its line, on the RTL
-of the current design. Every test of that run passed except
-top_engine_reset_mid_traffic, top_truncated_in_tail,
-top_abort_at_frame_end_before and top_abort_at_frame_end_same, which are listed
-in dv/known_issues.txt. Every counted bin was hit by at least one test. The
+of the current design. Every test of that run passed except top_random_18,
+which is listed in dv/known_issues.txt. Every counted bin was hit by at least
+one test. The
 AXI_ERROR case of ``cp_event_clear_same_cycle`` is not counted, and
 ``cp_interlock_wait``, ``cp_short_slot_wait``, ``cp_coarse_store_full`` and
 ``cp_ring_wrap`` are not counted, because the ports do not show them
