@@ -359,8 +359,8 @@ only part of the row.
    * - axi_error_drain
      - Unit: SLVERR and DECERR for each ID, two in one cycle, during a drain
      - First error captured, no request after the abort, drain completes
-     - axi_write_slverr, axi_read_decerr, axi_abort. At the top level, each
-       test exists and fails (listed as a known issue): top_flow_write_error,
+     - axi_write_slverr, axi_read_decerr, axi_abort. At the top level,
+       top_flow_write_error,
        top_flow_write_decerr, top_pyramid_write_error,
        top_pyramid_write_decerr, and, with bursts of every client outstanding
        at the error, top_flow_write_error_busy, top_pyramid_write_decerr_busy,
@@ -386,8 +386,8 @@ only part of the row.
      - top_memory_source_back_to_back, which writes each START as soon as the
        one before it is taken and requires one to be seen held.
        top_memory_source, top_memory_source_pitch (SRC_PITCH of 4,160 bytes)
-       and top_memory_source_1920 (1920 x 8, the default MAX_WIDTH) pass, except top_memory_source_1920, which timed out (listed as a known issue).
-       Every test checks the outstanding limits of the master
+       and top_memory_source_1920 (1920 x 8, the default MAX_WIDTH). Every
+       test checks the outstanding limits of the master
      - DR-26
    * - top_source_reference
      - Stream, memory-source and stream frames, and the reverse, with
@@ -404,8 +404,7 @@ only part of the row.
        top_statistics_rotate,
        top_statistics_two_object,
        with the median on. top_statistics_rotate_median_off and
-       top_statistics_two_object_median_off (test exists, fails: listed as a
-       known issue) with it off
+       top_statistics_two_object_median_off with it off
      -
    * - top_row_interrupts
      - ROW_IRQ intervals 0, 1, 7 and HEIGHT
@@ -442,7 +441,7 @@ only part of the row.
    * - cp_i_store_full
      - Cover point
      - ``s_axis_tready`` low because the I stores are full
-     - counted as stream stalls: hit in top_slow_pyramid_writes (7,742
+     - counted as stream stalls: hit in top_slow_pyramid_writes (7,938
        cycles) and top_stream_after_engine_reset
      - DR-13
    * - cp_abort_in_state
@@ -476,8 +475,9 @@ only part of the row.
    * - cp_partial_group
      - Cover point
      - A row end with a group of fewer than 16 pixels, for K = 1 and K > 1
-     - hit: K = 1 in 22 tests, K > 1 in top_flow_l4_w11_k3, the rotate
-       statistics tests, top_odd_17x33_l4 and two random seeds
+     - hit: K = 1 in 24 tests, K > 1 in eight, among them
+       top_flow_l4_w11_k3, top_flow_w9_k3, the rotate statistics tests and
+       top_odd_17x33_l4
      -
    * - cp_short_slot_wait
      - Cover point
