@@ -7,6 +7,7 @@ import hashlib
 import os
 import re
 import shlex
+import signal
 import subprocess
 import sys
 import threading
@@ -113,14 +114,22 @@ def run_command(command, timeout, log_path):
     with open(log_path, "w") as log:
         log.write(header)
         log.flush()
+        # a time-out ends the whole process group, because the Verilator and make
+        # wrappers otherwise leave their compilers running
         try:
-            code = subprocess.run(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-        except subprocess.TimeoutExpired:
-            code = None
+            process = subprocess.Popen(command, cwd=ROOT, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
         except OSError as error:
             log.write(str(error))
+            process = None
             code = -1
+        if process is not None:
+            try:
+                code = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                code = None
     output = log_path.read_text(errors="replace")[len(header):]
     return code, output, time.monotonic() - start
 
