@@ -64,9 +64,14 @@ ci: check-tools
 	$(MAKE) --no-print-directory test || status=1; \
 	wait $$formal || status=1; \
 	cat $(BUILD)/formal_ci.log; \
-	wait $$build || status=1; \
+	built=0; \
+	wait $$build || built=$$?; \
 	cat $(BUILD)/coverage_build.log; \
-	$(MAKE) --no-print-directory coverage || status=1; \
+	if [ $$built -eq 0 ]; then \
+	  $(MAKE) --no-print-directory coverage || status=1; \
+	else \
+	  echo "coverage: FAILED, the top-level build failed"; status=1; \
+	fi; \
 	exit $$status
 
 check-tools:
