@@ -88,23 +88,27 @@ top-level tests under Verilator. The only large compile is that coverage
 build, which splits the generated C++ into small files, so it runs on several
 processors and no compiler process holds the whole testbench.
 
-One `.ci/run` was started on this machine (8 processors, 23 GB), which other
-jobs shared at a load average of 45 to 125 throughout, so its wall-clock times
+One `.ci/run` was made on this machine (8 processors, 23 GB), which other
+jobs shared at a load average of 35 to 125 throughout, so its wall-clock times
 are upper bounds. The CPU time of each finished step is taken from the
-process accounting of its shell.
+process accounting of the shell that ran it. The run was stopped after
+76 minutes, once `make test` had finished, because the coverage build had
+failed and the proofs were still on their first task.
 
-| Step | Wall clock | CPU time |
-|---|---|---|
-| `make lint` and `make elab` | 5 min | 59 s |
-| `make mutants-ci` | 42 min | 34 min |
-| Top-level tests and parameter corners in the simulator (84 runs, 3 at once, a separate run of `make test TESTS='^(top_\|param_)'`) | 28 min | 70 min summed over the runs |
-| Top-level coverage build, Verilator front end | over 52 min, not finished when this was written | over 6 min |
-| `make formal`, first AXI task (`bmc`, depth 20) | over 40 min, at step 18 | not read |
+| Step | Wall clock | CPU time | Result |
+|---|---|---|---|
+| `make lint` and `make elab` | 5 min | 1 min | clean |
+| `make mutants-ci` | 42 min | 34 min | 27 killed, 2 equivalent, 1 waived |
+| `make test` (398 runs, with the 84 top-level and corner runs in the simulator) | 28 min | 64 min | 398 passed, 0 failed, 8 known failures |
+| Top-level coverage build | 60 min | over 9 min | stopped in the Verilator front end by the 3600 s build time-out |
+| `make formal`, AXI task `bmc` (depth 20) | over 75 min | not read | at step 19 when stopped |
 
-The run had not finished when this was written, so there is no total yet, no
-coverage figure and no 2-processor estimate from it. The peak memory of the
-coverage build, sampled every 2 s as the sum over its processes, was 1.03 GB
-in the Verilator front end. Its C++ compile had not started.
+The finished steps used 99 minutes of CPU time, so on 2 processors they need
+at least 50 minutes. The coverage runs and the proofs come on top, and neither
+has a measured figure yet, so no 2-processor total is given. The largest memory
+sampled (every 2 s, summed over its processes) was 1.03 GB for the coverage
+build, in its front end, and 5.6 GB for the whole run. The C++ compile of the
+coverage build was not reached, so its memory is not measured.
 
 ## Measured results
 
@@ -145,6 +149,8 @@ there. Beyond the failing tests:
 - sched, pyr and band still keep their own copies of the front-frame descriptor; a shared struct is not yet in dof_pkg.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
 - The line-store checker of formal/ (and its simulation test formal_sva_line_store) still assumes a store read latency of 2, so it fails at the current latency of 3.
+- The top-level coverage build under Verilator did not leave its front end within the 3600 s build time-out of `make coverage` on the shared machine, so `make coverage` has no figure for the current tests, and its 90 % floor has not been checked.
+- The first AXI proof task (`bmc`, depth 20) ran for over 75 minutes in `make formal` on the shared machine, which alone exceeds the half hour that CI aims at.
 - The AXI proofs are bounded (depth 16 to 20) apart from the 4 KB rule, which is proved in full. The scheduler, band and row-bound proofs of the specification are not written.
 
 ## Tools
