@@ -99,7 +99,7 @@ failed and the proofs were still on their first task.
 |---|---|---|---|
 | `make lint` and `make elab` | 5 min | 1 min | clean |
 | `make mutants-ci` | 42 min | 34 min | 27 killed, 2 equivalent, 1 waived |
-| `make test` (398 runs, with the 84 top-level and corner runs in the simulator) | 28 min | 64 min | 398 passed, 0 failed, 8 known failures |
+| `make test` (398 runs, with the 77 top-level and corner runs in the simulator) | 28 min | 64 min | 398 passed, 0 failed, 8 known failures |
 | Top-level coverage build | 60 min | over 9 min | stopped in the Verilator front end by the 3600 s build time-out |
 | `make formal`, AXI task `bmc` (depth 20) | over 75 min | not read | at step 19 when stopped |
 
