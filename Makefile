@@ -119,8 +119,7 @@ synth:
 
 # Line and branch coverage of rtl/ by every Verilator test and every passing
 # top-level test of the default build. The top-level testbench is split into
-# small C++ files and its initial blocks are compiled without optimization,
-# which keeps the compiler under 4 GB.
+# small C++ files so that its compile runs in parallel in small processes.
 COVERAGE_TOP_OPTIONS := --output-split 3000 --output-split-cfuncs 300 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 COVERAGE_TOP_JOBS ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
