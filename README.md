@@ -85,8 +85,8 @@ waivers, each with its reason, are in `rtl/lint_waivers.vlt`.
 background and runs lint, elaboration, the deliberate test bugs and the tests
 beside them. Coverage then takes the unit runs of `make test` and runs the
 top-level tests under Verilator. The only large compile is that coverage
-build, which splits the generated C++ into small files, so it runs on several
-processors and no compiler process holds the whole testbench.
+build, whose generated C++ is split into small files so that it compiles on
+several processors at once.
 
 One `.ci/run` was made on this machine (8 processors, 23 GB), which other
 jobs shared at a load average of 35 to 125 throughout, so its wall-clock times
