@@ -143,7 +143,7 @@ formal-ci:
 	$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 || status=1; \
 	cat $(BUILD)/formal.log; \
 	if ! grep -q '^formal ' $(BUILD)/formal.log; then echo "formal: no proof ran"; status=1; fi; \
-	if grep '^formal ' $(BUILD)/formal.log | grep -qv ': PASS$$'; then status=1; fi; \
+	if grep '^formal ' $(BUILD)/formal.log | grep -Eqv ': PASS( |$$)'; then status=1; fi; \
 	if [ $$status -ne 0 ]; then echo "formal: FAILED"; fi; \
 	exit $$status
 
