@@ -65,9 +65,14 @@ ci: check-tools
 	$(MAKE) --no-print-directory test || status=1; \
 	wait $$formal || status=1; \
 	cat $(BUILD)/formal_ci.log; \
-	wait $$build || status=1; \
+	built=0; \
+	wait $$build || built=$$?; \
 	cat $(BUILD)/coverage_build.log; \
-	$(MAKE) --no-print-directory coverage || status=1; \
+	if [ $$built -eq 0 ]; then \
+	  $(MAKE) --no-print-directory coverage || status=1; \
+	else \
+	  echo "coverage: FAILED, the top-level build failed"; status=1; \
+	fi; \
 	exit $$status
 
 check-tools:
@@ -115,8 +120,7 @@ synth:
 
 # Line and branch coverage of rtl/ by every Verilator test and every passing
 # top-level test of the default build. The top-level testbench is split into
-# small C++ files and its initial blocks are compiled without optimization,
-# which keeps the compiler under 4 GB.
+# small C++ files so that its compile runs in parallel in small processes.
 COVERAGE_TOP_OPTIONS := --output-split 3000 --output-split-cfuncs 300 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 COVERAGE_TOP_JOBS ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
@@ -140,7 +144,7 @@ formal-ci:
 	$(MAKE) --no-print-directory formal > $(BUILD)/formal.log 2>&1 || status=1; \
 	cat $(BUILD)/formal.log; \
 	if ! grep -q '^formal ' $(BUILD)/formal.log; then echo "formal: no proof ran"; status=1; fi; \
-	if grep '^formal ' $(BUILD)/formal.log | grep -qv ': PASS$$'; then status=1; fi; \
+	if grep '^formal ' $(BUILD)/formal.log | grep -Eqv ': PASS( |$$)'; then status=1; fi; \
 	if [ $$status -ne 0 ]; then echo "formal: FAILED"; fi; \
 	exit $$status
 
