@@ -303,12 +303,10 @@ module dof_line_store
     end else begin
       window_valid_q[0] <= window_valid;
       port_read_q[0] <= port_read;
-      /* verilator coverage_off */  // stage copies, used only at a read latency of three
       for (int stage = 1; stage < BANK_LATENCY; stage++) begin
         window_valid_q[stage] <= window_valid_q[stage-1];
         port_read_q[stage] <= port_read_q[stage-1];
       end
-      /* verilator coverage_on */
       window_rsp_valid <= window_valid_q[BANK_LATENCY-1];
       word_rsp_valid   <= port_read_q[BANK_LATENCY-1];
     end
@@ -320,7 +318,6 @@ module dof_line_store
     lane_high_q[0]  <= lane_high;
     lane_pixel_q[0] <= lane_pixel;
     port_bank_q[0]  <= port_bank;
-    /* verilator coverage_off */  // stage copies, used only at a read latency of three
     for (int stage = 1; stage < BANK_LATENCY; stage++) begin
       row_bank_q[stage]   <= row_bank_q[stage-1];
       low_parity_q[stage] <= low_parity_q[stage-1];
@@ -328,7 +325,6 @@ module dof_line_store
       lane_pixel_q[stage] <= lane_pixel_q[stage-1];
       port_bank_q[stage]  <= port_bank_q[stage-1];
     end
-    /* verilator coverage_on */
   end
 
   // lane select
