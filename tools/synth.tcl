@@ -33,7 +33,7 @@ set_thread_count 2
 # dof_ram reports the shape and capacity of every macro array to the log
 read_rtl -top $top -define DOF_RAM_REPORT=1 {*}[list_files $file_list]
 read_sdc $sdc
-synthesize -effort medium
+synthesize -effort high
 
 file mkdir $out_dir
 write_verilog $out_dir/$top.v
