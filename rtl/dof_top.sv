@@ -230,7 +230,9 @@ module dof_top
   logic                                                     apb_enable;
   logic                                                     apb_warning;
 
-  dof_reset_sync u_engine_reset (
+  dof_reset_sync #(
+      .STAGES(3)
+  ) u_engine_reset (
       .clk          (clk),
       .rst_n_in     (rst_n),
       .rst_n_out    (engine_rst_n),
@@ -238,7 +240,9 @@ module dof_top
       .reset_warning(engine_warning)
   );
 
-  dof_reset_sync u_apb_reset (
+  dof_reset_sync #(
+      .STAGES(3)
+  ) u_apb_reset (
       .clk          (clk),
       .rst_n_in     (presetn),
       .rst_n_out    (apb_rst_n),

@@ -1,5 +1,5 @@
 module dof_reset_sync #(
-    parameter int unsigned STAGES = 2
+    parameter int unsigned STAGES = 3
 ) (
     input  logic clk,
     input  logic rst_n_in,
@@ -19,18 +19,20 @@ module dof_reset_sync #(
 
   assign rst_n_out = stages[STAGES-1];
 
-  // Ports close from the first stage, one cycle after the pin is sampled low
-  // and one cycle ahead of rst_n_out, so the pin is no data path into the
-  // handshakes. They open with the release of rst_n_out.
-  assign port_enable = &stages;
+  // stages[0] samples the pin and can go metastable, so no output reads it.
+  // Ports close from stages[1], one cycle ahead of rst_n_out, and open with
+  // the release of rst_n_out.
+  assign port_enable = &stages[STAGES-1:1];
 
-  // A low pin sample on its way to the output raises the warning, at the
-  // latest in the cycle before rst_n_out falls. Logic that hands data to the
-  // other reset domain stops there, so no transfer starts while a reset tree
-  // is switching.
-  assign reset_warning = rst_n_out && !(&stages[STAGES-2:0]);
+  // A low sample in stages[1] onward raises the warning, at the latest in the
+  // cycle before rst_n_out falls. Logic that hands data to the other reset
+  // domain stops there, so no transfer starts while a reset tree is switching.
+  assign reset_warning = rst_n_out && !(&stages[STAGES-2:1]);
 
 `ifndef SYNTHESIS
+  logic [2:0] outputs;
+  assign outputs = {rst_n_out, port_enable, reset_warning};
+
   a_assert_follows_pin :
   assert property (@(posedge clk) !rst_n_in |-> ##STAGES !rst_n_out);
 
@@ -41,7 +43,7 @@ module dof_reset_sync #(
   assert property (@(posedge clk) !rst_n_out |-> !port_enable);
 
   a_ports_close_ahead :
-  assert property (@(posedge clk) !rst_n_in |=> !port_enable);
+  assert property (@(posedge clk) !rst_n_in |-> ##2 !port_enable);
 
   a_warning_ahead :
   assert property (@(posedge clk) rst_n_out && !reset_warning |=> rst_n_out);
@@ -49,8 +51,12 @@ module dof_reset_sync #(
   a_warning_outside_reset :
   assert property (@(posedge clk) reset_warning |-> rst_n_out);
 
+  // a change of the first stage alone reaches no output
+  a_first_stage_unread :
+  assert property (@(posedge clk) $stable(stages[STAGES-1:1]) |-> $stable(outputs));
+
   initial begin
-    a_two_stages : assert (STAGES >= 2);
+    a_three_stages : assert (STAGES >= 3);
   end
 `endif
 
