@@ -1,5 +1,5 @@
 module tb_reset_sync #(
-    parameter int unsigned STAGES = 2,
+    parameter int unsigned STAGES = 3,
     parameter int unsigned PULSES = 400
 );
 
@@ -50,9 +50,9 @@ module tb_reset_sync #(
         $error("rst_n_out %b, pin %0d edges before was %b", rst_n_out, STAGES, history[0]);
       end
 
-      // warned while a low sample is still on its way to the output
+      // warned while a low sample is on its way to the output, past the first stage
       warning_expected = 1'b0;
-      for (int unsigned stage = 1; stage < STAGES; stage++) begin
+      for (int unsigned stage = 1; stage + 1 < STAGES; stage++) begin
         if (!history[stage]) warning_expected = history[0];
       end
       if (reset_warning !== warning_expected) begin
@@ -74,17 +74,20 @@ module tb_reset_sync #(
     end
   end
 
-  // Ports close at the first edge that samples the pin low, ahead of
-  // rst_n_out, and stay closed until the release is through.
+  // Ports close at the second edge that samples the pin low, ahead of
+  // rst_n_out, and stay closed until the release is through. The newest
+  // sample sits in the first stage and must not move them.
   always @(posedge clk) begin
     #1;
     if (history.size() == STAGES) begin
       port_expected = 1'b1;
-      foreach (history[index]) port_expected &= history[index];
+      for (int unsigned index = 0; index + 1 < STAGES; index++) begin
+        port_expected &= history[index];
+      end
       if (port_enable !== port_expected) begin
         errors++;
-        $error("port_enable %b, expected %b from the last %0d pin samples", port_enable,
-               port_expected, STAGES);
+        $error("port_enable %b, expected %b from the %0d pin samples before the last", port_enable,
+               port_expected, STAGES - 1);
       end
       if (!rst_n_out && port_enable) begin
         errors++;
