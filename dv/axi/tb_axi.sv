@@ -336,15 +336,15 @@ module tb;
     $error("tb: %s", message);
   endfunction
 
-  // Every valid and ready at the port is low in each cycle after an edge that
-  // samples the pin low, and until the synchronized reset has released.
-  logic pin_sampled_low = 1'b0;
+  // Every valid and ready at the port is low from the second cycle after an
+  // edge that samples the pin low until the synchronized reset has released.
+  logic [1:0] pin_sampled_low = 2'b00;
 
   always @(posedge clk) begin
-    if ((pin_sampled_low || !rst_n) && (awvalid || wvalid || arvalid || bready || rready)) begin
+    if ((pin_sampled_low[1] || !rst_n) && (awvalid || wvalid || arvalid || bready || rready)) begin
       fail("AXI valid or ready high in reset");
     end
-    pin_sampled_low <= !rst_pin;
+    pin_sampled_low <= {pin_sampled_low[0], !rst_pin};
   end
 
   assign engine_rst_n = rst_n && reset_seen;

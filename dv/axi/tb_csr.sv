@@ -3,7 +3,7 @@
 module tb;
   import dof_pkg::*;
 
-  localparam int unsigned STAGES = 2;
+  localparam int unsigned STAGES = 3;
 
   logic clk;
   logic rst_pin;
@@ -175,20 +175,21 @@ module tb;
     $error("tb: %s", message);
   endfunction
 
-  // Ports are closed in each cycle after an edge that samples a pin low, and
-  // until the synchronized reset has released.
-  logic rst_sampled_low = 1'b0;
-  logic presetn_sampled_low = 1'b0;
+  // Ports are closed from the second cycle after an edge that samples a pin
+  // low until the synchronized reset has released. The cycle right after the
+  // edge belongs to the first stage, which closes nothing.
+  logic [1:0] rst_sampled_low = 2'b00;
+  logic [1:0] presetn_sampled_low = 2'b00;
 
   always @(posedge clk) begin
-    if (pready && (rst_sampled_low || presetn_sampled_low || !rst_n || !presetn)) begin
+    if (pready && (rst_sampled_low[1] || presetn_sampled_low[1] || !rst_n || !presetn)) begin
       fail("pready high in reset");
     end
-    if ((irq_frame || irq_row || irq_error) && (presetn_sampled_low || !presetn)) begin
+    if ((irq_frame || irq_row || irq_error) && (presetn_sampled_low[1] || !presetn)) begin
       fail("interrupt high in register-file reset");
     end
-    rst_sampled_low <= !rst_pin;
-    presetn_sampled_low <= !presetn_pin;
+    rst_sampled_low <= {rst_sampled_low[0], !rst_pin};
+    presetn_sampled_low <= {presetn_sampled_low[0], !presetn_pin};
   end
 
   // Until the pins have been sampled low, the synchronizers keep their
@@ -662,10 +663,10 @@ module tb;
 
   // A five-cycle reset pulse is placed at a series of phases around a frame
   // start (presetn) or a frame-end event (rst_n) on the edge 25 time units
-  // after the reference negedge. The event is expected when both edges before
-  // it sampled the pin high, and the copy when no edge up to it sampled the
-  // pin low, since a register-file reset that has passed leaves a
-  // configuration that fails the check.
+  // after the reference negedge. The event is expected when the pin was high
+  // in every synchronizer stage but the first, and the copy when no edge up to
+  // the one in the second stage sampled the pin low, since a register-file
+  // reset that has passed leaves a configuration that fails the check.
   task automatic test_reset_crossing();
     localparam int unsigned PHASES = 54;
     localparam real PULSE = 10.0;
@@ -689,7 +690,7 @@ module tb;
       string outcome;
       fall = 1.75 + 0.5 * real'(phase);
       want_new = 1'b1;
-      for (int unsigned edge_time = 1; edge_time < 25; edge_time += 2) begin
+      for (int unsigned edge_time = 1; edge_time < 23; edge_time += 2) begin
         if (!pin_high_at(real'(edge_time), fall, fall + PULSE)) want_new = 1'b0;
       end
       write_setup(setup_old);
@@ -738,7 +739,10 @@ module tb;
       logic want_event;
       logic [15:0] number;
       fall = 1.75 + 0.5 * real'(phase);
-      want_event = pin_high_at(23.0, fall, fall + PULSE) && pin_high_at(21.0, fall, fall + PULSE);
+      want_event = 1'b1;
+      for (int unsigned stage = 1; stage < STAGES; stage++) begin
+        if (!pin_high_at(real'(23 - 2 * stage), fall, fall + PULSE)) want_event = 1'b0;
+      end
       number = 16'(100 + phase);
       accept_start("before engine reset");
       write_reg(12'h070, 32'hFFFF_FFFF);
