@@ -226,7 +226,7 @@ always @(posedge clk) begin
   end
 
   if (rst_n && s_axis_tvalid && s_axis_tready === 1'b1 && s_axis_tuser) cover_frame_start();
-  if (rst_n && presetn && s_axis_tvalid && s_axis_tready === 1'b0 && engine_sync[1]) begin
+  if (rst_n && presetn && s_axis_tvalid && s_axis_tready === 1'b0 && engine_sync[RESET_SYNC_STAGES-1]) begin
     cover_hit(CP_STREAM_STALL);
   end
   if (rst_n && m_axi_bvalid && m_axi_bready && m_axi_bresp[1]) begin

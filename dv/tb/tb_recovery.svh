@@ -24,13 +24,18 @@ always @(posedge clk) begin
 end
 
 // pready against the two synchronizers as modelled from the pins. The ports
-// close from the first stage, so a transfer may still complete at the first
-// edge that samples a pin low.
-logic [1:0] engine_sync = 2'b00;
-logic [1:0] register_sync = 2'b00;
+// close from the second stage, so a transfer may still complete at the first
+// two edges that sample a pin low.
+logic [RESET_SYNC_STAGES-1:0] engine_sync = '0;
+logic [RESET_SYNC_STAGES-1:0] register_sync = '0;
+logic engine_open;
+logic register_open;
+
+assign engine_open   = &engine_sync[RESET_SYNC_STAGES-1:1];
+assign register_open = &register_sync[RESET_SYNC_STAGES-1:1];
 
 always @(posedge clk) begin
-  if (psel && penable && pready === 1'b1 && (engine_sync != 2'b11 || register_sync != 2'b11)) begin
+  if (psel && penable && pready === 1'b1 && !(engine_open && register_open)) begin
     fail($sformatf(
          "APB access to 0x%03h completed at cycle %0d inside a reset (pins %b%b, synchronizers %b %b)",
          paddr,
@@ -41,13 +46,13 @@ always @(posedge clk) begin
          register_sync
          ));
   end
-  engine_sync   <= {engine_sync[0], rst_n};
-  register_sync <= {register_sync[0], presetn};
+  engine_sync   <= {engine_sync[RESET_SYNC_STAGES-2:0], rst_n};
+  register_sync <= {register_sync[RESET_SYNC_STAGES-2:0], presetn};
 end
 
 // no transfer accepted or acknowledged until the engine's synchronizer has released
 always @(posedge clk) begin
-  if (engine_sync != 2'b11 &&
+  if (!engine_open &&
       (s_axis_tready === 1'b1 || m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1 ||
        m_axi_arvalid === 1'b1 || m_axi_bready === 1'b1 || m_axi_rready === 1'b1)) begin
     fail($sformatf(
@@ -1211,7 +1216,8 @@ task automatic test_cfg_hold();
   check_error_bits(32'h0, "at the end");
 endtask
 
-// one access held across a reset pulse of each pin and of both, ending after the later release
+// one access set up after the second low pin sample, held across a reset of each pin and of
+// both, ending after the later release
 task automatic access_across_reset(bit engine, bit register_file, int unsigned stagger,
                                    logic [11:0] addr, logic [31:0] expected, string what);
   logic [31:0] data;
@@ -1219,7 +1225,10 @@ task automatic access_across_reset(bit engine, bit register_file, int unsigned s
   longint unsigned released;
   @(negedge clk);
   fork
-    u_apb.access(addr, 1'b0, '0, 4'h0, 1'b1, data, error);
+    begin
+      @(negedge clk);
+      u_apb.access(addr, 1'b0, '0, 4'h0, 1'b1, data, error);
+    end
     begin
       if (engine) rst_n = 1'b0;
       if (register_file) presetn = 1'b0;
@@ -1232,7 +1241,8 @@ task automatic access_across_reset(bit engine, bit register_file, int unsigned s
   join
   $display("%s: access from cycle %0d completed at %0d, last pin released at %0d", what,
            u_apb.setup_cycle, u_apb.done_cycle, released);
-  if (u_apb.done_cycle < released + 2 || u_apb.done_cycle > released + 3) begin
+  if (u_apb.done_cycle < released + RESET_SYNC_STAGES ||
+      u_apb.done_cycle > released + RESET_SYNC_STAGES + 1) begin
     fail($sformatf(
          "%s completed %0d cycles after the last pin rose, expected the first cycle with both synchronizers released",
          what,
@@ -1272,7 +1282,8 @@ task automatic test_reset_release();
   $display("START from cycle %0d completed at %0d, rst_n released at %0d", u_apb.setup_cycle,
            u_apb.done_cycle, released);
   if (u_apb.setup_cycle != released) fail("START did not start in the first cycle after rst_n");
-  if (u_apb.done_cycle < released + 2 || u_apb.done_cycle > released + 3) begin
+  if (u_apb.done_cycle < released + RESET_SYNC_STAGES ||
+      u_apb.done_cycle > released + RESET_SYNC_STAGES + 1) begin
     fail($sformatf("START completed %0d cycles after rst_n rose", u_apb.done_cycle - released));
   end
   if (error !== 1'b0) fail("START after rst_n returned pslverr");

@@ -304,20 +304,24 @@ task automatic test_register_reset_in_access();
     fail($sformatf("CTRL read as presetn fell returned 0x%08h pslverr %0b", data, error));
   end
 
-  // setup phase
+  // Setup phase. presetn falls one cycle ahead of the setup, so that its
+  // second sample closes the port before the access phase.
+  @(negedge clk);
+  presetn = 1'b0;
   @(negedge clk);
   fork
     u_apb.access(DOF_INT_ENABLE_OFFSET[11:0], 1'b1, DOF_INT_FRAME_MASK, 4'hf, 1'b1, data, error);
     begin
-      presetn = 1'b0;
-      repeat (RESET_CYCLES) @(negedge clk);
+      repeat (RESET_CYCLES - 1) @(negedge clk);
       presetn  = 1'b1;
       released = cycle;
     end
   join
   $display("INT_ENABLE write set up at cycle %0d with presetn low, completed at %0d",
            u_apb.setup_cycle, u_apb.done_cycle);
-  if (u_apb.done_cycle < released + 2) fail("INT_ENABLE write completed inside the register reset");
+  if (u_apb.done_cycle < released + RESET_SYNC_STAGES) begin
+    fail("INT_ENABLE write completed inside the register reset");
+  end
   if (error !== 1'b0) fail("INT_ENABLE write across presetn returned pslverr");
   reg_expect(DOF_INT_ENABLE_OFFSET, DOF_INT_FRAME_MASK, "INT_ENABLE written across presetn");
   reg_expect(DOF_CTRL_OFFSET, 32'h0, "CTRL after presetn");

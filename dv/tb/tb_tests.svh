@@ -352,9 +352,13 @@ task automatic test_engine_reset();
       cycle, u_dram.outstanding(), bursts_waiting(DOF_AXI_ID_PYRAMID), bursts_waiting(
       DOF_AXI_ID_FLOW), bursts_waiting(DOF_AXI_ID_BAND));
 
+  // the read is set up after the second pin sample, which closes the port
   @(negedge clk);
   fork
-    u_apb.access(DOF_STATUS_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
+    begin
+      @(negedge clk);
+      u_apb.access(DOF_STATUS_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
+    end
     begin
       rst_n = 1'b0;
       u_stream.flush();
@@ -432,9 +436,13 @@ task automatic test_register_reset();
     @(posedge clk);
   end
   $display("register reset at cycle %0d", cycle);
+  // the read is set up after the second pin sample, which closes the port
   @(negedge clk);
   fork
-    u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
+    begin
+      @(negedge clk);
+      u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
+    end
     begin
       presetn = 1'b0;
       repeat (RESET_CYCLES) @(negedge clk);

@@ -10,6 +10,7 @@ module tb;
   import dof_tb_pkg::*;
 
   localparam int unsigned RESET_CYCLES = 4;
+  localparam int unsigned RESET_SYNC_STAGES = 3;
 
   // clock and resets
   logic clk;
@@ -383,11 +384,11 @@ module tb;
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
-  // first synchronizer stages close its ports from the first clock edge,
+  // second synchronizer stages close its ports from the second clock edge,
   // which the checks above cover.
   initial begin
     $assertoff(0, u_dut);
-    repeat (3) @(posedge clk);
+    repeat (RESET_SYNC_STAGES + 1) @(posedge clk);
     $asserton(0, u_dut);
   end
 
@@ -440,8 +441,8 @@ module tb;
     finish_test();
   end
 
-  // ports closed from the first edge that samples a reset pin low
-  assert property (@(posedge clk) !rst_n |=> !s_axis_tready && !m_axi_awvalid && !m_axi_wvalid &&
+  // ports closed from the second edge that samples a reset pin low
+  assert property (@(posedge clk) !rst_n |-> ##2 !s_axis_tready && !m_axi_awvalid && !m_axi_wvalid &&
                    !m_axi_arvalid && !m_axi_bready && !m_axi_rready && !pready)
   else
     fail($sformatf(
@@ -454,7 +455,7 @@ module tb;
          m_axi_rready,
          pready
          ));
-  assert property (@(posedge clk) !presetn |=> !pready && !irq_frame && !irq_row && !irq_error)
+  assert property (@(posedge clk) !presetn |-> ##2 !pready && !irq_frame && !irq_row && !irq_error)
   else fail("pready or an interrupt is high after presetn was sampled low");
 
   // fixed fields of the memory interface
