@@ -202,8 +202,9 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
      - Each internal reset asserts and releases synchronously through
        ``dof_reset_sync``. Copies, commands, events and status between the
        domains are blocked from one cycle before either internal reset
-       asserts. Port handshakes close from the first synchronizer stage,
-       one cycle ahead of the internal reset.
+       asserts. Port handshakes close from the second of three synchronizer
+       stages, one cycle ahead of the internal reset, and the first stage
+       drives no logic.
      - top_engine_reset_mid_traffic, top_engine_reset_all_busy,
        top_register_reset_mid_traffic and top_stream_after_engine_reset reset
        each domain alone in mid-traffic, or present a frame start across the
@@ -331,10 +332,10 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        completes into a register file that is in reset and is lost, or
        completes before the reset and is cleared by it, so software cannot
        tell whether it took effect.
-     - The ports close at the first edge that samples the pin low. An access
-       that completes at that edge is taken before the internal reset and is
-       then cleared by it, as a write one cycle earlier would be. Any later
-       access waits with ``pready`` low and completes after both internal
+     - The ports close after the second edge that samples the pin low. An
+       access that completes at either of these edges is taken before the
+       internal reset and is then cleared by it, as a write one cycle earlier
+       would be. Any later access waits with ``pready`` low and completes after both internal
        resets have released, so a write completed after the pin fell takes
        effect.
      - Covered: top_register_reset_in_access, top_access_after_register_reset

@@ -211,8 +211,8 @@ APB timing
 ----------
 
 An access completes in its first access cycle (``pready`` high with
-``penable``) except while a reset is in progress. ``pready`` is held low in
-every cycle that follows a rising edge of ``clk`` at which ``rst_n`` or
+``penable``) except while a reset is in progress. ``pready`` is held low from
+the second cycle after a rising edge of ``clk`` at which ``rst_n`` or
 ``presetn`` was sampled low, and in every cycle in which either internal reset
 is asserted, including the synchronizer cycles after a pin is released (see
 `Resets`_). An access that starts in that interval waits and
@@ -1157,24 +1157,26 @@ counting them.
 Resets
 ------
 
-Each reset pin drives its own synchronizer. The internal reset asserts two
-rising edges after the pin is sampled low and releases two rising edges after
-the pin is sampled high, so both edges are synchronous. The pin must stay low
-for at least two clock cycles, with the clock running. Port handshakes are
-closed by the first synchronizer stage, from the first rising edge that
-samples the pin low. That is one cycle ahead of the internal reset, so no port
-accepts a transfer while the logic behind it is in reset. The ports open in
-the cycle in which the internal reset releases:
+Each reset pin drives its own three-stage synchronizer. The internal reset
+asserts in the third cycle after the rising edge that samples the pin low and
+releases in the third cycle after the edge that samples it high, so both edges
+are synchronous. The pin must stay low for at least three clock cycles, with
+the clock running. Port handshakes are closed by the second synchronizer
+stage, from the second cycle after the edge that samples the pin low. That is
+one cycle ahead of the internal reset, so no port accepts a transfer while the
+logic behind it is in reset. The first stage can go metastable and drives no
+logic. The ports open in the cycle in which the internal reset releases:
 
-* After an edge that samples ``rst_n`` low, and while the engine's internal
-  reset is asserted, ``s_axis_tready`` is low, every AXI valid and ready
-  output is low, and ``pready`` is low.
-* After an edge that samples ``presetn`` low, and while the register file's
-  internal reset is asserted, ``pready`` and the interrupt outputs are low.
+* From the second cycle after an edge that samples ``rst_n`` low, and while
+  the engine's internal reset is asserted, ``s_axis_tready`` is low, every AXI
+  valid and ready output is low, and ``pready`` is low.
+* From the second cycle after an edge that samples ``presetn`` low, and while
+  the register file's internal reset is asserted, ``pready`` and the interrupt
+  outputs are low.
 
-A transfer can therefore still complete at the first rising edge that samples
-the pin low. It is taken by logic that resets one cycle later, so it has the
-same effect as a transfer in the cycle before the pin fell.
+A transfer can therefore still complete at the first two rising edges that
+sample the pin low. It is taken by logic that resets one cycle later, so it
+has the same effect as a transfer in the cycle before the pin fell.
 
 Configuration copies, commands, events and status that cross between the
 register file and the engine are blocked from one cycle before either internal
@@ -1201,9 +1203,9 @@ reset asserts until both have released. An event blocked there is lost.
      - Frames in flight, which finish on their own configuration copies. Their
        later events are recorded in the reset registers.
 
-Bursts outstanding when ``rst_n`` falls are abandoned. From the first rising
-edge that samples the pin low the master issues no address or write data and
-accepts no write response or read beat, and after the release it keeps no record of them. A write burst
+Bursts outstanding when ``rst_n`` falls are abandoned. From the second cycle
+after the rising edge that samples the pin low the master issues no address or
+write data and accepts no write response or read beat, and after the release it keeps no record of them. A write burst
 whose data were only partly transferred is cut short. A write burst whose
 response was not accepted may have changed memory wholly, in part or not at
 all, and read data not accepted are lost. Because AXI cannot cancel a
