@@ -51,9 +51,10 @@ module dof_reset_sync #(
   a_warning_outside_reset :
   assert property (@(posedge clk) reset_warning |-> rst_n_out);
 
-  // a change of the first stage alone reaches no output
+  // A change of the first stage alone reaches no output. The check starts
+  // from the second edge because the first has no past value to compare.
   a_first_stage_unread :
-  assert property (@(posedge clk) $stable(stages[STAGES-1:1]) |-> $stable(outputs));
+  assert property (@(posedge clk) 1'b1 |=> !$stable(stages[STAGES-1:1]) || $stable(outputs));
 
   initial begin
     a_three_stages : assert (STAGES >= 3);
