@@ -360,14 +360,15 @@ module tb_axi_memory
     end
   end
 
-  // The master presents nothing after an edge that samples the reset low, and
-  // can still complete a transfer at that edge.
-  logic reset_sampled = 1'b0;
+  // The master presents nothing from the second cycle after an edge that
+  // samples the reset low. Its valids can stay high in the cycle right after
+  // that edge, while this model already holds its readies low.
+  logic [1:0] reset_sampled = 2'b00;
 
   always @(posedge clk) begin
-    reset_sampled <= !rst_n;
-    if (reset_sampled && (awvalid || wvalid || arvalid)) fail("valid asserted in reset");
-    if (reset_sampled && (bready || rready)) fail("ready asserted in reset");
+    reset_sampled <= {reset_sampled[0], !rst_n};
+    if (reset_sampled[1] && (awvalid || wvalid || arvalid)) fail("valid asserted in reset");
+    if (reset_sampled[1] && (bready || rready)) fail("ready asserted in reset");
   end
 
 endmodule
