@@ -1490,9 +1490,13 @@ task automatic test_register_reset_running();
     fail($sformatf(
          "frames 1 and 2 are not both in flight at the register reset, STATUS 0x%08h", status));
   end
+  // the read is set up after the second pin sample, which closes the port
   @(negedge clk);
   fork
-    u_apb.access(DOF_LAST_FRAME_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
+    begin
+      @(negedge clk);
+      u_apb.access(DOF_LAST_FRAME_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
+    end
     begin
       presetn = 1'b0;
       repeat (RESET_CYCLES) @(negedge clk);
