@@ -304,6 +304,27 @@ task automatic test_register_reset_in_access();
     fail($sformatf("CTRL read as presetn fell returned 0x%08h pslverr %0b", data, error));
   end
 
+  // Setup phase with the pin falling, once the last reset has released. The
+  // second edge that samples presetn low still completes the write, which the
+  // internal reset then clears.
+  repeat (RESET_SYNC_STAGES) @(negedge clk);
+  @(negedge clk);
+  fork
+    u_apb.access(DOF_INT_ENABLE_OFFSET[11:0], 1'b1, DOF_INT_FRAME_MASK, 4'hf, 1'b1, data, error);
+    begin
+      presetn = 1'b0;
+      repeat (RESET_CYCLES) @(negedge clk);
+      presetn = 1'b1;
+    end
+  join
+  $display("INT_ENABLE write set up at cycle %0d as presetn fell, completed at %0d",
+           u_apb.setup_cycle, u_apb.done_cycle);
+  if (u_apb.done_cycle != u_apb.setup_cycle + 1) begin
+    fail("INT_ENABLE write set up as presetn fell did not complete at once");
+  end
+  if (error !== 1'b0) fail("INT_ENABLE write as presetn fell returned pslverr");
+  reg_expect(DOF_INT_ENABLE_OFFSET, 32'h0, "INT_ENABLE written as presetn fell");
+
   // Setup phase. presetn falls one cycle ahead of the setup, so that its
   // second sample closes the port before the access phase.
   @(negedge clk);
