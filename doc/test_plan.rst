@@ -88,9 +88,10 @@ only part of the row.
    * - formal_ring_two_frames
      - Proof over two frames
      - No row written into a slot that is not released
-     - the ``band`` proof for the J ring (formal/README.rst), whose ``wrap``
-       task (``make formal-long``) reaches the second frame's first reads. The
-       I ring is planned
+     - the ``band`` proof for the J ring (formal/README.rst). Its ``wrap``
+       task (``make formal-long``), which reaches the second frame's first
+       reads, has not completed, and the ``own`` task of ``make formal`` checks
+       the first frame only. The I ring is planned
      - DR-2
    * - top_truncated_then_clean
      - Frame cut after 10 rows, then two clean frames
