@@ -167,22 +167,22 @@ package dof_pkg;
 
   // shadowed configuration
   typedef struct packed {
-    logic [WIDTH_W-1:0]                    width;
-    logic [HEIGHT_W-1:0]                   height;
-    logic [LEVELS_W-1:0]                   levels;
-    logic [1:0]                            window_sel;
-    logic [ITER_W-1:0]                     iterations;
-    logic                                  input_12bit;
-    logic                                  median_en;
-    logic [CONF_W-1:0]                     conf_threshold;
-    logic [1:0][AXI_ADDR_W-1:0]            pyr_base;
-    logic [MAX_LEVELS-1:0][OFFSET_W-1:0]   pyr_level_offset;
-    logic [MAX_LEVELS-1:0][PITCH_W-1:0]    pyr_pitch;
-    logic [AXI_ADDR_W-1:0]                 flow_base;
-    logic [PITCH_W-1:0]                    flow_pitch;
-    logic [AXI_ADDR_W-1:0]                 src_base;
-    logic [PITCH_W-1:0]                    src_pitch;
-    logic [HEIGHT_W-1:0]                   row_irq_interval;
+    logic [WIDTH_W-1:0]                  width;
+    logic [HEIGHT_W-1:0]                 height;
+    logic [LEVELS_W-1:0]                 levels;
+    logic [1:0]                          window_sel;
+    logic [ITER_W-1:0]                   iterations;
+    logic                                input_12bit;
+    logic                                median_en;
+    logic [CONF_W-1:0]                   conf_threshold;
+    logic [1:0][AXI_ADDR_W-1:0]          pyr_base;
+    logic [MAX_LEVELS-1:0][OFFSET_W-1:0] pyr_level_offset;
+    logic [MAX_LEVELS-1:0][PITCH_W-1:0]  pyr_pitch;
+    logic [AXI_ADDR_W-1:0]               flow_base;
+    logic [PITCH_W-1:0]                  flow_pitch;
+    logic [AXI_ADDR_W-1:0]               src_base;
+    logic [PITCH_W-1:0]                  src_pitch;
+    logic [HEIGHT_W-1:0]                 row_irq_interval;
   } dof_cfg_t;
 
   // live commands
@@ -249,10 +249,10 @@ package dof_pkg;
   localparam int unsigned SLOT_W = $clog2(max_rows(0) > max_rows(1) ? max_rows(0) : max_rows(1));
 
   typedef struct packed {
-    logic [LEVEL_W-1:0]                      level;
-    logic [WIN_READ_ROWS-1:0][SLOT_W-1:0]    slot;
-    logic signed [SX_W-1:0]                  x;
-    logic [WIDTH_W-1:0]                      width;
+    logic [LEVEL_W-1:0]                   level;
+    logic [WIN_READ_ROWS-1:0][SLOT_W-1:0] slot;
+    logic signed [SX_W-1:0]               x;
+    logic [WIDTH_W-1:0]                   width;
   } dof_window_req_t;
 
   // word port of a store: one 16-pixel word of one row
@@ -266,16 +266,16 @@ package dof_pkg;
   // group of up to 16 consecutive pixels of one row of one level, with the
   // level height and the ring slot of the row
   typedef struct packed {
-    logic [LEVEL_W-1:0]      level;
-    logic [Y_W-1:0]          row;
-    logic [X_W-1:0]          x;
-    logic [GROUP_IDX_W:0]    count;
-    logic                    row_first;
-    logic                    row_last;
-    logic                    level_last;
-    logic [HEIGHT_W-1:0]     height;
-    logic [SLOT_W-1:0]       i_slot;
-    dof_frame_t              frame;
+    logic [LEVEL_W-1:0]   level;
+    logic [Y_W-1:0]       row;
+    logic [X_W-1:0]       x;
+    logic [GROUP_IDX_W:0] count;
+    logic                 row_first;
+    logic                 row_last;
+    logic                 level_last;
+    logic [HEIGHT_W-1:0]  height;
+    logic [SLOT_W-1:0]    i_slot;
+    dof_frame_t           frame;
   } dof_group_t;
 
   // structure tensor of one pixel, grad to solve, in issue order
@@ -301,7 +301,7 @@ package dof_pkg;
     logic [LEVEL_W-1:0]                   level;
     logic [X_W-1:0]                       x;
     logic [Y_W-1:0]                       y;
-    dof_flow_t                            flow;
+    dof_flow_t flow;
     logic [WIN_READ_ROWS-1:0][SLOT_W-1:0] i_slot;
     logic [WIN_READ_ROWS-1:0][SLOT_W-1:0] grad_slot;
     logic                                 reference_ok;
@@ -309,22 +309,22 @@ package dof_pkg;
 
   // mismatch vector of one pixel-iteration, warp to solve
   typedef struct packed {
-    logic [CTX_W-1:0]       ctx;
-    logic signed [B_W-1:0]  bx;
-    logic signed [B_W-1:0]  by;
+    logic [CTX_W-1:0]      ctx;
+    logic signed [B_W-1:0] bx;
+    logic signed [B_W-1:0] by;
   } dof_mismatch_t;
 
   // updated flow, solve to sched
   typedef struct packed {
     logic [CTX_W-1:0]  ctx;
-    dof_flow_t         flow;
+    dof_flow_t flow;
     logic              valid;
     logic [CONF_W-1:0] conf;
   } dof_update_t;
 
   // level-0 result, sched to post, raster order
   typedef struct packed {
-    dof_flow_t         flow;
+    dof_flow_t flow;
     logic              valid;
     logic [CONF_W-1:0] conf;
     logic              line_end;

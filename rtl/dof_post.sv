@@ -5,29 +5,29 @@ module dof_post
     parameter type row_write_t = dof_row_write_t,
     parameter type beat_t = dof_beat_t
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                         clk,
+    input  logic                         rst_n,
     // only the geometry, median and flow buffer fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_cfg_t                        cfg,
+    input  dof_cfg_t                     cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            frame_abort,
-    input  logic                            frame_end,
-    input  logic                            frame_aborted,
-    input  logic                            frame_written,
-    input  logic                            result_valid,
-    input  result_t                         result,
-    output logic                            flow_credit,
-    output logic                            flow_req_valid,
-    input  logic                            flow_req_ready,
-    output row_write_t                      flow_req,
-    output logic                            flow_beat_valid,
-    input  logic                            flow_beat_ready,
-    output beat_t                           flow_beat,
-    output logic                            stats_done,
-    output logic                            stats_valid,
-    output logic       [        31:0]       stats_count,
-    output logic       [   TILES-1:0][31:0] stats_tiles
+    input  logic                         frame_abort,
+    input  logic                         frame_end,
+    input  logic                         frame_aborted,
+    input  logic                         frame_written,
+    input  logic                         result_valid,
+    input  result_t                      result,
+    output logic                         flow_credit,
+    output logic                         flow_req_valid,
+    input  logic                         flow_req_ready,
+    output row_write_t                   flow_req,
+    output logic                         flow_beat_valid,
+    input  logic                         flow_beat_ready,
+    output beat_t                        flow_beat,
+    output logic                         stats_done,
+    output logic                         stats_valid,
+    output logic       [     31:0]       stats_count,
+    output logic       [TILES-1:0][31:0] stats_tiles
 );
 
   localparam int unsigned BEAT_WORDS = AXI_DATA_W / 32;

@@ -103,7 +103,7 @@ module dof_top
   dof_ring_ptr_t                                            i_done_ptr;
   dof_ring_ptr_t                                            i_release_ptr;
   logic                                                     pyr_front_valid;
-  dof_front_t                                         pyr_front;
+  dof_front_t                                               pyr_front;
   logic                                                     pyr_req_valid;
   logic                                                     pyr_req_ready;
   dof_row_write_t                                           pyr_req;
@@ -141,7 +141,7 @@ module dof_top
   dof_ring_ptr_t                                            received_rows;
   logic                                                     band_frame_valid;
   logic                                                     band_frame_ready;
-  dof_front_t                                         band_frame;
+  dof_front_t                                               band_frame;
   dof_ring_ptr_t                                            j_resident_ptr;
   dof_ring_ptr_t                                            j_release_ptr;
   logic               [    MAX_LEVELS-1:0][     SLOT_W-1:0] j_base_slot;
