@@ -40,7 +40,9 @@ rows2_DEFINES := +define+DOF_WARP_ROWS=2
 
 VERILATOR_LINT := verilator --quiet --lint-only -Wall $(if $(LINT_TOP),--top-module $(LINT_TOP))
 SLANG_LINT := slang -q -Werror $(if $(LINT_TOP),--top $(LINT_TOP))
-OPEN_TOOLS := verilator slang sby bitwuzla $(PYTHON)
+OPEN_TOOLS := verilator slang sby bitwuzla verible-verilog-format $(PYTHON)
+RTL_FORMAT_FILES := $(wildcard rtl/*.sv rtl/common/*.sv rtl/macros/*.sv)
+FORMAT_CHECK := verible-verilog-format --verify
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
@@ -82,8 +84,16 @@ check-tools:
 	done; \
 	exit $$missing
 
-lint: $(addprefix lint-,$(LINT_BUILDS))
-	@echo "lint: $(words $(LINT_BUILDS)) builds clean"
+lint: $(addprefix lint-,$(LINT_BUILDS)) lint-format
+	@echo "lint: $(words $(LINT_BUILDS)) builds clean, rtl/ formatted"
+
+# every RTL file as the formatter would write it
+lint-format: FORCE
+	@status=0; \
+	for file in $(RTL_FORMAT_FILES); do \
+	  if ! $(FORMAT_CHECK) $$file > /dev/null 2>&1; then echo "not formatted: $$file"; status=1; fi; \
+	done; \
+	exit $$status
 
 lint-%: FORCE
 	@echo "lint $* $($*_DEFINES)"
