@@ -95,7 +95,7 @@ buffered until placement. The constraints hold no other exception.
 `syn/pnr/pnr_summary.py` reads the flow's reports and passes the run only when
 every signal net is routed, the router reports no DRC violation and neither
 corner has negative setup or hold slack. A missing report or section fails it.
-`make pnr PNR_TOP=dof_grad` takes one unit through the same settings.
+`make pnr PNR_TOP=dof_csr` takes one unit through the same settings.
 
 ## Measured results
 
@@ -122,6 +122,7 @@ Every figure below names the target that measured it.
 | Worst setup slack of that layout, slow corner | -1,062.96 ps after detailed placement (TNS -1,564,566 ps), -400.5 ps after the post-clock-tree setup repair (TNS -1,310,358 ps, 8,490 failing end points) | `make pnr` |
 | Worst hold slack of that layout before hold repair | -712.8 ps, 74,779 failing end points | `make pnr` |
 | Clock tree of that layout | 88,243 sinks, latency 518.0 to 785.8 ps, skew 267.7 ps | `make pnr` |
+| Layout of dof_csr alone, same settings | 17,104 cells after synthesis, 31,603 after layout, every one of 33,927 signal nets routed, no DRC violation, setup +115.5 ps (WC) and +479.2 ps (BC), hold -102.8 ps (WC, TNS -78,335 ps) and -53.6 ps (BC, TNS -43,218 ps), 68 s | `make pnr PNR_TOP=dof_csr` |
 | Synthesized netlist of the layout build from unknown values | every control output known and low in reset, known for 64 cycles after it | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, three frames of 1,024 words equal to the model | `make gate-sim` (`gate-flow`) |
 | Line and branch coverage of rtl/, seven passing top-level tests | 96.4 % of lines, 94.9 % of branches | `make coverage` |
@@ -138,7 +139,7 @@ there. Beyond the failing tests:
 - Timing closes only by the synthesis tool's layout estimate (+4.9 ps). Before buffering, 2,715 endpoints fail, the worst being the rst_n port into the AXI band splitter (-318.1 ps), the warp bilinear products (about -210 ps) and a grad confidence stage (about -208 ps). Two attempts were made at the clock. The layout figures are listed above.
 - The layout of the MAX_WIDTH 640 build has not been completed. At 524,322 cells it is far over the 40,000 cells that the flow is sized for, and it was run whole once. The steps up to detailed placement took 21 minutes. The run was stopped after 12 minutes in the clock tree step, during its hold repair, because it could not finish in the time available, so no route, DRC or fast-corner figure exists. No run at reduced size or unit by unit has been made. The equivalence check of the routed netlist has therefore not been run, and that of the synthesized netlist was started and stopped without an answer.
 - After placement the worst setup path runs from the read-row register of a pyr store bank (`u_pyr.u_store.g_bank[3].u_ram.g_macros.read_row[0]`) to `u_pyr.u_store.window_rsp[522]`, at -1,035.75 ps. About 1.5 ns of it is buffering of the row select to the read multiplexers of every bank, ahead of eight levels of window selection. After the post-clock-tree repair the worst end point is the write data register of a grad store bank (`u_grad.u_store.g_bank[15].u_ram.g_macros.row_wdata[43]`), at -400.5 ps.
-- The hold failures are mostly on paths from input ports (for example `m_axi_rdata` into `u_axi.u_read_slice`). The port delays of `syn/dof_pnr.sdc` are taken from the clock pin at 0 ps, while the clock reaches the registers 518 to 786 ps later. The constraints do not yet model that insertion delay.
+- The hold failures, of the whole build and of dof_csr alone, are mostly on paths from input ports (for example `m_axi_rdata` into `u_axi.u_read_slice`). The port delays of `syn/dof_pnr.sdc` are taken from the clock pin at 0 ps, while the clock reaches the registers 518 to 786 ps later. The constraints do not yet model that insertion delay. In the dof_csr run the hold repair stopped at its limit of 4,539 buffers with inputs such as `stats_tiles` still failing.
 - At MAX_WIDTH 640 synthesis finds that nothing reads the third fakeram_512x8 column of each bank of the ingest line buffer and would drop both macros. The layout build keeps them (`--keep-macros` in `tools/pnr.mk`) so that the netlist can be compared with the RTL.
 - The equivalence job treats an x of the RTL as any value (the reference holds x from a constant, an index past an array end and a memory read), so a pass would not cover those bits.
 - The SRAM macros hold 1,190,400 bytes, about 16 % over the specification's budget of about 1 MB.
