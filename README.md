@@ -137,7 +137,7 @@ there. Beyond the failing tests:
 - The 1920x1080 targets are missed as last measured: the first frame saw 2,588,948 cycles of stream backpressure and a worst row completion of 99.53 line periods (targets 0 and 96). That run predates the change of the scheduler's group start, which brought a 320-wide frame to within 1 % of LINE_CYCLES; `make measure-1080p` has not been run since, and no three-frame 1920x1080 run has completed.
 - At W = 5 and 7 with K = 1 a group can start only every 38 to 40 cycles against a slot pass of 33, about 6,250 cycles per 1920-wide input line against a LINE_CYCLES of 5,260 (doc/architecture.rst). It fits the line period but LINE_CYCLES understates it.
 - Timing closes only by the synthesis tool's layout estimate (+4.9 ps). Before buffering, 2,715 endpoints fail, the worst being the rst_n port into the AXI band splitter (-318.1 ps), the warp bilinear products (about -210 ps) and a grad confidence stage (about -208 ps). Two attempts were made at the clock. The layout figures are listed above.
-- The layout of the MAX_WIDTH 640 build has not been completed. At 524,322 cells it is far over the 40,000 cells that the flow is sized for, and it was run whole once. The steps up to detailed placement took 21 minutes. The run was stopped after 12 minutes in the clock tree step, during its hold repair, because it could not finish in the time available, so no route, DRC or fast-corner figure exists. Of the units, only dof_csr has been taken through the whole flow (figures above). The equivalence check of the routed netlist has therefore not been run, and that of the synthesized netlist was started and stopped without an answer.
+- The layout of the MAX_WIDTH 640 build has not been completed. At 524,322 cells it is far over the 40,000 cells that the flow is sized for, and it was run whole once. The steps up to detailed placement took 21 minutes. The run was stopped after 12 minutes in the clock tree step, during its hold repair, because it could not finish in the time available, so no route, DRC or fast-corner figure exists. Of the units, only dof_csr has been taken through the whole flow (figures above). The equivalence check of the routed netlist has therefore not been run. That of the synthesized netlist (`make equivalence EQUIV_NETLIST=build/pnr/dof_top/synth/dof_top.v`) was stopped after 35 minutes of search without an answer.
 - After placement the worst setup path runs from the read-row register of a pyr store bank (`u_pyr.u_store.g_bank[3].u_ram.g_macros.read_row[0]`) to `u_pyr.u_store.window_rsp[522]`, at -1,035.75 ps. About 1.5 ns of it is buffering of the row select to the read multiplexers of every bank, ahead of eight levels of window selection. After the post-clock-tree repair the worst end point is the write data register of a grad store bank (`u_grad.u_store.g_bank[15].u_ram.g_macros.row_wdata[43]`), at -400.5 ps.
 - The hold failures, of the whole build and of dof_csr alone, are mostly on paths from input ports (for example `m_axi_rdata` into `u_axi.u_read_slice`). The port delays of `syn/dof_pnr.sdc` are taken from the clock pin at 0 ps, while the clock reaches the registers 518 to 786 ps later. The constraints do not yet model that insertion delay. In the dof_csr run the hold repair stopped at its limit of 4,539 buffers with inputs such as `stats_tiles` still failing.
 - At MAX_WIDTH 640 synthesis finds that nothing reads the third fakeram_512x8 column of each bank of the ingest line buffer and would drop both macros. The layout build keeps them (`--keep-macros` in `tools/pnr.mk`) so that the netlist can be compared with the RTL.
