@@ -620,7 +620,10 @@ module dof_sched
   logic       [ TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] table_grad_slot;
   logic                                          next_free;
   logic                                          group_accept;
-  logic                                          accept_parity;
+  logic                                          prepare_valid;
+  logic                                          prepare_parity;
+  dof_group_t                                    prepare_group;
+  logic                                          prepare_ready;
   logic       [            1:0]                  guess_ready;
   logic                                          guess_parity;
   logic       [GROUP_IDX_W-1:0]                  guess_index;
@@ -679,7 +682,8 @@ module dof_sched
       .group_grad_slot(table_grad_slot)
   );
 
-  // a group is announced to grad once the issue side has room for it
+  // a group is announced to grad once the issue side has room for it, up to
+  // three groups ahead of the one issuing
   assign group_valid  = generated_valid && next_free;
   assign group_accept = group_valid && group_ready;
 
@@ -704,7 +708,10 @@ module dof_sched
       .group_i_slot   (table_i_slot),
       .group_grad_slot(table_grad_slot),
       .next_free      (next_free),
-      .accept_parity  (accept_parity),
+      .prepare_valid  (prepare_valid),
+      .prepare_parity (prepare_parity),
+      .prepare_group  (prepare_group),
+      .prepare_ready  (prepare_ready),
       .guess_ready    (guess_ready),
       .guess_parity   (guess_parity),
       .guess_index    (guess_index),
@@ -742,9 +749,10 @@ module dof_sched
       .write_x       (coarse_x),
       .write_row_last(coarse_row_last),
       .write_flow    (coarse_flow),
-      .prepare_valid (group_accept),
-      .prepare_parity(accept_parity),
-      .prepare_group (generated),
+      .prepare_valid (prepare_valid),
+      .prepare_parity(prepare_parity),
+      .prepare_group (prepare_group),
+      .prepare_ready (prepare_ready),
       .guess_ready   (guess_ready),
       .read_parity   (guess_parity),
       .read_index    (guess_index),

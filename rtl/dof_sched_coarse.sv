@@ -20,6 +20,7 @@ module dof_sched_coarse
     /* verilator lint_off UNUSEDSIGNAL */
     input  dof_group_t                                 prepare_group,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                                       prepare_ready,
     output logic       [            1:0]               guess_ready,
     input  logic                                       read_parity,
     input  logic       [GROUP_IDX_W-1:0]               read_index,
@@ -141,6 +142,7 @@ module dof_sched_coarse
   addr_t                                 ram_addr;
 
   assign read_issue = fetch_state == FETCH_READ && !store_pending;
+  assign prepare_ready = fetch_state == FETCH_IDLE;
 
   always_comb begin
     case (read_count)

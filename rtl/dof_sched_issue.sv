@@ -20,7 +20,10 @@ module dof_sched_issue
     input  logic        [  TABLE_ROWS-1:0][     SLOT_W-1:0] group_i_slot,
     input  logic        [  TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] group_grad_slot,
     output logic                                            next_free,
-    output logic                                            accept_parity,
+    output logic                                            prepare_valid,
+    output logic                                            prepare_parity,
+    output dof_group_t                                      prepare_group,
+    input  logic                                            prepare_ready,
     input  logic        [             1:0]                  guess_ready,
     output logic                                            guess_parity,
     output logic        [ GROUP_IDX_W-1:0]                  guess_index,
@@ -82,17 +85,28 @@ module dof_sched_issue
 
   assign slot_start = !maintenance && phase == '0;
 
-  // announced and issuing groups
-  entry_t                   next_entry;
-  logic                     next_valid;
-  entry_t                   current;
-  logic                     current_valid;
-  logic      [  ITER_W-1:0] iteration;
-  logic      [  PASS_W-1:0] pass_slot;
-  logic      [CONTEXTS-1:0] pending;
-  logic      [CONTEXTS-1:0] final_iteration;
-  dof_flow_t [CONTEXTS-1:0] context_flow;
-  logic      [         1:0] parity_busy;
+  // Groups are announced up to three ahead of the issuing one, so that
+  // dof_grad and the G side of the solver prepare the first group of a row
+  // while earlier groups issue. Only the next group has its coarse guesses
+  // prepared, because the buffer of the other parity is read by the current
+  // group.
+  localparam int unsigned ANNOUNCED = 3;
+  localparam int unsigned QUEUED_W = $clog2(ANNOUNCED + 1);
+
+  entry_t    [ANNOUNCED-1:0] queue;
+  logic      [ QUEUED_W-1:0] queued;
+  entry_t                    next_entry;
+  logic                      next_valid;
+  logic                      next_prepared;
+  logic                      accept_parity;
+  entry_t                    current;
+  logic                      current_valid;
+  logic      [   ITER_W-1:0] iteration;
+  logic      [   PASS_W-1:0] pass_slot;
+  logic      [ CONTEXTS-1:0] pending;
+  logic      [ CONTEXTS-1:0] final_iteration;
+  dof_flow_t [ CONTEXTS-1:0] context_flow;
+  logic      [          1:0] parity_busy;
 
   for (genvar parity = 0; parity < 2; parity++) begin : g_parity_busy
     assign parity_busy[parity] = |pending[parity*GROUP_PIX+:GROUP_PIX];
@@ -118,7 +132,7 @@ module dof_sched_issue
       pass_slot < PASS_W'(current.group.count) &&
       !context_ready[{current.parity, GROUP_IDX_W'(pass_slot)}];
 
-  assign promote = slot_start && !current_valid && next_valid && !flush &&
+  assign promote = slot_start && !current_valid && next_valid && next_prepared && !flush &&
       context_ready[{next_entry.parity, GROUP_IDX_W'(0)}] &&
       guess_ready[next_entry.parity] && !parity_busy[next_entry.parity];
   assign selected_valid = slot_start && !flush && (current_valid && !tensor_wait || promote);
@@ -142,26 +156,67 @@ module dof_sched_issue
   assign guess_parity = selected.parity;
   assign guess_index = GROUP_IDX_W'(selected_pass);
 
+  // announced groups
+  entry_t accepted;
+
+  always_comb begin
+    accepted.group     = group_in;
+    accepted.parity    = accept_parity;
+    accepted.i_slot    = group_i_slot;
+    accepted.grad_slot = group_grad_slot;
+  end
+
+  assign next_entry = queue[0];
+  assign next_valid = queued != '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      next_valid    <= 1'b0;
-      next_entry    <= '0;
+      queue         <= '0;
+      queued        <= '0;
+      next_prepared <= 1'b0;
       accept_parity <= 1'b0;
     end else if (flush) begin
-      next_valid <= 1'b0;
-    end else if (group_accept) begin
-      next_valid           <= 1'b1;
-      next_entry.group     <= group_in;
-      next_entry.parity    <= accept_parity;
-      next_entry.i_slot    <= group_i_slot;
-      next_entry.grad_slot <= group_grad_slot;
-      accept_parity        <= !accept_parity;
-    end else if (promote) begin
-      next_valid <= 1'b0;
+      queued        <= '0;
+      next_prepared <= 1'b0;
+    end else begin
+      entry_t [ANNOUNCED-1:0] next_queue;
+      logic   [ QUEUED_W-1:0] next_queued;
+      next_queue  = queue;
+      next_queued = queued;
+
+      if (prepare_valid) begin
+        next_prepared <= 1'b1;
+      end
+
+      if (promote) begin
+        for (int unsigned index = 0; index + 1 < ANNOUNCED; index++) begin
+          next_queue[index] = queue[index+1];
+        end
+        next_queued = next_queued - 1'b1;
+        next_prepared <= 1'b0;
+      end
+
+      if (group_accept) begin
+        for (int unsigned index = 0; index < ANNOUNCED; index++) begin
+          if (next_queued == QUEUED_W'(index)) begin
+            next_queue[index] = accepted;
+          end
+        end
+        next_queued = next_queued + 1'b1;
+        accept_parity <= !accept_parity;
+      end
+
+      queue  <= next_queue;
+      queued <= next_queued;
     end
   end
 
-  assign next_free = !next_valid;
+  assign next_free = queued != QUEUED_W'(ANNOUNCED);
+
+  // coarse guesses of the next group
+  assign prepare_valid = next_valid && !next_prepared && prepare_ready && !flush;
+  assign prepare_parity = next_entry.parity;
+  assign prepare_group = next_entry.group;
 
   // group descriptors kept per parity until its last update returns
   dof_group_t [1:0] descriptor;
@@ -335,7 +390,24 @@ module dof_sched_issue
       do_issue && selected_iteration == ITER_W'(1) |-> !pending[issue_context]);
 
   a_accept_into_free :
-  assert property (@(posedge clk) disable iff (!rst_n) group_accept |-> !next_valid || flush);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_accept |-> 32'(queued) < ANNOUNCED || flush);
+
+  for (genvar index = 0; index + 1 < ANNOUNCED; index++) begin : g_queue_parity
+    a_queue_parity :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(queued) > index + 1 |-> queue[index+1].parity != queue[index].parity);
+  end
+
+  a_next_parity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid && current_valid |-> next_entry.parity != current.parity);
+
+  a_promote_prepared :
+  assert property (@(posedge clk) disable iff (!rst_n) promote |-> next_prepared && !prepare_valid);
+
+  a_prepare_once :
+  assert property (@(posedge clk) disable iff (!rst_n) prepare_valid |=> next_prepared || flush);
 
   a_issue_length :
   assert property (@(posedge clk) disable iff (!rst_n)

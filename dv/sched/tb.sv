@@ -842,7 +842,7 @@ module tb;
   end
 
   always @(negedge clk) begin
-    if (rst_n && announced.size() > 1) fail("group announced more than one group ahead");
+    if (rst_n && announced.size() > 3) fail("group announced more than three groups ahead");
   end
 
   // datapath stand-in and checks at issue
