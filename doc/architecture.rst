@@ -226,37 +226,112 @@ G-side fields and its reciprocal were written since its last release by the
 tensor accepted into it last, and that the first issue of the pixel came after
 that tensor.
 
-Sched announces a group to dof_grad in the cycle after the group before it
-starts. The first tensor is accepted by dof_solve 15 cycles later and its G
-side is solved 21 cycles after that, so a group starts at least 38 cycles
-after the one before it. A full group at S = 3 takes 49 cycles including its
-maintenance cycle, so the wait shows only after the short last group of a row
-whose width is not a multiple of 16. The first tensor of a row takes 45 to 56
-cycles instead of 15, so the first group of every row starts up to 31 cycles
-late. These two figures were taken before the column sums waited for their
-Ix/Iy word (see Storage) and have not been measured since. The wait can add
-up to about 2 (16 - h) cycles to the first tensor of a row. At 1920 x 1080, L = 4, W = 11 and K = 1 that adds about 60 cycles to the
-7,810 of LINE_CYCLES per input line. At S = 2 (W = 5 and 7) with
-K = 1 a full group takes 38 to 40 cycles instead of 33, about 2.4 cycles per
-pixel rather than 2.06. At 1920 x 1080 and L = 4 that is about 6,250 cycles
-per input line against a LINE_CYCLES of 5,260, which still fits the line
-period. With K > 1 the passes of a group are long enough to hide the wait.
+Sched announces groups to dof_grad up to three ahead of the issuing group,
+so the tensors and G side of the next group are solved while the current
+group issues and a full group can start every pass. Only the next group has
+its coarse guesses prepared, because the guess buffer of the other parity is
+still read by the current group. A tensor whose context is still owned waits
+at the input of dof_solve, so the group two ahead holds dof_grad back until
+the issuing group releases contexts of its parity. The lookahead relies on
+dof_grad passing a column sum on only once its Ix/Iy word is in the store
+(see Storage). Without that hold the warp read unknown Ix/Iy words and the
+top level wrote wrong flow words of translate_160x90_l4.
 
-Announcing groups further ahead would hide this wait, but the Ix/Iy store does
-not allow it yet. A pixel whose G side is solved can be issued before the
-Ix/Iy word that the warp reads for it has reached the store, because dof_grad
-writes that word through a word port, which takes only bank cycles that the
-window port and the lower-numbered word ports leave free. With the stream
-faster than the back end, top_line_rate_w9_k2 (rotate_96x64) shows it in frame
-0: the word port kept dof_grad's write of word 0 of level-0 row 8 waiting for
-more than 50 cycles while the warp issued the first pixels of row 4 and read
-that word as unknown. With groups announced two or three ahead the warp also
-read unknown Ix/Iy words of translate_160x90_l4 at a line period of 192
-cycles, and wrote 17 wrong flow words of its frame 1 at the default line
-period, so groups are announced one ahead. The tests ``sched_line_rate_*`` and
-``top_line_rate_*`` compare the cycles per input line with LINE_CYCLES at W =
-5, 7, 9 and 11 and K = 1 to 3, and those that fail are listed in
-``dv/known_issues.txt``.
+The tests ``sched_line_rate_*`` and ``top_line_rate_*`` compare the cycles
+per input line with LINE_CYCLES at W = 5, 7, 9 and 11 and K = 1 to 3. The
+sched tests take each frame from its first issue to its last level-0 row and
+allow 1 % above LINE_CYCLES plus 200 cycles per frame. The top-level tests
+take the middle rows of the frame. The figures below were measured in the
+simulator by ``make test``, with one figure per frame where the test runs
+two frames that differ.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Test
+     - Cycles per input line
+     - LINE_CYCLES
+     - Result
+   * - sched_line_rate_128x96_l3_w5_k1
+     - 349.3, 350.6
+     - 347
+     - pass
+   * - sched_line_rate_120x96_l4_w7_k1
+     - 352.9, 352.2
+     - 329
+     - fail
+   * - sched_line_rate_120x96_l2_w9_k1
+     - 469.6
+     - 460
+     - fail
+   * - sched_line_rate_128x96_l4_w11_k1
+     - 521.4, 521.5
+     - 521
+     - pass
+   * - sched_line_rate_120x96_l4_w5_k2
+     - 723.5
+     - 724
+     - pass
+   * - sched_line_rate_128x96_l3_w7_k2
+     - 736.7
+     - 737
+     - pass
+   * - sched_line_rate_128x96_l3_w9_k2
+     - 1029.3
+     - 1029
+     - pass
+   * - sched_line_rate_120x96_l2_w11_k2
+     - 935.9
+     - 936
+     - pass
+   * - sched_line_rate_128x96_l2_w5_k3
+     - 1072.8
+     - 1073
+     - pass
+   * - sched_line_rate_120x96_l1_w7_k3
+     - 841.8
+     - 842
+     - pass
+   * - sched_line_rate_120x96_l4_w9_k3
+     - 1498.3
+     - 1498
+     - pass
+   * - sched_line_rate_128x96_l3_w11_k3
+     - 1543.8
+     - 1544
+     - pass
+   * - top_line_rate_w5_k1
+     - 274.3
+     - 260
+     - fail
+   * - top_line_rate_w5_k3
+     - 847.7
+     - 854
+     - pass
+   * - top_line_rate_w7_k2
+     - 553.0
+     - 557
+     - pass
+   * - top_line_rate_w9_k1
+     - 661.8
+     - 651
+     - fail
+   * - top_line_rate_w9_k2
+     - 770.5
+     - 776
+     - pass
+   * - top_line_rate_w11_k1
+     - 385.7
+     - 386
+     - pass
+   * - top_line_rate_w11_k3
+     - 1942.5
+     - 1967
+     - pass
+
+The four tests that fail are listed in ``dv/known_issues.txt``. Their cause
+has not been traced.
 
 The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
 the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),
