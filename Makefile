@@ -53,13 +53,13 @@ include syn/pnr.mk
 
 .PHONY: ci lint test elab synth coverage coverage-build formal-ci check-tools clean FORCE
 
-# The top-level coverage build and the proofs are the longest single steps, so
-# they start in the background and run beside the others. The runner's summary
-# line is repeated by .ci/run at the end of the log.
+# The proofs are the longest single step, so they start in the background and
+# run beside the others. Coverage stays outside CI: its top-level Verilator
+# build compiles the testbench's initial block as one coroutine of about
+# 650,000 lines, which takes longer than CI allows.
 ci: check-tools
 	@mkdir -p $(BUILD); \
 	status=0; \
-	$(MAKE) --no-print-directory coverage-build > $(BUILD)/coverage_build.log 2>&1 & build=$$!; \
 	$(MAKE) --no-print-directory formal-ci > $(BUILD)/formal_ci.log 2>&1 & formal=$$!; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
@@ -67,14 +67,6 @@ ci: check-tools
 	$(MAKE) --no-print-directory test || status=1; \
 	wait $$formal || status=1; \
 	cat $(BUILD)/formal_ci.log; \
-	built=0; \
-	wait $$build || built=$$?; \
-	cat $(BUILD)/coverage_build.log; \
-	if [ $$built -eq 0 ]; then \
-	  $(MAKE) --no-print-directory coverage || status=1; \
-	else \
-	  echo "coverage: FAILED, the top-level build failed"; status=1; \
-	fi; \
 	exit $$status
 
 check-tools:
