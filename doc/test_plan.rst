@@ -529,21 +529,20 @@ The Test column names tests that exist. A test named there passes unless the
 row says that it fails, in which case it is listed with its first failure in
 dv/known_issues.txt. Everything marked planned has no test yet.
 
-The last full run was ``make ci`` on a clean clone, with every Verilator and
-simulator line of every tests.list. Its top-level tests of the default build
-ran on the current RTL, and each failure is listed with its first failure in
-dv/known_issues.txt. In that run the parameter-corner builds of
-dv/params/tests.list stopped because the C++ compiler ran out of memory with
-eight top-level builds at once, so their tests have not run on the current RTL;
-the runner now builds at most two top-level testbenches at a time.
+The last full run was ``make ci`` on a clean clone of the current design: lint,
+elaboration, the deliberate test bugs, every line of every tests.list and of
+formal/tests.list, and the proofs of ``make formal``. The top-level tests and
+the parameter corners ran in the simulator, and every failure of that run is
+listed with its first failure in dv/known_issues.txt. Line and branch coverage
+was not part of it (``make coverage`` is outside CI).
 
 The cover counts in the rows above come from one simulator run of every
 top-level test of dv/tb/tests.list (without the ``_sim`` repeats) and of
 dv/random/tests.list, each with the plusargs and seed of its line, on the RTL
-of the current design. Every test of that run passed except
+of the design at the time. Every test of that run passed except
 top_engine_reset_mid_traffic, top_truncated_in_tail,
-top_abort_at_frame_end_before and top_abort_at_frame_end_same, which are listed
-in dv/known_issues.txt. Every counted bin was hit by at least one test. The
+top_abort_at_frame_end_before and top_abort_at_frame_end_same, which failed
+then and pass now. Every counted bin was hit by at least one test. The
 AXI_ERROR case of ``cp_event_clear_same_cycle`` is not counted.
 ``cp_interlock_wait``, ``cp_short_slot_wait``, ``cp_coarse_store_full`` and
 ``cp_ring_wrap`` are counted inside sched and were added after that run, so
