@@ -92,6 +92,15 @@ module dof_axi_dram
   bit reorder = 1'b1;
   bit hold[IDS];
 
+  // With class_rates set, each ID has its own ready and response gap rate, and ready_percent
+  // and gap_percent are unused. A ready is drawn one cycle ahead, so the first cycle of a
+  // request runs at the rate of the ID presented before it.
+  bit class_rates = 1'b0;
+  int unsigned class_ready_percent[IDS];
+  int unsigned class_gap_percent[IDS];
+  logic [ID_W-1:0] aw_class = '0;
+  logic [ID_W-1:0] ar_class = '0;
+
   // error injection: one burst by its serial number, or every burst covering an address
   bit error_serial_armed = 1'b0;
   longint unsigned error_serial = 0;
@@ -123,11 +132,22 @@ module dof_axi_dram
 
   initial begin
     foreach (hold[index]) hold[index] = 1'b0;
+    foreach (class_ready_percent[index]) class_ready_percent[index] = 80;
+    foreach (class_gap_percent[index]) class_gap_percent[index] = 20;
     foreach (last_due[kind, index]) last_due[kind][index] = 0;
   end
 
   function automatic bit chance(int unsigned percent);
     return ($urandom % 100) < percent;
+  endfunction
+
+  function automatic bit gap_for(int id);
+    return class_rates ? chance(class_gap_percent[id]) : 1'b0;
+  endfunction
+
+  // the burst that the next write beat belongs to
+  function automatic logic [ID_W-1:0] w_class();
+    return (write_requests.size() != 0) ? write_requests[0].id : aw_class;
   endfunction
 
   function automatic longint unsigned due_time(bit kind, logic [ID_W-1:0] id);
@@ -303,8 +323,9 @@ module dof_axi_dram
       end
 
       // write response
-      if (!b_active && !chance(gap_percent)) begin
+      if (!b_active && (class_rates || !chance(gap_percent))) begin
         chosen = pick(1'b0);
+        if (chosen >= 0 && gap_for(chosen)) chosen = -1;
         if (chosen >= 0) begin
           b_current = write_responses[chosen].pop_front();
           b_active = 1'b1;
@@ -315,13 +336,14 @@ module dof_axi_dram
       bresp <= b_active ? b_current.resp : '0;
 
       // read data, interleaved across IDs only in reorder mode
-      if (!r_active && !chance(gap_percent)) begin
+      if (!r_active && (class_rates || !chance(gap_percent))) begin
         if (r_locked && !reorder) begin
           chosen = (!hold[r_current] && read_beats[r_current].size() != 0 &&
                     read_beats[r_current][0].due <= cycle) ? int'(r_current) : -1;
         end else begin
           chosen = pick(1'b1);
         end
+        if (chosen >= 0 && gap_for(chosen)) chosen = -1;
         if (chosen >= 0) begin
           beat = read_beats[chosen].pop_front();
           r_current = ID_W'(chosen);
@@ -335,9 +357,17 @@ module dof_axi_dram
       end
       rvalid <= r_active;
 
-      awready <= chance(ready_percent);
-      wready <= chance(ready_percent);
-      arready <= chance(ready_percent);
+      if (class_rates) begin
+        if (awvalid) aw_class = awid;
+        if (arvalid) ar_class = arid;
+        awready <= chance(class_ready_percent[aw_class]);
+        wready <= chance(class_ready_percent[w_class()]);
+        arready <= chance(class_ready_percent[ar_class]);
+      end else begin
+        awready <= chance(ready_percent);
+        wready <= chance(ready_percent);
+        arready <= chance(ready_percent);
+      end
     end
   end
 
