@@ -221,8 +221,25 @@ def random_case(seed):
         return entry, options
 
 
-for _seed in RANDOM_SEEDS:
+# Seeds of the second list also draw a ready and a response gap rate for every AXI ID, from a
+# generator of their own, so that the classes overtake one another in the memory model.
+CLASS_RATE_SEEDS = (51, 52)
+AXI_IDS = 4
+
+
+def class_rates(seed):
+    rng = np.random.default_rng(7500 + seed)
+    rates = {}
+    for axi_id in range(AXI_IDS):
+        rates[f"class_ready_pct{axi_id}"] = int(rng.integers(50, 101))
+        rates[f"class_gap_pct{axi_id}"] = int(rng.integers(0, 41))
+    return rates
+
+
+for _seed in RANDOM_SEEDS + CLASS_RATE_SEEDS:
     CASES[f"random_{_seed}"], OPTIONS[f"random_{_seed}"] = random_case(_seed)
+for _seed in CLASS_RATE_SEEDS:
+    OPTIONS[f"random_{_seed}"]["run"].update(class_rates(_seed))
 
 
 def config(entry, v_range, options=None):
