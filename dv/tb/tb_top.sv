@@ -381,6 +381,7 @@ module tb;
   `include "../random/tb_random.svh"
   `include "../random/tb_directed.svh"
   `include "tb_line_rate.svh"
+  `include "tb_plan.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -436,6 +437,11 @@ module tb;
       "reset_in_drain": test_reset_in_drain();
       "pending_drop": test_pending_drop();
       "pending_reject": test_pending_reject();
+      "interrupts": test_interrupts();
+      "error_clear_same_cycle": test_error_clear_same_cycle();
+      "backpressure_count": test_backpressure_count();
+      "copy_race": test_copy_race();
+      "slow_pyramid_only": test_slow_pyramid_only();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1,0 +1,1019 @@
+// interrupt outputs, clears and copies that meet an event, and backpressure counts
+
+// memory rates per AXI ID
+function automatic void parse_rates(string text, ref int unsigned rates[$]);
+  int start;
+  rates.delete();
+  start = 0;
+  for (int index = 0; index <= text.len(); index++) begin
+    if (index == text.len() || text[index] == ",") begin
+      rates.push_back(text.substr(start, index - 1).atoi());
+      start = index + 1;
+    end
+  end
+endfunction
+
+// The rates come from the case cfg (class_ready_pct0 to 3, class_gap_pct0 to 3) or from
+// +class_ready=R0,R1,R2,R3 and +class_gap=G0,G1,G2,G3, which win over the cfg.
+initial begin
+  string name;
+  string root;
+  string text;
+  int unsigned rates[$];
+  bit found;
+  name  = "translate8_64x16";
+  root  = "dv/tests/cases";
+  found = 1'b0;
+  void'($value$plusargs("case=%s", name));
+  void'($value$plusargs("cases=%s", root));
+  if (read_random_settings({root, "/", name, "/cfg"})) begin
+    for (int id = 0; id < 4; id++) begin
+      if (random_settings.exists($sformatf("class_ready_pct%0d", id))) begin
+        u_dram.class_ready_percent[id] = random_settings[$sformatf("class_ready_pct%0d", id)];
+        found = 1'b1;
+      end
+      if (random_settings.exists($sformatf("class_gap_pct%0d", id))) begin
+        u_dram.class_gap_percent[id] = random_settings[$sformatf("class_gap_pct%0d", id)];
+        found = 1'b1;
+      end
+    end
+  end
+  if ($value$plusargs("class_ready=%s", text)) begin
+    parse_rates(text, rates);
+    if (rates.size() != 4) $fatal(1, "+class_ready needs four rates, got %s", text);
+    foreach (rates[id]) u_dram.class_ready_percent[id] = rates[id];
+    found = 1'b1;
+  end
+  if ($value$plusargs("class_gap=%s", text)) begin
+    parse_rates(text, rates);
+    if (rates.size() != 4) $fatal(1, "+class_gap needs four rates, got %s", text);
+    foreach (rates[id]) u_dram.class_gap_percent[id] = rates[id];
+    found = 1'b1;
+  end
+  if (found) begin
+    u_dram.class_rates = 1'b1;
+    $display("dram rates by ID (pyramid, flow, band, source): ready %0d %0d %0d %0d%%, gaps %0d %0d %0d %0d%%",
+             u_dram.class_ready_percent[0], u_dram.class_ready_percent[1],
+             u_dram.class_ready_percent[2], u_dram.class_ready_percent[3],
+             u_dram.class_gap_percent[0], u_dram.class_gap_percent[1],
+             u_dram.class_gap_percent[2], u_dram.class_gap_percent[3]);
+  end
+end
+
+// Each interrupt output sampled at the edge after an INT_STATUS read must equal that read
+// masked by the enables written before it, and while every enable has been 0 for two edges
+// the outputs must be low.
+bit check_irq_outputs = 1'b0;
+logic [31:0] enable_written = '0;
+longint unsigned enable_zero_since = 0;
+bit irq_compare_due = 1'b0;
+logic [31:0] irq_compare_status = '0;
+logic [31:0] irq_compare_enable = '0;
+int unsigned irq_compares = 0;
+
+function automatic logic [2:0] irq_expected(logic [31:0] status, logic [31:0] enable);
+  logic [31:0] active;
+  active = status & enable;
+  return {(active & DOF_INT_ERROR_MASK) != 0, active[DOF_INT_ROW_SHIFT], active[DOF_INT_FRAME_SHIFT]};
+endfunction
+
+always @(posedge clk) begin
+  logic [2:0] want;
+  if (irq_compare_due) begin
+    irq_compare_due = 1'b0;
+    want = irq_expected(irq_compare_status, irq_compare_enable);
+    if (check_irq_outputs && register_open && {irq_error, irq_row, irq_frame} !== want) begin
+      fail($sformatf(
+           "interrupts %b%b%b (error, row, frame) at cycle %0d, expected %b from INT_STATUS 0x%08h read one cycle before and INT_ENABLE 0x%08h",
+           irq_error,
+           irq_row,
+           irq_frame,
+           cycle,
+           want,
+           irq_compare_status,
+           irq_compare_enable
+           ));
+    end
+    irq_compares++;
+  end
+  if (check_irq_outputs && register_open && enable_written == 0 && cycle >= enable_zero_since + 2 &&
+      {irq_error, irq_row, irq_frame} !== 3'b000) begin
+    fail($sformatf("interrupts %b%b%b (error, row, frame) at cycle %0d with every enable 0",
+                   irq_error, irq_row, irq_frame, cycle));
+  end
+  if (!register_open) enable_written = '0;
+  if (psel && penable && pready === 1'b1 && presetn) begin
+    if (pwrite && paddr == DOF_INT_ENABLE_OFFSET[11:0]) begin
+      enable_written = ((enable_written & ~strobe_bits(pstrb)) | (pwdata & strobe_bits(pstrb))) &
+          DOF_INT_ALL_MASK;
+      if (enable_written == 0) enable_zero_since = cycle;
+    end
+    if (!pwrite && paddr == DOF_INT_STATUS_OFFSET[11:0]) begin
+      irq_compare_due = 1'b1;
+      irq_compare_status = prdata;
+      irq_compare_enable = enable_written;
+    end
+  end
+end
+
+function automatic logic [2:0] irq_now();
+  return {irq_error, irq_row, irq_frame};
+endfunction
+
+// After a register write that completes at edge t, the outputs must still show the old state
+// at edge t + 1 and the new state at edges t + 2 and t + 3.
+task automatic expect_irq_step(logic [31:0] offset, logic [31:0] data, logic [2:0] earlier,
+                               logic [2:0] later, string what);
+  logic [2:0] seen[3];
+  reg_write(offset, data);
+  for (int edge_index = 0; edge_index < 3; edge_index++) begin
+    @(posedge clk);
+    seen[edge_index] = irq_now();
+  end
+  if (seen[0] !== earlier || seen[1] !== later || seen[2] !== later) begin
+    fail($sformatf(
+         "%s: interrupts (error, row, frame) %b %b %b at the three edges after the write of cycle %0d, expected %b %b %b",
+         what,
+         seen[0],
+         seen[1],
+         seen[2],
+         u_apb.done_cycle,
+         earlier,
+         later,
+         later
+         ));
+  end
+endtask
+
+function automatic logic [2:0] output_of(logic [31:0] mask);
+  if (mask == DOF_INT_FRAME_MASK) return 3'b001;
+  if (mask == DOF_INT_ROW_MASK) return 3'b010;
+  return 3'b100;
+endfunction
+
+function automatic string source_name(logic [31:0] mask);
+  case (mask)
+    DOF_INT_FRAME_MASK: return "FRAME";
+    DOF_INT_ROW_MASK: return "ROW";
+    DOF_INT_LINE_MASK: return "LINE";
+    DOF_INT_TRUNCATED_MASK: return "TRUNCATED";
+    DOF_INT_EXTRA_ROWS_MASK: return "EXTRA_ROWS";
+    DOF_INT_STRAY_MASK: return "STRAY";
+    DOF_INT_DROPPED_MASK: return "DROPPED";
+    DOF_INT_INVALID_CONFIG_MASK: return "INVALID_CONFIG";
+    DOF_INT_AXI_ERROR_MASK: return "AXI_ERROR";
+    default: return "unknown";
+  endcase
+endfunction
+
+// One source whose status bit is set, with nothing else changing: its enable off, every other
+// enable on, its enable alone on, and its clear.
+task automatic exercise_source(logic [31:0] mask);
+  logic [31:0] status;
+  logic [2:0] others;
+  string name;
+  name = source_name(mask);
+  reg_read(DOF_INT_STATUS_OFFSET, status);
+  if ((status & mask) == 0) begin
+    fail($sformatf("INT_STATUS 0x%08h without %s after its event", status, name));
+    return;
+  end
+  others = irq_expected(status, DOF_INT_ALL_MASK & ~mask);
+  expect_irq_step(DOF_INT_ENABLE_OFFSET, 32'h0, irq_expected(status, enable_written), 3'b000,
+                  {name, " enables off"});
+  expect_irq_step(DOF_INT_ENABLE_OFFSET, DOF_INT_ALL_MASK & ~mask, 3'b000, others, {
+                  name, " disabled, every other source enabled"});
+  expect_irq_step(DOF_INT_ENABLE_OFFSET, mask, others, output_of(mask), {name, " enabled alone"});
+  expect_irq_step(DOF_INT_STATUS_OFFSET, mask, output_of(mask), 3'b000, {name, " cleared"});
+  reg_read(DOF_INT_STATUS_OFFSET, status);
+  if ((status & mask) != 0) fail($sformatf("%s still set after its clear", name));
+  expect_irq_step(DOF_INT_ENABLE_OFFSET, 32'h0, 3'b000, 3'b000, {name, " enable off again"});
+  $display("%s: enable off, others on, alone on and clear checked at cycle %0d", name, cycle);
+endtask
+
+task automatic wait_status_bits(logic [31:0] mask, string what);
+  logic [31:0] status;
+  longint unsigned limit;
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_INT_STATUS_OFFSET, status);
+    if ((status & mask) == mask) break;
+    if (cycle > limit) begin
+      fail($sformatf("INT_STATUS 0x%08h never showed 0x%08h (%s)", status, mask, what));
+      finish_test();
+    end
+  end
+endtask
+
+// INT_STATUS read back to back, so that the monitor compares the outputs in most cycles
+bit status_polling = 1'b0;
+
+task automatic poll_int_status();
+  logic [31:0] status;
+  while (status_polling) reg_read(DOF_INT_STATUS_OFFSET, status);
+endtask
+
+// Every source once, in frames numbered from first. Starts idle without a reference and ends
+// idle without one, after an abort. Returns the number of frames started.
+task automatic interrupt_events(int first, output int started);
+  dof_tb_expect frames[$];
+  dof_tb_expect dropped;
+  faults_t faults;
+  addr_t error_addr;
+  longint unsigned limit;
+  logic [31:0] status;
+  int stream;
+
+  // stray beats before any frame
+  for (int index = 0; index < 3; index++) begin
+    u_stream.push(16'(index), 1'b0, 1'b0, (index == 0) ? line_period : 0, -1, -1);
+  end
+  wait_stream_done();
+  wait_status_bits(DOF_INT_STRAY_MASK, "stray beats");
+
+  // a long line and two extra rows in a frame without a reference
+  faults = clean();
+  faults.long_row = 5;
+  faults.long_length = test_case.width + 7;
+  faults.extra_rows = 2;
+  stream = queue_stream(test_case, 0, 2, faults);
+  frames.push_back(expect_end(test_case, layout, stream, 0, first, DOF_OUTCOME_NO_REFERENCE));
+  check_end_kept(frames[0]);
+  wait_stream_done();
+  wait_status_bits(DOF_INT_LINE_MASK | DOF_INT_EXTRA_ROWS_MASK | DOF_INT_ROW_MASK |
+                       DOF_INT_FRAME_MASK, "frame with a long line and extra rows");
+
+  // truncation against that frame
+  faults = clean();
+  faults.cut_rows = test_case.cut_rows;
+  stream = queue_stream(test_case, 1, 2, faults);
+  frames.push_back(expect_end(test_case, layout, stream, 1, first + 1, DOF_OUTCOME_TRUNCATED, 1'b1
+                   ));
+  stream = queue_stream(test_case, 0, 2, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, first + 2, DOF_OUTCOME_NO_REFERENCE));
+  check_end_kept(frames[1]);
+  check_end_kept(frames[2]);
+  wait_status_bits(DOF_INT_TRUNCATED_MASK, "truncated frame");
+
+  // rejected start
+  reg_write(DOF_FLOW_CFG_OFFSET, flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK);
+  void'(queue_stream(test_case, 1, 2, clean()));
+  wait_stream_done();
+  wait_status_bits(DOF_INT_INVALID_CONFIG_MASK, "rejected start");
+  reg_write(DOF_FLOW_CFG_OFFSET, flow_cfg_value());
+
+  // a frame cut to two rows in the tail of the one before, dropped by the next start
+  stream = queue_stream(test_case, 0, 2, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, first + 3, DOF_OUTCOME_NO_REFERENCE));
+  faults = clean();
+  faults.cut_rows = 2;
+  stream = queue_stream(test_case, 1, 1, faults);
+  dropped = new(test_case, layout, 1, first + 4, int'(DOF_OUTCOME_DROPPED), 1'b1);
+  dropped.rows = 2;
+  dropped.stream = stream;
+  stream = queue_stream(test_case, 0, 0, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, first + 5, DOF_OUTCOME_NO_REFERENCE));
+  check_end_kept(frames[3]);
+  wait_status_bits(DOF_INT_DROPPED_MASK, "dropped frame");
+  check_frame_pyramid(dropped);
+  check_end_kept(frames[4]);
+
+  // SLVERR on the last flow row of a frame with a reference
+  error_addr = layout.flow_addr(0, test_case.height - 1);
+  u_dram.error_addr = error_addr;
+  u_dram.error_id = int'(DOF_AXI_ID_FLOW);
+  u_dram.error_resp = 2'b10;
+  u_dram.error_addr_once = 1'b1;
+  u_dram.error_addr_armed = 1'b1;
+  rows_paused = 1'b1;
+  void'(queue_stream(test_case, 1, 2, clean()));
+  wait_status_bits(DOF_INT_AXI_ERROR_MASK, "SLVERR on a flow write");
+  wait_stream_done();
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    if ((status & (DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK)) == 0) break;
+    if (cycle > limit) begin
+      fail($sformatf("STATUS 0x%08h long after the SLVERR", status));
+      finish_test();
+    end
+    repeat (16) @(posedge clk);
+  end
+  reg_expect(DOF_LAST_FRAME_OFFSET, record(first + 6, DOF_OUTCOME_ABORTED),
+             "LAST_FRAME after the SLVERR");
+  u_dram.memory.clear_log();
+  scoreboard.reset_rows();
+  rows_paused = 1'b0;
+  started = 7;
+endtask
+
+// Every source with its enable off and on, each output one cycle behind INT_STATUS and
+// INT_ENABLE, irq_error as the OR of the enabled error bits, and the clears.
+task automatic test_interrupts();
+  logic [31:0] status;
+  logic [31:0] remaining;
+  logic [31:0] sources[$];
+  int started;
+  int total;
+  row_irq = 4;
+  setup_recovery(1'b0);
+  if (test_case.cut_rows < 2) begin
+    fail($sformatf("case %s has no cut frame", case_name));
+    finish_test();
+  end
+  check_irq_outputs = 1'b1;
+
+  // every event with every enable off, then each source on its own
+  reg_write(DOF_INT_ENABLE_OFFSET, 32'h0);
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  interrupt_events(0, started);
+  total = started;
+  reg_read(DOF_INT_STATUS_OFFSET, status);
+  $display("INT_STATUS 0x%08h after every event with the enables off", status);
+  sources.push_back(DOF_INT_FRAME_MASK);
+  sources.push_back(DOF_INT_ROW_MASK);
+  sources.push_back(DOF_INT_LINE_MASK);
+  sources.push_back(DOF_INT_TRUNCATED_MASK);
+  sources.push_back(DOF_INT_EXTRA_ROWS_MASK);
+  sources.push_back(DOF_INT_STRAY_MASK);
+  sources.push_back(DOF_INT_DROPPED_MASK);
+  sources.push_back(DOF_INT_INVALID_CONFIG_MASK);
+  sources.push_back(DOF_INT_AXI_ERROR_MASK);
+  foreach (sources[index]) exercise_source(sources[index]);
+
+  // the same events with every enable on, the status read back to back
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  reg_write(DOF_AXI_ERR_INFO_OFFSET, DOF_AXI_ERR_INFO_VALID_MASK);
+  reg_write(DOF_INT_ENABLE_OFFSET, DOF_INT_ALL_MASK);
+  status_polling = 1'b1;
+  fork
+    poll_int_status();
+  join_none
+  interrupt_events(total, started);
+  total += started;
+  status_polling = 1'b0;
+  repeat (8) @(posedge clk);
+
+  // irq_error stays high until the last enabled error bit is cleared
+  reg_read(DOF_INT_STATUS_OFFSET, status);
+  remaining = status & DOF_INT_ERROR_MASK;
+  if (remaining != DOF_INT_ERROR_MASK) begin
+    fail($sformatf("INT_STATUS 0x%08h after the second round, every error bit expected", status));
+  end
+  expect_irq_step(DOF_INT_STATUS_OFFSET, DOF_INT_FRAME_MASK | DOF_INT_ROW_MASK,
+                  irq_expected(status, DOF_INT_ALL_MASK), 3'b100, "FRAME and ROW cleared");
+  for (int bit_index = DOF_INT_LINE_SHIFT; bit_index <= DOF_INT_AXI_ERROR_SHIFT; bit_index++) begin
+    remaining = remaining & ~(32'h1 << bit_index);
+    expect_irq_step(DOF_INT_STATUS_OFFSET, 32'h1 << bit_index, 3'b100, {
+                    remaining != 0, 2'b00}, $sformatf("error bit %0d cleared", bit_index));
+  end
+  check_irq_outputs = 1'b0;
+  $display("%0d INT_STATUS reads compared with the outputs", irq_compares);
+  if (irq_compares < 1000) fail($sformatf("only %0d INT_STATUS reads compared", irq_compares));
+  check_log_empty();
+  reg_expect(DOF_FRAMES_STARTED_OFFSET, total, "FRAMES_STARTED at the end");
+endtask
+
+// Two SLVERR responses held back, the first on a pyramid write and the second on a flow write.
+// The first sets INT_STATUS.AXI_ERROR (or AXI_ERR_INFO.VALID with +clear=info) and aborts, and
+// the second is released so that its handshake lands a set number of cycles from a W1C of the
+// bit. A W1C before the event leaves the bit set by it after a gap, one in its cycle leaves it
+// set throughout, and a later one clears it. The sweep must find the cycle where the bit is
+// kept, because an event in the cycle of its clear must not be lost.
+typedef enum int {
+  CLEAR_RESET,
+  CLEAR_KEPT,
+  CLEAR_CLEARED
+} clear_result_e;
+
+localparam int PYRAMID_ID = int'(DOF_AXI_ID_PYRAMID);
+
+function automatic string clear_result_name(clear_result_e result);
+  case (result)
+    CLEAR_RESET: return "cleared and set again";
+    CLEAR_KEPT: return "kept";
+    default: return "cleared";
+  endcase
+endfunction
+
+task automatic hold_all_writes();
+  u_dram.hold[PYRAMID_ID] = 1'b1;
+  u_dram.hold[FLOW_ID] = 1'b1;
+  while (u_dram.b_active) @(negedge clk);
+  @(negedge clk);
+endtask
+
+// releases the head response of one ID at once and keeps the rest of that ID back
+task automatic release_head(int id);
+  for (int index = 1; index < u_dram.write_responses[id].size(); index++) begin
+    u_dram.write_responses[id][index].due = 64'hffff_ffff_ffff_ffff;
+  end
+  u_dram.write_responses[id][0].due = 0;
+  u_dram.hold[id] = 1'b0;
+endtask
+
+task automatic clear_attempt(int offset, bit info_register, int attempt, int unsigned wait_states,
+                             output clear_result_e result, output int actual);
+  addr_t first_addr;
+  addr_t second_addr;
+  logic [31:0] status;
+  logic [31:0] info;
+  logic [31:0] address;
+  logic [31:0] data;
+  logic error;
+  longint unsigned limit;
+  longint unsigned release_at;
+  longint unsigned setup_at;
+  longint unsigned handshake;
+  longint unsigned done;
+  bit low_seen;
+  int stream;
+
+  // a frame with pyramid and flow responses waiting
+  rows_paused = 1'b1;
+  stream = queue_stream(test_case, attempt % 2, 2, clean());
+  limit = cycle + frame_limit(test_case.height);
+  forever begin
+    @(negedge clk);
+    if (cycle > limit) begin
+      fail("no pyramid and flow responses waiting together");
+      finish_test();
+    end
+    if (u_dram.write_responses[PYRAMID_ID].size() == 0 ||
+        u_dram.write_responses[FLOW_ID].size() == 0) begin
+      continue;
+    end
+    hold_all_writes();
+    if (u_dram.write_responses[PYRAMID_ID].size() != 0 &&
+        u_dram.write_responses[FLOW_ID].size() != 0) begin
+      break;
+    end
+    u_dram.hold[PYRAMID_ID] = 1'b0;
+    u_dram.hold[FLOW_ID] = 1'b0;
+  end
+  u_dram.write_responses[PYRAMID_ID][0].resp = 2'b10;
+  u_dram.write_responses[FLOW_ID][0].resp = 2'b10;
+  first_addr = u_dram.write_responses[PYRAMID_ID][0].addr;
+  second_addr = u_dram.write_responses[FLOW_ID][0].addr;
+
+  // first error, and the bit it sets
+  release_head(PYRAMID_ID);
+  do @(posedge clk); while (!(m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == PYRAMID_ID));
+  @(negedge clk);
+  u_dram.hold[PYRAMID_ID] = 1'b1;
+  repeat (16) @(negedge clk);
+  if (info_register) begin
+    reg_read(DOF_AXI_ERR_INFO_OFFSET, info);
+    if (info[0] !== 1'b1) fail($sformatf("AXI_ERR_INFO 0x%08h after the first SLVERR", info));
+  end else begin
+    reg_read(DOF_INT_STATUS_OFFSET, status);
+    if ((status & DOF_INT_AXI_ERROR_MASK) == 0) begin
+      fail($sformatf("INT_STATUS 0x%08h after the first SLVERR", status));
+    end
+  end
+  if (!info_register && irq_error !== 1'b1) fail("irq_error low after the first SLVERR");
+
+  // The flow response goes out at the edge after its release and is accepted at the next.
+  @(negedge clk);
+  release_at = cycle + 8;
+  setup_at = longint'(release_at) + 1 + longint'(offset) - 1 - longint'(wait_states);
+  fork
+    begin
+      while (cycle < release_at) @(negedge clk);
+      release_head(FLOW_ID);
+      do @(posedge clk); while (!(m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == FLOW_ID));
+      handshake = cycle;
+    end
+    begin
+      while (cycle < setup_at) @(negedge clk);
+      u_apb.access(info_register ? DOF_AXI_ERR_INFO_OFFSET[11:0] : DOF_INT_STATUS_OFFSET[11:0],
+                   1'b1, info_register ? DOF_AXI_ERR_INFO_VALID_MASK : DOF_INT_AXI_ERROR_MASK, 4'hf,
+                   1'b1, data, error);
+      done = u_apb.done_cycle;
+      low_seen = 1'b0;
+      for (int edge_index = 0; edge_index < 8; edge_index++) begin
+        @(posedge clk);
+        if (irq_error !== 1'b1) low_seen = 1'b1;
+      end
+    end
+  join
+  actual = int'(longint'(done) - longint'(handshake));
+  if (actual != offset) begin
+    fail($sformatf("the clear came %0d cycles after the response, the test asked for %0d", actual,
+                   offset));
+  end
+
+  if (info_register) begin
+    reg_read(DOF_AXI_ERR_INFO_OFFSET, info);
+    reg_read(DOF_AXI_ERR_ADDR_LO_OFFSET, address);
+    if (info[0] === 1'b1 && address === second_addr[31:0]) result = CLEAR_KEPT;
+    else if (info[0] === 1'b0 && address === first_addr[31:0]) result = CLEAR_CLEARED;
+    else begin
+      fail($sformatf(
+           "AXI_ERR_INFO 0x%08h with address 0x%08h after a clear %0d cycles from the second SLVERR (first at 0x%08h, second at 0x%08h)",
+           info,
+           address,
+           actual,
+           first_addr[31:0],
+           second_addr[31:0]
+           ));
+      result = CLEAR_CLEARED;
+    end
+    if (info[31:16] != 16'(2 * (attempt + 1))) begin
+      fail($sformatf("AXI_ERR_INFO COUNT %0d after %0d error responses", info[31:16], 2 * (attempt
+                     + 1)));
+    end
+  end else begin
+    reg_read(DOF_INT_STATUS_OFFSET, status);
+    if ((status & DOF_INT_AXI_ERROR_MASK) == 0) result = CLEAR_CLEARED;
+    else if (low_seen) result = CLEAR_RESET;
+    else result = CLEAR_KEPT;
+  end
+  $display("attempt %0d: clear %0d cycles after the second SLVERR (edge %0d, response at %0d): %s",
+           attempt, actual, done, handshake, clear_result_name(result));
+
+  // drain, and nothing of the aborted frame is checked
+  for (int id = 0; id < 2; id++) begin
+    for (int index = 0; index < u_dram.write_responses[id].size(); index++) begin
+      u_dram.write_responses[id][index].due = 0;
+    end
+    u_dram.hold[id] = 1'b0;
+  end
+  u_stream.flush();
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    if ((status & (DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK)) == 0) break;
+    if (cycle > limit) begin
+      fail($sformatf("STATUS 0x%08h long after the errors", status));
+      finish_test();
+    end
+    repeat (16) @(posedge clk);
+  end
+  repeat (16) @(posedge clk);
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  reg_write(DOF_AXI_ERR_INFO_OFFSET, DOF_AXI_ERR_INFO_VALID_MASK);
+  u_dram.memory.clear_log();
+  scoreboard.reset_rows();
+endtask
+
+task automatic test_error_clear_same_cycle();
+  clear_result_e results[$];
+  clear_result_e result;
+  logic [31:0] unused;
+  logic error;
+  string clear;
+  bit info_register;
+  int unsigned wait_states;
+  int offsets[$];
+  int actual;
+  int kept;
+  int first_offset;
+  int last_offset;
+  clear = "status";
+  first_offset = -3;
+  last_offset = 6;
+  void'($value$plusargs("clear=%s", clear));
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
+  info_register = clear == "info";
+  row_irq = 0;
+  setup_recovery(1'b0);
+  u_dram.gap_percent = 0;
+  u_apb.gap_percent = 0;
+  reg_write(DOF_INT_ENABLE_OFFSET, DOF_INT_AXI_ERROR_MASK);
+
+  @(negedge clk);
+  u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, 32'h0, 4'hf, 1'b1, unused, error);
+  wait_states = int'(u_apb.done_cycle - u_apb.setup_cycle) - 1;
+
+  for (int offset = first_offset; offset <= last_offset; offset++) begin
+    clear_attempt(offset, info_register, offset - first_offset, wait_states, result, actual);
+    results.push_back(result);
+    offsets.push_back(actual);
+  end
+
+  // results must run from early to late without a lost event
+  kept = 0;
+  foreach (results[index]) begin
+    if (results[index] == CLEAR_KEPT) kept++;
+    if (index > 0 && int'(results[index]) < int'(results[index-1])) begin
+      fail($sformatf("clear %0d cycles after the response %s, one cycle earlier %s", offsets[index],
+                     clear_result_name(results[index]), clear_result_name(results[index-1])));
+    end
+  end
+  if (info_register) begin
+    if (kept == 0 || kept == results.size()) begin
+      fail($sformatf("%0d of %0d clears of AXI_ERR_INFO.VALID kept the second error", kept,
+                     results.size()));
+    end
+  end else begin
+    if (kept != 1) begin
+      fail($sformatf(
+           "%0d clears of INT_STATUS.AXI_ERROR kept the bit set without a gap, expected exactly one (the clear in the cycle of the event)",
+           kept));
+    end else begin
+      $display("cover cp_event_clear_same_cycle.axi_error 1");
+    end
+  end
+  check_log_empty();
+endtask
+
+// BP_CYCLES against the stream's own count: a frame while ENABLE is 0, frames stalled inside by
+// held AXI readies, a memory-source frame, and a stream frame whose first beat waits while the
+// port is closed in memory-source mode.
+task automatic expect_bp_cycles(int stream, string what);
+  longint unsigned expected;
+  expected = u_stream.backpressure.exists(stream) ? u_stream.backpressure[stream] : 0;
+  reg_expect(DOF_BP_CYCLES_OFFSET, 32'(expected), what);
+  $display("BP_CYCLES of %s: %0d expected", what, expected);
+endtask
+
+task automatic wait_first_beat(int stream);
+  while (!u_stream.first_accept.exists(stream)) @(posedge clk);
+  repeat (8) @(posedge clk);
+endtask
+
+task automatic test_backpressure_count();
+  dof_tb_expect frames[$];
+  longint unsigned stalls_before;
+  longint unsigned limit;
+  longint unsigned wanted;
+  int unsigned saved_ready;
+  int streams[$];
+  int stream;
+  int held_stream;
+  wanted = 1500;
+  void'($value$plusargs("stall_cycles=%d", wanted));
+  setup_recovery(1'b0);
+
+  // a whole frame while disabled: taken without a stall and not counted
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b0, 1'b0));
+  stalls_before = stall_cycles;
+  void'(queue_stream(test_case, 0, 2, clean()));
+  wait_stream_done();
+  if (stall_cycles != stalls_before) begin
+    fail($sformatf("%0d stall cycles while ENABLE was 0", stall_cycles - stalls_before));
+  end
+  reg_expect(DOF_BP_CYCLES_OFFSET, 32'h0, "BP_CYCLES after a frame while disabled");
+  check_counters_all(0, 0, 0, 0, 0, 0, 0, "after a frame while disabled");
+  check_stream_counters(0, 0, 0, 0, "after a frame while disabled");
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
+
+  // frame 1 is held inside by every AXI ready low from its first row
+  for (int index = 0; index < 3; index++) begin
+    stream = queue_stream(test_case, index, (index == 0) ? first_vblank_lines : vblank_lines, clean(
+                          ));
+    streams.push_back(stream);
+    frames.push_back(expect_end(
+                     test_case,
+                     layout,
+                     stream,
+                     index,
+                     index,
+                     (index == 0) ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE
+                     ));
+  end
+  wait_row_accepted(streams[1], 0);
+  saved_ready = u_dram.ready_percent;
+  u_dram.ready_percent = 0;
+  stalls_before = stall_cycles;
+  limit = cycle + watchdog_cycles / 2;
+  while (stall_cycles - stalls_before < wanted && cycle < limit) @(posedge clk);
+  u_dram.ready_percent = saved_ready;
+  if (stall_cycles - stalls_before < wanted) begin
+    fail($sformatf("the stream stalled only %0d cycles with the readies low", stall_cycles -
+                   stalls_before));
+  end
+
+  // each frame's count is read once the next frame has started, which needs its front end idle
+  wait_first_beat(streams[1]);
+  expect_bp_cycles(streams[0], "frame 0");
+  check_end(frames[0]);
+  wait_first_beat(streams[2]);
+  expect_bp_cycles(streams[1], "frame 1, stalled inside");
+  if (u_stream.backpressure[streams[1]] < wanted) begin
+    fail($sformatf("frame 1 saw %0d stall cycles, %0d wanted", u_stream.backpressure[streams[1]],
+                   wanted));
+  end
+  check_end(frames[1]);
+  check_end(frames[2]);
+  wait_idle();
+  expect_bp_cycles(streams[2], "frame 2");
+
+  // a memory-source frame reports 0, while a stream frame waits at the closed port
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b0, 1'b0));
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b1));
+  stalls_before = stall_cycles;
+  held_stream = queue_stream(test_case, 1, 0, clean());
+  start_frame(0, 0, 1'b1, 3, stream);
+  frames.push_back(expect_end(test_case, layout, stream, 0, 3, DOF_OUTCOME_NO_REFERENCE));
+  check_end(frames[3]);
+  wait_idle();
+  reg_expect(DOF_BP_CYCLES_OFFSET, 32'h0, "BP_CYCLES after a memory-source frame");
+  if (u_stream.first_accept.exists(held_stream)) begin
+    fail("a stream beat was accepted in memory-source mode");
+  end
+  $display("stream frame held at the closed port for %0d cycles", stall_cycles - stalls_before);
+  if (stall_cycles - stalls_before < 1000) fail("the stream frame did not wait at the closed port");
+
+  // the held frame starts when the port opens, against the memory-source frame
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
+  frames.push_back(expect_end(test_case, layout, held_stream, 1, 4, DOF_OUTCOME_COMPLETE));
+  check_end(frames[4]);
+  wait_idle();
+  expect_bp_cycles(held_stream, "the stream frame held before its start");
+  check_log_empty();
+  check_counters_all(5, 3, 0, 0, 0, 2, 0, "at the end");
+endtask
+
+// Copy of one register at a frame start. +copy_register names it, and the write lands one
+// cycle before, in and one cycle after the cycle in which the frame's s_axis_tuser beat is
+// accepted with the front end idle. Only the write before may reach the frame.
+typedef enum int {
+  COPY_REJECTS,
+  COPY_LAYOUT,
+  COPY_FLOW,
+  COPY_ROW_IRQ,
+  COPY_ENABLE,
+  COPY_HOLD
+} copy_kind_e;
+
+// a write completing offset cycles from the next queued frame start
+task automatic write_near_frame_start(logic [11:0] offset, logic [31:0] data, int when);
+  logic [31:0] unused;
+  logic error;
+  longint unsigned accepted;
+  longint unsigned target;
+  longint unsigned wait_states;
+  int unsigned starts_before;
+  @(negedge clk);
+  u_apb.access(offset, 1'b0, '0, 4'h0, 1'b1, unused, error);
+  wait_states = u_apb.done_cycle - u_apb.setup_cycle - 1;
+  forever begin
+    @(negedge clk);
+    if (!s_axis_tvalid && u_stream.beats.size() != 0 && u_stream.beats[0].user &&
+        64'(u_stream.gap_left) > wait_states + 6) begin
+      break;
+    end
+  end
+  target = longint'(cycle) + longint'(u_stream.gap_left) + 1 + longint'(when);
+  starts_before = tuser_cycles.size();
+  while (cycle + 1 + wait_states < target) @(negedge clk);
+  u_apb.access(offset, 1'b1, data, 4'hf, 1'b1, unused, error);
+  if (error) fail($sformatf("write of 0x%03h returned pslverr", offset));
+  while (tuser_cycles.size() == starts_before) @(posedge clk);
+  accepted = tuser_cycles[starts_before];
+  $display("write of 0x%08h to 0x%03h completed at cycle %0d, frame start accepted at %0d", data,
+           offset, u_apb.done_cycle, accepted);
+  if (longint'(u_apb.done_cycle) - longint'(accepted) != when) begin
+    fail($sformatf(
+         "the write to 0x%03h completed at cycle %0d, %0d from the frame start at %0d, wanted %0d",
+         offset,
+         u_apb.done_cycle,
+         longint'(u_apb.done_cycle) - longint'(accepted),
+         accepted,
+         when
+         ));
+  end
+endtask
+
+task automatic test_copy_race();
+  dof_tb_expect previous;
+  dof_tb_expect frame;
+  dof_tb_layout moved;
+  logic [31:0] status;
+  logic [31:0] old_value;
+  logic [31:0] new_value;
+  logic [31:0] address;
+  string register;
+  copy_kind_e kind;
+  bit taken;
+  bit accepted;
+  int last_case;
+  int number;
+  int rejected;
+  int complete;
+  int no_reference;
+  int case_frame;
+  int stream;
+  register = "frame_size";
+  void'($value$plusargs("copy_register=%s", register));
+  vblank_lines = 4;
+  row_irq = 0;
+  setup_case();
+
+  // a second flow placement, used by the frames that take a new flow base or pitch
+  moved = new(test_case.width, test_case.height, test_case.levels, dof_pkg::MAX_LEVELS);
+  moved.flow_base = layout.flow_base + 40'h00_0040_0000;
+  moved.flow_pitch = layout.flow_pitch + 64;
+  case (register)
+    "flow_base_lo": moved.flow_pitch = layout.flow_pitch;
+    "flow_base_hi": begin
+      moved.flow_base = layout.flow_base + 40'h01_0000_0000;
+      moved.flow_pitch = layout.flow_pitch;
+    end
+    "flow_pitch", "ctrl_cfg_hold": moved.flow_base = layout.flow_base;
+    default: ;
+  endcase
+  layout.add_regions(u_dram.memory);
+  moved.add_regions(u_dram.memory, 1'b1);
+  reset_all();
+  program_registers(1'b0);
+
+  case (register)
+    "frame_size": begin
+      kind = COPY_REJECTS;
+      address = DOF_FRAME_SIZE_OFFSET;
+      new_value = frame_size_value() & ~DOF_FRAME_SIZE_WIDTH_MASK;
+    end
+    "flow_cfg": begin
+      kind = COPY_REJECTS;
+      address = DOF_FLOW_CFG_OFFSET;
+      new_value = flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK;
+    end
+    "pyr_pitch0", "pyr_pitch1": begin
+      kind = COPY_REJECTS;
+      address = DOF_PYR_PITCH_OFFSET((register == "pyr_pitch0") ? 0 : 1);
+      new_value = 32'h0;
+    end
+    "pyr_base0_lo", "pyr_base1_lo": begin
+      kind = COPY_LAYOUT;
+      address = DOF_PYR_BASE_LO_OFFSET((register == "pyr_base0_lo") ? 0 : 1);
+      new_value = layout.pyr_base[(register=="pyr_base0_lo")?0 : 1][31:0] + 32'h0010_0000;
+    end
+    "pyr_base0_hi", "pyr_base1_hi": begin
+      kind = COPY_LAYOUT;
+      address = DOF_PYR_BASE_HI_OFFSET((register == "pyr_base0_hi") ? 0 : 1);
+      new_value = 32'(layout.pyr_base[(register=="pyr_base0_hi")?0 : 1][39:32]) + 32'h1;
+    end
+    "pyr_offset0", "pyr_offset1": begin
+      kind = COPY_LAYOUT;
+      address = DOF_PYR_OFFSET_OFFSET((register == "pyr_offset0") ? 0 : 1);
+      new_value = layout.pyr_offset[(register=="pyr_offset0")?0 : 1][31:0] + 32'h0001_0000;
+    end
+    "flow_base_lo": begin
+      kind = COPY_FLOW;
+      address = DOF_FLOW_BASE_LO_OFFSET;
+      new_value = moved.flow_base[31:0];
+    end
+    "flow_base_hi": begin
+      kind = COPY_FLOW;
+      address = DOF_FLOW_BASE_HI_OFFSET;
+      new_value = 32'(moved.flow_base[39:32]);
+    end
+    "flow_pitch": begin
+      kind = COPY_FLOW;
+      address = DOF_FLOW_PITCH_OFFSET;
+      new_value = moved.flow_pitch;
+    end
+    "row_irq": begin
+      kind = COPY_ROW_IRQ;
+      address = DOF_ROW_IRQ_OFFSET;
+      new_value = 4;
+    end
+    "ctrl_enable": begin
+      kind = COPY_ENABLE;
+      address = DOF_CTRL_OFFSET;
+      new_value = ctrl_value(1'b0, 1'b0);
+    end
+    "ctrl_cfg_hold": begin
+      kind = COPY_HOLD;
+      address = DOF_CTRL_OFFSET;
+      new_value = ctrl_value(1'b1, 1'b0) | DOF_CTRL_CFG_HOLD_MASK;
+    end
+    default: begin
+      fail($sformatf("unknown +copy_register=%s", register));
+      finish_test();
+    end
+  endcase
+  reg_read(address, old_value);
+  $display("register %s at 0x%03h: 0x%08h, written 0x%08h near each start", register, address,
+           old_value, new_value);
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  previous = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
+  wait_first_beat(stream);
+  last_case = 0;
+  number = 1;
+  rejected = 0;
+  complete = 0;
+  no_reference = 1;
+
+  for (int when = -1; when <= 1; when++) begin
+    taken = when < 0;
+    accepted = !(taken && (kind == COPY_REJECTS || kind == COPY_LAYOUT || kind == COPY_ENABLE));
+
+    // the frame that a start with a reference continues, or case frame 0 without one
+    if (last_case == 2) begin
+      if (previous != null) check_end(previous);
+      previous = null;
+      reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b0, 1'b0));
+      reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
+      last_case = -1;
+    end
+    case_frame = (last_case < 0) ? 0 : last_case + 1;
+    if (kind == COPY_HOLD) reg_write(DOF_FLOW_BASE_LO_OFFSET, moved.flow_base[31:0]);
+    if (kind == COPY_HOLD) reg_write(DOF_FLOW_PITCH_OFFSET, moved.flow_pitch);
+    stream = queue_stream(test_case, case_frame, vblank_lines, clean());
+    if (accepted) begin
+      frame = expect_end(
+          test_case,
+          ((kind == COPY_FLOW && taken) || (kind == COPY_HOLD && !taken)) ? moved : layout,
+          stream,
+          case_frame,
+          number,
+          (last_case < 0) ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE
+      );
+    end
+    write_near_frame_start(address[11:0], new_value, when);
+    reg_read(DOF_STATUS_OFFSET, status);
+    reg_write(address, old_value);
+    if (kind == COPY_HOLD) begin
+      reg_write(DOF_FLOW_BASE_LO_OFFSET, layout.flow_base[31:0]);
+      reg_write(DOF_FLOW_PITCH_OFFSET, layout.flow_pitch);
+    end
+    if (kind == COPY_LAYOUT && taken && (status & DOF_STATUS_BACK_BUSY_MASK) == 0) begin
+      fail($sformatf("the frame before had left the back end at the start, STATUS 0x%08h", status
+           ));
+    end
+    if (previous != null) check_end(previous);
+    previous = null;
+
+    if (accepted) begin
+      if (kind == COPY_ROW_IRQ) begin
+        check_end(frame);
+        if (((end_status & DOF_INT_ROW_MASK) != 0) != taken) begin
+          fail($sformatf("INT_STATUS 0x%08h at the end of frame %0d, ROW %s expected", end_status,
+                         number, taken ? "set" : "clear"));
+        end
+      end else begin
+        previous = frame;
+      end
+      if (last_case < 0) no_reference++;
+      else complete++;
+      last_case = case_frame;
+      number++;
+    end else begin
+      wait_stream_done();
+      repeat (4 * line_period) @(posedge clk);
+      if (kind != COPY_ENABLE) rejected++;
+      reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+      last_case = -1;
+    end
+    $display("write %0d cycles from the start of the next frame: %s", when, accepted ? (taken ?
+             "frame ran on the new value" : "frame ran on the old value") :
+             "start refused on the new value");
+  end
+  if (previous != null) check_end(previous);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(number, complete, 0, 0, 0, no_reference, rejected, "at the end");
+endtask
+
+// Only pyramid writes held: ID 0 gets no AWREADY or WREADY from frame 1's first row until the
+// stream has stalled +stall_cycles cycles, while the other IDs keep their rates. Band reads
+// must go on meanwhile, and every word and pyramid row must still match.
+task automatic test_slow_pyramid_only();
+  dof_tb_expect frames[$];
+  longint unsigned stalls_before;
+  longint unsigned limit;
+  longint unsigned wanted;
+  int unsigned reads_before;
+  int stream;
+  wanted = 2000;
+  void'($value$plusargs("stall_cycles=%d", wanted));
+  setup_recovery(1'b0);
+  expect_no_error_irq = 1'b1;
+  u_dram.class_rates = 1'b1;
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE));
+  stream = queue_stream(test_case, 1, vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_COMPLETE));
+  stream = queue_stream(test_case, 2, vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE));
+  check_end(frames[0]);
+
+  wait_row_accepted(frames[1].stream, 0);
+  u_dram.class_ready_percent[PYRAMID_ID] = 0;
+  stalls_before = stall_cycles;
+  reads_before = band_reads;
+  limit = cycle + watchdog_cycles / 2;
+  while (stall_cycles - stalls_before < wanted && cycle < limit) @(posedge clk);
+  u_dram.class_ready_percent[PYRAMID_ID] = 80;
+  $display("pyramid writes held until cycle %0d: stream stalled %0d cycles, %0d band reads meanwhile",
+           cycle, stall_cycles - stalls_before, band_reads - reads_before);
+  if (stall_cycles - stalls_before < wanted) begin
+    fail($sformatf("the stream stalled only %0d cycles with pyramid writes held", stall_cycles -
+                   stalls_before));
+  end
+  if (band_reads == reads_before) fail("no band read was accepted while pyramid writes were held");
+
+  check_end(frames[1]);
+  check_end(frames[2]);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(3, 2, 0, 0, 0, 1, 0, "at the end");
+  check_error_bits(32'h0, "at the end");
+endtask
