@@ -18,9 +18,11 @@ cycles and an idle cycle before 20 % of B and R beats. Every top-level test
 runs with these settings except top_schedule_fixed_latency, which compares the
 completion cycle of every row between two passes and therefore needs one fixed
 latency and no backpressure, and the random tests, which draw their own
-settings per seed. Every run prints the backpressure cycles of each
-frame and the latency of each flow row in line periods (from the acceptance of
-its input line end to its last write response). Verilator runs every
+settings per seed. The random tests top_random_51 and top_random_52 give every
+AXI ID its own ready and response gap rate instead. Every run prints the
+backpressure cycles of each frame and the latency of each flow row in line
+periods (from the acceptance of its input line end to its last write
+response). Verilator runs every
 top-level test, and the team simulator repeats a subset of passing ones under
 names ending in ``_sim`` (dv/tb/README.rst). The random and directed tests of
 dv/random/tests.list are registered for the simulator (dv/random/README.rst).
@@ -222,9 +224,10 @@ only part of the row.
      - AW and W backpressure on ID 0 long enough to fill the I stores
      - ``s_axis_tready`` falls, every pyramid row and flow word correct
      - top_slow_pyramid_writes, which holds every AXI ready low from frame 1's
-       first row until the stream has stalled for 2,000 cycles. The memory
-       model has one ready rate for all IDs, so band reads and flow writes
-       stall as well
+       first row until the stream has stalled for 2,000 cycles, so band reads
+       and flow writes stall as well. top_slow_pyramid_only holds only the
+       readies of ID 0 until the same stall, and requires band reads to be
+       accepted meanwhile
      - DR-13
    * - top_engine_reset_mid_traffic
      - ``rst_n`` alone during a frame, with AXI bursts outstanding, a pending
@@ -294,14 +297,26 @@ only part of the row.
      - Unit: W1C of each INT_STATUS bit and of AXI_ERR_INFO.VALID in the cycle
        of its event
      - Bit stays set, new error captured
-     - csr_registers, for the LINE event only
+     - csr_registers, for the LINE event only. top_axi_error_clear_same_cycle
+       and top_axi_error_info_clear_same_cycle move a W1C of AXI_ERROR and of
+       AXI_ERR_INFO.VALID from 3 cycles before to 6 cycles after a second
+       error response, and top_frame_clear_same_cycle does the same for
+       FRAME. The other bits are not timed against their events
      -
    * - csr_copy_race
-     - Unit: configuration and CTRL writes in the cycle of a frame start
-     - Copy takes the old value
-     - top_copy_same_cycle at the top level, for a CTRL write that clears
-       ENABLE (the start must still be taken) and a FLOW_BASE_LO write (the
-       frame must write at the old base). The unit test is planned
+     - Configuration and CTRL writes completing one cycle before, in and one
+       cycle after the cycle of a frame start
+     - Only the write before reaches the frame
+     - top_copy_race_* at the top level, one run per register: FRAME_SIZE,
+       FLOW_CFG, ROW_IRQ, both halves of both pyramid bases and of FLOW_BASE,
+       FLOW_PITCH, PYR_OFFSET and PYR_PITCH of levels 0 and 1, CTRL clearing
+       ENABLE and CTRL setting CFG_HOLD. top_copy_same_cycle writes CTRL and
+       FLOW_BASE_LO in the start cycle. SRC_BASE and SRC_PITCH are not
+       covered, because they are used only in memory-source mode, where the
+       start follows the CMD write and no other access can complete in the
+       cycle before it or in its cycle. SOURCE_MEMORY is not covered, because
+       setting it closes ``s_axis_tready``, so no stream start can meet it.
+       Levels 2 and up are not run, because the case has two levels
      -
    * - csr_commands
      - Unit: START while busy, while held, while disabled, START with ABORT,
@@ -318,10 +333,14 @@ only part of the row.
        unit level, and the top-level flow tests with K = 1
      -
    * - csr_interrupts
-     - Unit: every source with enables on and off
+     - Every source with its enable off and on, and the clear of each
      - Each output one cycle after status and enable, ``irq_error`` is the OR
        of the error bits
-     - planned. csr_registers checks irq_error for the LINE event
+     - top_interrupts: the nine sources with every enable off, then each
+       source enabled alone, with the others and cleared, sampled at the
+       three edges after each write, then the events again with every
+       enable on and INT_STATUS read back to back, each output compared with
+       every read. csr_registers checks irq_error for the LINE event
      -
    * - ingest_line_errors
      - Unit: short and long lines, ``s_axis_tuser`` with ``s_axis_tlast``,
@@ -338,10 +357,15 @@ only part of the row.
      - ingest_malformed, ingest_malformed_seed5, ingest_malformed_seed9
      -
    * - ingest_backpressure_count
-     - Unit: downstream stalls inside and outside a frame
+     - Stalls inside and outside a frame, and beats while ENABLE is 0
      - BP_CYCLES counts only inside the frame and saturates
-     - planned. ingest_backpressure stalls the output but does not check
-       BP_CYCLES
+     - top_backpressure_count: a frame while ENABLE is 0, a frame stalled
+       inside for 2,203 cycles by held AXI readies, a memory-source frame
+       (0), and a stream frame that waited at the closed port before its
+       start, each compared exactly with the stream's count. Saturation is
+       not checked, because the 32-bit count needs 2^32 stall cycles.
+       ingest_backpressure stalls the output at the unit level but does not
+       check BP_CYCLES
      -
    * - axi_bursts
      - Unit: rows at every 64-byte offset within 4 KB, lengths not multiples
@@ -458,9 +482,11 @@ only part of the row.
      - Cover point
      - W1C and event in one cycle, for FRAME, ROW, AXI_ERROR
      - hit: FRAME in top_frame_clear_same_cycle, ROW in
-       top_row_irq_every_row and several top_random tests. AXI_ERROR is not
-       counted, because ``irq_error`` is an OR of seven bits and the port
-       does not show which one a W1C met
+       top_row_irq_every_row and several top_random tests, AXI_ERROR in
+       top_axi_error_clear_same_cycle, where the clear two cycles after the
+       second response's handshake keeps the bit. That test enables AXI_ERROR
+       alone and prints its own cover line, because elsewhere ``irq_error``
+       does not show which of its seven bits a W1C met
      -
    * - cp_copy_same_cycle
      - Cover point
@@ -543,7 +569,9 @@ of the design at the time. Every test of that run passed except
 top_engine_reset_mid_traffic, top_truncated_in_tail,
 top_abort_at_frame_end_before and top_abort_at_frame_end_same, which failed
 then and pass now. Every counted bin was hit by at least one test. The
-AXI_ERROR case of ``cp_event_clear_same_cycle`` is not counted.
+AXI_ERROR case of ``cp_event_clear_same_cycle`` is not a bin of that count,
+and is reported by top_axi_error_clear_same_cycle, which was added after that
+run.
 ``cp_interlock_wait``, ``cp_short_slot_wait``, ``cp_coarse_store_full`` and
 ``cp_ring_wrap`` are counted inside sched and were added after that run, so
 their rows name the simulator runs that hit them.
