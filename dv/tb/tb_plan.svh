@@ -1017,3 +1017,115 @@ task automatic test_slow_pyramid_only();
   check_counters_all(3, 2, 0, 0, 0, 1, 0, "at the end");
   check_error_bits(32'h0, "at the end");
 endtask
+
+// A W1C of STRAY (+clear=stray, before any frame) or EXTRA_ROWS (+clear=extra, after one
+// frame, each beat a one-pixel line with s_axis_tlast) moved from +first_offset to
+// +last_offset cycles around the acceptance of the beat that sets it again, with the bit set
+// beforehand. Classed as for the AXI error: exactly one clear must keep the bit.
+task automatic test_beat_clear_same_cycle();
+  dof_tb_expect frame;
+  clear_result_e results[$];
+  clear_result_e result;
+  logic [31:0] mask;
+  logic [31:0] status;
+  logic [31:0] unused;
+  logic error;
+  string clear;
+  bit extra;
+  bit low_seen;
+  longint unsigned wait_states;
+  longint unsigned target;
+  longint unsigned accepted;
+  longint unsigned done;
+  int beats_before;
+  int offsets[$];
+  int actual;
+  int kept;
+  int first_offset;
+  int last_offset;
+  int stream;
+  clear = "stray";
+  first_offset = -3;
+  last_offset = 6;
+  void'($value$plusargs("clear=%s", clear));
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
+  extra = clear == "extra";
+  mask = extra ? DOF_INT_EXTRA_ROWS_MASK : DOF_INT_STRAY_MASK;
+  row_irq = 0;
+  setup_recovery(1'b0);
+  u_apb.gap_percent = 0;
+  reg_write(DOF_INT_ENABLE_OFFSET, mask);
+  if (extra) begin
+    stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+    frame = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
+    check_end_kept(frame);
+  end
+
+  @(negedge clk);
+  u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, 32'h0, 4'hf, 1'b1, unused, error);
+  wait_states = u_apb.done_cycle - u_apb.setup_cycle - 1;
+
+  for (int offset = first_offset; offset <= last_offset; offset++) begin
+    // the bit set by a beat of its own
+    u_stream.push(16'h0, 1'b0, extra, 4, -1, -1);
+    wait_stream_done();
+    repeat (16) @(posedge clk);
+    reg_read(DOF_INT_STATUS_OFFSET, status);
+    if ((status & mask) == 0) fail($sformatf("INT_STATUS 0x%08h after a %s beat", status, clear));
+
+    // the next beat's acceptance against the clear
+    u_stream.push(16'h0, 1'b0, extra, 60, -1, -1);
+    forever begin
+      @(negedge clk);
+      if (!s_axis_tvalid && u_stream.beats.size() != 0 &&
+          64'(u_stream.gap_left) > wait_states + 8) begin
+        break;
+      end
+    end
+    target = longint'(cycle) + longint'(u_stream.gap_left) + 1 + longint'(offset);
+    beats_before = beat_cycles.size();
+    while (cycle + 1 + wait_states < target) @(negedge clk);
+    u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, mask, 4'hf, 1'b1, unused, error);
+    done = u_apb.done_cycle;
+    low_seen = 1'b0;
+    for (int edge_index = 0; edge_index < 8; edge_index++) begin
+      @(posedge clk);
+      if (irq_error !== 1'b1) low_seen = 1'b1;
+    end
+    wait_stream_done();
+    if (beat_cycles.size() == beats_before) begin
+      fail("the timed beat was not accepted");
+      finish_test();
+    end
+    accepted = beat_cycles[beats_before];
+    actual = int'(longint'(done) - longint'(accepted));
+    if (actual != offset) begin
+      fail($sformatf("the clear came %0d cycles after the beat, the test asked for %0d", actual,
+                     offset));
+    end
+    reg_read(DOF_INT_STATUS_OFFSET, status);
+    if ((status & mask) == 0) result = CLEAR_CLEARED;
+    else if (low_seen) result = CLEAR_RESET;
+    else result = CLEAR_KEPT;
+    $display("clear %0d cycles after the %s beat (edge %0d, beat at %0d): %s", actual, clear,
+             done, accepted, clear_result_name(result));
+    results.push_back(result);
+    offsets.push_back(actual);
+  end
+
+  kept = 0;
+  foreach (results[index]) begin
+    if (results[index] == CLEAR_KEPT) kept++;
+    if (index > 0 && int'(results[index]) < int'(results[index-1])) begin
+      fail($sformatf("clear %0d cycles after the beat %s, one cycle earlier %s", offsets[index],
+                     clear_result_name(results[index]), clear_result_name(results[index-1])));
+    end
+  end
+  if (kept != 1) begin
+    fail($sformatf("%0d clears of %s kept the bit set without a gap, expected exactly one", kept,
+                   clear));
+  end
+  if (extra) check_stream_counters(0, 0, 2 * results.size(), 0, "after the extra rows");
+  else check_stream_counters(0, 0, 0, 2 * results.size(), "after the stray beats");
+endtask

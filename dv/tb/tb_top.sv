@@ -442,6 +442,7 @@ module tb;
       "backpressure_count": test_backpressure_count();
       "copy_race": test_copy_race();
       "slow_pyramid_only": test_slow_pyramid_only();
+      "beat_clear_same_cycle": test_beat_clear_same_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
