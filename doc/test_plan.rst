@@ -396,7 +396,13 @@ only part of the row.
        at the error, top_flow_write_error_busy, top_pyramid_write_decerr_busy,
        top_band_read_slverr, top_band_read_decerr, top_source_read_slverr and
        top_source_read_decerr. Each checks the capture and a count of one,
-       then a frame without a reference and a valid frame
+       then a frame without a reference and a valid frame.
+       top_two_errors_same_cycle accepts an SLVERR on a pyramid write and a
+       DECERR on a band read in one cycle (the write captured, COUNT 2), and
+       top_abort_error_before, top_abort_error_same_cycle and
+       top_abort_error_after place an SLVERR one cycle before, in and one
+       cycle after an ABORT's cycle (one abort, the error captured in the
+       same cycle)
      -
    * - top_abort_at_frame_end
      - ABORT timed to the last write response of a frame, one cycle before,

@@ -1129,3 +1129,191 @@ task automatic test_beat_clear_same_cycle();
   if (extra) check_stream_counters(0, 0, 2 * results.size(), 0, "after the extra rows");
   else check_stream_counters(0, 0, 0, 2 * results.size(), "after the stray beats");
 endtask
+
+// Requests that meet in one cycle. +meet=two_errors: an SLVERR on a pyramid write response
+// and a DECERR on a band read beat, both accepted in one cycle, where the write must be
+// captured and COUNT must rise by two. +meet=abort_error: ABORT completing +abort_offset
+// cycles from an SLVERR on a pyramid write response, where there must be one abort and, in
+// the same cycle, the error must be captured. Then a frame without a reference and a valid
+// one.
+localparam int BAND_ID = int'(DOF_AXI_ID_BAND);
+
+task automatic release_read_head(int id);
+  bit in_head;
+  in_head = 1'b1;
+  foreach (u_dram.read_beats[id][index]) begin
+    u_dram.read_beats[id][index].due = in_head ? 0 : 64'hffff_ffff_ffff_ffff;
+    if (u_dram.read_beats[id][index].last) in_head = 1'b0;
+  end
+  u_dram.hold[id] = 1'b0;
+endtask
+
+task automatic test_meet_errors();
+  dof_tb_expect frames[$];
+  logic [31:0] info;
+  logic [31:0] started;
+  logic [31:0] status;
+  logic [31:0] data;
+  logic error;
+  addr_t write_addr;
+  string meet;
+  longint unsigned limit;
+  longint unsigned release_at;
+  longint unsigned setup_at;
+  longint unsigned write_handshake;
+  longint unsigned read_handshake;
+  longint unsigned abort_done;
+  int unsigned wait_states;
+  int offset;
+  int stream;
+  meet = "two_errors";
+  offset = 0;
+  void'($value$plusargs("meet=%s", meet));
+  void'($value$plusargs("abort_offset=%d", offset));
+  setup_recovery(1'b0);
+  u_apb.gap_percent = 0;
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE));
+  stream = queue_stream(test_case, 1, vblank_lines, clean());
+  check_end(frames[0]);
+  @(negedge clk);
+  u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, 32'h0, 4'hf, 1'b1, data, error);
+  wait_states = int'(u_apb.done_cycle - u_apb.setup_cycle) - 1;
+
+  // frame 1 with a pyramid response and a band read waiting, everything held
+  wait_row_accepted(stream, test_case.height / 2);
+  limit = cycle + frame_limit(test_case.height);
+  forever begin
+    @(negedge clk);
+    if (cycle > limit) begin
+      fail("no pyramid response and band read waiting together");
+      finish_test();
+    end
+    if (u_dram.write_responses[PYRAMID_ID].size() == 0 || u_dram.read_beats[BAND_ID].size() == 0)
+      continue;
+    u_dram.hold[PYRAMID_ID] = 1'b1;
+    u_dram.hold[FLOW_ID] = 1'b1;
+    u_dram.hold[BAND_ID] = 1'b1;
+    while (u_dram.b_active || u_dram.r_active) @(negedge clk);
+    if (u_dram.write_responses[PYRAMID_ID].size() != 0 && u_dram.read_beats[BAND_ID].size() != 0)
+      break;
+    u_dram.hold[PYRAMID_ID] = 1'b0;
+    u_dram.hold[FLOW_ID] = 1'b0;
+    u_dram.hold[BAND_ID] = 1'b0;
+  end
+  rows_paused = 1'b1;
+  u_dram.gap_percent = 0;
+  u_dram.write_responses[PYRAMID_ID][0].resp = 2'b10;
+  write_addr = u_dram.write_responses[PYRAMID_ID][0].addr;
+
+  @(negedge clk);
+  release_at = cycle + 8;
+  if (meet == "two_errors") begin
+    foreach (u_dram.read_beats[BAND_ID][index]) begin
+      u_dram.read_beats[BAND_ID][index].resp = 2'b11;
+      if (u_dram.read_beats[BAND_ID][index].last) break;
+    end
+    while (cycle < release_at) @(negedge clk);
+    release_head(PYRAMID_ID);
+    release_read_head(BAND_ID);
+    fork
+      begin
+        do @(posedge clk); while (!(m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == PYRAMID_ID));
+        write_handshake = cycle;
+      end
+      begin
+        do @(posedge clk); while (!(m_axi_rvalid && m_axi_rready && int'(m_axi_rid) == BAND_ID));
+        read_handshake = cycle;
+      end
+    join
+    $display("SLVERR on the pyramid write accepted at cycle %0d, DECERR on the band read at %0d",
+             write_handshake, read_handshake);
+    if (write_handshake != read_handshake) begin
+      fail("the two error responses were not accepted in one cycle");
+    end
+  end else begin
+    setup_at = longint'(release_at) - longint'(offset) - longint'(wait_states);
+    fork
+      begin
+        while (cycle < release_at) @(negedge clk);
+        release_head(PYRAMID_ID);
+        do @(posedge clk); while (!(m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == PYRAMID_ID));
+        write_handshake = cycle;
+      end
+      begin
+        while (cycle < setup_at) @(negedge clk);
+        u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, DOF_CMD_ABORT_MASK, 4'hf, 1'b1, data, error);
+        abort_done = u_apb.done_cycle;
+      end
+    join
+    $display("ABORT completed at cycle %0d, SLVERR on the pyramid write accepted at %0d",
+             abort_done, write_handshake);
+    if (longint'(write_handshake) - longint'(abort_done) != longint'(offset)) begin
+      fail($sformatf("the SLVERR came %0d cycles after the ABORT, the test asked for %0d",
+                     longint'(write_handshake) - longint'(abort_done), offset));
+    end
+  end
+
+  // drain
+  for (int id = 0; id < 4; id++) begin
+    foreach (u_dram.write_responses[id][index]) u_dram.write_responses[id][index].due = 0;
+    foreach (u_dram.read_beats[id][index]) u_dram.read_beats[id][index].due = 0;
+    u_dram.hold[id] = 1'b0;
+  end
+  u_dram.gap_percent = 20;
+  u_stream.flush();
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    if ((status & (DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK)) == 0) break;
+    if (cycle > limit) begin
+      fail($sformatf("STATUS 0x%08h long after the errors", status));
+      finish_test();
+    end
+    repeat (16) @(posedge clk);
+  end
+  repeat (16) @(posedge clk);
+
+  // one abort of frame 1, and the capture
+  reg_read(DOF_FRAMES_STARTED_OFFSET, started);
+  check_counters_all(int'(started), 0, 0, int'(started) - 1, 0, 1, 0, "after the errors");
+  reg_expect(DOF_LAST_FRAME_OFFSET, record(int'(started) - 1, DOF_OUTCOME_ABORTED),
+             "LAST_FRAME after the errors");
+  reg_read(DOF_AXI_ERR_INFO_OFFSET, info);
+  $display("AXI_ERR_INFO 0x%08h", info);
+  if (meet == "two_errors" || offset == 0) begin
+    if (info !== (DOF_AXI_ERR_INFO_VALID_MASK | field(
+            PYRAMID_ID, DOF_AXI_ERR_INFO_CLIENT_SHIFT
+        ) | field(
+            2'b10, DOF_AXI_ERR_INFO_RESP_SHIFT
+        ) | field(
+            (meet == "two_errors") ? 2 : 1, DOF_AXI_ERR_INFO_COUNT_SHIFT
+        ))) begin
+      fail($sformatf(
+           "AXI_ERR_INFO 0x%08h, expected the pyramid write's SLVERR captured with a count of %0d",
+           info,
+           (meet == "two_errors") ? 2 : 1
+           ));
+    end
+    reg_expect(DOF_AXI_ERR_ADDR_LO_OFFSET, write_addr[31:0], "AXI_ERR_ADDR_LO");
+    reg_expect(DOF_AXI_ERR_ADDR_HI_OFFSET, 32'(write_addr[39:32]), "AXI_ERR_ADDR_HI");
+  end
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  reg_write(DOF_AXI_ERR_INFO_OFFSET, DOF_AXI_ERR_INFO_VALID_MASK);
+  u_dram.memory.clear_log();
+  scoreboard.reset_rows();
+  rows_paused = 1'b0;
+
+  stream = queue_stream(test_case, 1, 2, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 1, int'(started), DOF_OUTCOME_NO_REFERENCE
+                   ));
+  check_end(frames[1]);
+  stream = queue_stream(test_case, 2, vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 2, int'(started) + 1, DOF_OUTCOME_COMPLETE
+                   ));
+  check_end(frames[2]);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(int'(started) + 2, 1, 0, int'(started) - 1, 0, 2, 0, "at the end");
+endtask

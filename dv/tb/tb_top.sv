@@ -443,6 +443,7 @@ module tb;
       "copy_race": test_copy_race();
       "slow_pyramid_only": test_slow_pyramid_only();
       "beat_clear_same_cycle": test_beat_clear_same_cycle();
+      "meet_errors": test_meet_errors();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
