@@ -327,7 +327,13 @@ only part of the row.
        ABORT while idle
      - Held one deep, ignored as specified, abort before start
      - csr_registers: START while disabled and while busy, ABORT of a held
-       START
+       START. top_start_with_abort writes START and ABORT in one access while
+       a memory-source frame runs. top_abort_before_start,
+       top_abort_at_start and top_abort_after_start complete an ABORT one
+       cycle before, in and one cycle after the cycle in which a frame's
+       ``s_axis_tuser`` is accepted. top_abort_at_start fails: the frame
+       starts and is aborted instead of its beat being dropped
+       (dv/known_issues.txt)
      -
    * - top_line_cycles
      - LINE_CYCLES read after frames with every window, K and level count, at

@@ -1141,7 +1141,7 @@ localparam int BAND_ID = int'(DOF_AXI_ID_BAND);
 task automatic release_read_head(int id);
   bit in_head;
   in_head = 1'b1;
-  foreach (u_dram.read_beats[id][index]) begin
+  for (int index = 0; index < u_dram.read_beats[id].size(); index++) begin
     u_dram.read_beats[id][index].due = in_head ? 0 : 64'hffff_ffff_ffff_ffff;
     if (u_dram.read_beats[id][index].last) in_head = 1'b0;
   end
@@ -1210,7 +1210,7 @@ task automatic test_meet_errors();
   @(negedge clk);
   release_at = cycle + 8;
   if (meet == "two_errors") begin
-    foreach (u_dram.read_beats[BAND_ID][index]) begin
+    for (int index = 0; index < u_dram.read_beats[BAND_ID].size(); index++) begin
       u_dram.read_beats[BAND_ID][index].resp = 2'b11;
       if (u_dram.read_beats[BAND_ID][index].last) break;
     end
@@ -1257,8 +1257,12 @@ task automatic test_meet_errors();
 
   // drain
   for (int id = 0; id < 4; id++) begin
-    foreach (u_dram.write_responses[id][index]) u_dram.write_responses[id][index].due = 0;
-    foreach (u_dram.read_beats[id][index]) u_dram.read_beats[id][index].due = 0;
+    for (int index = 0; index < u_dram.write_responses[id].size(); index++) begin
+      u_dram.write_responses[id][index].due = 0;
+    end
+    for (int index = 0; index < u_dram.read_beats[id].size(); index++) begin
+      u_dram.read_beats[id][index].due = 0;
+    end
     u_dram.hold[id] = 1'b0;
   end
   u_dram.gap_percent = 20;
@@ -1316,4 +1320,154 @@ task automatic test_meet_errors();
   wait_idle();
   check_log_empty();
   check_counters_all(int'(started) + 2, 1, 0, int'(started) - 1, 0, 2, 0, "at the end");
+endtask
+
+// ABORT completing +abort_offset cycles after the acceptance of frame 1's s_axis_tuser beat,
+// with frame 0 still in the back end. With the ABORT in the beat's cycle or before it the beat
+// is dropped as stray input and frame 1 never starts, and with the ABORT one cycle later
+// frame 1 starts and is aborted. Then a frame without a reference and a valid one.
+task automatic test_abort_at_start();
+  dof_tb_expect frame;
+  logic [31:0] status;
+  logic [31:0] value;
+  logic [31:0] stray;
+  longint unsigned limit;
+  int offset;
+  int started;
+  int pixels;
+  int stream;
+  offset = 0;
+  void'($value$plusargs("abort_offset=%d", offset));
+  setup_recovery(1'b0);
+  pixels = test_case.width * test_case.height;
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  scoreboard.expect_rows(stream, 0, test_case.width, test_case.height);
+  wait_first_beat(stream);
+  void'(queue_stream(test_case, 1, 2, clean()));
+  rows_paused = 1'b1;
+  write_near_frame_start(DOF_CMD_OFFSET[11:0], DOF_CMD_ABORT_MASK, offset);
+  reg_read(DOF_STATUS_OFFSET, status);
+  $display("STATUS 0x%08h after the ABORT", status);
+  if ((status & DOF_STATUS_DRAINING_MASK) == 0 && (status & DOF_STATUS_BUSY_MASK) == 0) begin
+    fail("nothing was in flight at the ABORT");
+  end
+
+  wait_stream_done();
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    if ((status & (DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK)) == 0) break;
+    if (cycle > limit) begin
+      fail($sformatf("STATUS 0x%08h long after the abort", status));
+      finish_test();
+    end
+    repeat (16) @(posedge clk);
+  end
+  repeat (16) @(posedge clk);
+
+  // frame 1 started only if the abort came after its start
+  started = (offset > 0) ? 2 : 1;
+  check_counters_all(started, 0, 0, started, 0, 0, 0, "after the abort");
+  reg_expect(DOF_LAST_FRAME_OFFSET, record(started - 1, DOF_OUTCOME_ABORTED),
+             "LAST_FRAME after the abort");
+  reg_expect(DOF_STATUS_OFFSET, field(started, DOF_STATUS_NEXT_FRAME_SHIFT),
+             "STATUS after the drain");
+
+  // the frames after it are numbered from the starts that the design counted
+  reg_read(DOF_FRAMES_STARTED_OFFSET, value);
+  started = int'(value);
+  reg_read(DOF_STRAY_PIXELS_OFFSET, stray);
+  $display("STRAY_PIXELS %0d of frame 1's %0d beats", stray, pixels);
+  if (offset <= 0 && stray != pixels) begin
+    fail($sformatf("STRAY_PIXELS %0d, every one of frame 1's %0d beats expected", stray, pixels));
+  end
+  if (offset > 0 && (stray > pixels || stray + test_case.width + 2 < pixels)) begin
+    fail($sformatf("STRAY_PIXELS %0d after frame 1 started and was aborted (%0d beats)", stray,
+                   pixels));
+  end
+
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  u_dram.memory.clear_log();
+  scoreboard.reset_rows();
+  rows_paused = 1'b0;
+  repeat (4) @(posedge clk);
+  stream = queue_stream(test_case, 1, 2, clean());
+  frame  = expect_end(test_case, layout, stream, 1, started, DOF_OUTCOME_NO_REFERENCE);
+  check_end(frame);
+  stream = queue_stream(test_case, 2, vblank_lines, clean());
+  frame  = expect_end(test_case, layout, stream, 2, started + 1, DOF_OUTCOME_COMPLETE);
+  check_end(frame);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(started + 2, 1, 0, started, 0, 1, 0, "at the end");
+endtask
+
+// START and ABORT in one CMD write while memory-source frame 1 runs: frame 1 ends aborted and
+// the START is held through the drain, then runs as frame 2 without a reference. Frame 3
+// follows against it.
+task automatic test_start_with_abort();
+  dof_tb_expect frames[$];
+  logic [31:0] status;
+  logic [31:0] value;
+  longint unsigned limit;
+  addr_t base;
+  int stream;
+  setup_recovery(1'b1);
+  repeat (8) @(posedge clk);
+  expect_tready_low = 1'b1;
+
+  start_frame(0, 0, 1'b1, 0, stream);
+  frames.push_back(expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE));
+  check_end(frames[0]);
+  start_frame(1, 0, 1'b1, 1, stream);
+  scoreboard.expect_rows(stream, 1, test_case.width, test_case.height);
+  poll_status(DOF_STATUS_FRONT_BUSY_MASK, "frame 1 in the front end", status);
+  repeat (2000) @(posedge clk);
+
+  // the source of the held frame goes to the slot that frame 0 used
+  base = source_slot(2);
+  reg_write(DOF_SRC_BASE_LO_OFFSET, base[31:0]);
+  reg_write(DOF_SRC_BASE_HI_OFFSET, 32'(base[39:32]));
+  for (int y = 0; y < test_case.height; y++) begin
+    for (int x = 0; x < test_case.width; x++) begin
+      u_dram.memory.poke16(base + addr_t'(y) * addr_t'(layout.src_pitch) + addr_t'(2 * x),
+                           test_case.frame[1].pixels[y*test_case.width+x]);
+    end
+  end
+  rows_paused = 1'b1;
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK | DOF_CMD_ABORT_MASK);
+  reg_read(DOF_STATUS_OFFSET, status);
+  $display("START and ABORT written at cycle %0d, STATUS 0x%08h after", u_apb.done_cycle, status);
+  if ((status & DOF_STATUS_START_HELD_MASK) == 0) begin
+    fail($sformatf("STATUS 0x%08h after START and ABORT in one write, START_HELD expected",
+                   status));
+  end
+  if (status[31:16] != 16'd2) fail($sformatf("STATUS 0x%08h, NEXT_FRAME 2 expected", status));
+
+  // frame 1's abort is recorded when the drain ends, and the held START is taken after it
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_LAST_FRAME_OFFSET, value);
+    if (value === record(1, DOF_OUTCOME_ABORTED)) break;
+    if (cycle > limit) begin
+      fail($sformatf("LAST_FRAME 0x%08h, frame 1 never ended aborted", value));
+      finish_test();
+    end
+  end
+  u_dram.memory.clear_log();
+  scoreboard.reset_rows();
+  rows_paused = 1'b0;
+  frames.push_back(expect_end(test_case, layout, -1, 1, 2, DOF_OUTCOME_NO_REFERENCE));
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_FRAME_MASK | DOF_INT_ROW_MASK);
+  repeat (4) @(posedge clk);
+  check_end(frames[1]);
+  start_frame(2, 0, 1'b1, 3, stream);
+  frames.push_back(expect_end(test_case, layout, stream, 2, 3, DOF_OUTCOME_COMPLETE));
+  check_end(frames[2]);
+  wait_idle();
+  expect_tready_low = 1'b0;
+  check_log_empty();
+  check_counters_all(4, 1, 0, 1, 0, 2, 0, "at the end");
+  check_error_bits(32'h0, "at the end");
 endtask

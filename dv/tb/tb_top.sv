@@ -444,6 +444,8 @@ module tb;
       "slow_pyramid_only": test_slow_pyramid_only();
       "beat_clear_same_cycle": test_beat_clear_same_cycle();
       "meet_errors": test_meet_errors();
+      "abort_at_start": test_abort_at_start();
+      "start_with_abort": test_start_with_abort();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
