@@ -352,6 +352,14 @@ only part of the row.
        enable on and INT_STATUS read back to back, each output compared with
        every read. csr_registers checks irq_error for the LINE event
      -
+   * - top_status_dropping
+     - Stray beats before the first frame, a clean frame, a rejected start,
+       an aborted frame and the frame after it, with STATUS read back to back
+     - DROPPING set only while discarded beats are held, and 0 once the input
+       has stopped
+     - top_status_dropping, which fails: DROPPING reads 1 two cycles after
+       the start of the frame that follows an abort (dv/known_issues.txt)
+     -
    * - ingest_line_errors
      - Unit: short and long lines, ``s_axis_tuser`` with ``s_axis_tlast``,
        early ``s_axis_tuser`` on an empty line

@@ -1404,8 +1404,8 @@ task automatic test_abort_at_start();
 endtask
 
 // START and ABORT in one CMD write while memory-source frame 1 runs: frame 1 ends aborted and
-// the START is held through the drain, then runs as frame 2 without a reference. Frame 3
-// follows against it.
+// the START is held through the drain, then runs as frame 2 without a reference. A second
+// START while the first is held must not add a frame. Frame 3 follows against frame 2.
 task automatic test_start_with_abort();
   dof_tb_expect frames[$];
   logic [31:0] status;
@@ -1445,6 +1445,9 @@ task automatic test_start_with_abort();
   end
   if (status[31:16] != 16'd2) fail($sformatf("STATUS 0x%08h, NEXT_FRAME 2 expected", status));
 
+  // a second START while one is held has no effect
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK);
+
   // frame 1's abort is recorded when the drain ends, and the held START is taken after it
   limit = cycle + frame_limit(2 * test_case.height);
   forever begin
@@ -1470,4 +1473,138 @@ task automatic test_start_with_abort();
   check_log_empty();
   check_counters_all(4, 1, 0, 1, 0, 2, 0, "at the end");
   check_error_bits(32'h0, "at the end");
+endtask
+
+// STATUS.DROPPING, sampled by STATUS reads back to back: never set by stray beats before the
+// first frame after rst_n or in a clean frame, seen set while the beats of a rejected start and
+// of an aborted frame are discarded, and clear once the input has stopped.
+bit dropping_polling = 1'b0;
+int unsigned dropping_reads = 0;
+int unsigned dropping_set = 0;
+longint unsigned dropping_first = 0;
+logic [31:0] dropping_status = '0;
+
+task automatic poll_dropping();
+  logic [31:0] status;
+  while (dropping_polling) begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    dropping_reads++;
+    if ((status & DOF_STATUS_DROPPING_MASK) != 0) begin
+      if (dropping_set == 0) begin
+        dropping_first = u_apb.done_cycle;
+        dropping_status = status;
+      end
+      dropping_set++;
+    end
+  end
+endtask
+
+task automatic dropping_phase(bit start);
+  if (start) begin
+    dropping_reads = 0;
+    dropping_set = 0;
+    dropping_polling = 1'b1;
+    fork
+      poll_dropping();
+    join_none
+  end else begin
+    dropping_polling = 1'b0;
+    repeat (8) @(posedge clk);
+  end
+endtask
+
+task automatic expect_dropping_clear(string when);
+  repeat (16) @(posedge clk);
+  reg_expect(DOF_STATUS_OFFSET, 32'h0, {"DROPPING ", when}, DOF_STATUS_DROPPING_MASK);
+endtask
+
+task automatic test_status_dropping();
+  dof_tb_expect frame;
+  longint unsigned limit;
+  logic [31:0] status;
+  int stream;
+  setup_recovery(1'b0);
+  u_apb.gap_percent = 0;
+
+  // stray beats before the first frame
+  dropping_phase(1'b1);
+  for (int index = 0; index < 3 * test_case.width; index++) begin
+    u_stream.push(16'(index), 1'b0, 1'b0, (index == 0) ? 16 : 0, -1, -1);
+  end
+  wait_stream_done();
+  dropping_phase(1'b0);
+  $display("stray beats before the first frame: DROPPING in %0d of %0d STATUS reads", dropping_set,
+           dropping_reads);
+  if (dropping_set != 0) fail("DROPPING set by stray beats before the first frame after rst_n");
+
+  // a clean frame
+  stream = queue_stream(test_case, 0, 2, clean());
+  frame = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
+  dropping_phase(1'b1);
+  wait_stream_done();
+  dropping_phase(1'b0);
+  check_end(frame);
+  $display("clean frame: DROPPING in %0d of %0d STATUS reads", dropping_set, dropping_reads);
+  if (dropping_set != 0) fail("DROPPING set during a clean frame");
+
+  // a rejected start
+  reg_write(DOF_FLOW_CFG_OFFSET, flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK);
+  void'(queue_stream(test_case, 1, 2, clean()));
+  dropping_phase(1'b1);
+  wait_stream_done();
+  dropping_phase(1'b0);
+  $display("rejected start: DROPPING in %0d of %0d STATUS reads", dropping_set, dropping_reads);
+  if (dropping_set == 0) fail("DROPPING never seen while the beats of a rejected start were dropped");
+  expect_dropping_clear("after the input of the rejected start stopped");
+  reg_write(DOF_FLOW_CFG_OFFSET, flow_cfg_value());
+
+  // an aborted frame
+  stream = queue_stream(test_case, 0, 2, clean());
+  scoreboard.expect_rows(stream, 1, test_case.width, test_case.height);
+  wait_row_accepted(stream, 3);
+  rows_paused = 1'b1;
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
+  dropping_phase(1'b1);
+  wait_stream_done();
+  dropping_phase(1'b0);
+  $display("aborted frame: DROPPING in %0d of %0d STATUS reads", dropping_set, dropping_reads);
+  if (dropping_set == 0) fail("DROPPING never seen while the rest of an aborted frame was dropped");
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    if ((status & (DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK)) == 0) break;
+    if (cycle > limit) begin
+      fail($sformatf("STATUS 0x%08h long after the abort", status));
+      finish_test();
+    end
+    repeat (16) @(posedge clk);
+  end
+  expect_dropping_clear("after the input of the aborted frame stopped");
+
+  // the next frame ends the drop
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  repeat (4) @(posedge clk);
+  u_dram.memory.clear_log();
+  scoreboard.reset_rows();
+  rows_paused = 1'b0;
+  stream = queue_stream(test_case, 1, 2, clean());
+  frame = expect_end(test_case, layout, stream, 1, 2, DOF_OUTCOME_NO_REFERENCE);
+  dropping_phase(1'b1);
+  wait_stream_done();
+  dropping_phase(1'b0);
+  check_end(frame);
+  if (dropping_set != 0) begin
+    fail($sformatf(
+         "DROPPING set in %0d of %0d STATUS reads during the frame after the abort, first at cycle %0d (STATUS 0x%08h), the frame's first beat accepted at %0d and its last at %0d",
+         dropping_set,
+         dropping_reads,
+         dropping_first,
+         dropping_status,
+         u_stream.first_accept[stream],
+         u_stream.last_accept[stream]
+         ));
+  end
+  wait_idle();
+  check_log_empty();
+  check_counters_all(3, 0, 0, 1, 0, 2, 1, "at the end");
 endtask

@@ -446,6 +446,7 @@ module tb;
       "meet_errors": test_meet_errors();
       "abort_at_start": test_abort_at_start();
       "start_with_abort": test_start_with_abort();
+      "status_dropping": test_status_dropping();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
