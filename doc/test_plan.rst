@@ -313,14 +313,14 @@ only part of the row.
      - Only the write before reaches the frame
      - top_copy_race_* at the top level, one run per register: FRAME_SIZE,
        FLOW_CFG, ROW_IRQ, both halves of both pyramid bases and of FLOW_BASE,
-       FLOW_PITCH, PYR_OFFSET and PYR_PITCH of levels 0 and 1, CTRL clearing
-       ENABLE and CTRL setting CFG_HOLD. top_copy_same_cycle writes CTRL and
+       FLOW_PITCH, PYR_OFFSET and PYR_PITCH of levels 0 to 3 (levels 2 and 3
+       at L = 4), CTRL clearing ENABLE and CTRL setting CFG_HOLD. top_copy_same_cycle writes CTRL and
        FLOW_BASE_LO in the start cycle. SRC_BASE and SRC_PITCH are not
        covered, because they are used only in memory-source mode, where the
        start follows the CMD write and no other access can complete in the
        cycle before it or in its cycle. SOURCE_MEMORY is not covered, because
        setting it closes ``s_axis_tready``, so no stream start can meet it.
-       Levels 2 and up are not run, because the case has two levels
+       Level 4 exists only in the MAX_LEVELS 5 build and is not run
      -
    * - csr_commands
      - Unit: START while busy, while held, while disabled, START with ABORT,

@@ -832,9 +832,9 @@ task automatic test_copy_race();
       address = DOF_FLOW_CFG_OFFSET;
       new_value = flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK;
     end
-    "pyr_pitch0", "pyr_pitch1": begin
+    "pyr_pitch0", "pyr_pitch1", "pyr_pitch2", "pyr_pitch3": begin
       kind = COPY_REJECTS;
-      address = DOF_PYR_PITCH_OFFSET((register == "pyr_pitch0") ? 0 : 1);
+      address = DOF_PYR_PITCH_OFFSET(register.substr(9, 9).atoi());
       new_value = 32'h0;
     end
     "pyr_base0_lo", "pyr_base1_lo": begin
@@ -847,10 +847,10 @@ task automatic test_copy_race();
       address = DOF_PYR_BASE_HI_OFFSET((register == "pyr_base0_hi") ? 0 : 1);
       new_value = 32'(layout.pyr_base[(register=="pyr_base0_hi")?0 : 1][39:32]) + 32'h1;
     end
-    "pyr_offset0", "pyr_offset1": begin
+    "pyr_offset0", "pyr_offset1", "pyr_offset2", "pyr_offset3": begin
       kind = COPY_LAYOUT;
-      address = DOF_PYR_OFFSET_OFFSET((register == "pyr_offset0") ? 0 : 1);
-      new_value = layout.pyr_offset[(register=="pyr_offset0")?0 : 1][31:0] + 32'h0001_0000;
+      address = DOF_PYR_OFFSET_OFFSET(register.substr(10, 10).atoi());
+      new_value = layout.pyr_offset[register.substr(10, 10).atoi()][31:0] + 32'h0001_0000;
     end
     "flow_base_lo": begin
       kind = COPY_FLOW;
