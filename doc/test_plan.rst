@@ -333,7 +333,10 @@ only part of the row.
        cycle before, in and one cycle after the cycle in which a frame's
        ``s_axis_tuser`` is accepted. top_abort_at_start fails: the frame
        starts and is aborted instead of its beat being dropped
-       (dv/known_issues.txt)
+       (dv/known_issues.txt). top_held_start_rules holds a START across
+       ENABLE falling and rising while the front end is busy, discards one
+       when SOURCE_MEMORY is 0 as the front end becomes idle, and writes
+       START with ENABLE and with SOURCE_MEMORY at 0
      -
    * - top_line_cycles
      - LINE_CYCLES read after frames with every window, K and level count, at

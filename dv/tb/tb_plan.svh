@@ -1608,3 +1608,106 @@ task automatic test_status_dropping();
   check_log_empty();
   check_counters_all(3, 0, 0, 1, 0, 2, 1, "at the end");
 endtask
+
+// The held START of memory-source mode. A START held while frame 0's front end runs survives
+// ENABLE falling and rising again before that front end is idle. A START held while frame 1's
+// front end runs is discarded when SOURCE_MEMORY is 0 as the front end becomes idle. A START
+// written while ENABLE or SOURCE_MEMORY is 0 is ignored. Frames run only from the STARTs that
+// count, and every frame number follows from them.
+task automatic load_source(int case_frame, int number);
+  addr_t base;
+  base = source_slot(number);
+  reg_write(DOF_SRC_BASE_LO_OFFSET, base[31:0]);
+  reg_write(DOF_SRC_BASE_HI_OFFSET, 32'(base[39:32]));
+  for (int y = 0; y < test_case.height; y++) begin
+    for (int x = 0; x < test_case.width; x++) begin
+      u_dram.memory.poke16(base + addr_t'(y) * addr_t'(layout.src_pitch) + addr_t'(2 * x),
+                           test_case.frame[case_frame].pixels[y*test_case.width+x]);
+    end
+  end
+endtask
+
+task automatic expect_status_bits(logic [31:0] mask, logic [31:0] value, string what);
+  logic [31:0] status;
+  reg_read(DOF_STATUS_OFFSET, status);
+  if ((status & mask) !== value) begin
+    fail($sformatf("STATUS 0x%08h %s, expected 0x%08h under mask 0x%08h", status, what, value, mask
+         ));
+  end
+endtask
+
+task automatic test_held_start_rules();
+  dof_tb_expect frames[$];
+  logic [31:0] busy_held;
+  int stream;
+  setup_recovery(1'b1);
+  u_apb.gap_percent = 0;
+  repeat (8) @(posedge clk);
+  expect_tready_low = 1'b1;
+  busy_held = DOF_STATUS_FRONT_BUSY_MASK | DOF_STATUS_START_HELD_MASK;
+
+  // held across ENABLE falling and rising while the front end is busy
+  start_frame(0, 0, 1'b1, 0, stream);
+  frames.push_back(expect_end(test_case, layout, -1, 0, 0, DOF_OUTCOME_NO_REFERENCE));
+  wait_start_taken();
+  load_source(1, 1);
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK);
+  expect_status_bits(busy_held, busy_held, "after a START while frame 0 is read");
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b0, 1'b1));
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b1));
+  expect_status_bits(busy_held, busy_held, "after ENABLE fell and rose with the front end busy");
+  // frame 0's front end ends after ENABLE has risen again, so it sets the reference flag
+  frames.push_back(expect_end(test_case, layout, -1, 1, 1, DOF_OUTCOME_COMPLETE));
+  check_end(frames[0]);
+  check_end(frames[1]);
+
+  // discarded when SOURCE_MEMORY is 0 as the front end becomes idle
+  load_source(2, 2);
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK);
+  frames.push_back(expect_end(test_case, layout, -1, 2, 2, DOF_OUTCOME_COMPLETE));
+  load_source(0, 3);
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK);
+  expect_status_bits(busy_held, busy_held, "after a START while frame 2 is read");
+  expect_tready_low = 1'b0;
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
+  wait_front_idle("with SOURCE_MEMORY at 0");
+  repeat (16) @(posedge clk);
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b1));
+  repeat (8) @(posedge clk);
+  expect_tready_low = 1'b1;
+  expect_status_bits(DOF_STATUS_START_HELD_MASK | DOF_STATUS_NEXT_FRAME_MASK, field(
+                     3, DOF_STATUS_NEXT_FRAME_SHIFT), "after SOURCE_MEMORY was 0 with the front end idle");
+  check_end(frames[2]);
+  wait_idle();
+  reg_expect(DOF_FRAMES_STARTED_OFFSET, 3, "FRAMES_STARTED after the discarded START");
+
+  // ignored while ENABLE or SOURCE_MEMORY is 0
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b0, 1'b1));
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK);
+  expect_status_bits(DOF_STATUS_START_HELD_MASK | DOF_STATUS_BUSY_MASK, 32'h0,
+                     "after a START with ENABLE at 0");
+  expect_tready_low = 1'b0;
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK);
+  repeat (8) @(posedge clk);
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b1));
+  repeat (8) @(posedge clk);
+  expect_tready_low = 1'b1;
+  expect_status_bits(DOF_STATUS_START_HELD_MASK | DOF_STATUS_BUSY_MASK, 32'h0,
+                     "after a START with SOURCE_MEMORY at 0");
+  repeat (2000) @(posedge clk);
+  reg_expect(DOF_FRAMES_STARTED_OFFSET, 3, "FRAMES_STARTED after the ignored STARTs");
+
+  // the next STARTs run as frames 3 and 4, the first without a reference after ENABLE fell
+  start_frame(0, 0, 1'b1, 3, stream);
+  frames.push_back(expect_end(test_case, layout, -1, 0, 3, DOF_OUTCOME_NO_REFERENCE));
+  check_end(frames[3]);
+  start_frame(1, 0, 1'b1, 4, stream);
+  frames.push_back(expect_end(test_case, layout, -1, 1, 4, DOF_OUTCOME_COMPLETE));
+  check_end(frames[4]);
+  wait_idle();
+  expect_tready_low = 1'b0;
+  check_log_empty();
+  check_counters_all(5, 3, 0, 0, 0, 2, 0, "at the end");
+  check_error_bits(32'h0, "at the end");
+endtask

@@ -447,6 +447,7 @@ module tb;
       "abort_at_start": test_abort_at_start();
       "start_with_abort": test_start_with_abort();
       "status_dropping": test_status_dropping();
+      "held_start_rules": test_held_start_rules();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
