@@ -208,6 +208,16 @@ only part of the row.
      - top_flow_w5_k3, top_flow_w7_k3 and top_flow_w9_k3 (W = 11 in
        top_flow_l4_w11_k3)
      -
+   * - top_config_check
+     - Memory-source starts with WIDTH, HEIGHT, LEVELS, ITERATIONS and every
+       pitch at and one step beyond the limits of the configuration check
+     - Accepted or rejected as doc/interface.rst gives
+     - top_config_check, each accepted start aborted 20 cycles after it.
+       top_abort_after_memory_start runs the same starts with the ABORT in
+       the next access, and fails: the design's assertion ``a_out_stable`` of
+       the source reader fails after 11 of the 16 aborts
+       (dv/known_issues.txt)
+     -
    * - csr_cfg_hold
      - Unit: frame starts between the two halves of a base write, with and
        without CFG_HOLD, and CFG_HOLD set before any accepted frame

@@ -1711,3 +1711,125 @@ task automatic test_held_start_rules();
   check_counters_all(5, 3, 0, 0, 0, 2, 0, "at the end");
   check_error_bits(32'h0, "at the end");
 endtask
+
+// The configuration check at its limits, one memory-source START per candidate with the engine
+// idle. An accepted start is aborted +abort_delay cycles after the next access could complete,
+// before any source data can return, so no frame writes. Each candidate must count in
+// FRAMES_STARTED or in FRAMES_REJECTED as doc/interface.rst gives.
+localparam logic [31:0] WIDE_PITCH = 32'h0000_ffc0;
+int unsigned abort_delay = 0;
+
+task automatic program_check_base(int width, int height);
+  reg_write(DOF_FRAME_SIZE_OFFSET, field(width, DOF_FRAME_SIZE_WIDTH_SHIFT) | field(
+            height, DOF_FRAME_SIZE_HEIGHT_SHIFT));
+  reg_write(DOF_FLOW_CFG_OFFSET, field(2, DOF_FLOW_CFG_LEVELS_SHIFT) | field(
+            1, DOF_FLOW_CFG_ITERATIONS_SHIFT));
+  reg_write(DOF_FLOW_PITCH_OFFSET, WIDE_PITCH);
+  reg_write(DOF_SRC_PITCH_OFFSET, WIDE_PITCH);
+  for (int level = 0; level < int'(dof_pkg::MAX_LEVELS); level++) begin
+    reg_write(DOF_PYR_PITCH_OFFSET(level), WIDE_PITCH);
+  end
+endtask
+
+task automatic check_candidate(string what, int width, int height, logic [31:0] offset,
+                               logic [31:0] value, bit accept);
+  logic [31:0] started_before;
+  logic [31:0] rejected_before;
+  logic [31:0] started;
+  logic [31:0] rejected;
+  logic [31:0] status;
+  longint unsigned limit;
+  longint unsigned start_done;
+  program_check_base(width, height);
+  if (offset != 32'hffff_ffff) reg_write(offset, value);
+  reg_read(DOF_FRAMES_STARTED_OFFSET, started_before);
+  reg_read(DOF_FRAMES_REJECTED_OFFSET, rejected_before);
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK);
+  start_done = u_apb.done_cycle;
+  repeat (abort_delay) @(posedge clk);
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
+  $display("%s: START completed at cycle %0d, ABORT at %0d", what, start_done, u_apb.done_cycle);
+  limit = cycle + 20000;
+  forever begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    if ((status & (DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK)) == 0) break;
+    if (cycle > limit) begin
+      fail($sformatf("STATUS 0x%08h long after the start of %s", status, what));
+      finish_test();
+    end
+    repeat (8) @(posedge clk);
+  end
+  reg_read(DOF_FRAMES_STARTED_OFFSET, started);
+  reg_read(DOF_FRAMES_REJECTED_OFFSET, rejected);
+  $display("%s: %s", what, (started != started_before) ? "accepted" : (rejected != rejected_before
+           ) ? "rejected" : "neither accepted nor rejected");
+  if (accept && !(started == started_before + 1 && rejected == rejected_before)) begin
+    fail($sformatf("%s must be accepted: FRAMES_STARTED %0d to %0d, FRAMES_REJECTED %0d to %0d",
+                   what, started_before, started, rejected_before, rejected));
+  end
+  if (!accept && !(started == started_before && rejected == rejected_before + 1)) begin
+    fail($sformatf("%s must be rejected: FRAMES_STARTED %0d to %0d, FRAMES_REJECTED %0d to %0d",
+                   what, started_before, started, rejected_before, rejected));
+  end
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+endtask
+
+task automatic test_config_check();
+  logic [31:0] cfg;
+  int max_width;
+  int max_levels;
+  int none;
+  max_width = int'(dof_pkg::MAX_WIDTH);
+  max_levels = int'(dof_pkg::MAX_LEVELS);
+  none = -1;
+  void'($value$plusargs("abort_delay=%d", abort_delay));
+  setup_recovery(1'b1);
+  u_apb.gap_percent = 0;
+  u_dram.latency_min = 400;
+  u_dram.latency_max = 600;
+  reg_write(DOF_INT_ENABLE_OFFSET, 32'h0);
+
+  // frame size
+  check_candidate("WIDTH 16", 16, 16, 32'(none), 0, 1'b1);
+  check_candidate("WIDTH 15", 15, 16, 32'(none), 0, 1'b0);
+  check_candidate("WIDTH MAX_WIDTH", max_width, 16, 32'(none), 0, 1'b1);
+  check_candidate("WIDTH MAX_WIDTH + 1", max_width + 1, 16, 32'(none), 0, 1'b0);
+  check_candidate("HEIGHT 8", 64, 8, 32'(none), 0, 1'b1);
+  check_candidate("HEIGHT 7", 64, 7, 32'(none), 0, 1'b0);
+  check_candidate("HEIGHT 4095", 64, 4095, 32'(none), 0, 1'b1);
+
+  // levels and iterations
+  cfg = field(1, DOF_FLOW_CFG_ITERATIONS_SHIFT);
+  check_candidate("LEVELS 0", 64, 16, DOF_FLOW_CFG_OFFSET, cfg, 1'b0);
+  check_candidate("LEVELS 1", 64, 16, DOF_FLOW_CFG_OFFSET, cfg | field(1, DOF_FLOW_CFG_LEVELS_SHIFT
+                  ), 1'b1);
+  check_candidate("LEVELS MAX_LEVELS", 64, 16, DOF_FLOW_CFG_OFFSET, cfg | field(
+                  max_levels, DOF_FLOW_CFG_LEVELS_SHIFT), 1'b1);
+  if (max_levels < 7) begin
+    check_candidate("LEVELS MAX_LEVELS + 1", 64, 16, DOF_FLOW_CFG_OFFSET, cfg | field(
+                    max_levels + 1, DOF_FLOW_CFG_LEVELS_SHIFT), 1'b0);
+  end
+  cfg = field(2, DOF_FLOW_CFG_LEVELS_SHIFT) | field(3, DOF_FLOW_CFG_WINDOW_SHIFT);
+  check_candidate("ITERATIONS 0", 64, 16, DOF_FLOW_CFG_OFFSET, cfg, 1'b0);
+  check_candidate("ITERATIONS 3", 64, 16, DOF_FLOW_CFG_OFFSET, cfg | field(
+                  3, DOF_FLOW_CFG_ITERATIONS_SHIFT), 1'b1);
+
+  // pitches at WIDTH 100: flow 400 bytes, level 0 200, level 1 100, source 200
+  check_candidate("FLOW_PITCH 448", 100, 16, DOF_FLOW_PITCH_OFFSET, 448, 1'b1);
+  check_candidate("FLOW_PITCH 384", 100, 16, DOF_FLOW_PITCH_OFFSET, 384, 1'b0);
+  check_candidate("PYR_PITCH(0) 256", 100, 16, DOF_PYR_PITCH_OFFSET(0), 256, 1'b1);
+  check_candidate("PYR_PITCH(0) 192", 100, 16, DOF_PYR_PITCH_OFFSET(0), 192, 1'b0);
+  check_candidate("PYR_PITCH(1) 128", 100, 16, DOF_PYR_PITCH_OFFSET(1), 128, 1'b1);
+  check_candidate("PYR_PITCH(1) 64", 100, 16, DOF_PYR_PITCH_OFFSET(1), 64, 1'b0);
+  check_candidate("PYR_PITCH(2) 0 at LEVELS 2", 100, 16, DOF_PYR_PITCH_OFFSET(2), 0, 1'b1);
+  check_candidate("SRC_PITCH 256", 100, 16, DOF_SRC_PITCH_OFFSET, 256, 1'b1);
+  check_candidate("SRC_PITCH 192", 100, 16, DOF_SRC_PITCH_OFFSET, 192, 1'b0);
+
+  // at 128 pixels every figure is an exact multiple of 64 bytes
+  check_candidate("FLOW_PITCH 512 at WIDTH 128", 128, 16, DOF_FLOW_PITCH_OFFSET, 512, 1'b1);
+  check_candidate("PYR_PITCH(0) 256 at WIDTH 128", 128, 16, DOF_PYR_PITCH_OFFSET(0), 256, 1'b1);
+  check_candidate("PYR_PITCH(1) 128 at WIDTH 128", 128, 16, DOF_PYR_PITCH_OFFSET(1), 128, 1'b1);
+  check_candidate("SRC_PITCH 256 at WIDTH 128", 128, 16, DOF_SRC_PITCH_OFFSET, 256, 1'b1);
+  check_candidate("PYR_PITCH(1) 64 at WIDTH 128", 128, 16, DOF_PYR_PITCH_OFFSET(1), 64, 1'b0);
+  check_log_empty();
+endtask

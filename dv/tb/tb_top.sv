@@ -448,6 +448,7 @@ module tb;
       "start_with_abort": test_start_with_abort();
       "status_dropping": test_status_dropping();
       "held_start_rules": test_held_start_rules();
+      "config_check": test_config_check();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
