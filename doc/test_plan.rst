@@ -353,7 +353,10 @@ only part of the row.
        several widths, in each WARP_ROWS build
      - Value equals the formula of doc/interface.rst
      - every sched test (every window, K 1 to 3, WARP_ROWS 1, 2 and 4) at the
-       unit level, and the top-level flow tests with K = 1
+       unit level, and the top-level flow tests with K = 1. top_timing_bounds
+       checks 0 before the first frame and the new figure 4,096 cycles after
+       the back end takes a frame of another configuration, and the FRAME
+       interrupt within 8,192 cycles of each frame's last write response
      -
    * - csr_interrupts
      - Every source with its enable off and on, and the clear of each

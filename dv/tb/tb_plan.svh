@@ -1833,3 +1833,115 @@ task automatic test_config_check();
   check_candidate("PYR_PITCH(1) 64 at WIDTH 128", 128, 16, DOF_PYR_PITCH_OFFSET(1), 64, 1'b0);
   check_log_empty();
 endtask
+
+// Two bounds of doc/interface.rst: LINE_CYCLES holds the new configuration's figure 4,096
+// cycles after the back end takes a frame (seen as ROW_PROGRESS showing its number), and
+// irq_frame rises no later than 8,192 cycles, plus its one cycle of delay, after the frame's
+// last write response. Frames alternate between two geometries, each run with the engine idle.
+longint unsigned frame_rises[$];
+logic irq_frame_before = 1'b0;
+
+always @(posedge clk) begin
+  if (irq_frame === 1'b1 && irq_frame_before !== 1'b1) frame_rises.push_back(cycle);
+  irq_frame_before <= irq_frame;
+end
+
+task automatic check_bounds(dof_tb_case frame_case, dof_tb_layout frame_layout, int case_frame,
+                            int number, logic [31:0] outcome);
+  dof_tb_expect frame;
+  logic [31:0] progress;
+  logic [31:0] value;
+  longint unsigned taken;
+  longint unsigned limit;
+  longint unsigned last_response;
+  longint unsigned rise;
+  int unsigned expected;
+  int record;
+  int stream;
+  stream = queue_stream(frame_case, case_frame, 2, clean());
+  frame = expect_end(frame_case, frame_layout, stream, case_frame, number, outcome);
+
+  // the take, seen in ROW_PROGRESS
+  limit = cycle + frame_limit(frame_case.height);
+  forever begin
+    reg_read(DOF_ROW_PROGRESS_OFFSET, progress);
+    if (progress[31:16] == 16'(number)) break;
+    if (cycle > limit) begin
+      fail($sformatf("ROW_PROGRESS never showed frame %0d", number));
+      finish_test();
+    end
+  end
+  taken = u_apb.done_cycle;
+  while (cycle < taken + 4097) @(posedge clk);
+  reg_read(DOF_LINE_CYCLES_OFFSET, value);
+  expected = line_cycles(frame_case.width, frame_case.levels, frame_case.window_sel,
+                         frame_case.iterations, dof_pkg::WARP_ROWS, 16);
+  $display("frame %0d: ROW_PROGRESS showed it at cycle %0d, LINE_CYCLES %0d at %0d (formula %0d)",
+           number, taken, value, u_apb.done_cycle, expected);
+  if (value != 32'(expected)) begin
+    fail($sformatf("LINE_CYCLES %0d 4,096 cycles after frame %0d was taken, expected %0d", value,
+                   number, expected));
+  end
+
+  // FRAME after the last write response
+  check_end(frame);
+  record = scoreboard.find_finished(stream, number);
+  if (record < 0) begin
+    fail($sformatf("no row record of frame %0d", number));
+    return;
+  end
+  last_response = scoreboard.finished[record].done[frame_case.height-1];
+  rise = 0;
+  foreach (frame_rises[index]) begin
+    if (frame_rises[index] > last_response) begin
+      rise = frame_rises[index];
+      break;
+    end
+  end
+  $display("frame %0d: last write response at cycle %0d, irq_frame rose at %0d", number,
+           last_response, rise);
+  if (rise == 0 || rise > last_response + 8193) begin
+    fail($sformatf("irq_frame of frame %0d rose at cycle %0d, its last write response was at %0d",
+                   number, rise, last_response));
+  end
+  wait_idle();
+endtask
+
+task automatic test_timing_bounds();
+  dof_tb_case other;
+  dof_tb_layout other_layout;
+  dof_tb_expect frame;
+  logic [31:0] value;
+  string other_name;
+  int stream;
+  other_name = "two_object8_96x64";
+  void'($value$plusargs("case2=%s", other_name));
+  setup_case();
+  other = load_case(other_name);
+  if (other == null) finish_test();
+  if (test_case.iterations != 1 || other.iterations != 1) begin
+    fail("both cases must run at K = 1, where LINE_CYCLES follows the formula");
+    finish_test();
+  end
+  other_layout = new(other.width, other.height, other.levels, dof_pkg::MAX_LEVELS);
+  other_layout.add_regions(u_dram.memory, 1'b1);
+  if (case_line_period(other) > line_period) line_period = case_line_period(other);
+  reset_all();
+  program_registers(1'b0);
+  reg_expect(DOF_LINE_CYCLES_OFFSET, 32'h0, "LINE_CYCLES before the first frame");
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  frame = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
+  check_end(frame);
+  wait_idle();
+  program_config(other, other_layout, 1'b0);
+  check_bounds(other, other_layout, 0, 1, DOF_OUTCOME_NO_REFERENCE);
+  program_config(test_case, layout, 1'b0);
+  check_bounds(test_case, layout, 0, 2, DOF_OUTCOME_NO_REFERENCE);
+  check_bounds(test_case, layout, 1, 3, DOF_OUTCOME_COMPLETE);
+  program_config(other, other_layout, 1'b0);
+  check_bounds(other, other_layout, 0, 4, DOF_OUTCOME_NO_REFERENCE);
+  check_bounds(other, other_layout, 1, 5, DOF_OUTCOME_COMPLETE);
+  check_log_empty();
+  check_counters_all(6, 2, 0, 0, 0, 4, 0, "at the end");
+endtask

@@ -449,6 +449,7 @@ module tb;
       "status_dropping": test_status_dropping();
       "held_start_rules": test_held_start_rules();
       "config_check": test_config_check();
+      "timing_bounds": test_timing_bounds();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
