@@ -310,12 +310,13 @@ only part of the row.
      - csr_registers, for the LINE event only. top_axi_error_clear_same_cycle
        and top_axi_error_info_clear_same_cycle move a W1C of AXI_ERROR and of
        AXI_ERR_INFO.VALID from 3 cycles before to 6 cycles after a second
-       error response, top_stray_clear_same_cycle and
-       top_extra_rows_clear_same_cycle move a W1C of STRAY and of EXTRA_ROWS
-       around the beat that sets the bit again, and top_frame_clear_same_cycle
-       does the same for FRAME. ROW is met by the random tests. LINE,
-       TRUNCATED, DROPPED and INVALID_CONFIG are not timed against their
-       events
+       error response, top_stray_clear_same_cycle,
+       top_extra_rows_clear_same_cycle and top_invalid_config_clear_same_cycle
+       move a W1C of STRAY, EXTRA_ROWS and INVALID_CONFIG around the beat that
+       sets the bit again, top_line_clear_same_cycle moves one of LINE around
+       the end of a short line, and top_frame_clear_same_cycle does the same
+       for FRAME. ROW is met by the random tests. TRUNCATED and DROPPED are not
+       timed against their events
      -
    * - csr_copy_race
      - Configuration and CTRL writes completing one cycle before, in and one

@@ -1018,10 +1018,11 @@ task automatic test_slow_pyramid_only();
   check_error_bits(32'h0, "at the end");
 endtask
 
-// A W1C of STRAY (+clear=stray, before any frame) or EXTRA_ROWS (+clear=extra, after one
-// frame, each beat a one-pixel line with s_axis_tlast) moved from +first_offset to
-// +last_offset cycles around the acceptance of the beat that sets it again, with the bit set
-// beforehand. Classed as for the AXI error: exactly one clear must keep the bit.
+// A W1C of STRAY (+clear=stray, before any frame), EXTRA_ROWS (+clear=extra, after one
+// frame, each beat a one-pixel line with s_axis_tlast) or INVALID_CONFIG (+clear=invalid, each
+// beat a frame start with LEVELS 0) moved from +first_offset to +last_offset cycles around the
+// acceptance of the beat that sets it again, with the bit set beforehand. Classed as for the
+// AXI error: exactly one clear must keep the bit.
 task automatic test_beat_clear_same_cycle();
   dof_tb_expect frame;
   clear_result_e results[$];
@@ -1032,6 +1033,7 @@ task automatic test_beat_clear_same_cycle();
   logic error;
   string clear;
   bit extra;
+  bit invalid;
   bit low_seen;
   longint unsigned wait_states;
   longint unsigned target;
@@ -1051,7 +1053,9 @@ task automatic test_beat_clear_same_cycle();
   void'($value$plusargs("first_offset=%d", first_offset));
   void'($value$plusargs("last_offset=%d", last_offset));
   extra = clear == "extra";
-  mask = extra ? DOF_INT_EXTRA_ROWS_MASK : DOF_INT_STRAY_MASK;
+  invalid = clear == "invalid";
+  mask = extra ? DOF_INT_EXTRA_ROWS_MASK : invalid ? DOF_INT_INVALID_CONFIG_MASK :
+      DOF_INT_STRAY_MASK;
   row_irq = 0;
   setup_recovery(1'b0);
   u_apb.gap_percent = 0;
@@ -1061,6 +1065,7 @@ task automatic test_beat_clear_same_cycle();
     frame = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
     check_end_kept(frame);
   end
+  if (invalid) reg_write(DOF_FLOW_CFG_OFFSET, flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK);
 
   @(negedge clk);
   u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, 32'h0, 4'hf, 1'b1, unused, error);
@@ -1068,14 +1073,14 @@ task automatic test_beat_clear_same_cycle();
 
   for (int offset = first_offset; offset <= last_offset; offset++) begin
     // the bit set by a beat of its own
-    u_stream.push(16'h0, 1'b0, extra, 4, -1, -1);
+    u_stream.push(16'h0, invalid, extra || invalid, 4, -1, -1);
     wait_stream_done();
     repeat (16) @(posedge clk);
     reg_read(DOF_INT_STATUS_OFFSET, status);
     if ((status & mask) == 0) fail($sformatf("INT_STATUS 0x%08h after a %s beat", status, clear));
 
     // the next beat's acceptance against the clear
-    u_stream.push(16'h0, 1'b0, extra, 60, -1, -1);
+    u_stream.push(16'h0, invalid, extra || invalid, 60, -1, -1);
     forever begin
       @(negedge clk);
       if (!s_axis_tvalid && u_stream.beats.size() != 0 &&
@@ -1128,6 +1133,9 @@ task automatic test_beat_clear_same_cycle();
   end
   if (extra) check_stream_counters(0, 0, 2 * results.size(), 0, "after the extra rows");
   else check_stream_counters(0, 0, 0, 2 * results.size(), "after the stray beats");
+  if (invalid) begin
+    reg_expect(DOF_FRAMES_REJECTED_OFFSET, 2 * results.size(), "FRAMES_REJECTED at the end");
+  end
 endtask
 
 // Requests that meet in one cycle. +meet=two_errors: an SLVERR on a pyramid write response
@@ -1944,4 +1952,120 @@ task automatic test_timing_bounds();
   check_bounds(other, other_layout, 1, 5, DOF_OUTCOME_COMPLETE);
   check_log_empty();
   check_counters_all(6, 2, 0, 0, 0, 4, 0, "at the end");
+endtask
+
+// A W1C of LINE moved from +first_offset to +last_offset cycles around the s_axis_tlast of a
+// short line. Every line of one frame is 20 pixels long, so each sets LINE. Even rows set the
+// bit and each odd row is one attempt, classed and checked as for the AXI error.
+task automatic test_line_clear_same_cycle();
+  clear_result_e results[$];
+  clear_result_e result;
+  logic [31:0] status;
+  logic [31:0] unused;
+  logic [31:0] value;
+  logic error;
+  bit low_seen;
+  longint unsigned wait_states;
+  longint unsigned target;
+  longint unsigned done;
+  longint unsigned limit;
+  int offsets[$];
+  int actual;
+  int kept;
+  int offset;
+  int first_offset;
+  int last_offset;
+  int length;
+  int stream;
+  first_offset = -3;
+  last_offset = 6;
+  length = 20;
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
+  row_irq = 0;
+  setup_recovery(1'b0);
+  u_apb.gap_percent = 0;
+  reg_write(DOF_INT_ENABLE_OFFSET, DOF_INT_LINE_MASK);
+  rows_paused = 1'b1;
+  @(negedge clk);
+  u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, 32'h0, 4'hf, 1'b1, unused, error);
+  wait_states = u_apb.done_cycle - u_apb.setup_cycle - 1;
+
+  // one frame of short lines
+  stream = next_stream++;
+  for (int row = 0; row < test_case.height; row++) begin
+    for (int column = 0; column < length; column++) begin
+      u_stream.push(test_case.frame[0].pixels[row*test_case.width+column], row == 0 && column == 0,
+                    column == length - 1, (column == 0) ? ((row == 0) ? 2 * line_period : 0) +
+                                                              line_period - length : 0, stream,
+                    row);
+    end
+  end
+
+  for (int row = 1; row + 1 < test_case.height; row += 2) begin
+    offset = first_offset + row / 2;
+    if (offset > last_offset) break;
+    forever begin
+      @(negedge clk);
+      if (!s_axis_tvalid && u_stream.beats.size() != 0 && u_stream.beats[0].row == row &&
+          64'(u_stream.gap_left) > wait_states + 8) begin
+        break;
+      end
+    end
+    repeat (16) @(negedge clk);
+    reg_read(DOF_INT_STATUS_OFFSET, status);
+    if ((status & DOF_INT_LINE_MASK) == 0) fail($sformatf("LINE clear before row %0d", row));
+    @(negedge clk);
+    target = longint'(cycle) + longint'(u_stream.gap_left) + longint'(length) + longint'(offset);
+    while (cycle + 1 + wait_states < target) @(negedge clk);
+    u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, DOF_INT_LINE_MASK, 4'hf, 1'b1, unused, error);
+    done = u_apb.done_cycle;
+    low_seen = 1'b0;
+    for (int edge_index = 0; edge_index < 8; edge_index++) begin
+      @(posedge clk);
+      if (irq_error !== 1'b1) low_seen = 1'b1;
+    end
+    wait_row_accepted(stream, row);
+    actual = int'(longint'(done) - longint'(u_stream.row_end[stream][row]));
+    if (actual != offset) begin
+      fail($sformatf("the clear came %0d cycles after the line end, the test asked for %0d", actual,
+                     offset));
+    end
+    reg_read(DOF_INT_STATUS_OFFSET, status);
+    if ((status & DOF_INT_LINE_MASK) == 0) result = CLEAR_CLEARED;
+    else if (low_seen) result = CLEAR_RESET;
+    else result = CLEAR_KEPT;
+    $display("row %0d: clear %0d cycles after the short line's end (edge %0d): %s", row, actual,
+             done, clear_result_name(result));
+    results.push_back(result);
+    offsets.push_back(actual);
+  end
+
+  kept = 0;
+  foreach (results[index]) begin
+    if (results[index] == CLEAR_KEPT) kept++;
+    if (index > 0 && int'(results[index]) < int'(results[index-1])) begin
+      fail($sformatf("clear %0d cycles after the line end %s, one cycle earlier %s", offsets[index],
+                     clear_result_name(results[index]), clear_result_name(results[index-1])));
+    end
+  end
+  if (kept != 1) begin
+    fail($sformatf("%0d clears of LINE kept the bit set without a gap, expected exactly one", kept
+         ));
+  end
+
+  // the padded frame ends without a reference, and its words are not checked
+  wait_stream_done();
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_LAST_FRAME_OFFSET, value);
+    if (value === record(0, DOF_OUTCOME_NO_REFERENCE)) break;
+    if (cycle > limit) begin
+      fail($sformatf("LAST_FRAME 0x%08h, the frame of short lines never ended", value));
+      finish_test();
+    end
+  end
+  wait_idle();
+  u_dram.memory.clear_log();
+  check_stream_counters(test_case.height, 0, 0, 0, "after the frame of short lines");
 endtask

@@ -450,6 +450,7 @@ module tb;
       "held_start_rules": test_held_start_rules();
       "config_check": test_config_check();
       "timing_bounds": test_timing_bounds();
+      "line_clear_same_cycle": test_line_clear_same_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
