@@ -314,9 +314,10 @@ only part of the row.
        top_extra_rows_clear_same_cycle and top_invalid_config_clear_same_cycle
        move a W1C of STRAY, EXTRA_ROWS and INVALID_CONFIG around the beat that
        sets the bit again, top_line_clear_same_cycle moves one of LINE around
-       the end of a short line, and top_frame_clear_same_cycle does the same
-       for FRAME. ROW is met by the random tests. TRUNCATED and DROPPED are not
-       timed against their events
+       the end of a short line, top_truncated_clear_same_cycle one of
+       TRUNCATED around the frame start that cuts the frame before, and
+       top_frame_clear_same_cycle does the same for FRAME. ROW is met by the
+       random tests. DROPPED is not timed against its event
      -
    * - csr_copy_race
      - Configuration and CTRL writes completing one cycle before, in and one

@@ -2069,3 +2069,122 @@ task automatic test_line_clear_same_cycle();
   u_dram.memory.clear_log();
   check_stream_counters(test_case.height, 0, 0, 0, "after the frame of short lines");
 endtask
+
+// A W1C of TRUNCATED moved from +first_offset to +last_offset cycles around the acceptance of
+// the s_axis_tuser beat that cuts the frame before it. Every frame is cut after two rows and
+// the next follows 30 line periods later. The cuts at odd frame starts set the bit, and each
+// even frame start is one attempt, classed and checked as for the AXI error. A whole frame
+// closes the run.
+task automatic test_truncated_clear_same_cycle();
+  clear_result_e results[$];
+  clear_result_e result;
+  faults_t faults;
+  logic [31:0] status;
+  logic [31:0] unused;
+  logic [31:0] value;
+  logic error;
+  bit low_seen;
+  longint unsigned wait_states;
+  longint unsigned target;
+  longint unsigned done;
+  longint unsigned limit;
+  int streams[$];
+  int offsets[$];
+  int actual;
+  int kept;
+  int attempts;
+  int first_offset;
+  int last_offset;
+  int frames;
+  first_offset = -3;
+  last_offset = 6;
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
+  attempts = last_offset - first_offset + 1;
+  frames = 2 * attempts + 1;
+  row_irq = 0;
+  setup_recovery(1'b0);
+  u_apb.gap_percent = 0;
+  reg_write(DOF_INT_ENABLE_OFFSET, DOF_INT_TRUNCATED_MASK);
+  rows_paused = 1'b1;
+  @(negedge clk);
+  u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, 32'h0, 4'hf, 1'b1, unused, error);
+  wait_states = u_apb.done_cycle - u_apb.setup_cycle - 1;
+
+  faults = clean();
+  faults.cut_rows = 2;
+  for (int index = 0; index < frames; index++) begin
+    streams.push_back(queue_stream(test_case, index % 2, (index == 0) ? 2 : 30, faults));
+  end
+  streams.push_back(queue_stream(test_case, 0, 30, clean()));
+
+  for (int attempt = 0; attempt < attempts; attempt++) begin
+    forever begin
+      @(negedge clk);
+      if (!s_axis_tvalid && u_stream.beats.size() != 0 && u_stream.beats[0].user &&
+          u_stream.beats[0].frame == streams[2*attempt+2] &&
+          64'(u_stream.gap_left) > wait_states + 24) begin
+        break;
+      end
+    end
+    repeat (16) @(negedge clk);
+    reg_read(DOF_INT_STATUS_OFFSET, status);
+    if ((status & DOF_INT_TRUNCATED_MASK) == 0) begin
+      fail($sformatf("TRUNCATED clear before attempt %0d", attempt));
+    end
+    @(negedge clk);
+    target = longint'(cycle) + longint'(u_stream.gap_left) + 1 + longint'(first_offset + attempt);
+    while (cycle + 1 + wait_states < target) @(negedge clk);
+    u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, DOF_INT_TRUNCATED_MASK, 4'hf, 1'b1, unused,
+                 error);
+    done = u_apb.done_cycle;
+    low_seen = 1'b0;
+    for (int edge_index = 0; edge_index < 8; edge_index++) begin
+      @(posedge clk);
+      if (irq_error !== 1'b1) low_seen = 1'b1;
+    end
+    while (!u_stream.first_accept.exists(streams[2*attempt+2])) @(posedge clk);
+    actual = int'(longint'(done) - longint'(u_stream.first_accept[streams[2*attempt+2]]));
+    if (actual != first_offset + attempt) begin
+      fail($sformatf("the clear came %0d cycles after the frame start, the test asked for %0d",
+                     actual, first_offset + attempt));
+    end
+    reg_read(DOF_INT_STATUS_OFFSET, status);
+    if ((status & DOF_INT_TRUNCATED_MASK) == 0) result = CLEAR_CLEARED;
+    else if (low_seen) result = CLEAR_RESET;
+    else result = CLEAR_KEPT;
+    $display("attempt %0d: clear %0d cycles after the start that cuts the frame before (edge %0d): %s",
+             attempt, actual, done, clear_result_name(result));
+    results.push_back(result);
+    offsets.push_back(actual);
+  end
+
+  kept = 0;
+  foreach (results[index]) begin
+    if (results[index] == CLEAR_KEPT) kept++;
+    if (index > 0 && int'(results[index]) < int'(results[index-1])) begin
+      fail($sformatf("clear %0d cycles after the frame start %s, one cycle earlier %s",
+                     offsets[index], clear_result_name(results[index]), clear_result_name(
+                     results[index-1])));
+    end
+  end
+  if (kept != 1) begin
+    fail($sformatf("%0d clears of TRUNCATED kept the bit set without a gap, expected exactly one",
+                   kept));
+  end
+
+  // the closing frame has no reference and is not checked
+  wait_stream_done();
+  limit = cycle + frame_limit(2 * test_case.height);
+  forever begin
+    reg_read(DOF_LAST_FRAME_OFFSET, value);
+    if (value === record(frames, DOF_OUTCOME_NO_REFERENCE)) break;
+    if (cycle > limit) begin
+      fail($sformatf("LAST_FRAME 0x%08h, the closing frame never ended", value));
+      finish_test();
+    end
+  end
+  wait_idle();
+  u_dram.memory.clear_log();
+  check_counters_all(frames + 1, 0, frames, 0, 0, 1, 0, "at the end");
+endtask

@@ -451,6 +451,7 @@ module tb;
       "config_check": test_config_check();
       "timing_bounds": test_timing_bounds();
       "line_clear_same_cycle": test_line_clear_same_cycle();
+      "truncated_clear_same_cycle": test_truncated_clear_same_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
