@@ -191,8 +191,9 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        ``s_axis_tready`` falls.
      - top_slow_pyramid_writes holds every AXI ready low from frame 1's
        first row until the stream has stalled for 2,000 cycles, then checks
-       every pyramid row and flow word. The memory model cannot hold writes
-       of ID 0 alone, so band reads and flow writes stall too
+       every pyramid row and flow word. top_slow_pyramid_only holds the
+       readies of ID 0 alone until the same stall, with band reads accepted
+       meanwhile
    * - DR-14
      - high
      - One reset asserts while the other domain is in mid-transfer. A frame
