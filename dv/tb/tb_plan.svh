@@ -1,4 +1,4 @@
-// interrupt outputs, clears and copies that meet an event, and backpressure counts
+// register copies, interrupts, clears and commands that meet an event, and status bounds
 
 // memory rates per AXI ID
 function automatic void parse_rates(string text, ref int unsigned rates[$]);
@@ -1723,7 +1723,7 @@ endtask
 // The configuration check at its limits, one memory-source START per candidate with the engine
 // idle. An accepted start is aborted +abort_delay cycles after the next access could complete,
 // before any source data can return, so no frame writes. Each candidate must count in
-// FRAMES_STARTED or in FRAMES_REJECTED as doc/interface.rst gives.
+// FRAMES_STARTED or in FRAMES_REJECTED as the check's rules give.
 localparam logic [31:0] WIDE_PITCH = 32'h0000_ffc0;
 int unsigned abort_delay = 0;
 
@@ -1842,7 +1842,7 @@ task automatic test_config_check();
   check_log_empty();
 endtask
 
-// Two bounds of doc/interface.rst: LINE_CYCLES holds the new configuration's figure 4,096
+// Two bounds of the registers: LINE_CYCLES holds the new configuration's figure 4,096
 // cycles after the back end takes a frame (seen as ROW_PROGRESS showing its number), and
 // irq_frame rises no later than 8,192 cycles, plus its one cycle of delay, after the frame's
 // last write response. Frames alternate between two geometries, each run with the engine idle.
