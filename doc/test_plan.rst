@@ -95,6 +95,13 @@ only part of the row.
        reads, has not completed, and the ``own`` task of ``make formal`` checks
        the first frame only. The I ring is planned
      - DR-2
+   * - top_one_pixel_frame
+     - A first frame of one ``s_axis_tuser`` beat followed by the next frame's,
+       at L = 2 and L = 4
+     - Outcome truncated with one row padded from the pixel, zero words, the
+       pyramid of that row, then a frame without a reference and a valid one
+     - top_one_pixel_frame and top_one_pixel_frame_l4
+     - DR-21
    * - top_truncated_then_clean
      - Frame cut after 10 rows, then two clean frames
      - Outcome truncated with 10 rows, next frame no reference, the third

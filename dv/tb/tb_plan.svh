@@ -2188,3 +2188,40 @@ task automatic test_truncated_clear_same_cycle();
   u_dram.memory.clear_log();
   check_counters_all(frames + 1, 0, frames, 0, 0, 1, 0, "at the end");
 endtask
+
+// The first frame after reset is one s_axis_tuser beat followed by the next frame's. It must
+// end truncated with one row padded from that pixel, all-zero words and statistics, and a
+// pyramid of that row. The next frame has no reference and the one after it is valid.
+task automatic test_one_pixel_frame();
+  dof_tb_expect frames[$];
+  dof_tb_expect single;
+  logic [15:0] pixel;
+  int stream;
+  setup_recovery(1'b0);
+  expect_no_error_irq = 1'b0;
+
+  pixel = test_case.frame[0].pixels[0];
+  stream = next_stream++;
+  u_stream.push(pixel, 1'b1, 1'b0, first_vblank_lines * line_period, stream, 0);
+  single = new(test_case, layout, 0, 0, int'(DOF_OUTCOME_TRUNCATED), 1'b1);
+  single.rows = 1;
+  single.stream = stream;
+  single.pixels.delete();
+  for (int x = 0; x < test_case.width; x++) single.pixels.push_back(pixel);
+  scoreboard.expect_rows(stream, 0, test_case.width, 1, layout);
+  stream = queue_stream(test_case, 1, 0, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_NO_REFERENCE));
+  stream = queue_stream(test_case, 2, vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE));
+
+  check_end(single);
+  if ((end_status & DOF_INT_TRUNCATED_MASK) == 0) begin
+    fail("INT_STATUS.TRUNCATED not set at the end of the one-pixel frame");
+  end
+  check_end(frames[0]);
+  check_end(frames[1]);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(3, 1, 1, 0, 0, 1, 0, "at the end");
+  check_stream_counters(0, 0, 0, 0, "at the end");
+endtask

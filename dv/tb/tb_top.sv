@@ -452,6 +452,7 @@ module tb;
       "timing_bounds": test_timing_bounds();
       "line_clear_same_cycle": test_line_clear_same_cycle();
       "truncated_clear_same_cycle": test_truncated_clear_same_cycle();
+      "one_pixel_frame": test_one_pixel_frame();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
