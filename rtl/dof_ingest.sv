@@ -248,7 +248,10 @@ module dof_ingest
   assign head_pixel = input_12bit ? head.data[PIX_W-1:0] : {head.data[7:0], 4'b0000};
   assign last_column = x == width - WIDTH_W'(1);
   assign last_row = y == height - HEIGHT_W'(1);
-  assign dropping = state == DROP && !idle;
+  // An early start means that nothing ahead of its beat is held, and a start
+  // beat at the head ends the discarded input.
+  assign dropping = state == DROP && !idle && !early_wait && !early_answered
+      && !(head_valid && head_start);
   assign abort_request = cmd.abort_frame || drain;
   assign start_allowed = cmd.enable && !drain;
 
