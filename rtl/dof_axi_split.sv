@@ -161,8 +161,8 @@ module dof_axi_split
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> 32'(out_len) < MAX_BEATS);
 
   a_out_stable :
-  assert property (@(posedge clk) disable iff (!rst_n || flush)
-      out_valid && !out_ready |=> out_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready && !flush |=> flush || out_valid && $stable(
       out_addr
   ) && $stable(
       out_len

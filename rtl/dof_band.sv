@@ -614,8 +614,8 @@ module dof_band
   else $error("row read issued before its address was complete");
 
   a_request_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || frame_abort)
-      band_req_valid && !band_req_ready |=> band_req_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_req_valid && !band_req_ready && !frame_abort |=> frame_abort || band_req_valid && $stable(
       band_req
   ))
   else $error("band read request changed before acceptance");

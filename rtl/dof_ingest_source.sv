@@ -155,14 +155,14 @@ module dof_ingest_source
 
 `ifndef SYNTHESIS
   a_request_held :
-  assert property (@(posedge clk) disable iff (!rst_n || stop)
-      req_valid && !req_ready |=> req_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready && !stop |=> stop || req_valid && $stable(
       req
   ));
 
   a_pixel_held :
-  assert property (@(posedge clk) disable iff (!rst_n || stop)
-      out_valid && !out_ready |=> out_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid && !out_ready && !stop |=> stop || out_valid && $stable(
       out_beat
   ));
 
