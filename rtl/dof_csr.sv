@@ -435,8 +435,8 @@ module dof_csr
   assign cmd.source_memory = ctrl[1] && crossing;
   assign cmd.start = start_held && crossing;
 
-  // The abort leaves through a register so that no APB input reaches the
-  // engine in the cycle of the write.
+  // The abort leaves through a register. Only the start refusal above sees
+  // the write in its own cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_command <= 1'b0;
