@@ -219,8 +219,6 @@ module dof_csr
   logic                    row_event;
   logic                    start_write;
   logic                    abort_write;
-  logic                    abort_stream;
-  logic                    start_invalid;
   logic                    abort_command;
   logic                    frame_event;
   logic                    outcome_valid;
@@ -382,18 +380,14 @@ module dof_csr
     if (back_busy && !same_layout(candidate, cfg_back)) candidate_ok = 1'b0;
   end
 
-  // A start is blocked, and rejected, around either reset. A stream start in
-  // the cycle of an ABORT write is refused without an error, so its beat is
-  // dropped as stray input.
-  assign abort_stream = abort_write && !ctrl[1];
-  assign start_accept = start_request && crossing && candidate_ok && !abort_stream;
-  assign start_reject = start_request && !(crossing && candidate_ok && !abort_stream);
-  assign start_invalid = start_request && crossing && !candidate_ok && !abort_stream;
+  // a start is blocked, and rejected, around either reset
+  assign start_accept = start_request && crossing && candidate_ok;
+  assign start_reject = start_request && !(crossing && candidate_ok);
 
   // Configuration copies. Each accepted frame also keeps its own copy, by
   // the parity of its number, because a newer start can replace the front
   // copy before the back end takes the frame.
-  assign taken_copy = frame_copy[back_frame[0]];
+  assign taken_copy   = frame_copy[back_frame[0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -435,8 +429,9 @@ module dof_csr
   assign cmd.source_memory = ctrl[1] && crossing;
   assign cmd.start = start_held && crossing;
 
-  // The abort leaves through a register. Only the start refusal above sees
-  // the write in its own cycle.
+  // The abort leaves through a register. The stream port also sees the write
+  // in its own cycle, so that a start beat accepted then is dropped as stray
+  // input.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_command <= 1'b0;
@@ -446,6 +441,7 @@ module dof_csr
   end
 
   assign cmd.abort_frame = abort_command && crossing;
+  assign cmd.abort_write = abort_write;
 
   // row progress of the back end's frame
   always_ff @(posedge clk or negedge rst_n) begin
@@ -524,7 +520,7 @@ module dof_csr
     int_events[INT_EXTRA_ROWS] = crossing && stream_events.extra_rows;
     int_events[INT_STRAY] = crossing && stream_events.early_pixels;
     int_events[INT_DROPPED] = record_valid && record_outcome == OUTCOME_DROPPED;
-    int_events[INT_INVALID_CONFIG] = start_invalid;
+    int_events[INT_INVALID_CONFIG] = start_request && start_reject && crossing;
     int_events[INT_AXI_ERROR] = crossing && axi_error_valid;
   end
 
@@ -568,7 +564,7 @@ module dof_csr
       stray_pixels     <= '0;
     end else if (crossing) begin
       if (start_accept) frames_started <= frames_started + 1'b1;
-      if (start_invalid) frames_rejected <= frames_rejected + 1'b1;
+      if (start_request && start_reject) frames_rejected <= frames_rejected + 1'b1;
       if (record_valid) begin
         last_outcome <= record_outcome;
         last_number  <= record_number;

@@ -118,6 +118,7 @@ module dof_ingest
   logic                          frame_done;
   logic                          blank_marker;
 
+  logic                          port_user;
   logic                          port_start_fire;
   logic                          port_stall;
   logic                          frame_open;
@@ -127,8 +128,11 @@ module dof_ingest
   logic       [LINE_COUNT_W-1:0] users_queued;
 
   // stream side
+  // A start beat accepted in the cycle of an ABORT write enters the line
+  // buffer as a plain beat, so it is dropped as stray input.
+  assign port_user = s_axis_tuser && !cmd.abort_write;
   assign in_beat.data = s_axis_tdata;
-  assign in_beat.user = s_axis_tuser;
+  assign in_beat.user = port_user;
   assign in_beat.last = s_axis_tlast;
   // the pin closes the port before the synchronized reset reaches stream_open
   assign s_axis_tready = port_enable && stream_open && line_in_ready;
@@ -161,7 +165,7 @@ module dof_ingest
   // so the configuration is taken in that cycle. Otherwise it is started when
   // it reaches the head of the line buffer. A start beat in the cycle of an
   // ABORT command is stray, like the beats after it.
-  assign start_early = s_axis_tvalid && s_axis_tready && s_axis_tuser && start_allowed
+  assign start_early = s_axis_tvalid && s_axis_tready && port_user && start_allowed
       && !cmd.abort_frame && !cmd.source_memory && idle && !early_wait && !early_answered;
   assign frame_start = start_early || start_late || memory_start;
 
@@ -505,7 +509,7 @@ module dof_ingest
   // the figure exact while at most one later start beat waits in the buffer.
   assign frame_done = emit && emit_pixel.frame_end;
   assign frame_open = state == START || state == ACTIVE || state == PAD || state == MARK;
-  assign port_start_fire = s_axis_tvalid && s_axis_tready && s_axis_tuser;
+  assign port_start_fire = s_axis_tvalid && s_axis_tready && port_user;
   assign port_stall = s_axis_tvalid && !s_axis_tready && !s_axis_tuser;
 
   always_ff @(posedge clk or negedge rst_n) begin

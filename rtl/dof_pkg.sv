@@ -191,6 +191,7 @@ package dof_pkg;
     logic source_memory;
     logic start;
     logic abort_frame;
+    logic abort_write;
   } dof_cmd_t;
 
   // per-frame tag carried by front and back halves

@@ -77,6 +77,7 @@ module tb;
   assign cmd.enable = 1'b1;
   assign cmd.source_memory = 1'b0;
   assign cmd.start = 1'b0;
+  assign cmd.abort_write = 1'b0;
   assign cmd.abort_frame = abort_next
       || abort_on_beat && s_axis_tvalid && s_axis_tready && s_axis_tuser;
 
