@@ -29,6 +29,116 @@ def parse_exclusions(path):
     return exclusions
 
 
+def split_exclusions(exclusions):
+    """File patterns of rtl/, and cover points of the test plan that are not hit."""
+    files = [(pattern, why) for pattern, why in exclusions if not pattern.startswith("cp_")]
+    points = {pattern: why for pattern, why in exclusions if pattern.startswith("cp_")}
+    return files, points
+
+
+def plan_points(path):
+    """Cover point names of the test plan's table, the rows that start with cp_."""
+    return re.findall(r"^\s*\* - (cp_\w+)\s*$", path.read_text(), re.MULTILINE)
+
+
+def read_cover(log):
+    """Counts of the testbench's cover bins in one run's log, or None without any."""
+    counts = {}
+    for match in re.finditer(r"^cover (cp_\S+)\s+(\d+)\s*$", log.read_text(errors="replace"),
+                             re.MULTILINE):
+        counts[match.group(1)] = int(match.group(2))
+    return counts or None
+
+
+def cover_report(runs, points, waived):
+    """Hits of every bin over the top-level runs; True when every plan point is hit or waived."""
+    totals = defaultdict(int)
+    tests = defaultdict(int)
+    for counts in runs.values():
+        for name, count in counts.items():
+            totals[name] += count
+            tests[name] += 1 if count else 0
+    print(f"{'cover bin':48} {'count':>10} {'tests':>6}")
+    for name in sorted(totals):
+        print(f"{name:48} {totals[name]:>10} {tests[name]:>6}")
+    passed = True
+    for point in points:
+        bins = [name for name in totals if name == point or name.startswith(point + ".")]
+        if not bins and point not in waived:
+            print(f"FAIL  cover point {point} is not counted by the testbench")
+            passed = False
+        for name in bins:
+            if totals[name] == 0 and name not in waived and point not in waived:
+                print(f"FAIL  cover bin {name} is not hit")
+                passed = False
+    for name, reason in sorted(waived.items()):
+        state = "hit" if totals.get(name) else "not hit"
+        print(f"excluded {name} ({state}): {reason}")
+    for name in sorted(totals):
+        point = name.split(".", 1)[0]
+        if point not in points:
+            print(f"FAIL  cover bin {name} belongs to no cover point of the test plan")
+            passed = False
+    return passed
+
+
+def write_if_changed(path, text):
+    # an unchanged copy keeps its date, so that Verilator and make skip the build
+    path.parent.mkdir(parents=True, exist_ok=True)
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+
+
+def outline_tasks(text):
+    """The source with every task marked not to be inlined, on the line of its header's end."""
+    result = []
+    position = 0
+    for match in re.finditer(r"^\s*task\s+(automatic\s+)?\w+", text, re.MULTILINE):
+        if match.start() < position:
+            continue
+        depth = 0
+        index = match.end()
+        while index < len(text):
+            character = text[index]
+            if character == "(":
+                depth += 1
+            elif character == ")":
+                depth -= 1
+            elif character == ";" and depth == 0:
+                break
+            index += 1
+        result.append(text[position:index + 1])
+        result.append(" /*verilator no_inline_task*/")
+        position = index + 1
+    result.append(text[position:])
+    return "".join(result)
+
+
+def outline_testbench(top_files, folder):
+    """A copy of the top-level testbench whose tasks stay out of line, and its file list.
+
+    Verilator inlines every task into its caller. With every test dispatched from one
+    initial block, that made one function of about 650,000 lines, which the compiler did
+    not finish. The copy keeps each task a function of its own, so that a helper called
+    from many tests is compiled once.
+    """
+    lines = []
+    for line in (ROOT / top_files).read_text().splitlines():
+        words = line.split("//", 1)[0].split()
+        if words and words[0].startswith("+incdir+dv/"):
+            line = "+incdir+" + str(folder / words[0][len("+incdir+"):])
+        elif words and words[0].startswith("dv/"):
+            line = str(folder / words[0])
+        lines.append(line)
+    for source in sorted((ROOT / "dv").rglob("*.sv*")):
+        relative = source.relative_to(ROOT)
+        if relative.suffix in (".sv", ".svh") and relative.parts[1] in ("tb", "random", "common"):
+            write_if_changed(folder / relative, outline_tasks(source.read_text()))
+    listing = folder / "tb.f"
+    write_if_changed(listing, "\n".join(lines) + "\n")
+    return str(listing.relative_to(ROOT)) if listing.is_relative_to(ROOT) else str(listing)
+
+
 def source_exclusions():
     """Regions between coverage_off and coverage_on in rtl/, each with the reason on its first line."""
     regions = []
@@ -118,11 +228,13 @@ def report(sources, exclusions, regions):
     return total
 
 
-def select(tests, top_list, known):
+def select(tests, top_files, known):
     """Every Verilator test, and every top-level test of the default build, known issues left out."""
     chosen, left_out = [], []
     for test in tests:
-        top_level = test.origin.startswith(top_list + ":")
+        top_level = test.files == top_files and not test.compile_options
+        if not top_level and test.files == top_files:
+            continue
         if not top_level and "verilator" not in test.tools:
             continue
         if f"{test.name}:verilator" in known or test.name in known:
@@ -136,8 +248,10 @@ def select(tests, top_list, known):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("lists", nargs="+", type=Path, help="tests.list files")
-    parser.add_argument("--top-list", type=Path, default=ROOT / "dv" / "tb" / "tests.list",
-                        help="list of the top-level tests, run under Verilator whatever their simulator")
+    parser.add_argument("--top-files", default="dv/tb/tb.f",
+                        help="file list of the top-level testbench, whose tests without compile "
+                             "options run under Verilator whatever their simulator")
+    parser.add_argument("--plan", type=Path, default=ROOT / "doc" / "test_plan.rst")
     parser.add_argument("--top-options", default="",
                         help="Verilator options of the top-level build")
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_issues.txt")
@@ -159,13 +273,16 @@ def main():
         for path in arguments.lists:
             tests += run_tests.parse_list(path.resolve())
         known = run_tests.parse_known(arguments.known)
-        exclusions = parse_exclusions(arguments.exclusions)
+        exclusions, waived = split_exclusions(parse_exclusions(arguments.exclusions))
         regions = source_exclusions()
-        top_list = str(arguments.top_list.resolve().relative_to(ROOT))
+        points = plan_points(arguments.plan)
     except (OSError, ValueError) as error:
         print(f"FAIL  coverage inputs: {error}")
         return 1
-    chosen, left_out = select(tests, top_list, known)
+    if not points:
+        print(f"FAIL  no cover point found in {arguments.plan}")
+        return 1
+    chosen, left_out = select(tests, arguments.top_files, known)
     top_count = sum(1 for _, top_level in chosen if top_level)
     print(f"{len(chosen)} tests ({top_count} top-level), {len(left_out)} left out as known issues")
     if top_count == 0 or top_count == len(chosen):
@@ -178,9 +295,11 @@ def main():
                                   build_timeout=arguments.build_timeout)
     runner = run_tests.Runner(settings)
     top_options = shlex.split(arguments.top_options)
+    top_files = outline_testbench(arguments.top_files, runner.build / "outlined")
     for test, top_level in chosen:
         test.timeout *= arguments.timeout_scale
         if top_level:
+            test.files = top_files
             test.compile_options += top_options
             test.build_jobs = arguments.top_build_jobs
     needed = {}
@@ -200,6 +319,7 @@ def main():
     # a unit run of make test whose data is newer than its build has passed
     failed = 0
     data = []
+    cover_runs = {}
     to_run = []
     for test, top_level in chosen:
         path = runner.coverage_data(test)
@@ -217,6 +337,13 @@ def main():
             path = runner.coverage_data(result.test)
             if result.passed and not path.exists():
                 result.passed, result.reason = False, "no coverage data written"
+            if result.passed and result.test.files == top_files:
+                log = runner.build / "logs" / f"{result.test.name}.verilator.log"
+                counts = read_cover(log)
+                if counts is None:
+                    result.passed, result.reason = False, "no cover counts in the log"
+                else:
+                    cover_runs[result.test.name] = counts
             if result.passed:
                 data.append(path)
                 print(f"PASS  {result.test.name}  {result.seconds:.1f} s")
@@ -242,6 +369,9 @@ def main():
     total = report(read_info(info), exclusions, regions)
     lines, branches = percent(total[0], total[1]), percent(total[2], total[3])
     status = 1 if failed else 0
+    print(f"cover points of {len(cover_runs)} top-level runs")
+    if not cover_report(cover_runs, points, waived):
+        status = 1
     if total[1] == 0 or total[3] == 0:
         print("FAIL  no line or no branch of rtl/ in the coverage data")
         status = 1
