@@ -25,9 +25,11 @@ end
 
 // pready against the two synchronizers as modelled from the pins. The ports
 // close from the second stage, so a transfer may still complete at the first
-// two edges that sample a pin low.
-logic [RESET_SYNC_STAGES-1:0] engine_sync = '0;
-logic [RESET_SYNC_STAGES-1:0] register_sync = '0;
+// two edges that sample a pin low. The model starts released, because the
+// synchronizer flops start from any value and may hold the ports open until
+// the pin has been sampled low twice.
+logic [RESET_SYNC_STAGES-1:0] engine_sync = '1;
+logic [RESET_SYNC_STAGES-1:0] register_sync = '1;
 logic engine_open;
 logic register_open;
 
