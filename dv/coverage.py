@@ -8,6 +8,7 @@ import re
 import shlex
 import subprocess
 import sys
+import time
 from collections import defaultdict
 from pathlib import Path
 
@@ -132,7 +133,7 @@ def outline_testbench(top_files, folder):
         lines.append(line)
     for source in sorted((ROOT / "dv").rglob("*.sv*")):
         relative = source.relative_to(ROOT)
-        if relative.suffix in (".sv", ".svh") and relative.parts[1] in ("tb", "random", "common"):
+        if relative.suffix in (".sv", ".svh"):
             write_if_changed(folder / relative, outline_tasks(source.read_text()))
     listing = folder / "tb.f"
     write_if_changed(listing, "\n".join(lines) + "\n")
@@ -306,11 +307,21 @@ def main():
     for test, top_level in sorted(chosen, key=lambda item: not item[1]):
         if top_level or not arguments.top_build_only:
             needed.setdefault(runner.build_key(test), test)
+    top_keys = {runner.build_key(test) for test, top_level in chosen if top_level}
+
+    def timed_build(test):
+        start = time.monotonic()
+        key, error = runner.verilator_build(test)
+        return key, error, time.monotonic() - start
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        for key, error in pool.map(runner.verilator_build, needed.values()):
+        for key, error, seconds in pool.map(timed_build, needed.values()):
             runner.builds[key] = error
             if error:
                 print(f"FAIL  build {key}: {error}")
+            elif key in top_keys:
+                print(f"built {key} in {seconds:.0f} s")
+            sys.stdout.flush()
     if arguments.top_build_only:
         error = next(iter(runner.builds.values()))
         print(f"coverage build {next(iter(runner.builds))}: {error or 'built'}")
