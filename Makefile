@@ -53,18 +53,26 @@ include syn/pnr.mk
 
 .PHONY: ci lint test elab synth coverage coverage-build formal-ci check-tools clean FORCE
 
-# The proofs are the longest single step, so they start in the background and
-# run beside the others. Coverage stays outside CI: its top-level Verilator
-# build compiles the testbench's initial block as one coroutine of about
-# 650,000 lines, which takes longer than CI allows.
+# The proofs and the top-level coverage build are the longest single steps, so
+# they start in the background and run beside the others. Coverage then reuses
+# the unit runs of make test and runs the top-level tests under Verilator.
 ci: check-tools
 	@mkdir -p $(BUILD); \
 	status=0; \
+	$(MAKE) --no-print-directory coverage-build > $(BUILD)/coverage_build.log 2>&1 & build=$$!; \
 	$(MAKE) --no-print-directory formal-ci > $(BUILD)/formal_ci.log 2>&1 & formal=$$!; \
 	$(MAKE) --no-print-directory lint || status=1; \
 	$(MAKE) --no-print-directory elab || status=1; \
 	$(MAKE) --no-print-directory mutants-ci || status=1; \
 	$(MAKE) --no-print-directory test || status=1; \
+	built=0; \
+	wait $$build || built=$$?; \
+	cat $(BUILD)/coverage_build.log; \
+	if [ $$built -eq 0 ]; then \
+	  $(MAKE) --no-print-directory coverage || status=1; \
+	else \
+	  echo "coverage: FAILED, the top-level build failed"; status=1; \
+	fi; \
 	wait $$formal || status=1; \
 	cat $(BUILD)/formal_ci.log; \
 	exit $$status
