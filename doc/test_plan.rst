@@ -625,6 +625,21 @@ run.
 ``cp_ring_wrap`` are counted inside sched and were added after that run, so
 their rows name the simulator runs that hit them.
 
+Coverage
+--------
+
+``make coverage``, which ``make ci`` runs after ``make test``, measures line and
+branch coverage of rtl/ under Verilator over the unit tests and the passing
+top-level tests of the default build (dv/tb/tests.list and
+dv/random/tests.list). It also adds up the cover bins that every top-level run
+prints, among them the four that sched flags on its own cover signals
+(``cp_interlock_wait``, ``cp_short_slot_wait``, ``cp_coarse_store_full`` and
+``cp_ring_wrap``). The step fails below 90 % of the lines or of the branches of
+rtl/, and when a cover point of the table above has a bin that no run hit and
+that dv/coverage_exclusions.txt does not list with its reason. Only
+``cp_ring_wrap`` is listed there, because its 2^16 rows are reached only by the
+proof. The exact rules are in dv/README.rst.
+
 Unit tests
 ----------
 
