@@ -144,6 +144,13 @@ only part of the row.
      - Rejected while in flight, accepted when idle without a reference
      - top_geometry_change
      - DR-5
+   * - top_enable_mid_frame
+     - ENABLE cleared in the middle of a frame, a frame streamed while it is
+       0, then ENABLE set again
+     - The frame in flight completes, the next is not started or counted, the
+       one after has no reference
+     - top_enable_mid_frame. top_first_frame toggles ENABLE while idle
+     -
    * - top_mode_switch
      - SOURCE_MEMORY switched both ways between frames and during a frame
      - ``s_axis_tready`` follows the live select when the front end is idle,

@@ -2225,3 +2225,47 @@ task automatic test_one_pixel_frame();
   check_counters_all(3, 1, 1, 0, 0, 1, 0, "at the end");
   check_stream_counters(0, 0, 0, 0, "at the end");
 endtask
+
+// ENABLE cleared in the middle of frame 0, which must still complete with every word. Frame 1
+// streamed while ENABLE is 0 must not start and its beats must not be counted. With ENABLE set
+// again, frame 1 runs without a reference and frame 2 against it.
+task automatic test_enable_mid_frame();
+  dof_tb_expect frames[$];
+  longint unsigned stalls_before;
+  int stream;
+  setup_recovery(1'b0);
+  expect_no_error_irq = 1'b1;
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE));
+  wait_row_accepted(stream, test_case.height / 2);
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b0, 1'b0));
+  $display("ENABLE cleared at cycle %0d, in row %0d of frame 0", u_apb.done_cycle,
+           test_case.height / 2 + 1);
+  check_end(frames[0]);
+
+  wait_stream_done();
+  stalls_before = stall_cycles;
+  void'(queue_stream(test_case, 1, 2, clean()));
+  wait_stream_done();
+  repeat (4 * line_period) @(posedge clk);
+  if (stall_cycles != stalls_before) begin
+    fail($sformatf("%0d stall cycles while ENABLE was 0", stall_cycles - stalls_before));
+  end
+  reg_expect(DOF_STATUS_OFFSET, field(1, DOF_STATUS_NEXT_FRAME_SHIFT),
+             "STATUS after a frame streamed with ENABLE at 0");
+  check_counters_all(1, 0, 0, 0, 0, 1, 0, "after a frame streamed with ENABLE at 0");
+  check_stream_counters(0, 0, 0, 0, "after a frame streamed with ENABLE at 0");
+
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
+  stream = queue_stream(test_case, 1, 2, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_NO_REFERENCE));
+  stream = queue_stream(test_case, 2, vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE));
+  check_end(frames[1]);
+  check_end(frames[2]);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(3, 1, 0, 0, 0, 2, 0, "at the end");
+  check_error_bits(32'h0, "at the end");
+endtask

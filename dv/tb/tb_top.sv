@@ -453,6 +453,7 @@ module tb;
       "line_clear_same_cycle": test_line_clear_same_cycle();
       "truncated_clear_same_cycle": test_truncated_clear_same_cycle();
       "one_pixel_frame": test_one_pixel_frame();
+      "enable_mid_frame": test_enable_mid_frame();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
