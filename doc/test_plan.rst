@@ -144,6 +144,16 @@ only part of the row.
      - Rejected while in flight, accepted when idle without a reference
      - top_geometry_change
      - DR-5
+   * - top_take_same_cycle
+     - A stream frame start moved cycle by cycle across the take of a pending
+       frame by the back end
+     - Before the take the pending frame is dropped, from the take on it runs
+       on its own configuration and the new frame runs against it
+     - top_take_same_cycle, from 6 cycles before to 2 after the first
+       ROW_PROGRESS read that shows the take. The take itself is not visible
+       at the ports, so the start in its exact cycle is one of the attempts
+       but is not singled out
+     -
    * - top_enable_mid_frame
      - ENABLE cleared in the middle of a frame, a frame streamed while it is
        0, then ENABLE set again

@@ -2269,3 +2269,157 @@ task automatic test_enable_mid_frame();
   check_counters_all(3, 1, 0, 0, 0, 2, 0, "at the end");
   check_error_bits(32'h0, "at the end");
 endtask
+
+// A frame start against the back end taking a pending frame. Per attempt, frame A (no
+// reference) waits in the back end on its last flow response, frame B finishes its front end
+// and is pending, and frame C, whose FLOW_BASE differs, starts +take_offset cycles from the
+// cycle in which B is taken. A start before the take drops B and C runs without a reference.
+// A start in the take's cycle or later leaves B to run on its own configuration, against A,
+// and C then runs against B. Attempt 0 finds the delay from A's last response to the first
+// ROW_PROGRESS read that shows B, which bounds the take from above, so the sweep crosses it.
+task automatic take_attempt(dof_tb_layout moved, int number, int offset, longint unsigned delay,
+                            bit calibrate, output longint unsigned measured, output bit dropped);
+  dof_tb_expect first;
+  dof_tb_expect pending;
+  dof_tb_expect last;
+  logic [31:0] status;
+  logic [31:0] progress;
+  logic [31:0] drops_before;
+  logic [31:0] drops_after;
+  addr_t last_address;
+  longint unsigned limit;
+  longint unsigned response;
+  longint unsigned start;
+  longint unsigned release_at;
+  int index;
+  int stream_first;
+  int stream_pending;
+  int stream_last;
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b0, 1'b0));
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
+  reg_write(DOF_FLOW_BASE_LO_OFFSET, layout.flow_base[31:0]);
+  reg_read(DOF_FRAMES_DROPPED_OFFSET, drops_before);
+
+  // A held on its last flow response while B streams
+  stream_first = queue_stream(test_case, 0, 2, clean());
+  stream_pending = queue_stream(test_case, 1, 2, clean());
+  wait_row_accepted(stream_first, test_case.height - 1);
+  last_address = layout.flow_addr(test_case.width - 1, test_case.height - 1);
+  limit = cycle + frame_limit(test_case.height);
+  index = -1;
+  while (index < 0 && cycle < limit) begin
+    @(negedge clk);
+    index = flow_response_index(last_address);
+  end
+  if (index < 0) begin
+    fail($sformatf("the flow burst at 0x%010h never arrived", last_address));
+    finish_test();
+  end
+  for (int later = index; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
+    u_dram.write_responses[FLOW_ID][later].due = 64'hffff_ffff_ffff_ffff;
+  end
+  wait_stream_done();
+  poll_status(DOF_STATUS_PENDING_MASK, "frame B pending", status);
+  reg_write(DOF_FLOW_BASE_LO_OFFSET, moved.flow_base[31:0]);
+
+  if (calibrate) begin
+    // the take seen in ROW_PROGRESS, read back to back after the response
+    @(negedge clk);
+    u_dram.write_responses[FLOW_ID][0].due = 0;
+    do @(posedge clk); while (!(m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == FLOW_ID));
+    response = cycle;
+    forever begin
+      reg_read(DOF_ROW_PROGRESS_OFFSET, progress);
+      if (progress[31:16] == 16'(number + 1)) break;
+      if (cycle > response + 20000) begin
+        fail("ROW_PROGRESS never showed frame B");
+        finish_test();
+      end
+    end
+    measured = u_apb.done_cycle - response;
+    stream_last = queue_stream(test_case, 2, 2, clean());
+    while (!u_stream.first_accept.exists(stream_last)) @(posedge clk);
+  end else begin
+    // C's start offset cycles from the take, the response released to match
+    stream_last = queue_stream(test_case, 2, 0, clean());
+    forever begin
+      @(negedge clk);
+      if (!s_axis_tvalid && u_stream.beats.size() != 0 && u_stream.beats[0].user &&
+          64'(u_stream.gap_left) > delay + 16) begin
+        break;
+      end
+    end
+    start = cycle + 64'(u_stream.gap_left) + 1;
+    release_at = longint'(start) - longint'(offset) - longint'(delay) - 1;
+    while (cycle < release_at) @(negedge clk);
+    u_dram.write_responses[FLOW_ID][0].due = 0;
+    do @(posedge clk); while (!(m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == FLOW_ID));
+    response = cycle;
+    while (!u_stream.first_accept.exists(stream_last)) @(posedge clk);
+    measured = u_stream.first_accept[stream_last] - response;
+  end
+  for (int later = 0; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
+    u_dram.write_responses[FLOW_ID][later].due = 0;
+  end
+  reg_write(DOF_FLOW_BASE_LO_OFFSET, layout.flow_base[31:0]);
+  wait_stream_done();
+  wait_idle();
+
+  // B dropped, or run on its own copy
+  reg_read(DOF_FRAMES_DROPPED_OFFSET, drops_after);
+  dropped = drops_after != drops_before;
+  first = new(test_case, layout, 0, number, int'(DOF_OUTCOME_NO_REFERENCE), 1'b1);
+  pending = new(test_case, layout, 1, number + 1,
+                int'(dropped ? DOF_OUTCOME_DROPPED : DOF_OUTCOME_COMPLETE), 1'b0);
+  last = new(test_case, moved, 2, number + 2,
+             int'(dropped ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE), dropped);
+  check_words(first);
+  check_frame_pyramid(first);
+  if (!dropped) check_words(pending);
+  check_frame_pyramid(pending);
+  check_words(last);
+  check_frame_pyramid(last);
+  reg_expect(DOF_LAST_FRAME_OFFSET, record(number + 2, last.outcome), "LAST_FRAME after C");
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+endtask
+
+task automatic test_take_same_cycle();
+  dof_tb_layout moved;
+  longint unsigned delay;
+  longint unsigned measured;
+  bit dropped;
+  bit seen_taken;
+  int number;
+  int first_offset;
+  int last_offset;
+  first_offset = -6;
+  last_offset = 2;
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
+  row_irq = 0;
+  setup_case();
+  moved = new(test_case.width, test_case.height, test_case.levels, dof_pkg::MAX_LEVELS);
+  moved.flow_base = layout.flow_base + 40'h00_0040_0000;
+  layout.add_regions(u_dram.memory);
+  moved.add_regions(u_dram.memory, 1'b1);
+  reset_all();
+  program_registers(1'b0);
+  u_apb.gap_percent = 0;
+  rows_paused = 1'b1;
+
+  number = 0;
+  take_attempt(moved, number, 0, 0, 1'b1, delay, dropped);
+  number += 3;
+  $display("frame B taken %0d cycles after A's last flow response (read back to back)", delay);
+  seen_taken = 1'b0;
+  for (int offset = first_offset; offset <= last_offset; offset++) begin
+    take_attempt(moved, number, offset, delay, 1'b0, measured, dropped);
+    number += 3;
+    $display("C started %0d cycles after A's last flow response (target %0d from the take seen): B %s",
+             measured, offset, dropped ? "dropped" : "taken");
+    if (dropped && seen_taken) fail("B dropped by a later start after an earlier one left it");
+    if (!dropped) seen_taken = 1'b1;
+  end
+  if (!seen_taken) fail("no start came late enough to leave B pending until its take");
+  check_log_empty();
+endtask

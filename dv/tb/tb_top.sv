@@ -454,6 +454,7 @@ module tb;
       "truncated_clear_same_cycle": test_truncated_clear_same_cycle();
       "one_pixel_frame": test_one_pixel_frame();
       "enable_mid_frame": test_enable_mid_frame();
+      "take_same_cycle": test_take_same_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
