@@ -350,8 +350,9 @@ only part of the row.
      - top_copy_race_* at the top level, one run per register: FRAME_SIZE,
        FLOW_CFG, ROW_IRQ, both halves of both pyramid bases and of FLOW_BASE,
        FLOW_PITCH, PYR_OFFSET and PYR_PITCH of levels 0 to 3 (levels 2 and 3
-       at L = 4), CTRL clearing ENABLE and CTRL setting CFG_HOLD. top_copy_same_cycle writes CTRL and
-       FLOW_BASE_LO in the start cycle. SRC_BASE and SRC_PITCH are not
+       at L = 4), CTRL clearing ENABLE and CTRL setting CFG_HOLD.
+       top_copy_same_cycle writes CTRL and FLOW_BASE_LO in the start cycle.
+       SRC_BASE and SRC_PITCH are not
        covered, because they are used only in memory-source mode, where the
        start follows the CMD write and no other access can complete in the
        cycle before it or in its cycle. SOURCE_MEMORY is not covered, because
@@ -420,9 +421,9 @@ only part of the row.
      - Stalls inside and outside a frame, and beats while ENABLE is 0
      - BP_CYCLES counts only inside the frame and saturates
      - top_backpressure_count: a frame while ENABLE is 0, a frame stalled
-       inside for 2,203 cycles by held AXI readies, a memory-source frame
-       (0), and a stream frame that waited at the closed port before its
-       start, each compared exactly with the stream's count. Saturation is
+       inside for at least 1,500 cycles by held AXI readies, a memory-source
+       frame (0), and a stream frame that waited at the closed port before
+       its start, each compared exactly with the stream's count. Saturation is
        not checked, because the 32-bit count needs 2^32 stall cycles.
        ingest_backpressure stalls the output at the unit level but does not
        check BP_CYCLES
