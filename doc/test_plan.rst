@@ -339,9 +339,10 @@ only part of the row.
        move a W1C of STRAY, EXTRA_ROWS and INVALID_CONFIG around the beat that
        sets the bit again, top_line_clear_same_cycle moves one of LINE around
        the end of a short line, top_truncated_clear_same_cycle one of
-       TRUNCATED around the frame start that cuts the frame before, and
-       top_frame_clear_same_cycle does the same for FRAME. ROW is met by the
-       random tests. DROPPED is not timed against its event
+       TRUNCATED around the frame start that cuts the frame before,
+       top_dropped_clear_same_cycle one of DROPPED around the start that drops
+       a pending frame, and top_frame_clear_same_cycle does the same for
+       FRAME. ROW is met by the random tests
      -
    * - csr_copy_race
      - Configuration and CTRL writes completing one cycle before, in and one

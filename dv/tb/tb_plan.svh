@@ -2423,3 +2423,149 @@ task automatic test_take_same_cycle();
   if (!seen_taken) fail("no start came late enough to leave B pending until its take");
   check_log_empty();
 endtask
+
+// A W1C of DROPPED moved from +first_offset to +last_offset cycles around a frame start that
+// drops the pending frame. Per attempt, frame A waits in the back end on its last flow
+// response while B, C and D follow. C's start drops B and sets the bit, and D's start drops C
+// with the clear timed against it, classed and checked as for the AXI error. Then A's response
+// is released and D runs without a reference.
+task automatic dropped_attempt(int number, int offset, longint unsigned wait_states,
+                               output clear_result_e result, output int actual);
+  logic [31:0] status;
+  logic [31:0] unused;
+  logic error;
+  addr_t last_address;
+  bit low_seen;
+  longint unsigned target;
+  longint unsigned done;
+  longint unsigned limit;
+  int index;
+  int stream;
+  int last;
+
+  // A held on its last flow response
+  stream = queue_stream(test_case, 0, 2, clean());
+  wait_row_accepted(stream, test_case.height - 1);
+  last_address = layout.flow_addr(test_case.width - 1, test_case.height - 1);
+  limit = cycle + frame_limit(test_case.height);
+  index = -1;
+  while (index < 0 && cycle < limit) begin
+    @(negedge clk);
+    index = flow_response_index(last_address);
+  end
+  if (index < 0) begin
+    fail($sformatf("the flow burst at 0x%010h never arrived", last_address));
+    finish_test();
+  end
+  for (int later = index; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
+    u_dram.write_responses[FLOW_ID][later].due = 64'hffff_ffff_ffff_ffff;
+  end
+  void'(queue_stream(test_case, 1, 2, clean()));
+  void'(queue_stream(test_case, 2, 6, clean()));
+  last = queue_stream(test_case, 1, 6, clean());
+
+  // D's start against the clear
+  limit = cycle + frame_limit(3 * test_case.height);
+  forever begin
+    @(negedge clk);
+    if (!s_axis_tvalid && u_stream.beats.size() != 0 && u_stream.beats[0].user &&
+        u_stream.beats[0].frame == last && 64'(u_stream.gap_left) > wait_states + 24) begin
+      break;
+    end
+    if (cycle > limit) begin
+      reg_read(DOF_STATUS_OFFSET, status);
+      fail($sformatf("frame D never came up, STATUS 0x%08h", status));
+      finish_test();
+    end
+  end
+  repeat (16) @(negedge clk);
+  reg_read(DOF_INT_STATUS_OFFSET, status);
+  if ((status & DOF_INT_DROPPED_MASK) == 0) fail("DROPPED clear before the timed start");
+  if ((status & DOF_INT_TRUNCATED_MASK) != 0) fail("a frame was truncated instead of pending");
+  reg_read(DOF_STATUS_OFFSET, status);
+  if ((status & DOF_STATUS_PENDING_MASK) == 0) begin
+    fail($sformatf("STATUS 0x%08h before the timed start, a pending frame expected", status));
+  end
+  @(negedge clk);
+  target = longint'(cycle) + longint'(u_stream.gap_left) + 1 + longint'(offset);
+  while (cycle + 1 + wait_states < target) @(negedge clk);
+  u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, DOF_INT_DROPPED_MASK, 4'hf, 1'b1, unused, error);
+  done = u_apb.done_cycle;
+  low_seen = 1'b0;
+  for (int edge_index = 0; edge_index < 8; edge_index++) begin
+    @(posedge clk);
+    if (irq_error !== 1'b1) low_seen = 1'b1;
+  end
+  while (!u_stream.first_accept.exists(last)) @(posedge clk);
+  actual = int'(longint'(done) - longint'(u_stream.first_accept[last]));
+  if (actual != offset) begin
+    fail($sformatf("the clear came %0d cycles after the frame start, the test asked for %0d",
+                   actual, offset));
+  end
+  reg_read(DOF_INT_STATUS_OFFSET, status);
+  if ((status & DOF_INT_DROPPED_MASK) == 0) result = CLEAR_CLEARED;
+  else if (low_seen) result = CLEAR_RESET;
+  else result = CLEAR_KEPT;
+
+  // A ends and D runs
+  wait_stream_done();
+  for (int later = 0; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
+    u_dram.write_responses[FLOW_ID][later].due = 0;
+  end
+  wait_idle();
+  reg_expect(DOF_LAST_FRAME_OFFSET, record(number + 3, DOF_OUTCOME_NO_REFERENCE),
+             "LAST_FRAME after the attempt");
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  u_dram.memory.clear_log();
+endtask
+
+task automatic test_dropped_clear_same_cycle();
+  clear_result_e results[$];
+  clear_result_e result;
+  logic [31:0] unused;
+  logic error;
+  longint unsigned wait_states;
+  int offsets[$];
+  int actual;
+  int kept;
+  int attempts;
+  int first_offset;
+  int last_offset;
+  first_offset = -3;
+  last_offset = 6;
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
+  attempts = last_offset - first_offset + 1;
+  row_irq = 0;
+  setup_recovery(1'b0);
+  u_apb.gap_percent = 0;
+  reg_write(DOF_INT_ENABLE_OFFSET, DOF_INT_DROPPED_MASK);
+  rows_paused = 1'b1;
+  @(negedge clk);
+  u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, 32'h0, 4'hf, 1'b1, unused, error);
+  wait_states = u_apb.done_cycle - u_apb.setup_cycle - 1;
+
+  for (int attempt = 0; attempt < attempts; attempt++) begin
+    dropped_attempt(4 * attempt, first_offset + attempt, wait_states, result, actual);
+    $display("attempt %0d: clear %0d cycles after the start that drops the pending frame: %s",
+             attempt, actual, clear_result_name(result));
+    results.push_back(result);
+    offsets.push_back(actual);
+  end
+
+  kept = 0;
+  foreach (results[index]) begin
+    if (results[index] == CLEAR_KEPT) kept++;
+    if (index > 0 && int'(results[index]) < int'(results[index-1])) begin
+      fail($sformatf("clear %0d cycles after the frame start %s, one cycle earlier %s",
+                     offsets[index], clear_result_name(results[index]), clear_result_name(
+                     results[index-1])));
+    end
+  end
+  if (kept != 1) begin
+    fail($sformatf("%0d clears of DROPPED kept the bit set without a gap, expected exactly one",
+                   kept));
+  end
+  // every A after the first runs against the D before it
+  check_counters_all(4 * attempts, attempts - 1, 0, 0, 2 * attempts, attempts + 1, 0, "at the end");
+endtask

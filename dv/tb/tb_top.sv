@@ -455,6 +455,7 @@ module tb;
       "one_pixel_frame": test_one_pixel_frame();
       "enable_mid_frame": test_enable_mid_frame();
       "take_same_cycle": test_take_same_cycle();
+      "dropped_clear_same_cycle": test_dropped_clear_same_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
