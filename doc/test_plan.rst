@@ -18,8 +18,9 @@ cycles and an idle cycle before 20 % of B and R beats. Every top-level test
 runs with these settings except top_schedule_fixed_latency, which compares the
 completion cycle of every row between two passes and therefore needs one fixed
 latency and no backpressure, and the random tests, which draw their own
-settings per seed. The random tests top_random_51 and top_random_52 give every
-AXI ID its own ready and response gap rate instead. Every run prints the
+settings per seed. The random tests top_random_51 and top_random_52 and the
+memory-source test top_memory_source_class_rates give every AXI ID its own
+ready and response gap rate instead. Every run prints the
 backpressure cycles of each frame and the latency of each flow row in line
 periods (from the acceptance of its input line end to its last write
 response). Verilator runs every
