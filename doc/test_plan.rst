@@ -240,7 +240,7 @@ only part of the row.
      - top_config_check, each accepted start aborted 20 cycles after it.
        top_abort_after_memory_start runs the same starts with the ABORT in
        the next access, and fails: the design's assertion ``a_out_stable`` of
-       the source reader fails after 11 of the 16 aborts
+       the source reader fails after 13 of the 18 aborts
        (dv/known_issues.txt)
      -
    * - csr_cfg_hold

@@ -1727,10 +1727,10 @@ endtask
 localparam logic [31:0] WIDE_PITCH = 32'h0000_ffc0;
 int unsigned abort_delay = 0;
 
-task automatic program_check_base(int width, int height);
+task automatic program_check_base(int width, int height, int levels);
   reg_write(DOF_FRAME_SIZE_OFFSET, field(width, DOF_FRAME_SIZE_WIDTH_SHIFT) | field(
             height, DOF_FRAME_SIZE_HEIGHT_SHIFT));
-  reg_write(DOF_FLOW_CFG_OFFSET, field(2, DOF_FLOW_CFG_LEVELS_SHIFT) | field(
+  reg_write(DOF_FLOW_CFG_OFFSET, field(levels, DOF_FLOW_CFG_LEVELS_SHIFT) | field(
             1, DOF_FLOW_CFG_ITERATIONS_SHIFT));
   reg_write(DOF_FLOW_PITCH_OFFSET, WIDE_PITCH);
   reg_write(DOF_SRC_PITCH_OFFSET, WIDE_PITCH);
@@ -1740,7 +1740,7 @@ task automatic program_check_base(int width, int height);
 endtask
 
 task automatic check_candidate(string what, int width, int height, logic [31:0] offset,
-                               logic [31:0] value, bit accept);
+                               logic [31:0] value, bit accept, int levels = 2);
   logic [31:0] started_before;
   logic [31:0] rejected_before;
   logic [31:0] started;
@@ -1748,7 +1748,7 @@ task automatic check_candidate(string what, int width, int height, logic [31:0] 
   logic [31:0] status;
   longint unsigned limit;
   longint unsigned start_done;
-  program_check_base(width, height);
+  program_check_base(width, height, levels);
   if (offset != 32'hffff_ffff) reg_write(offset, value);
   reg_read(DOF_FRAMES_STARTED_OFFSET, started_before);
   reg_read(DOF_FRAMES_REJECTED_OFFSET, rejected_before);
@@ -1839,6 +1839,16 @@ task automatic test_config_check();
   check_candidate("PYR_PITCH(1) 128 at WIDTH 128", 128, 16, DOF_PYR_PITCH_OFFSET(1), 128, 1'b1);
   check_candidate("SRC_PITCH 256 at WIDTH 128", 128, 16, DOF_SRC_PITCH_OFFSET, 256, 1'b1);
   check_candidate("PYR_PITCH(1) 64 at WIDTH 128", 128, 16, DOF_PYR_PITCH_OFFSET(1), 64, 1'b0);
+
+  // odd widths, where a level rounded down would fit one 64-byte step less
+  check_candidate("PYR_PITCH(1) 128 at WIDTH 129", 129, 16, DOF_PYR_PITCH_OFFSET(1), 128, 1'b0);
+  check_candidate("PYR_PITCH(1) 192 at WIDTH 129", 129, 16, DOF_PYR_PITCH_OFFSET(1), 192, 1'b1);
+  check_candidate("PYR_PITCH(2) 128 at WIDTH 257, LEVELS 3", 257, 16, DOF_PYR_PITCH_OFFSET(2), 128,
+                  1'b0, 3);
+  check_candidate("PYR_PITCH(2) 192 at WIDTH 257, LEVELS 3", 257, 16, DOF_PYR_PITCH_OFFSET(2), 192,
+                  1'b1, 3);
+  check_candidate("FLOW_PITCH 512 at WIDTH 129", 129, 16, DOF_FLOW_PITCH_OFFSET, 512, 1'b0);
+  check_candidate("SRC_PITCH 256 at WIDTH 129", 129, 16, DOF_SRC_PITCH_OFFSET, 256, 1'b0);
   check_log_empty();
 endtask
 
