@@ -18,8 +18,9 @@ cycles and an idle cycle before 20 % of B and R beats. Every top-level test
 runs with these settings except top_schedule_fixed_latency, which compares the
 completion cycle of every row between two passes and therefore needs one fixed
 latency and no backpressure, and the random tests, which draw their own
-settings per seed. The random tests top_random_51 and top_random_52 give every
-AXI ID its own ready and response gap rate instead. Every run prints the
+settings per seed. The random tests top_random_51 and top_random_52 and the
+memory-source test top_memory_source_class_rates give every AXI ID its own
+ready and response gap rate instead. Every run prints the
 backpressure cycles of each frame and the latency of each flow row in line
 periods (from the acceptance of its input line end to its last write
 response). Verilator runs every
@@ -144,6 +145,23 @@ only part of the row.
      - Rejected while in flight, accepted when idle without a reference
      - top_geometry_change
      - DR-5
+   * - top_take_same_cycle
+     - A stream frame start moved cycle by cycle across the take of a pending
+       frame by the back end
+     - Before the take the pending frame is dropped, from the take on it runs
+       on its own configuration and the new frame runs against it
+     - top_take_same_cycle, from 6 cycles before to 2 after the first
+       ROW_PROGRESS read that shows the take. The take itself is not visible
+       at the ports, so the start in its exact cycle is one of the attempts
+       but is not singled out
+     -
+   * - top_enable_mid_frame
+     - ENABLE cleared in the middle of a frame, a frame streamed while it is
+       0, then ENABLE set again
+     - The frame in flight completes, the next is not started or counted, the
+       one after has no reference
+     - top_enable_mid_frame. top_first_frame toggles ENABLE while idle
+     -
    * - top_mode_switch
      - SOURCE_MEMORY switched both ways between frames and during a frame
      - ``s_axis_tready`` follows the live select when the front end is idle,
@@ -222,7 +240,7 @@ only part of the row.
      - top_config_check, each accepted start aborted 20 cycles after it.
        top_abort_after_memory_start runs the same starts with the ABORT in
        the next access, and fails: the design's assertion ``a_out_stable`` of
-       the source reader fails after 11 of the 16 aborts
+       the source reader fails after 13 of the 18 aborts
        (dv/known_issues.txt)
      -
    * - csr_cfg_hold
@@ -322,9 +340,10 @@ only part of the row.
        move a W1C of STRAY, EXTRA_ROWS and INVALID_CONFIG around the beat that
        sets the bit again, top_line_clear_same_cycle moves one of LINE around
        the end of a short line, top_truncated_clear_same_cycle one of
-       TRUNCATED around the frame start that cuts the frame before, and
-       top_frame_clear_same_cycle does the same for FRAME. ROW is met by the
-       random tests. DROPPED is not timed against its event
+       TRUNCATED around the frame start that cuts the frame before,
+       top_dropped_clear_same_cycle one of DROPPED around the start that drops
+       a pending frame, and top_frame_clear_same_cycle does the same for
+       FRAME. ROW is met by the random tests
      -
    * - csr_copy_race
      - Configuration and CTRL writes completing one cycle before, in and one
@@ -333,8 +352,9 @@ only part of the row.
      - top_copy_race_* at the top level, one run per register: FRAME_SIZE,
        FLOW_CFG, ROW_IRQ, both halves of both pyramid bases and of FLOW_BASE,
        FLOW_PITCH, PYR_OFFSET and PYR_PITCH of levels 0 to 3 (levels 2 and 3
-       at L = 4), CTRL clearing ENABLE and CTRL setting CFG_HOLD. top_copy_same_cycle writes CTRL and
-       FLOW_BASE_LO in the start cycle. SRC_BASE and SRC_PITCH are not
+       at L = 4), CTRL clearing ENABLE and CTRL setting CFG_HOLD.
+       top_copy_same_cycle writes CTRL and FLOW_BASE_LO in the start cycle.
+       SRC_BASE and SRC_PITCH are not
        covered, because they are used only in memory-source mode, where the
        start follows the CMD write and no other access can complete in the
        cycle before it or in its cycle. SOURCE_MEMORY is not covered, because
@@ -403,9 +423,9 @@ only part of the row.
      - Stalls inside and outside a frame, and beats while ENABLE is 0
      - BP_CYCLES counts only inside the frame and saturates
      - top_backpressure_count: a frame while ENABLE is 0, a frame stalled
-       inside for 2,203 cycles by held AXI readies, a memory-source frame
-       (0), and a stream frame that waited at the closed port before its
-       start, each compared exactly with the stream's count. Saturation is
+       inside for at least 1,500 cycles by held AXI readies, a memory-source
+       frame (0), and a stream frame that waited at the closed port before
+       its start, each compared exactly with the stream's count. Saturation is
        not checked, because the 32-bit count needs 2^32 stall cycles.
        ingest_backpressure stalls the output at the unit level but does not
        check BP_CYCLES

@@ -1727,10 +1727,10 @@ endtask
 localparam logic [31:0] WIDE_PITCH = 32'h0000_ffc0;
 int unsigned abort_delay = 0;
 
-task automatic program_check_base(int width, int height);
+task automatic program_check_base(int width, int height, int levels);
   reg_write(DOF_FRAME_SIZE_OFFSET, field(width, DOF_FRAME_SIZE_WIDTH_SHIFT) | field(
             height, DOF_FRAME_SIZE_HEIGHT_SHIFT));
-  reg_write(DOF_FLOW_CFG_OFFSET, field(2, DOF_FLOW_CFG_LEVELS_SHIFT) | field(
+  reg_write(DOF_FLOW_CFG_OFFSET, field(levels, DOF_FLOW_CFG_LEVELS_SHIFT) | field(
             1, DOF_FLOW_CFG_ITERATIONS_SHIFT));
   reg_write(DOF_FLOW_PITCH_OFFSET, WIDE_PITCH);
   reg_write(DOF_SRC_PITCH_OFFSET, WIDE_PITCH);
@@ -1740,7 +1740,7 @@ task automatic program_check_base(int width, int height);
 endtask
 
 task automatic check_candidate(string what, int width, int height, logic [31:0] offset,
-                               logic [31:0] value, bit accept);
+                               logic [31:0] value, bit accept, int levels = 2);
   logic [31:0] started_before;
   logic [31:0] rejected_before;
   logic [31:0] started;
@@ -1748,7 +1748,7 @@ task automatic check_candidate(string what, int width, int height, logic [31:0] 
   logic [31:0] status;
   longint unsigned limit;
   longint unsigned start_done;
-  program_check_base(width, height);
+  program_check_base(width, height, levels);
   if (offset != 32'hffff_ffff) reg_write(offset, value);
   reg_read(DOF_FRAMES_STARTED_OFFSET, started_before);
   reg_read(DOF_FRAMES_REJECTED_OFFSET, rejected_before);
@@ -1839,6 +1839,16 @@ task automatic test_config_check();
   check_candidate("PYR_PITCH(1) 128 at WIDTH 128", 128, 16, DOF_PYR_PITCH_OFFSET(1), 128, 1'b1);
   check_candidate("SRC_PITCH 256 at WIDTH 128", 128, 16, DOF_SRC_PITCH_OFFSET, 256, 1'b1);
   check_candidate("PYR_PITCH(1) 64 at WIDTH 128", 128, 16, DOF_PYR_PITCH_OFFSET(1), 64, 1'b0);
+
+  // odd widths, where a level rounded down would fit one 64-byte step less
+  check_candidate("PYR_PITCH(1) 128 at WIDTH 129", 129, 16, DOF_PYR_PITCH_OFFSET(1), 128, 1'b0);
+  check_candidate("PYR_PITCH(1) 192 at WIDTH 129", 129, 16, DOF_PYR_PITCH_OFFSET(1), 192, 1'b1);
+  check_candidate("PYR_PITCH(2) 128 at WIDTH 257, LEVELS 3", 257, 16, DOF_PYR_PITCH_OFFSET(2), 128,
+                  1'b0, 3);
+  check_candidate("PYR_PITCH(2) 192 at WIDTH 257, LEVELS 3", 257, 16, DOF_PYR_PITCH_OFFSET(2), 192,
+                  1'b1, 3);
+  check_candidate("FLOW_PITCH 512 at WIDTH 129", 129, 16, DOF_FLOW_PITCH_OFFSET, 512, 1'b0);
+  check_candidate("SRC_PITCH 256 at WIDTH 129", 129, 16, DOF_SRC_PITCH_OFFSET, 256, 1'b0);
   check_log_empty();
 endtask
 
@@ -2224,4 +2234,348 @@ task automatic test_one_pixel_frame();
   check_log_empty();
   check_counters_all(3, 1, 1, 0, 0, 1, 0, "at the end");
   check_stream_counters(0, 0, 0, 0, "at the end");
+endtask
+
+// ENABLE cleared in the middle of frame 0, which must still complete with every word. Frame 1
+// streamed while ENABLE is 0 must not start and its beats must not be counted. With ENABLE set
+// again, frame 1 runs without a reference and frame 2 against it.
+task automatic test_enable_mid_frame();
+  dof_tb_expect frames[$];
+  longint unsigned stalls_before;
+  int stream;
+  setup_recovery(1'b0);
+  expect_no_error_irq = 1'b1;
+
+  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE));
+  wait_row_accepted(stream, test_case.height / 2);
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b0, 1'b0));
+  $display("ENABLE cleared at cycle %0d, in row %0d of frame 0", u_apb.done_cycle,
+           test_case.height / 2 + 1);
+  check_end(frames[0]);
+
+  wait_stream_done();
+  stalls_before = stall_cycles;
+  void'(queue_stream(test_case, 1, 2, clean()));
+  wait_stream_done();
+  repeat (4 * line_period) @(posedge clk);
+  if (stall_cycles != stalls_before) begin
+    fail($sformatf("%0d stall cycles while ENABLE was 0", stall_cycles - stalls_before));
+  end
+  reg_expect(DOF_STATUS_OFFSET, field(1, DOF_STATUS_NEXT_FRAME_SHIFT),
+             "STATUS after a frame streamed with ENABLE at 0");
+  check_counters_all(1, 0, 0, 0, 0, 1, 0, "after a frame streamed with ENABLE at 0");
+  check_stream_counters(0, 0, 0, 0, "after a frame streamed with ENABLE at 0");
+
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
+  stream = queue_stream(test_case, 1, 2, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_NO_REFERENCE));
+  stream = queue_stream(test_case, 2, vblank_lines, clean());
+  frames.push_back(expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_COMPLETE));
+  check_end(frames[1]);
+  check_end(frames[2]);
+  wait_idle();
+  check_log_empty();
+  check_counters_all(3, 1, 0, 0, 0, 2, 0, "at the end");
+  check_error_bits(32'h0, "at the end");
+endtask
+
+// A frame start against the back end taking a pending frame. Per attempt, frame A (no
+// reference) waits in the back end on its last flow response, frame B finishes its front end
+// and is pending, and frame C, whose FLOW_BASE differs, starts +take_offset cycles from the
+// cycle in which B is taken. A start before the take drops B and C runs without a reference.
+// A start in the take's cycle or later leaves B to run on its own configuration, against A,
+// and C then runs against B. Attempt 0 finds the delay from A's last response to the first
+// ROW_PROGRESS read that shows B, which bounds the take from above, so the sweep crosses it.
+task automatic take_attempt(dof_tb_layout moved, int number, int offset, longint unsigned delay,
+                            bit calibrate, output longint unsigned measured, output bit dropped);
+  dof_tb_expect first;
+  dof_tb_expect pending;
+  dof_tb_expect last;
+  logic [31:0] status;
+  logic [31:0] progress;
+  logic [31:0] drops_before;
+  logic [31:0] drops_after;
+  addr_t last_address;
+  longint unsigned limit;
+  longint unsigned response;
+  longint unsigned start;
+  longint unsigned release_at;
+  int index;
+  int stream_first;
+  int stream_pending;
+  int stream_last;
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b0, 1'b0));
+  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b0));
+  reg_write(DOF_FLOW_BASE_LO_OFFSET, layout.flow_base[31:0]);
+  reg_read(DOF_FRAMES_DROPPED_OFFSET, drops_before);
+
+  // A held on its last flow response while B streams
+  stream_first = queue_stream(test_case, 0, 2, clean());
+  stream_pending = queue_stream(test_case, 1, 2, clean());
+  wait_row_accepted(stream_first, test_case.height - 1);
+  last_address = layout.flow_addr(test_case.width - 1, test_case.height - 1);
+  limit = cycle + frame_limit(test_case.height);
+  index = -1;
+  while (index < 0 && cycle < limit) begin
+    @(negedge clk);
+    index = flow_response_index(last_address);
+  end
+  if (index < 0) begin
+    fail($sformatf("the flow burst at 0x%010h never arrived", last_address));
+    finish_test();
+  end
+  for (int later = index; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
+    u_dram.write_responses[FLOW_ID][later].due = 64'hffff_ffff_ffff_ffff;
+  end
+  wait_stream_done();
+  poll_status(DOF_STATUS_PENDING_MASK, "frame B pending", status);
+  reg_write(DOF_FLOW_BASE_LO_OFFSET, moved.flow_base[31:0]);
+
+  if (calibrate) begin
+    // the take seen in ROW_PROGRESS, read back to back after the response
+    @(negedge clk);
+    u_dram.write_responses[FLOW_ID][0].due = 0;
+    do @(posedge clk); while (!(m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == FLOW_ID));
+    response = cycle;
+    forever begin
+      reg_read(DOF_ROW_PROGRESS_OFFSET, progress);
+      if (progress[31:16] == 16'(number + 1)) break;
+      if (cycle > response + 20000) begin
+        fail("ROW_PROGRESS never showed frame B");
+        finish_test();
+      end
+    end
+    measured = u_apb.done_cycle - response;
+    stream_last = queue_stream(test_case, 2, 2, clean());
+    while (!u_stream.first_accept.exists(stream_last)) @(posedge clk);
+  end else begin
+    // C's start offset cycles from the take, the response released to match
+    stream_last = queue_stream(test_case, 2, 0, clean());
+    forever begin
+      @(negedge clk);
+      if (!s_axis_tvalid && u_stream.beats.size() != 0 && u_stream.beats[0].user &&
+          64'(u_stream.gap_left) > delay + 16) begin
+        break;
+      end
+    end
+    start = cycle + 64'(u_stream.gap_left) + 1;
+    release_at = longint'(start) - longint'(offset) - longint'(delay) - 1;
+    while (cycle < release_at) @(negedge clk);
+    u_dram.write_responses[FLOW_ID][0].due = 0;
+    do @(posedge clk); while (!(m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == FLOW_ID));
+    response = cycle;
+    while (!u_stream.first_accept.exists(stream_last)) @(posedge clk);
+    measured = u_stream.first_accept[stream_last] - response;
+  end
+  for (int later = 0; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
+    u_dram.write_responses[FLOW_ID][later].due = 0;
+  end
+  reg_write(DOF_FLOW_BASE_LO_OFFSET, layout.flow_base[31:0]);
+  wait_stream_done();
+  wait_idle();
+
+  // B dropped, or run on its own copy
+  reg_read(DOF_FRAMES_DROPPED_OFFSET, drops_after);
+  dropped = drops_after != drops_before;
+  first = new(test_case, layout, 0, number, int'(DOF_OUTCOME_NO_REFERENCE), 1'b1);
+  pending = new(test_case, layout, 1, number + 1,
+                int'(dropped ? DOF_OUTCOME_DROPPED : DOF_OUTCOME_COMPLETE), 1'b0);
+  last = new(test_case, moved, 2, number + 2,
+             int'(dropped ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE), dropped);
+  check_words(first);
+  check_frame_pyramid(first);
+  if (!dropped) check_words(pending);
+  check_frame_pyramid(pending);
+  check_words(last);
+  check_frame_pyramid(last);
+  reg_expect(DOF_LAST_FRAME_OFFSET, record(number + 2, last.outcome), "LAST_FRAME after C");
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+endtask
+
+task automatic test_take_same_cycle();
+  dof_tb_layout moved;
+  longint unsigned delay;
+  longint unsigned measured;
+  bit dropped;
+  bit seen_taken;
+  int number;
+  int first_offset;
+  int last_offset;
+  first_offset = -6;
+  last_offset = 2;
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
+  row_irq = 0;
+  setup_case();
+  moved = new(test_case.width, test_case.height, test_case.levels, dof_pkg::MAX_LEVELS);
+  moved.flow_base = layout.flow_base + 40'h00_0040_0000;
+  layout.add_regions(u_dram.memory);
+  moved.add_regions(u_dram.memory, 1'b1);
+  reset_all();
+  program_registers(1'b0);
+  u_apb.gap_percent = 0;
+  rows_paused = 1'b1;
+
+  number = 0;
+  take_attempt(moved, number, 0, 0, 1'b1, delay, dropped);
+  number += 3;
+  $display("frame B taken %0d cycles after A's last flow response (read back to back)", delay);
+  seen_taken = 1'b0;
+  for (int offset = first_offset; offset <= last_offset; offset++) begin
+    take_attempt(moved, number, offset, delay, 1'b0, measured, dropped);
+    number += 3;
+    $display("C started %0d cycles after A's last flow response (target %0d from the take seen): B %s",
+             measured, offset, dropped ? "dropped" : "taken");
+    if (dropped && seen_taken) fail("B dropped by a later start after an earlier one left it");
+    if (!dropped) seen_taken = 1'b1;
+  end
+  if (!seen_taken) fail("no start came late enough to leave B pending until its take");
+  check_log_empty();
+endtask
+
+// A W1C of DROPPED moved from +first_offset to +last_offset cycles around a frame start that
+// drops the pending frame. Per attempt, frame A waits in the back end on its last flow
+// response while B, C and D follow. C's start drops B and sets the bit, and D's start drops C
+// with the clear timed against it, classed and checked as for the AXI error. Then A's response
+// is released and D runs without a reference.
+task automatic dropped_attempt(int number, int offset, longint unsigned wait_states,
+                               output clear_result_e result, output int actual);
+  logic [31:0] status;
+  logic [31:0] unused;
+  logic error;
+  addr_t last_address;
+  bit low_seen;
+  longint unsigned target;
+  longint unsigned done;
+  longint unsigned limit;
+  int index;
+  int stream;
+  int last;
+
+  // A held on its last flow response
+  stream = queue_stream(test_case, 0, 2, clean());
+  wait_row_accepted(stream, test_case.height - 1);
+  last_address = layout.flow_addr(test_case.width - 1, test_case.height - 1);
+  limit = cycle + frame_limit(test_case.height);
+  index = -1;
+  while (index < 0 && cycle < limit) begin
+    @(negedge clk);
+    index = flow_response_index(last_address);
+  end
+  if (index < 0) begin
+    fail($sformatf("the flow burst at 0x%010h never arrived", last_address));
+    finish_test();
+  end
+  for (int later = index; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
+    u_dram.write_responses[FLOW_ID][later].due = 64'hffff_ffff_ffff_ffff;
+  end
+  void'(queue_stream(test_case, 1, 2, clean()));
+  void'(queue_stream(test_case, 2, 6, clean()));
+  last = queue_stream(test_case, 1, 6, clean());
+
+  // D's start against the clear
+  limit = cycle + frame_limit(3 * test_case.height);
+  forever begin
+    @(negedge clk);
+    if (!s_axis_tvalid && u_stream.beats.size() != 0 && u_stream.beats[0].user &&
+        u_stream.beats[0].frame == last && 64'(u_stream.gap_left) > wait_states + 24) begin
+      break;
+    end
+    if (cycle > limit) begin
+      reg_read(DOF_STATUS_OFFSET, status);
+      fail($sformatf("frame D never came up, STATUS 0x%08h", status));
+      finish_test();
+    end
+  end
+  repeat (16) @(negedge clk);
+  reg_read(DOF_INT_STATUS_OFFSET, status);
+  if ((status & DOF_INT_DROPPED_MASK) == 0) fail("DROPPED clear before the timed start");
+  if ((status & DOF_INT_TRUNCATED_MASK) != 0) fail("a frame was truncated instead of pending");
+  reg_read(DOF_STATUS_OFFSET, status);
+  if ((status & DOF_STATUS_PENDING_MASK) == 0) begin
+    fail($sformatf("STATUS 0x%08h before the timed start, a pending frame expected", status));
+  end
+  @(negedge clk);
+  target = longint'(cycle) + longint'(u_stream.gap_left) + 1 + longint'(offset);
+  while (cycle + 1 + wait_states < target) @(negedge clk);
+  u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, DOF_INT_DROPPED_MASK, 4'hf, 1'b1, unused, error);
+  done = u_apb.done_cycle;
+  low_seen = 1'b0;
+  for (int edge_index = 0; edge_index < 8; edge_index++) begin
+    @(posedge clk);
+    if (irq_error !== 1'b1) low_seen = 1'b1;
+  end
+  while (!u_stream.first_accept.exists(last)) @(posedge clk);
+  actual = int'(longint'(done) - longint'(u_stream.first_accept[last]));
+  if (actual != offset) begin
+    fail($sformatf("the clear came %0d cycles after the frame start, the test asked for %0d",
+                   actual, offset));
+  end
+  reg_read(DOF_INT_STATUS_OFFSET, status);
+  if ((status & DOF_INT_DROPPED_MASK) == 0) result = CLEAR_CLEARED;
+  else if (low_seen) result = CLEAR_RESET;
+  else result = CLEAR_KEPT;
+
+  // A ends and D runs
+  wait_stream_done();
+  for (int later = 0; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
+    u_dram.write_responses[FLOW_ID][later].due = 0;
+  end
+  wait_idle();
+  reg_expect(DOF_LAST_FRAME_OFFSET, record(number + 3, DOF_OUTCOME_NO_REFERENCE),
+             "LAST_FRAME after the attempt");
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  u_dram.memory.clear_log();
+endtask
+
+task automatic test_dropped_clear_same_cycle();
+  clear_result_e results[$];
+  clear_result_e result;
+  logic [31:0] unused;
+  logic error;
+  longint unsigned wait_states;
+  int offsets[$];
+  int actual;
+  int kept;
+  int attempts;
+  int first_offset;
+  int last_offset;
+  first_offset = -3;
+  last_offset = 6;
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
+  attempts = last_offset - first_offset + 1;
+  row_irq = 0;
+  setup_recovery(1'b0);
+  u_apb.gap_percent = 0;
+  reg_write(DOF_INT_ENABLE_OFFSET, DOF_INT_DROPPED_MASK);
+  rows_paused = 1'b1;
+  @(negedge clk);
+  u_apb.access(DOF_INT_STATUS_OFFSET[11:0], 1'b1, 32'h0, 4'hf, 1'b1, unused, error);
+  wait_states = u_apb.done_cycle - u_apb.setup_cycle - 1;
+
+  for (int attempt = 0; attempt < attempts; attempt++) begin
+    dropped_attempt(4 * attempt, first_offset + attempt, wait_states, result, actual);
+    $display("attempt %0d: clear %0d cycles after the start that drops the pending frame: %s",
+             attempt, actual, clear_result_name(result));
+    results.push_back(result);
+    offsets.push_back(actual);
+  end
+
+  kept = 0;
+  foreach (results[index]) begin
+    if (results[index] == CLEAR_KEPT) kept++;
+    if (index > 0 && int'(results[index]) < int'(results[index-1])) begin
+      fail($sformatf("clear %0d cycles after the frame start %s, one cycle earlier %s",
+                     offsets[index], clear_result_name(results[index]), clear_result_name(
+                     results[index-1])));
+    end
+  end
+  if (kept != 1) begin
+    fail($sformatf("%0d clears of DROPPED kept the bit set without a gap, expected exactly one",
+                   kept));
+  end
+  // every A after the first runs against the D before it
+  check_counters_all(4 * attempts, attempts - 1, 0, 0, 2 * attempts, attempts + 1, 0, "at the end");
 endtask
