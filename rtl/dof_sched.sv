@@ -1141,4 +1141,98 @@ module dof_sched
   cover property (@(posedge clk) disable iff (!rst_n) cover_ring_wrap);
 `endif
 
+  // row bound
+`ifndef SYNTHESIS
+  // Each count below is an implementation offset that the schedule leaves
+  // open: the grant and group pipeline with the tensor latency of a row's
+  // first group, the coarse guess preparation of one group, and the h
+  // preload passes of dof_grad, at two cycles a pixel, before row 0 of a
+  // level.
+  localparam int unsigned BOUND_ROW_CYCLES = 160;
+  localparam int unsigned BOUND_GROUP_CYCLES = 32;
+  localparam int unsigned BOUND_PRELOAD_CYCLES = 2;
+  localparam int unsigned BOUND_FIRST_ROWS = 3;
+  localparam int unsigned BOUND_ROWS = 6;
+
+  function automatic int unsigned bound_groups(int unsigned width);
+    return (width + GROUP_PIX - 1) / GROUP_PIX;
+  endfunction
+
+  int unsigned                bound_cycles;
+  logic                       bound_inputs;
+  logic        [HEIGHT_W-1:0] bound_row;
+  int unsigned                bound_count;
+
+  always_comb begin
+    int unsigned pass;
+    int unsigned slots;
+    int unsigned rows;
+    int unsigned groups;
+    int unsigned needed;
+    int unsigned preload;
+    int unsigned count;
+    int unsigned width;
+    int unsigned rows_of_level;
+    pass = (int'(loop_slots) > int'(GROUP_PIX)) ? int'(loop_slots) : int'(GROUP_PIX);
+    slots = 0;
+    rows = 0;
+    groups = 0;
+    preload = 0;
+    needed = int'(bound_row);
+    bound_inputs = u_ready.credit != '0 || u_ready.next_row[0] > bound_row;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      count = (level == 0) ? 1 : (level == 1) ? BOUND_FIRST_ROWS : BOUND_ROWS;
+      width = int'(level_widths[level]);
+      rows_of_level = int'(level_heights[level]);
+      if (level != 0) begin
+        needed = (needed + 1) / 2;
+        if (needed + 1 > rows_of_level) needed = rows_of_level - 1;
+      end
+      if (level < int'(levels)) begin
+        slots += count * (bound_groups(width) * (int'(iterations) - 1) * pass + width);
+        groups += count * bound_groups(width);
+        rows += count;
+        if (needed == 0) preload += int'(half) * width * BOUND_PRELOAD_CYCLES;
+        if (past_base(
+                i_write_ptr[level], i_base[level]
+            ) < smaller(
+                needed + int'(half) + 2, rows_of_level
+            )) begin
+          bound_inputs = 1'b0;
+        end
+        if (past_base(
+                j_resident_ptr[level], j_base[level]
+            ) < smaller(
+                needed + int'(half) + v_rows(level) + 2, rows_of_level
+            )) begin
+          bound_inputs = 1'b0;
+        end
+      end
+    end
+    bound_cycles = slots * int'(slot_count) + slots / GROUP_PIX + 1 + LOOP_CYCLES + 1 +
+        rows * BOUND_ROW_CYCLES + groups * BOUND_GROUP_CYCLES + preload;
+  end
+
+  // cycles from the inputs of the next level-0 row to its last result
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bound_row   <= '0;
+      bound_count <= 0;
+    end else if (frame_start || state != BACK_RUN || flush) begin
+      bound_row   <= '0;
+      bound_count <= 0;
+    end else begin
+      if (result_valid && result.line_end) begin
+        bound_row   <= bound_row + 1'b1;
+        bound_count <= 0;
+      end else if (bound_count != 0 || bound_inputs && bound_row < height) begin
+        bound_count <= bound_count + 1;
+      end
+    end
+  end
+
+  a_row_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_count <= bound_cycles);
+`endif
+
 endmodule
