@@ -425,4 +425,53 @@ module dof_sched_issue
   assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !busy);
 `endif
 
+  // group slots and queue wait
+`ifndef SYNTHESIS
+  localparam int unsigned CHECK_W = 12;
+  localparam int unsigned CHECK_GAP_CYCLES = 48;
+
+  logic [CHECK_W-1:0] check_offset;
+  logic [CHECK_W-1:0] check_this_offset;
+  logic [CHECK_W-1:0] check_gap;
+  logic [CHECK_W-1:0] check_last_offset;
+  logic [CHECK_W-1:0] check_schedule_offset;
+  logic               check_waiting;
+
+  assign check_this_offset = promote ? '0 : check_offset + 1'b1;
+  assign check_waiting = next_valid && !current_valid && !promote && !flush &&
+      context_ready[{next_entry.parity, GROUP_IDX_W'(0)}];
+
+  always_comb begin
+    logic [CHECK_W-1:0] pixels;
+    logic [CHECK_W-1:0] pass;
+    logic [CHECK_W-1:0] schedule_pass;
+    pixels = CHECK_W'(selected.group.count);
+    pass = (CHECK_W'(loop_slots) > pixels) ? CHECK_W'(loop_slots) : pixels;
+    schedule_pass = (loop_slots > LOOP_SLOTS_W'(GROUP_PIX)) ? CHECK_W'(loop_slots) :
+        CHECK_W'(GROUP_PIX);
+    check_last_offset = CHECK_W'(iterations - 1'b1) * pass + pixels - 1'b1;
+    check_schedule_offset = CHECK_W'(iterations - 1'b1) * schedule_pass + pixels - 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_offset <= '0;
+      check_gap    <= '0;
+    end else begin
+      if (selected_valid) begin
+        check_offset <= check_this_offset;
+      end
+      check_gap <= check_waiting ? check_gap + 1'b1 : '0;
+    end
+  end
+
+  a_group_slots :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      do_issue && last_iteration && pass_end |-> check_this_offset == check_last_offset &&
+      check_this_offset <= check_schedule_offset);
+
+  a_group_gap :
+  assert property (@(posedge clk) disable iff (!rst_n) check_gap <= CHECK_W'(CHECK_GAP_CYCLES));
+`endif
+
 endmodule
