@@ -391,4 +391,56 @@ module dof_sched_coarse
       store_pending |-> 32'(store_address) < WORDS);
 `endif
 
+  // coarse rows held in the store
+`ifndef SYNTHESIS
+  logic [MAX_LEVELS-1:0][COARSE_ROWS-1:0][Y_W-1:0] check_slot_row;
+  logic [MAX_LEVELS-1:0][COARSE_ROWS-1:0]          check_slot_full;
+  logic [MAX_LEVELS-1:0][        Y_W-1:0]          check_write_row;
+  logic [   LEVEL_W-1:0]                           check_fetch_level;
+  logic [       Y_W-1:0]                           check_fetch_row0;
+  logic [       Y_W-1:0]                           check_fetch_row1;
+  logic [       Y_W-1:0]                           check_read_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_slot_row    <= '0;
+      check_slot_full   <= '0;
+      check_write_row   <= '0;
+      check_fetch_level <= '0;
+      check_fetch_row0  <= '0;
+      check_fetch_row1  <= '0;
+    end else if (flush || frame_start) begin
+      check_slot_full <= '0;
+      check_write_row <= '0;
+    end else begin
+      if (write_valid) begin
+        check_slot_row[write_level][write_row_mod]  <= check_write_row[write_level];
+        check_slot_full[write_level][write_row_mod] <= write_row_last;
+        if (write_row_last) begin
+          check_write_row[write_level] <= check_write_row[write_level] + 1'b1;
+        end
+      end
+      if (prepare_valid && fetch_state == FETCH_IDLE) begin
+        check_fetch_level <= prepare_group.level + 1'b1;
+        check_fetch_row0  <= prepare_group.row >> 1;
+        check_fetch_row1  <= (prepare_group.row + 1'b1) >> 1;
+        if (((prepare_group.row + 1'b1) >> 1) >= Y_W'(level_heights[prepare_group.level+1'b1])) begin
+          check_fetch_row1 <= prepare_group.row >> 1;
+        end
+      end
+    end
+  end
+
+  assign check_read_row = read_count[1] ? check_fetch_row1 : check_fetch_row0;
+
+  a_write_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> write_row_mod == check_write_row[write_level][1:0]);
+
+  a_read_own_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_issue |-> check_slot_row[check_fetch_level][check_read_row[1:0]] == check_read_row &&
+      check_slot_full[check_fetch_level][check_read_row[1:0]]);
+`endif
+
 endmodule
