@@ -1151,6 +1151,9 @@ module dof_sched
   localparam int unsigned BOUND_ROW_CYCLES = 160;
   localparam int unsigned BOUND_GROUP_CYCLES = 32;
   localparam int unsigned BOUND_PRELOAD_CYCLES = 2;
+
+  // rows of level 1 and of every level above that may issue before the next
+  // level-0 row ends
   localparam int unsigned BOUND_FIRST_ROWS = 3;
   localparam int unsigned BOUND_ROWS = 6;
 
