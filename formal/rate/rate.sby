@@ -1,0 +1,45 @@
+[tasks]
+slots prove_task
+gap prove_task
+reach cover_task
+
+[options]
+slots: mode prove
+slots: depth 4
+gap: mode prove
+gap: depth 50
+cover_task: mode cover
+cover_task: depth 60
+
+[engines]
+slots: smtbmc yices
+gap: smtbmc yices
+cover_task: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_rate \
+  dof_pkg.sv \
+  dof_ram.sv \
+  dof_sched_issue.sv \
+  dof_sched_coarse.sv \
+  dof_formal_rate.sv
+prep -top dof_formal_rate
+prove_task: chformal -remove -cover
+slots: chformal -remove c:p_group_gap c:*p_pending_answered c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range
+gap: chformal -remove c:p_group_slots c:p_offset_held c:p_pass_in_range c:p_current_count c:*p_queue_count c:p_queued_room
+flatten
+opt -full
+memory_map
+opt -full
+splitcells
+splitnets
+opt_clean
+opt -full
+setundef -anyseq
+
+[files]
+../../rtl/dof_pkg.sv
+../../rtl/common/dof_ram.sv
+../../rtl/dof_sched_issue.sv
+../../rtl/dof_sched_coarse.sv
+dof_formal_rate.sv
