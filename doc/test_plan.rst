@@ -74,7 +74,11 @@ only part of the row.
    * - formal_no_reference_progress
      - Proof, first frame and frame after an abort
      - Every row of a no-reference frame completes within its bound
-     - planned
+     - not proved. The rate proof (formal_row_bound) holds for every frame,
+       because issue timing never reads the reference flag, and
+       ``a_row_bound`` checks the bound of every row in top_first_frame and
+       the abort tests. No proof covers the band reporting J rows resident
+       without reads
      - DR-1
    * - top_back_to_back_frames
      - Five frames with vertical blanking of 0 and 2 line periods at heights
@@ -155,7 +159,10 @@ only part of the row.
    * - formal_coarse_store
      - Proof
      - No coarse-store row overwritten before its last reader
-     - planned
+     - not proved. ``a_read_own_row`` at the end of dof_sched_coarse checks in
+       every unit and top-level test that each coarse read finds its own row,
+       complete, in its slot. The scheduler proofs (depth 41) end before the
+       first reuse of a slot, by the fifth level-1 row
      - DR-7
    * - top_full_hd_latency
      - 1920 x 1080, L = 4, W = 11, K = 1, 45-line blanking, DRAM latency random
@@ -165,6 +172,17 @@ only part of the row.
      - not in CI. ``make measure-1080p`` runs three such frames at 16 line
        periods of blanking (measure_1080p_random) and reports both figures,
        which missed the targets when last measured (README.md)
+     - DR-8
+   * - formal_row_bound
+     - Proof of the issue and rate logic, frames up to 64 x 16, one or two
+       levels, slots of 2 and 3 cycles
+     - Each group issues its last pixel-iteration in the schedule's slot, and a
+       queued group waits at most 48 cycles. Each level-0 row's last result
+       leaves the scheduler within its bound after its inputs are present
+       (formal/README.rst)
+     - the ``rate`` proof, unbounded (``make formal``), and ``a_row_bound``,
+       ``a_group_slots`` and ``a_group_gap`` in every unit and top-level test.
+       The bound of a whole row is checked in simulation only
      - DR-8
    * - top_max_width
      - 1920 x 8 frames, the default MAX_WIDTH, L = 2, W = 5, from the stream
