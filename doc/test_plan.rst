@@ -160,9 +160,10 @@ only part of the row.
      - Proof
      - No coarse-store row overwritten before its last reader
      - not proved. ``a_read_own_row`` at the end of dof_sched_coarse checks in
-       every unit and top-level test that each coarse read finds its own row,
-       complete, in its slot. The scheduler proofs (depth 41) end before the
-       first reuse of a slot, by the fifth level-1 row
+       the scheduler's unit tests and every top-level test that each coarse
+       read finds its own row, complete, in its slot. The scheduler proofs
+       (depth 41) end before the first reuse of a slot, by the fifth level-1
+       row
      - DR-7
    * - top_full_hd_latency
      - 1920 x 1080, L = 4, W = 11, K = 1, 45-line blanking, DRAM latency random
@@ -181,8 +182,9 @@ only part of the row.
        leaves the scheduler within its bound after its inputs are present
        (formal/README.rst)
      - the ``rate`` proof, unbounded (``make formal``), and ``a_row_bound``,
-       ``a_group_slots`` and ``a_group_gap`` in every unit and top-level test.
-       The bound of a whole row is checked in simulation only
+       ``a_group_slots`` and ``a_group_gap`` in the scheduler's unit tests and
+       every top-level test. The bound of a whole row is checked in
+       simulation only
      - DR-8
    * - top_max_width
      - 1920 x 8 frames, the default MAX_WIDTH, L = 2, W = 5, from the stream
