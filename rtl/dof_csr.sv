@@ -429,8 +429,9 @@ module dof_csr
   assign cmd.source_memory = ctrl[1] && crossing;
   assign cmd.start = start_held && crossing;
 
-  // The abort leaves through a register so that no APB input reaches the
-  // engine in the cycle of the write.
+  // The abort leaves through a register. The stream port also sees the write
+  // in its own cycle, so that a start beat accepted then is dropped as stray
+  // input.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_command <= 1'b0;
@@ -440,6 +441,7 @@ module dof_csr
   end
 
   assign cmd.abort_frame = abort_command && crossing;
+  assign cmd.abort_write = abort_write;
 
   // row progress of the back end's frame
   always_ff @(posedge clk or negedge rst_n) begin
