@@ -8,6 +8,7 @@ from pathlib import Path
 SEQUENTIAL = re.compile(r"^(DFF|SDF|ASYNC_DFF)")
 LATCH = re.compile(r"^(DHL|DLL)")
 SHAPE = re.compile(r"_(\d+)x(\d+)$")
+MACRO_BUDGET_BYTES = 1048576
 
 
 class Missing(Exception):
@@ -163,6 +164,13 @@ def main():
     print(f"unbuffered_worst_from_input {slack:.1f} {start} {end}")
     for slack, start, end in estimated[:4]:
         print(f"estimate_path {slack:.1f} {start} {end}")
+
+    # macro capacity against the specification's budget
+    print(f"macro_budget_bytes {MACRO_BUDGET_BYTES}")
+    if macro_bits // 8 > MACRO_BUDGET_BYTES:
+        print(f"synth summary FAILED: {macro_bits // 8} bytes of macros exceed the budget of "
+              f"{MACRO_BUDGET_BYTES}")
+        return 1
     return 0
 
 
