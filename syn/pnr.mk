@@ -10,18 +10,24 @@ PNR_STAGES := $(PNR_BUILD)/synth/stages
 PNR_FLOW_DIR := $(PNR_BUILD)/flow
 PNR_RESULTS := $(PNR_FLOW_DIR)/results/asap7/dof/base
 PNR_REPORTS := $(PNR_FLOW_DIR)/reports/asap7/dof/base
+PNR_LOGS := $(PNR_FLOW_DIR)/logs/asap7/dof/base
 EQUIV_NETLIST ?= $(PNR_RESULTS)/6_final.v
 EQUIV_DIR := $(PNR_BUILD)/equivalence/$(basename $(notdir $(EQUIV_NETLIST)))
 GATE_DIR := $(PNR_BUILD)/gate
 
 include tools/pnr.mk
 
-.PHONY: pnr-synth pnr pnr-flow pnr-summary equivalence gate-sim gate-reset gate-flow
+.PHONY: pnr-synth pnr-flops pnr pnr-flow pnr-summary equivalence gate-sim gate-reset gate-flow
 
 pnr-synth:
 	@rm -rf $(PNR_BUILD)/synth
 	@mkdir -p $(PNR_BUILD)/synth
 	$(PNR_SYNTH_COMMAND) > $(PNR_BUILD)/synth/synth.log 2>&1
+
+# stores that the synthesized netlist keeps in registers, each at most 4,096
+# bits
+pnr-flops:
+	@$(PYTHON) syn/pnr/pnr_summary.py flops $(PNR_NETLIST) | tee $(PNR_BUILD)/flops.txt
 
 # the flow starts from the netlist above, so its own synthesis steps are
 # marked as done
@@ -37,7 +43,7 @@ pnr-flow:
 	@$(MAKE) --no-print-directory pnr-summary
 
 pnr-summary:
-	@$(PYTHON) syn/pnr/pnr_summary.py $(PNR_REPORTS) | tee $(PNR_BUILD)/summary.txt
+	@$(PYTHON) syn/pnr/pnr_summary.py layout $(PNR_REPORTS) $(PNR_LOGS) | tee $(PNR_BUILD)/summary.txt
 
 # routed netlist against the RTL of the same build, or the synthesized one
 # with EQUIV_NETLIST=$(PNR_NETLIST)

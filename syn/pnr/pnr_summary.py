@@ -1,13 +1,16 @@
 #!/usr/bin/env python3
-"""Print the figures of one layout run and fail it on a miss or a missing report."""
+"""Figures of one layout run, or the stores of its netlist, failing on a miss or a missing report."""
 
 import argparse
+import json
 import re
 import sys
+from collections import defaultdict
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
 CHECKS = ("setup", "hold")
+FLOP_MAX_BITS = 4096
 
 SLACK_LINE = re.compile(
     r"^slack (\S+) (setup|hold) wns (-?[0-9.]+|inf|-inf) tns (-?[0-9.]+|inf|-inf)$")
@@ -15,6 +18,16 @@ NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 INSTANCES_LINE = re.compile(r"^instances cells (\d+) macros (\d+)$")
 UNROUTED_LINE = re.compile(r"^unrouted_net \S+$")
 DRC_VIOLATION = re.compile(r"^\s*violation type:", re.IGNORECASE)
+STEP_TIME = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
+                       r"Peak memory: (\d+)KB\.$")
+
+# flow steps in order, by the prefix of their log
+STEPS = (("1_", "synthesis"), ("2_", "floorplan"), ("3_", "placement"), ("4_", "clock tree"),
+         ("5_1", "global route"), ("5_2", "detailed route"), ("5_3", "fill cells"),
+         ("6_", "finish"))
+
+# a register bit of a flop store: the array path up to g_flops, then memory
+FLOP_BIT = re.compile(r"^\s*(DFF\S+|ASYNC_DFF\S+)\s+\\(\S+)\.g_flops\.memory\[")
 
 
 def read_signoff(path):
@@ -48,20 +61,54 @@ def count_drc(path):
     return sum(1 for line in path.read_text().splitlines() if DRC_VIOLATION.match(line))
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("reports", type=Path, help="report folder of the run")
-    args = parser.parse_args()
+def route_metric_drc(path):
+    # the router's own count, to cross-check the report
+    metrics = json.loads(path.read_text())
+    counts = [value for name, value in metrics.items()
+              if name.startswith("detailedroute__route__drc_errors") and "__iter" not in name]
+    if not counts:
+        raise ValueError(f"{path}: no DRC count")
+    return sum(counts)
+
+
+def step_figures(logs):
+    # wall time summed and the largest peak memory over the step logs
+    seconds = 0.0
+    peak_kb = 0
+    last_step = None
+    for log in sorted(logs.glob("*.log")):
+        for prefix, step in STEPS:
+            if log.name.startswith(prefix):
+                last_step = step
+        for line in log.read_text(errors="replace").splitlines():
+            if match := STEP_TIME.match(line):
+                hours, minutes, secs, memory = match.groups()
+                seconds += int(hours or 0) * 3600 + int(minutes) * 60 + float(secs)
+                peak_kb = max(peak_kb, int(memory))
+    return seconds, peak_kb, last_step
+
+
+def layout(args):
+    seconds, peak_kb, last_step = step_figures(args.logs)
+    if last_step is None:
+        print(f"missing logs: {args.logs}")
+        return 1
+    print(f"flow_minutes {seconds / 60:.1f}")
+    print(f"flow_peak_memory_mb {peak_kb // 1024}")
+    print(f"last_step {last_step.replace(' ', '_')}")
 
     signoff = args.reports / "dof_signoff.rpt"
     drc = args.reports / "5_route_drc.rpt"
-    for path in (signoff, drc):
+    metrics = args.logs / "5_2_route.json"
+    for path in (signoff, drc, metrics):
         if not path.is_file():
             print(f"missing report: {path}")
+            print(f"layout: FAILED (last step logged: {last_step})")
             return 1
 
     try:
         slack, nets, instances = read_signoff(signoff)
+        metric_violations = route_metric_drc(metrics)
     except ValueError as error:
         print(error)
         return 1
@@ -84,12 +131,57 @@ def main():
         failures.append("unrouted nets")
     if violations:
         failures.append("router DRC violations")
+    if metric_violations != violations:
+        failures.append(f"router counted {metric_violations} DRC violations, the report "
+                        f"lists {violations}")
 
     if failures:
         print(f"layout: FAILED ({', '.join(failures)})")
         return 1
     print("layout: passed")
     return 0
+
+
+def flops(args):
+    # bits of every store that synthesis kept in registers
+    bits = defaultdict(int)
+    registers = 0
+    for line in args.netlist.read_text().splitlines():
+        if re.match(r"^\s*(DFF|ASYNC_DFF)\S*\s", line):
+            registers += 1
+        if match := FLOP_BIT.match(line):
+            bits[match.group(2)] += 1
+    if not registers:
+        print(f"{args.netlist}: no registers, so no netlist of this design")
+        return 1
+
+    over = []
+    for store, count in sorted(bits.items()):
+        print(f"flop_store {store} {count}")
+        if count > FLOP_MAX_BITS:
+            over.append(store)
+    print(f"flop_stores {len(bits)}")
+    print(f"flop_store_bits {sum(bits.values())}")
+    print(f"registers {registers}")
+    if over:
+        print(f"flop stores: FAILED ({len(over)} over {FLOP_MAX_BITS} bits: {', '.join(over)})")
+        return 1
+    print(f"flop stores: passed (each at most {FLOP_MAX_BITS} bits)")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    layout_command = commands.add_parser("layout", help="slack, routing and DRC of a run")
+    layout_command.add_argument("reports", type=Path, help="report folder of the run")
+    layout_command.add_argument("logs", type=Path, help="log folder of the run")
+    flops_command = commands.add_parser("flops", help="stores kept in registers")
+    flops_command.add_argument("netlist", type=Path, help="synthesized netlist")
+    args = parser.parse_args()
+    if args.command == "layout":
+        return layout(args)
+    return flops(args)
 
 
 if __name__ == "__main__":
