@@ -26,8 +26,10 @@ STEPS = (("1_", "synthesis"), ("2_", "floorplan"), ("3_", "placement"), ("4_", "
          ("5_1", "global route"), ("5_2", "detailed route"), ("5_3", "fill cells"),
          ("6_", "finish"))
 
-# a register bit of a flop store: the array path up to g_flops, then memory
-FLOP_BIT = re.compile(r"^\s*(DFF\S+|ASYNC_DFF\S+)\s+\\(\S+)\.g_flops\.memory\[")
+# a register and a bit of a store in registers, the array of a RAM wrapper
+# (memory) or of a FIFO (entries)
+REGISTER = re.compile(r"^\s*(DFF|SDF|ASYNC_DFF)\S*\s+\\?(\S+)")
+STORE_BIT = re.compile(r"^(\S+)\.(memory|entries)\[\d+\]")
 
 
 def read_signoff(path):
@@ -147,10 +149,10 @@ def flops(args):
     bits = defaultdict(int)
     registers = 0
     for line in args.netlist.read_text().splitlines():
-        if re.match(r"^\s*(DFF|ASYNC_DFF)\S*\s", line):
+        if register := REGISTER.match(line):
             registers += 1
-        if match := FLOP_BIT.match(line):
-            bits[match.group(2)] += 1
+            if store := STORE_BIT.match(register.group(2)):
+                bits[f"{store.group(1)}.{store.group(2)}"] += 1
     if not registers:
         print(f"{args.netlist}: no registers, so no netlist of this design")
         return 1
