@@ -29,4 +29,5 @@ export HOLD_SLACK_MARGIN ?= 10
 # hooks
 export PRE_FLOORPLAN_TCL = $(DOF_PNR_DIR)/floorplan_start.tcl
 export POST_FLOORPLAN_TCL = $(DOF_PNR_DIR)/floorplan_end.tcl
+export POST_CTS_TCL = $(DOF_PNR_DIR)/cts_end.tcl
 export POST_FINAL_REPORT_TCL = $(DOF_PNR_DIR)/signoff.tcl
