@@ -176,13 +176,18 @@ only part of the row.
      - Synthesis of the default build
      - Macro capacity within 1,048,576 bytes, with the capacity and fill of
        every store
-     - ``make synth``, outside CI. ram_macros, ram_macros_rows, ram_deep_macro
-       and ram_macro_widths check the plan of four array shapes
+     - ``make synth``, outside CI, whose summary fails when the macro
+       capacity exceeds the budget. ram_macros, ram_macros_rows,
+       ram_deep_macro and ram_macro_widths check the plan of four array
+       shapes
      - DR-9
    * - syn_layout_flops
-     - Synthesis of the MAX_WIDTH 640, V_RANGE 15 build
+     - Synthesis of the MAX_WIDTH 640, V_RANGE 15 build, whole or one unit
+       (``PNR_TOP``)
      - No store mapped to flops except those under 4,096 bits
-     - planned
+     - ``make pnr-flops`` on the netlist of ``make pnr-synth``, outside CI.
+       It counts the register bits of every RAM wrapper array and FIFO and
+       fails when one holds more than 4,096
      - DR-9
    * - top_min_blanking
      - 1920 x 1080 back-to-back frames at 16 line periods of blanking, heights
