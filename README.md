@@ -101,20 +101,37 @@ simulator in seconds.
 ### Layout
 
 The layout build sets MAX_WIDTH to 640 and V_RANGE to 15 and leaves the other
-parameters at their defaults. `make pnr` synthesizes it at the slow corner and
-runs the stock OpenROAD flow scripts on ASAP7 from `syn/pnr/config.mk` and
-`syn/dof_pnr.sdc`. The clock is 575 MHz (1,739 ps) with 50 ps of uncertainty.
-Every input and output has a maximum delay of 25 % and a minimum delay of 5 %
-of the period. The fakeram macros come from the platform and are listed in
-ADDITIONAL_LEFS and ADDITIONAL_LIBS. Timing is optimized at the slow corner (WC)
-and reported at both WC and the fast corner (BC). Recovery and removal checks
-are left out of the floorplan's timing repair because the reset nets are not
-buffered until placement. The constraints hold no other exception.
+parameters at their defaults. At 524,322 cells it is far over the 40,000 cells
+that one run of the flow is sized for, so it is laid out unit by unit:
+`make pnr PNR_TOP=<unit>` synthesizes one of the ten units of `dof_top` at the
+slow corner and runs the stock OpenROAD flow scripts on ASAP7 from the same
+`syn/pnr/config.mk` and `syn/dof_pnr.sdc`. The clock is 575 MHz (1,739 ps)
+with 50 ps of uncertainty. Every input and output has a maximum delay of 25 %
+and a minimum delay of 5 % of the period. The maximum delays and the output
+delays count from the clock pin. The minimum input delays count from a virtual
+clock with a source latency of 100 ps, because the register that drives an
+input from a neighbouring unit hangs on the same clock tree and launches one
+insertion delay after the clock pin (90 to 170 ps in the unit runs). The
+fakeram macros come from the platform and are listed in ADDITIONAL_LEFS and
+ADDITIONAL_LIBS. Timing is optimized at the slow corner (WC) and reported at
+both WC and the fast corner (BC).
 
-`syn/pnr/pnr_summary.py` reads the flow's reports and passes the run only when
-every signal net is routed, the router reports no DRC violation and neither
-corner has negative setup or hold slack. A missing report or section fails it.
-`make pnr PNR_TOP=dof_csr` takes one unit through the same settings.
+Hold is repaired a second time at the end of the clock tree step, without the
+flow's cap of one buffer per five instances. Under the 50 ps uncertainty the
+short loops of nearly every enabled register miss hold at BC by a few
+picoseconds, so the cap stopped the first repair with thousands of end points
+still failing. Recovery and removal checks are left out of the floorplan's
+timing repair because the reset nets are not buffered until placement. The
+constraints hold no other exception.
+
+`syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
+only when every signal net is routed, the router reports no DRC violation (in
+its report and in its own metrics, which must agree) and neither corner has
+negative setup or hold slack. A missing report or section fails it, and the
+last step that left a log is printed. `make equivalence PNR_TOP=<unit>` proves
+the routed netlist of a unit equal to its RTL, and only a proof passes.
+`make pnr-flops` fails when a RAM wrapper array or a FIFO of the synthesized
+netlist is kept in more than 4,096 register bits.
 
 ## Measured results
 
