@@ -18,9 +18,11 @@ cycles and an idle cycle before 20 % of B and R beats. Every top-level test
 runs with these settings except top_schedule_fixed_latency, which compares the
 completion cycle of every row between two passes and therefore needs one fixed
 latency and no backpressure, and the random tests, which draw their own
-settings per seed. Every run prints the backpressure cycles of each
-frame and the latency of each flow row in line periods (from the acceptance of
-its input line end to its last write response). Verilator runs every
+settings per seed. The random tests top_random_51 and top_random_52 give every
+AXI ID its own ready and response gap rate instead. Every run prints the
+backpressure cycles of each frame and the latency of each flow row in line
+periods (from the acceptance of its input line end to its last write
+response). Verilator runs every
 top-level test, and the team simulator repeats a subset of passing ones under
 names ending in ``_sim`` (dv/tb/README.rst). The random and directed tests of
 dv/random/tests.list are registered for the simulator (dv/random/README.rst).
@@ -93,6 +95,13 @@ only part of the row.
        reads, has not completed, and the ``own`` task of ``make formal`` checks
        the first frame only. The I ring is planned
      - DR-2
+   * - top_one_pixel_frame
+     - A first frame of one ``s_axis_tuser`` beat followed by the next frame's,
+       at L = 2 and L = 4
+     - Outcome truncated with one row padded from the pixel, zero words, the
+       pyramid of that row, then a frame without a reference and a valid one
+     - top_one_pixel_frame and top_one_pixel_frame_l4
+     - DR-21
    * - top_truncated_then_clean
      - Frame cut after 10 rows, then two clean frames
      - Outcome truncated with 10 rows, next frame no reference, the third
@@ -211,6 +220,16 @@ only part of the row.
      - top_flow_w5_k3, top_flow_w7_k3 and top_flow_w9_k3 (W = 11 in
        top_flow_l4_w11_k3)
      -
+   * - top_config_check
+     - Memory-source starts with WIDTH, HEIGHT, LEVELS, ITERATIONS and every
+       pitch at and one step beyond the limits of the configuration check
+     - Accepted or rejected as doc/interface.rst gives
+     - top_config_check, each accepted start aborted 20 cycles after it.
+       top_abort_after_memory_start runs the same starts with the ABORT in
+       the next access, and fails: the design's assertion ``a_out_stable`` of
+       the source reader fails after 11 of the 16 aborts
+       (dv/known_issues.txt)
+     -
    * - csr_cfg_hold
      - Unit: frame starts between the two halves of a base write, with and
        without CFG_HOLD, and CFG_HOLD set before any accepted frame
@@ -227,9 +246,10 @@ only part of the row.
      - AW and W backpressure on ID 0 long enough to fill the I stores
      - ``s_axis_tready`` falls, every pyramid row and flow word correct
      - top_slow_pyramid_writes, which holds every AXI ready low from frame 1's
-       first row until the stream has stalled for 2,000 cycles. The memory
-       model has one ready rate for all IDs, so band reads and flow writes
-       stall as well
+       first row until the stream has stalled for 2,000 cycles, so band reads
+       and flow writes stall as well. top_slow_pyramid_only holds only the
+       readies of ID 0 until the same stall, and requires band reads to be
+       accepted meanwhile
      - DR-13
    * - top_engine_reset_mid_traffic
      - ``rst_n`` alone during a frame, with AXI bursts outstanding, a pending
@@ -299,34 +319,76 @@ only part of the row.
      - Unit: W1C of each INT_STATUS bit and of AXI_ERR_INFO.VALID in the cycle
        of its event
      - Bit stays set, new error captured
-     - csr_registers, for the LINE event only
+     - csr_registers, for the LINE event only. top_axi_error_clear_same_cycle
+       and top_axi_error_info_clear_same_cycle move a W1C of AXI_ERROR and of
+       AXI_ERR_INFO.VALID from 3 cycles before to 6 cycles after a second
+       error response, top_stray_clear_same_cycle,
+       top_extra_rows_clear_same_cycle and top_invalid_config_clear_same_cycle
+       move a W1C of STRAY, EXTRA_ROWS and INVALID_CONFIG around the beat that
+       sets the bit again, top_line_clear_same_cycle moves one of LINE around
+       the end of a short line, top_truncated_clear_same_cycle one of
+       TRUNCATED around the frame start that cuts the frame before, and
+       top_frame_clear_same_cycle does the same for FRAME. ROW is met by the
+       random tests. DROPPED is not timed against its event
      -
    * - csr_copy_race
-     - Unit: configuration and CTRL writes in the cycle of a frame start
-     - Copy takes the old value
-     - top_copy_same_cycle at the top level, for a CTRL write that clears
-       ENABLE (the start must still be taken) and a FLOW_BASE_LO write (the
-       frame must write at the old base). The unit test is planned
+     - Configuration and CTRL writes completing one cycle before, in and one
+       cycle after the cycle of a frame start
+     - Only the write before reaches the frame
+     - top_copy_race_* at the top level, one run per register: FRAME_SIZE,
+       FLOW_CFG, ROW_IRQ, both halves of both pyramid bases and of FLOW_BASE,
+       FLOW_PITCH, PYR_OFFSET and PYR_PITCH of levels 0 to 3 (levels 2 and 3
+       at L = 4), CTRL clearing ENABLE and CTRL setting CFG_HOLD. top_copy_same_cycle writes CTRL and
+       FLOW_BASE_LO in the start cycle. SRC_BASE and SRC_PITCH are not
+       covered, because they are used only in memory-source mode, where the
+       start follows the CMD write and no other access can complete in the
+       cycle before it or in its cycle. SOURCE_MEMORY is not covered, because
+       setting it closes ``s_axis_tready``, so no stream start can meet it.
+       Level 4 exists only in the MAX_LEVELS 5 build and is not run
      -
    * - csr_commands
      - Unit: START while busy, while held, while disabled, START with ABORT,
        ABORT while idle
      - Held one deep, ignored as specified, abort before start
      - csr_registers: START while disabled and while busy, ABORT of a held
-       START
+       START. top_start_with_abort writes START and ABORT in one access while
+       a memory-source frame runs. top_abort_before_start,
+       top_abort_at_start and top_abort_after_start complete an ABORT one
+       cycle before, in and one cycle after the cycle in which a frame's
+       ``s_axis_tuser`` is accepted. top_abort_at_start fails: the frame
+       starts and is aborted instead of its beat being dropped
+       (dv/known_issues.txt). top_held_start_rules holds a START across
+       ENABLE falling and rising while the front end is busy, discards one
+       when SOURCE_MEMORY is 0 as the front end becomes idle, and writes
+       START with ENABLE and with SOURCE_MEMORY at 0
      -
    * - top_line_cycles
      - LINE_CYCLES read after frames with every window, K and level count, at
        several widths, in each WARP_ROWS build
      - Value equals the formula of doc/interface.rst
      - every sched test (every window, K 1 to 3, WARP_ROWS 1, 2 and 4) at the
-       unit level, and the top-level flow tests with K = 1
+       unit level, and the top-level flow tests with K = 1. top_timing_bounds
+       checks 0 before the first frame and the new figure 4,096 cycles after
+       the back end takes a frame of another configuration, and the FRAME
+       interrupt within 8,192 cycles of each frame's last write response
      -
    * - csr_interrupts
-     - Unit: every source with enables on and off
+     - Every source with its enable off and on, and the clear of each
      - Each output one cycle after status and enable, ``irq_error`` is the OR
        of the error bits
-     - planned. csr_registers checks irq_error for the LINE event
+     - top_interrupts: the nine sources with every enable off, then each
+       source enabled alone, with the others and cleared, sampled at the
+       three edges after each write, then the events again with every
+       enable on and INT_STATUS read back to back, each output compared with
+       every read. csr_registers checks irq_error for the LINE event
+     -
+   * - top_status_dropping
+     - Stray beats before the first frame, a clean frame, a rejected start,
+       an aborted frame and the frame after it, with STATUS read back to back
+     - DROPPING set only while discarded beats are held, and 0 once the input
+       has stopped
+     - top_status_dropping, which fails: DROPPING reads 1 two cycles after
+       the start of the frame that follows an abort (dv/known_issues.txt)
      -
    * - ingest_line_errors
      - Unit: short and long lines, ``s_axis_tuser`` with ``s_axis_tlast``,
@@ -343,10 +405,15 @@ only part of the row.
      - ingest_malformed, ingest_malformed_seed5, ingest_malformed_seed9
      -
    * - ingest_backpressure_count
-     - Unit: downstream stalls inside and outside a frame
+     - Stalls inside and outside a frame, and beats while ENABLE is 0
      - BP_CYCLES counts only inside the frame and saturates
-     - planned. ingest_backpressure stalls the output but does not check
-       BP_CYCLES
+     - top_backpressure_count: a frame while ENABLE is 0, a frame stalled
+       inside for 2,203 cycles by held AXI readies, a memory-source frame
+       (0), and a stream frame that waited at the closed port before its
+       start, each compared exactly with the stream's count. Saturation is
+       not checked, because the 32-bit count needs 2^32 stall cycles.
+       ingest_backpressure stalls the output at the unit level but does not
+       check BP_CYCLES
      -
    * - axi_bursts
      - Unit: rows at every 64-byte offset within 4 KB, lengths not multiples
@@ -373,7 +440,13 @@ only part of the row.
        at the error, top_flow_write_error_busy, top_pyramid_write_decerr_busy,
        top_band_read_slverr, top_band_read_decerr, top_source_read_slverr and
        top_source_read_decerr. Each checks the capture and a count of one,
-       then a frame without a reference and a valid frame
+       then a frame without a reference and a valid frame.
+       top_two_errors_same_cycle accepts an SLVERR on a pyramid write and a
+       DECERR on a band read in one cycle (the write captured, COUNT 2), and
+       top_abort_error_before, top_abort_error_same_cycle and
+       top_abort_error_after place an SLVERR one cycle before, in and one
+       cycle after an ABORT's cycle (one abort, the error captured in the
+       same cycle)
      -
    * - top_abort_at_frame_end
      - ABORT timed to the last write response of a frame, one cycle before,
@@ -463,9 +536,11 @@ only part of the row.
      - Cover point
      - W1C and event in one cycle, for FRAME, ROW, AXI_ERROR
      - hit: FRAME in top_frame_clear_same_cycle, ROW in
-       top_row_irq_every_row and several top_random tests. AXI_ERROR is not
-       counted, because ``irq_error`` is an OR of seven bits and the port
-       does not show which one a W1C met
+       top_row_irq_every_row and several top_random tests, AXI_ERROR in
+       top_axi_error_clear_same_cycle, where the clear two cycles after the
+       second response's handshake keeps the bit. That test enables AXI_ERROR
+       alone and prints its own cover line, because elsewhere ``irq_error``
+       does not show which of its seven bits a W1C met
      -
    * - cp_copy_same_cycle
      - Cover point
@@ -548,7 +623,9 @@ of the design at the time. Every test of that run passed except
 top_engine_reset_mid_traffic, top_truncated_in_tail,
 top_abort_at_frame_end_before and top_abort_at_frame_end_same, which failed
 then and pass now. Every counted bin was hit by at least one test. The
-AXI_ERROR case of ``cp_event_clear_same_cycle`` is not counted.
+AXI_ERROR case of ``cp_event_clear_same_cycle`` is not a bin of that count,
+and is reported by top_axi_error_clear_same_cycle, which was added after that
+run.
 ``cp_interlock_wait``, ``cp_short_slot_wait``, ``cp_coarse_store_full`` and
 ``cp_ring_wrap`` are counted inside sched and were added after that run, so
 their rows name the simulator runs that hit them.
