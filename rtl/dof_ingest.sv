@@ -491,7 +491,6 @@ module dof_ingest
           && !head.user;
       events.early_pixels <= cmd.enable && !source_mode
           && ((state == SEEK || state == DROP) && head_pop || state == START && head_pop);
-      events.invalid_config <= frame_reject && !frame_accept;
     end
   end
 

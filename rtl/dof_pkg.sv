@@ -407,7 +407,6 @@ package dof_pkg;
     logic truncated;
     logic extra_rows;
     logic early_pixels;
-    logic invalid_config;
   } dof_stream_events_t;
 
   // window size and slot length

@@ -140,13 +140,11 @@ module tb
   int unsigned want_truncated;
   int unsigned want_extra;
   int unsigned want_early;
-  int unsigned want_invalid;
   int unsigned got_short;
   int unsigned got_long;
   int unsigned got_truncated;
   int unsigned got_extra;
   int unsigned got_early;
-  int unsigned got_invalid;
   bit stream_done;
   int unsigned starts_on_beat;
 
@@ -250,7 +248,6 @@ module tb
       frame = frames[index];
       total = frame.lines + ((frame.cut != 0) ? 1 : 0);
       if (frame.reject) begin
-        want_invalid++;
         for (int line = 0; line < total; line++) begin
           int unsigned length;
           length = (line == frame.lines) ? frame.cut : frame.length[line];
@@ -586,7 +583,6 @@ module tb
       got_truncated += events.truncated;
       got_extra += events.extra_rows;
       got_early += events.early_pixels;
-      got_invalid += events.invalid_config;
     end
   end
 
@@ -615,9 +611,6 @@ module tb
       fail($sformatf("extra rows %0d, expected %0d", got_extra, want_extra));
     if (abort_enable == 0 && got_early != want_early)
       fail($sformatf("early pixels %0d, expected %0d", got_early, want_early));
-    if (got_invalid != want_invalid) begin
-      fail($sformatf("invalid configurations %0d, expected %0d", got_invalid, want_invalid));
-    end
     if (ready_percent == 100 && tready_low != 0)
       fail($sformatf("tready low for %0d beats", tready_low));
     $display("pixels %0d, frame ends %0d, tready low %0d, short %0d, long %0d, cut %0d, extra %0d",

@@ -242,7 +242,7 @@ module tb
     if (rst_n && frame_start && (pending || drain)) fail("frame start while pending or draining");
     if (rst_n && start_taken && !start_held) fail("start taken while none is held");
     if (rst_n && s_axis_tready) tready_high++;
-    if (rst_n && events != '0 && !events.invalid_config) event_count++;
+    if (rst_n && events != '0) event_count++;
   end
 
   // read client: requests in row order, data after a random latency
