@@ -12,7 +12,10 @@ module dof_ingest
 
     input  logic            s_axis_tvalid,
     output logic            s_axis_tready,
+    // the bits above the 12 significant ones are never stored
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [IN_W-1:0] s_axis_tdata,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic            s_axis_tuser,
     input  logic            s_axis_tlast,
 
@@ -46,9 +49,9 @@ module dof_ingest
 );
 
   typedef struct packed {
-    logic [IN_W-1:0] data;
-    logic            user;
-    logic            last;
+    logic [PIX_W-1:0] data;
+    logic             user;
+    logic             last;
   } beat_t;
 
   typedef enum logic [2:0] {
@@ -127,7 +130,7 @@ module dof_ingest
   logic       [LINE_COUNT_W-1:0] users_queued;
 
   // stream side
-  assign in_beat.data = s_axis_tdata;
+  assign in_beat.data = s_axis_tdata[PIX_W-1:0];
   assign in_beat.user = s_axis_tuser;
   assign in_beat.last = s_axis_tlast;
   // the pin closes the port before the synchronized reset reaches stream_open

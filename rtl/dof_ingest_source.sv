@@ -110,7 +110,7 @@ module dof_ingest_source
 
   always_comb begin
     out_beat      = '0;
-    out_beat.data = rsp.data[lane*IN_W+:IN_W];
+    out_beat.data = $bits(out_beat.data)'(rsp.data[lane*IN_W+:IN_W]);
     out_beat.user = frame_first;
     out_beat.last = last_column;
   end

@@ -154,7 +154,6 @@ there. Beyond the failing tests:
 - The synthesis figures above were measured on the RTL before four later changes: the solver's eleven dividers owned per tensor, the hold of each column sum in dof_grad until its Ix/Iy word is stored, the three-stage reset synchronizer and the scheduler's three-group lookahead. `make synth` has not been run since. Before buffering, 3,844 end points failed, the worst from the sched coarse store's pending address into seven macros (-498.0 ps), and paths in solve (-237 ps), pyr (-213 ps), band (-211 ps), axi (-190 ps) and post (-178 ps) that fail on logic depth. Two attempts were made at the clock.
 - No layout of the MAX_WIDTH 640 build has completed. At 524,322 cells it is far over the 40,000 cells that one run of the flow is sized for. The one whole run was stopped 12 minutes into the clock tree step, so no route, DRC or fast-corner figure exists. After placement the worst setup path runs from a pyr store bank's read-row register through the window multiplexers (-1,035.75 ps); after the clock tree repair the worst end point is the write data of a grad store bank (-400.5 ps). Of the units laid out alone only dof_csr was run, and it fails hold on paths from its input ports because `syn/dof_pnr.sdc` times the ports from the clock pin while the clock reaches the registers 176 to 786 ps later.
 - The equivalence check of the synthesized layout build was stopped after 35 minutes without an answer, and that of a routed netlist has not been run. Its job treats an unknown value of the RTL as any value, so a pass would not cover those bits.
-- At MAX_WIDTH 640 nothing reads the third fakeram_512x8 column of each bank of ingest's line buffer. The layout build keeps these macros only so that the netlist can be compared with the RTL.
 - At K = 1 with W = 5, 7 or 9, the sustained rate is 2 % to 7 % slower than LINE_CYCLES in four rate tests (`dv/known_issues.txt`), so LINE_CYCLES understates the rate there. The cause has not been traced. Two attempts were made at the group start.
 - `make coverage` is outside CI. Its top-level Verilator build compiles the testbench's initial block as one coroutine of about 650,000 lines (a 47 MB C++ file), which was still compiling after 23 CPU minutes, so no coverage figure exists for the current tests, and the 90 % floor has not been checked. Verilator refuses to keep the test tasks out of line. The last figure, 96.4 % of lines and 94.9 % of branches, was taken on seven top-level tests before the median and memory-source mode were built.
 - The scheduler proofs reach only the first issues and the first result of a frame (depth 41), and the band proof only the first frame (depth 36). The row-bound proof of the specification is not written. The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`.
