@@ -160,7 +160,7 @@ issue the pixel again. With the figures below the loop is S + 34 cycles.
      - from the mismatch to the update
      - every solve test
    * - SOLVE_G_LATENCY (``dof_solve``)
-     - 22
+     - 23
      - from an accepted tensor until a mismatch of its context may arrive
      -
    * - SCHED_STAGES (``dof_sched``)
@@ -731,15 +731,19 @@ iteration loop. The b side (normalization of b, the two numerators, the
 product with the reciprocal, the update and the clamp) is inside the loop.
 
 The G side accepts at most one tensor every 2 cycles. An accepted tensor
-takes the next of 11 dividers in turn and owns it until its reciprocal is
-written, and a tensor whose divider is still owned waits at the input. The
-top quotient bit is resolved when a divider starts, because the normalized
-divisor lies in [2^30, 2^31), so a divider is busy for 15 cycles and owned for
-22, from acceptance through the six G-side stages to the reciprocal write.
-Eleven dividers therefore keep one reciprocal every 2 cycles, the solver rate,
-and the order between a tensor and its divider does not depend on the spacing
-of the tensors (solve_full_rate_k1 and solve_full_rate_k3 fail if a tensor
-ever waits for a divider).
+takes the next of 11 dividers in turn and owns it until its last quotient
+bit, and a tensor whose divider is still owned waits at the input. The top
+quotient bit is resolved when a divider starts, because the normalized divisor
+lies in [2^30, 2^31), so a divider is busy for 15 cycles and owned for 22,
+from acceptance through the six G-side stages to the last step. The quotient
+is registered in the divider and written to the context table one cycle
+later, 23 cycles after acceptance. The next tensor of that divider starts it
+no earlier than six cycles after its own acceptance, so the registered
+quotient is never overwritten before it is written. Eleven dividers therefore
+keep one reciprocal every 2 cycles, the solver rate, and the order between a
+tensor and its divider does not depend on the spacing of the tensors
+(solve_full_rate_k1 and solve_full_rate_k3 fail if a tensor ever waits for a
+divider).
 Every pipeline stage holds at most one 16x16 multiply or one 32-bit add. After
 each iteration the level-l flow is clamped to +-127 2^-l px horizontally and
 +-V_RANGE 2^-l px vertically, so an upsampled guess never leaves the next

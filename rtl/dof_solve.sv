@@ -37,7 +37,7 @@ module dof_solve
   // Cycles from an accepted tensor until a mismatch of its context may
   // arrive. Published for the scheduler, not used here.
   /* verilator lint_off UNUSEDPARAM */
-  localparam int unsigned SOLVE_G_LATENCY = 22;
+  localparam int unsigned SOLVE_G_LATENCY = 23;
   /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned NORM_W = 16;

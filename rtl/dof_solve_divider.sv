@@ -13,6 +13,7 @@ module dof_solve_divider
     input  logic [     CTX_W-1:0] start_ctx,
     output logic                  busy,
     output logic                  done,
+    output logic                  result_valid,
     output logic [QUOTIENT_W-1:0] quotient,
     output logic [     CTX_W-1:0] done_ctx
 );
@@ -67,8 +68,24 @@ module dof_solve_divider
 
   assign busy = steps_left != '0;
   assign done = steps_left == STEP_W'(1);
-  assign quotient = {partial, step_bit};
   assign done_ctx = ctx_q;
+
+  // The quotient is registered after the last step, so that the last subtract
+  // does not reach the context table in the same cycle. The divider is free
+  // again with done, and the next start comes at least six cycles later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+    end else begin
+      result_valid <= done && !abort;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (done) begin
+      quotient <= {partial, step_bit};
+    end
+  end
 
 `ifndef SYNTHESIS
   a_no_start_in_abort :
@@ -79,6 +96,9 @@ module dof_solve_divider
 
   a_divisor_normalized :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> divisor[DIVISOR_W-1]);
+
+  a_no_start_with_result :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !start);
 
   a_remainder_below_divisor :
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> remainder < divisor_q);

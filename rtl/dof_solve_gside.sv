@@ -149,6 +149,10 @@ module dof_solve_gside
   logic [CTX_W-1:0] c_ctx;
   logic [DIV_IDX_W-1:0] c_divider;
   logic [SHIFT_W-1:0] c_shift_g;
+  // The square takes b from its own copy on each side, so that neither
+  // register drives both operands. The keep stops synthesis from merging them.
+  (* keep *) logic signed [NORM_W-1:0] c_b_left;
+  (* keep *) logic signed [NORM_W-1:0] c_b_right;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -163,6 +167,8 @@ module dof_solve_gside
       c_a <= NORM_W'(b_gxx >> b_shift_g);
       c_c <= NORM_W'(b_gyy >> b_shift_g);
       c_b <= NORM_W'(b_gxy >>> b_shift_g);
+      c_b_left <= NORM_W'(b_gxy >>> b_shift_g);
+      c_b_right <= NORM_W'(b_gxy >>> b_shift_g);
       c_conf <= b_conf;
       c_ctx <= b_ctx;
       c_divider <= b_divider;
@@ -193,7 +199,7 @@ module dof_solve_gside
   always_ff @(posedge clk) begin
     if (c_valid) begin
       d_ac <= c_a * c_c;
-      d_bb <= c_b * c_b;
+      d_bb <= c_b_left * c_b_right;
       d_a <= c_a;
       d_b <= c_b;
       d_c <= c_c;
@@ -303,6 +309,7 @@ module dof_solve_gside
   // divider bank
   logic [DIVIDERS-1:0] divider_start;
   logic [DIVIDERS-1:0] divider_busy;
+  logic [DIVIDERS-1:0] divider_result;
   logic [DIVIDERS-1:0][RECIP_W-1:0] divider_quotient;
   logic [DIVIDERS-1:0][CTX_W-1:0] divider_ctx;
 
@@ -310,16 +317,17 @@ module dof_solve_gside
     assign divider_start[index] = field_write && f_divider == DIV_IDX_W'(index);
 
     dof_solve_divider u_divider (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .abort    (abort),
-        .start    (divider_start[index]),
-        .divisor  (f_divisor),
-        .start_ctx(f_ctx),
-        .busy     (divider_busy[index]),
-        .done     (divider_done[index]),
-        .quotient (divider_quotient[index]),
-        .done_ctx (divider_ctx[index])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .abort       (abort),
+        .start       (divider_start[index]),
+        .divisor     (f_divisor),
+        .start_ctx   (f_ctx),
+        .busy        (divider_busy[index]),
+        .done        (divider_done[index]),
+        .result_valid(divider_result[index]),
+        .quotient    (divider_quotient[index]),
+        .done_ctx    (divider_ctx[index])
     );
   end
 
@@ -328,7 +336,7 @@ module dof_solve_gside
     recip_ctx = '0;
     recip = '0;
     for (int index = 0; index < DIVIDERS; index++) begin
-      if (divider_done[index] && !abort) begin
+      if (divider_result[index] && !abort) begin
         recip_write = 1'b1;
         recip_ctx = divider_ctx[index];
         recip = divider_quotient[index];
@@ -350,6 +358,9 @@ module dof_solve_gside
 
   a_one_divider_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(divider_done));
+
+  a_one_divider_result :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(divider_result));
 
   a_accept_with_token :
   assert property (@(posedge clk) disable iff (!rst_n) tensor_valid |-> divider_available);
