@@ -202,14 +202,27 @@ module dof_post
   logic  [BEAT_IDX_W-1:0]       beat_index;
   logic  [  BUFFER_W-1:0]       fill_buffer;
   logic  [       Y_W-1:0]       fill_row;
-  logic  [AXI_ADDR_W-1:0]       fill_address;
   logic  [AXI_ADDR_W-1:0]       row_address;
   logic                         beat_write;
   addr_t                        beat_address;
   row_t                         row_in;
   logic                         row_in_ready;
 
-  assign row_address = (fill_row == '0) ? cfg.flow_base : fill_address;
+  // The row address is kept in two halves, and the upper half takes the carry
+  // of the lower one a cycle later, so that no cycle holds the whole add.
+  localparam int unsigned LOW_ADDR_W = AXI_ADDR_W / 2;
+  localparam int unsigned HIGH_ADDR_W = AXI_ADDR_W - LOW_ADDR_W;
+
+  logic                   first_row;
+  logic [ LOW_ADDR_W-1:0] fill_low;
+  logic [HIGH_ADDR_W-1:0] fill_high;
+  logic                   fill_carry;
+  logic [HIGH_ADDR_W-1:0] fill_high_now;
+  logic [   LOW_ADDR_W:0] low_sum;
+
+  assign fill_high_now = fill_high + HIGH_ADDR_W'(fill_carry);
+  assign row_address = first_row ? cfg.flow_base : {fill_high_now, fill_low};
+  assign low_sum = {1'b0, row_address[LOW_ADDR_W-1:0]} + (LOW_ADDR_W + 1)'(cfg.flow_pitch);
 
   always_ff @(posedge clk) begin
     if (median_valid) begin
@@ -223,7 +236,10 @@ module dof_post
       beat_index   <= '0;
       fill_buffer  <= '0;
       fill_row     <= '0;
-      fill_address <= '0;
+      first_row    <= 1'b1;
+      fill_low     <= '0;
+      fill_high    <= '0;
+      fill_carry   <= 1'b0;
       beat_write   <= 1'b0;
       beat_address <= '0;
       row_push     <= 1'b0;
@@ -231,10 +247,13 @@ module dof_post
     end else begin
       beat_write <= median_valid && (lane == LANE_W'(BEAT_WORDS - 1) || median_line_end);
       row_push   <= median_valid && median_line_end;
+      fill_high  <= fill_high_now;
+      fill_carry <= 1'b0;
       if (discard) begin
         lane       <= '0;
         beat_index <= '0;
         fill_row   <= '0;
+        first_row  <= 1'b1;
         beat_write <= 1'b0;
         row_push   <= 1'b0;
       end else if (median_valid) begin
@@ -244,7 +263,10 @@ module dof_post
           beat_index <= '0;
           fill_buffer <= (fill_buffer == BUFFER_W'(POST_ROW_BUFFERS - 1)) ? '0 : fill_buffer + 1'b1;
           fill_row <= median_frame_end ? '0 : fill_row + 1'b1;
-          fill_address <= row_address + AXI_ADDR_W'(cfg.flow_pitch);
+          first_row <= median_frame_end;
+          fill_low <= low_sum[LOW_ADDR_W-1:0];
+          fill_high <= row_address[AXI_ADDR_W-1:LOW_ADDR_W];
+          fill_carry <= low_sum[LOW_ADDR_W];
           row_in.buffer <= fill_buffer;
           row_in.beats <= beat_index + 1'b1;
           row_in.credit <= median_credit;
@@ -372,6 +394,13 @@ module dof_post
   );
 
 `ifndef SYNTHESIS
+  initial begin
+    a_pitch_in_low_half : assert (PITCH_W <= LOW_ADDR_W);
+  end
+
+  a_first_row_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) first_row == (fill_row == '0));
+
   a_row_room :
   assert property (@(posedge clk) disable iff (!rst_n) row_push |-> row_in_ready);
 
