@@ -63,19 +63,11 @@ module dof_solve_bside
   logic [SHIFT_BIAS_W-1:0] s3_shift_bias;
   logic [RECIP_W-1:0] s3_recip;
   logic [NORM_W-1:0] s4_a;
+  logic signed [NORM_W-1:0] s4_b;
   logic [NORM_W-1:0] s4_c;
   logic [RECIP_W-1:0] s4_recip;
   logic [RECIP_W-1:0] s5_recip;
-
-  // Every multiplier reads its operands from registers of its own. The keep
-  // stops synthesis from merging the copies back into one register whose
-  // Booth recoding drives several multipliers.
-  (* keep *) logic signed [NORM_W-1:0] s4_b_u;
-  (* keep *) logic signed [NORM_W-1:0] s4_b_v;
-  (* keep *) logic [RECIP_W-1:0] s6_recip_u_low;
-  (* keep *) logic [RECIP_W-1:0] s6_recip_u_high;
-  (* keep *) logic [RECIP_W-1:0] s6_recip_v_low;
-  (* keep *) logic [RECIP_W-1:0] s6_recip_v_high;
+  logic [RECIP_W-1:0] s6_recip;
 
   always_ff @(posedge clk) begin
     if (mismatch_valid) begin
@@ -101,18 +93,12 @@ module dof_solve_bside
     end
     if (stage_valid[3]) begin
       s4_a <= s3_a;
-      s4_b_u <= s3_b;
-      s4_b_v <= s3_b;
+      s4_b <= s3_b;
       s4_c <= s3_c;
       s4_recip <= s3_recip;
     end
     if (stage_valid[4]) s5_recip <= s4_recip;
-    if (stage_valid[5]) begin
-      s6_recip_u_low  <= s5_recip;
-      s6_recip_u_high <= s5_recip;
-      s6_recip_v_low  <= s5_recip;
-      s6_recip_v_high <= s5_recip;
-    end
+    if (stage_valid[5]) s6_recip <= s5_recip;
   end
 
   function automatic logic [SHIFT_W-1:0] leading_one(logic [31:0] value);
@@ -187,19 +173,15 @@ module dof_solve_bside
 
   // 4: normalized b and product shift
   context_t s4_ctx;
-  (* keep *) logic signed [NORM_W-1:0] s4_bxn_u;
-  (* keep *) logic signed [NORM_W-1:0] s4_bxn_v;
-  (* keep *) logic signed [NORM_W-1:0] s4_byn_u;
-  (* keep *) logic signed [NORM_W-1:0] s4_byn_v;
+  logic signed [NORM_W-1:0] s4_bxn;
+  logic signed [NORM_W-1:0] s4_byn;
   logic [RSHIFT_W-1:0] s4_rshift;
 
   always_ff @(posedge clk) begin
     if (stage_valid[3]) begin
       s4_ctx <= s3_ctx;
-      s4_bxn_u <= NORM_W'(s3_bx >>> s3_shift_b);
-      s4_bxn_v <= NORM_W'(s3_bx >>> s3_shift_b);
-      s4_byn_u <= NORM_W'(s3_by >>> s3_shift_b);
-      s4_byn_v <= NORM_W'(s3_by >>> s3_shift_b);
+      s4_bxn <= NORM_W'(s3_bx >>> s3_shift_b);
+      s4_byn <= NORM_W'(s3_by >>> s3_shift_b);
       s4_rshift <= RSHIFT_W'(s3_shift_bias - SHIFT_BIAS_W'(s3_shift_b));
     end
   end
@@ -216,10 +198,10 @@ module dof_solve_bside
     if (stage_valid[4]) begin
       s5_ctx <= s4_ctx;
       s5_rshift <= s4_rshift;
-      s5_c_bx <= signed'(s4_c) * s4_bxn_u;
-      s5_b_by <= s4_b_u * s4_byn_u;
-      s5_a_by <= signed'(s4_a) * s4_byn_v;
-      s5_b_bx <= s4_b_v * s4_bxn_v;
+      s5_c_bx <= signed'(s4_c) * s4_bxn;
+      s5_b_by <= s4_b * s4_byn;
+      s5_a_by <= signed'(s4_a) * s4_byn;
+      s5_b_bx <= s4_b * s4_bxn;
     end
   end
 
@@ -247,20 +229,18 @@ module dof_solve_bside
   logic signed [2*NORM_W-1:0] s7_u_high;
   logic [2*NORM_W-1:0] s7_v_low;
   logic signed [2*NORM_W-1:0] s7_v_high;
-  logic signed [NORM_W:0] s6_recip_u_signed;
-  logic signed [NORM_W:0] s6_recip_v_signed;
+  logic signed [NORM_W:0] s6_recip_signed;
 
-  assign s6_recip_u_signed = signed'({1'b0, s6_recip_u_high});
-  assign s6_recip_v_signed = signed'({1'b0, s6_recip_v_high});
+  assign s6_recip_signed = signed'({1'b0, s6_recip});
 
   always_ff @(posedge clk) begin
     if (stage_valid[6]) begin
       s7_ctx <= s6_ctx;
       s7_rshift <= s6_rshift;
-      s7_u_low <= s6_nu[NORM_W-1:0] * s6_recip_u_low;
-      s7_v_low <= s6_nv[NORM_W-1:0] * s6_recip_v_low;
-      s7_u_high <= signed'({s6_nu[2*NORM_W-1], s6_nu[2*NORM_W-1:NORM_W]}) * s6_recip_u_signed;
-      s7_v_high <= signed'({s6_nv[2*NORM_W-1], s6_nv[2*NORM_W-1:NORM_W]}) * s6_recip_v_signed;
+      s7_u_low <= s6_nu[NORM_W-1:0] * s6_recip;
+      s7_v_low <= s6_nv[NORM_W-1:0] * s6_recip;
+      s7_u_high <= signed'({s6_nu[2*NORM_W-1], s6_nu[2*NORM_W-1:NORM_W]}) * s6_recip_signed;
+      s7_v_high <= signed'({s6_nv[2*NORM_W-1], s6_nv[2*NORM_W-1:NORM_W]}) * s6_recip_signed;
     end
   end
 
@@ -409,9 +389,9 @@ module dof_solve_bside
   // the reciprocal reaches 2^14 for a normalized determinant close to 2^31
   a_recip_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stage_valid[6] && s6_ctx.valid |-> s6_recip_u_low >= RECIP_W'(1 << 14)
-      && s6_recip_u_low <= RECIP_W'(1 << 15))
-  else $error("reciprocal %0d outside 2^14 to 2^15", s6_recip_u_low);
+      stage_valid[6] && s6_ctx.valid |-> s6_recip >= RECIP_W'(1 << 14)
+      && s6_recip <= RECIP_W'(1 << 15))
+  else $error("reciprocal %0d outside 2^14 to 2^15", s6_recip);
 `endif
 
 endmodule

@@ -149,10 +149,6 @@ module dof_solve_gside
   logic [CTX_W-1:0] c_ctx;
   logic [DIV_IDX_W-1:0] c_divider;
   logic [SHIFT_W-1:0] c_shift_g;
-  // The square takes b from its own copy on each side, so that neither
-  // register drives both operands. The keep stops synthesis from merging them.
-  (* keep *) logic signed [NORM_W-1:0] c_b_left;
-  (* keep *) logic signed [NORM_W-1:0] c_b_right;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -167,8 +163,6 @@ module dof_solve_gside
       c_a <= NORM_W'(b_gxx >> b_shift_g);
       c_c <= NORM_W'(b_gyy >> b_shift_g);
       c_b <= NORM_W'(b_gxy >>> b_shift_g);
-      c_b_left <= NORM_W'(b_gxy >>> b_shift_g);
-      c_b_right <= NORM_W'(b_gxy >>> b_shift_g);
       c_conf <= b_conf;
       c_ctx <= b_ctx;
       c_divider <= b_divider;
@@ -199,7 +193,7 @@ module dof_solve_gside
   always_ff @(posedge clk) begin
     if (c_valid) begin
       d_ac <= c_a * c_c;
-      d_bb <= c_b_left * c_b_right;
+      d_bb <= c_b * c_b;
       d_a <= c_a;
       d_b <= c_b;
       d_c <= c_c;
