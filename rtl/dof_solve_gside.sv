@@ -303,6 +303,7 @@ module dof_solve_gside
   // divider bank
   logic [DIVIDERS-1:0] divider_start;
   logic [DIVIDERS-1:0] divider_busy;
+  logic [DIVIDERS-1:0] divider_result;
   logic [DIVIDERS-1:0][RECIP_W-1:0] divider_quotient;
   logic [DIVIDERS-1:0][CTX_W-1:0] divider_ctx;
 
@@ -310,16 +311,17 @@ module dof_solve_gside
     assign divider_start[index] = field_write && f_divider == DIV_IDX_W'(index);
 
     dof_solve_divider u_divider (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .abort    (abort),
-        .start    (divider_start[index]),
-        .divisor  (f_divisor),
-        .start_ctx(f_ctx),
-        .busy     (divider_busy[index]),
-        .done     (divider_done[index]),
-        .quotient (divider_quotient[index]),
-        .done_ctx (divider_ctx[index])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .abort       (abort),
+        .start       (divider_start[index]),
+        .divisor     (f_divisor),
+        .start_ctx   (f_ctx),
+        .busy        (divider_busy[index]),
+        .done        (divider_done[index]),
+        .result_valid(divider_result[index]),
+        .quotient    (divider_quotient[index]),
+        .done_ctx    (divider_ctx[index])
     );
   end
 
@@ -328,7 +330,7 @@ module dof_solve_gside
     recip_ctx = '0;
     recip = '0;
     for (int index = 0; index < DIVIDERS; index++) begin
-      if (divider_done[index] && !abort) begin
+      if (divider_result[index] && !abort) begin
         recip_write = 1'b1;
         recip_ctx = divider_ctx[index];
         recip = divider_quotient[index];
@@ -350,6 +352,9 @@ module dof_solve_gside
 
   a_one_divider_done :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(divider_done));
+
+  a_one_divider_result :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(divider_result));
 
   a_accept_with_token :
   assert property (@(posedge clk) disable iff (!rst_n) tensor_valid |-> divider_available);
