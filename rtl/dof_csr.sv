@@ -58,10 +58,7 @@ module dof_csr
     input  logic                                   frame_end_valid,
     input  dof_outcome_e                           frame_end_outcome,
     input  logic           [FRAME_CNT_W-1:0]       frame_end_number,
-    // rejected starts are decided here, not taken from the stream events
-    /* verilator lint_off UNUSEDSIGNAL */
     input  stream_events_t                         stream_events,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                   axi_error_valid,
     input  logic           [            1:0]       axi_error_count,
     input  axi_error_t                             axi_error,
