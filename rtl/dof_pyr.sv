@@ -71,6 +71,14 @@ module dof_pyr
     logic [WORD_W-1:0]     data;
   } store_word_t;
 
+  typedef struct packed {
+    dof_word_req_t     req;
+    logic              row_end;
+    logic [RING_W-1:0] count;
+    logic              job_end;
+    logic [WORD_W-1:0] data;
+  } write_word_t;
+
   function automatic slot_t depth_of(int unsigned level);
     return slot_t'(store_rows(STORE_I, level) - 1);
   endfunction
@@ -370,6 +378,9 @@ module dof_pyr
   logic                                                     filter_write_ready;
   dof_word_req_t                                            filter_write_req;
   logic          [    WORD_W-1:0]                           filter_write_data;
+  logic                                                     filter_write_last;
+  logic                                                     write_accept;
+  write_word_t                                              write_head;
   dof_word_req_t                                            queue_req;
 
   logic          [MAX_LEVELS-1:0][HEIGHT_W-1:0]             level_height;
@@ -418,6 +429,7 @@ module dof_pyr
       assign source_width[level] = WIDTH_W'(({1'b0, entry_width[entry]}
           + (WIDTH_W + 1)'((1 << (level - 1)) - 1)) >> (level - 1));
       assign source_last = source_height[level] - HEIGHT_W'(1);
+
       assign job_ok[level] = level_active[level] && !level_finish[level]
           && (source_done || (Y_W + 2)'(level_row[level-1]) >= needed)
           && ring_free(
@@ -511,9 +523,9 @@ module dof_pyr
           end
         end
       end
-      if (queue_pop && queue_head.last) begin
+      if (write_accept && write_head.row_end) begin
         level_row[0]   <= level_row[0] + Y_W'(1);
-        level_count[0] <= queue_head.count + count_t'(1);
+        level_count[0] <= write_head.count + count_t'(1);
       end
 
       for (int level = 0; level < MAX_LEVELS; level++) begin
@@ -568,7 +580,8 @@ module dof_pyr
       .write_valid     (filter_write_valid),
       .write_ready     (filter_write_ready),
       .write_req       (filter_write_req),
-      .write_data      (filter_write_data)
+      .write_data      (filter_write_data),
+      .write_last      (filter_write_last)
   );
 
   // writes: level 0 words ahead of filter rows
@@ -592,11 +605,42 @@ module dof_pyr
   assign queue_req.slot = queue_head.slot;
   assign queue_req.word = queue_head.word;
 
-  assign word_valid[PORT_WRITE] = queue_ok || filter_write_valid;
-  assign word_req[PORT_WRITE] = queue_ok ? queue_req : filter_write_req;
-  assign word_wdata[PORT_WRITE] = queue_ok ? queue_head.data : filter_write_data;
-  assign queue_pop = queue_ok && word_ready[PORT_WRITE];
-  assign filter_write_ready = !queue_ok && word_ready[PORT_WRITE];
+  // Port 0 is fed from a two-word stage, so the store sees its request
+  // straight from flops and its ready reaches no further than the stage. The
+  // stage takes a word only when it has room, which keeps the offer stable.
+  logic        write_in_ready;
+  logic        write_in_valid;
+  write_word_t write_in;
+  logic        write_valid;
+
+  assign write_in_valid = write_in_ready && (queue_ok || filter_write_valid);
+  assign write_in.req = queue_ok ? queue_req : filter_write_req;
+  assign write_in.data = queue_ok ? queue_head.data : filter_write_data;
+  assign write_in.row_end = queue_ok && queue_head.last;
+  assign write_in.count = queue_head.count;
+  assign write_in.job_end = !queue_ok && filter_write_last;
+  assign queue_pop = queue_ok && write_in_ready;
+  assign filter_write_ready = !queue_ok && write_in_ready;
+
+  dof_skid #(
+      .payload_t(write_word_t)
+  ) u_write (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (write_in_valid),
+      .in_ready (write_in_ready),
+      .in_data  (write_in),
+      .out_valid(write_valid),
+      .out_ready(word_ready[PORT_WRITE]),
+      .out_data (write_head)
+  );
+
+  // rows count as stored once their last word is in the store
+  assign word_valid[PORT_WRITE] = write_valid;
+  assign word_req[PORT_WRITE] = write_head.req;
+  assign word_wdata[PORT_WRITE] = write_head.data;
+  assign write_accept = write_valid && word_ready[PORT_WRITE];
+  assign job_done = write_accept && write_head.job_end;
 
   assign word_wdata[PORT_FILTER] = '0;
   assign word_wdata[PORT_PYRAMID] = '0;
@@ -728,6 +772,18 @@ module dof_pyr
       queue_head.count, release_ptr[0], 0
   ))
   else $error("level 0 row written into a slot not yet released");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_accept && write_head.row_end |-> write_head.count == level_count[0])
+  else $error("level 0 row stored out of order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_accept && write_head.job_end |-> write_head.req.level == running_level)
+  else $error("filter row end stored for a level that is not running");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> write_head.req.write && !(write_head.row_end && write_head.job_end))
+  else $error("stored word ends both a level 0 row and a filter row");
 
   assert property (@(posedge clk) disable iff (!rst_n) grad_word_valid |-> !grad_word_req.write)
   else $error("grad port writing the I store");
