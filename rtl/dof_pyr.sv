@@ -409,6 +409,7 @@ module dof_pyr
       logic source_done;
       logic [Y_W+1:0] needed;
       logic [HEIGHT_W-1:0] source_last;
+      logic [HEIGHT_W-1:0] source_last_q;
 
       assign used = LEVELS_W'(level) < entry_levels[entry];
       // A level that skipped a frame can be ahead of the level below, so the
@@ -430,6 +431,17 @@ module dof_pyr
           + (WIDTH_W + 1)'((1 << (level - 1)) - 1)) >> (level - 1));
       assign source_last = source_height[level] - HEIGHT_W'(1);
 
+      // The clamp reads the last source row a cycle late. It is used only
+      // once the level below has finished the frame, and the height is known
+      // at least a cycle before that.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          source_last_q <= '0;
+        end else begin
+          source_last_q <= source_last;
+        end
+      end
+
       assign job_ok[level] = level_active[level] && !level_finish[level]
           && (source_done || (Y_W + 2)'(level_row[level-1]) >= needed)
           && ring_free(
@@ -444,8 +456,8 @@ module dof_pyr
           if (level_row[level] == '0 && tap < 2) begin
             offset = '0;
           end else if (source_done && (HEIGHT_W + 2)'({level_row[level], 1'b0}) + (HEIGHT_W + 2)'(tap)
-              > (HEIGHT_W + 2)'(source_last) + (HEIGHT_W + 2)'(2)) begin
-            offset = (SLOT_W + 2)'(source_last - HEIGHT_W'({level_row[level], 1'b0}));
+              > (HEIGHT_W + 2)'(source_last_q) + (HEIGHT_W + 2)'(2)) begin
+            offset = (SLOT_W + 2)'(source_last_q - HEIGHT_W'({level_row[level], 1'b0}));
           end
           position = signed'((SLOT_W + 2)'(source_centre[level])) + offset;
           if (position < 0) begin
@@ -814,6 +826,11 @@ module dof_pyr
         level_count[level], release_ptr[level], level
     ))
     else $error("level %0d row written into a slot not yet released", level);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        level_active[level] && g_level[level].g_filtered.source_done |->
+        g_level[level].g_filtered.source_last_q == g_level[level].g_filtered.source_last)
+    else $error("level %0d clamped against a stale source height", level);
   end
 
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_ring
