@@ -143,12 +143,19 @@ module dof_pyr_filter
     end
   end
 
-  // output words reserved at issue, returned at write
+  // Output words are reserved at issue and returned at write. Both steps
+  // are added ahead, so the store ready only selects.
+  logic reserve;
+
+  assign reserve = issue_fire && issue_needs_credit;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit <= CREDIT_W'(OUT_DEPTH);
-    end else begin
-      credit <= credit - CREDIT_W'(issue_fire && issue_needs_credit) + CREDIT_W'(out_pop);
+    end else if (reserve && !out_pop) begin
+      credit <= credit - CREDIT_W'(1);
+    end else if (out_pop && !reserve) begin
+      credit <= credit + CREDIT_W'(1);
     end
   end
 
