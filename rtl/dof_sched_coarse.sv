@@ -131,6 +131,8 @@ module dof_sched_coarse
   word_t                                 fetch_word_next;
   logic         [          1:0]          read_count;
   logic                                  read_issue;
+  logic                                  read_staged;
+  logic         [          1:0]          staged_tag;
   logic                                  read_returned;
   logic         [          1:0]          returned_tag;
   logic         [GROUP_IDX_W:0]          build_index;
@@ -158,14 +160,17 @@ module dof_sched_coarse
 
   // A word past the last row word is read from the next row or the spare word
   // and never selected, because the column clamp keeps every tap inside the row.
+  // The request is registered ahead of the macros, because the address feeds
+  // every macro row, so read data returns two cycles after the read.
   if (MAX_LEVELS > 1) begin : g_store
     logic ram_enable;
 
     assign ram_enable = store_pending || read_issue;
 
     dof_ram #(
-        .WORDS(WORDS),
-        .WIDTH(WORD_W)
+        .WORDS        (WORDS),
+        .WIDTH        (WORD_W),
+        .ADDRESS_STAGE(1'b1)
     ) u_store (
         .clk   (clk),
         .rst_n (rst_n),
@@ -240,15 +245,20 @@ module dof_sched_coarse
   end
 
   // read data capture
-
+  // A read issued as the fetch is flushed would return after the next fetch
+  // has started, so it is dropped from the return pipeline.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_staged     <= 1'b0;
+      staged_tag      <= '0;
       read_returned   <= 1'b0;
       returned_tag    <= '0;
       window_complete <= 1'b0;
     end else begin
-      read_returned <= read_issue;
-      returned_tag  <= read_count;
+      read_staged   <= read_issue && !flush && !frame_start;
+      staged_tag    <= read_count;
+      read_returned <= read_staged && !flush && !frame_start;
+      returned_tag  <= staged_tag;
       if (flush || frame_start || fetch_state == FETCH_IDLE) begin
         window_complete <= 1'b0;
       end else if (read_returned && returned_tag == 2'd3) begin
