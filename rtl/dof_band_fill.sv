@@ -14,82 +14,71 @@ module dof_band_fill #(
     output logic     [COUNT_W-1:0] count
 );
 
-  localparam int unsigned BANKS = 2;
-  localparam int unsigned BANK_DEPTH = (DEPTH + 1) / 2;
-  localparam int unsigned BANK_COUNT_W = $clog2(BANK_DEPTH + 1);
+  // Words shift towards entry 0 as they leave, so the head and the word
+  // behind it come straight from registers and no read mux lies ahead of the
+  // store request. A push lands on the first entry left free by the pops.
+  payload_t [DEPTH-1:0] entries;
+  logic [COUNT_W-1:0] remaining;
 
-  // Words alternate between two queues, so the head and the word behind it
-  // are the heads of the two queues and two can leave in one cycle.
-  logic write_bank;
-  logic read_bank;
-  logic [BANKS-1:0] bank_push;
-  logic [BANKS-1:0] bank_pop;
-  logic [BANKS-1:0] bank_ready;
-  logic [BANKS-1:0] bank_valid;
-  payload_t [BANKS-1:0] bank_head;
-  logic [BANKS-1:0][BANK_COUNT_W-1:0] bank_count;
+  assign remaining = count - COUNT_W'(pop);
 
-  always_comb begin
-    for (int bank = 0; bank < BANKS; bank++) begin
-      bank_push[bank] = push && write_bank == 1'(bank);
-      bank_pop[bank]  = pop == 2'd2 || pop == 2'd1 && read_bank == 1'(bank);
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < DEPTH; index++) begin
+      if (COUNT_W'(index) < remaining) begin
+        if (pop == 2'd1 && index + 1 < DEPTH) begin
+          entries[index] <= entries[index+1];
+        end else if (pop == 2'd2 && index + 2 < DEPTH) begin
+          entries[index] <= entries[index+2];
+        end
+      end else if (push && COUNT_W'(index) == remaining) begin
+        entries[index] <= push_data;
+      end
     end
   end
 
-  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
-    dof_fifo_flop #(
-        .DEPTH    (BANK_DEPTH),
-        .payload_t(payload_t)
-    ) u_queue (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .flush    (flush),
-        .in_valid (bank_push[bank]),
-        .in_ready (bank_ready[bank]),
-        .in_data  (push_data),
-        .out_valid(bank_valid[bank]),
-        .out_ready(bank_pop[bank]),
-        .out_data (bank_head[bank]),
-        .count    (bank_count[bank])
-    );
-  end
-
-  assign head   = bank_head[read_bank];
-  assign second = bank_head[!read_bank];
-  assign count  = COUNT_W'(bank_count[0]) + COUNT_W'(bank_count[1]);
+  assign head   = entries[0];
+  assign second = entries[1];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      write_bank <= 1'b0;
-      read_bank  <= 1'b0;
+      count <= '0;
     end else if (flush) begin
-      write_bank <= 1'b0;
-      read_bank  <= 1'b0;
+      count <= '0;
     end else begin
-      write_bank <= write_bank ^ push;
-      read_bank  <= read_bank ^ (pop == 2'd1);
+      count <= remaining + COUNT_W'(push);
     end
   end
 
 `ifndef SYNTHESIS
+  initial begin
+    a_two_entries : assert (DEPTH >= 2);
+  end
+
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      push && !flush |-> 32'(count) < DEPTH && bank_ready[write_bank])
+  assert property (@(posedge clk) disable iff (!rst_n) push && !flush |-> 32'(count) < DEPTH)
   else $error("fill buffer overflow");
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) !flush |-> 32'(pop) <= 32'(count))
   else $error("fill buffer underflow");
 
-  a_banks_balanced :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bank_count[read_bank] == bank_count[!read_bank]
-      || bank_count[read_bank] == bank_count[!read_bank] + 1'b1)
-  else $error("fill buffer banks out of step");
+  a_count_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(count) <= DEPTH)
+  else $error("fill buffer count out of range");
 
-  a_head_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) count != '0 |-> bank_valid[read_bank])
-  else $error("fill buffer head missing");
+  a_head_shifts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flush && pop == 2'd1 && count >= 2 |=> head == $past(
+      second
+  ))
+  else $error("fill buffer head did not take the second word");
+
+  a_push_to_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !flush && push && count == COUNT_W'(pop) |=> head == $past(
+      push_data
+  ))
+  else $error("fill buffer push into an empty queue missed the head");
 `endif
 
 endmodule

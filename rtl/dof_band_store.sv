@@ -50,6 +50,7 @@ module dof_band_store
   localparam int unsigned FILL_PORTS = 2;
   localparam int unsigned BEAT_PIX = AXI_DATA_W / 16;
   localparam int unsigned BLOCK_WORDS = ROW_ALIGN / (WORD_PIX * 2);
+  localparam int unsigned ROW_BANK_W = $clog2(STORE_ROW_BANKS);
 
   flight_t flight_head;
   logic flight_pop;
@@ -160,11 +161,17 @@ module dof_band_store
   logic [FILL_PORTS-1:0][BAND_WORD_W-1:0] unused_rdata;
   logic fill_free;
 
-  // A second word goes along only when the first does not end a row. The
-  // first port always wins its bank because the window port is idle.
+  // A second word goes along only when the first does not end a row and the
+  // two take different banks. The window port is idle, so both ports are then
+  // accepted and the pops follow from the requests alone, which keeps the
+  // bank arbitration of the store off the fill buffer shift.
+  logic same_bank;
+
+  assign same_bank = fill_second.slot[ROW_BANK_W-1:0] == fill_head.slot[ROW_BANK_W-1:0]
+      && fill_second.word[0] == fill_head.word[0];
   assign fill_free = !window_valid && !flush;
   assign word_valid[0] = fill_free && fill_count != '0;
-  assign word_valid[1] = fill_free && 32'(fill_count) >= 2 && !fill_head.row_end;
+  assign word_valid[1] = fill_free && 32'(fill_count) >= 2 && !fill_head.row_end && !same_bank;
 
   always_comb begin
     word_req[0].write = 1'b1;
@@ -179,8 +186,7 @@ module dof_band_store
     word_wdata[1] = fill_second.data;
   end
 
-  assign fill_pop = (word_valid[0] && word_ready[0]) ?
-      2'(1) + 2'(word_valid[1] && word_ready[1]) : 2'(0);
+  assign fill_pop = word_valid[0] ? 2'(1) + 2'(word_valid[1]) : 2'(0);
 
   dof_line_store #(
       .KIND (STORE_J),
