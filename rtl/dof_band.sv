@@ -495,22 +495,26 @@ module dof_band
     end
   end
 
-  // Read address and slot of the next row. The buffer base of a new frame is
-  // picked a cycle before the offset is added, and the upper address bits
-  // take the carry of the lower 32 a cycle after that. A level opens no row
-  // while either is pending, which costs a cycle per row and two per frame.
-  logic [MAX_LEVELS-1:0][AXI_ADDR_W-1:0] start_base;
+  // Read address and slot of the next row. The level start is summed in both
+  // buffers from the configuration, and that of the new frame's buffer is
+  // registered a cycle before it is taken. The upper address bits take the
+  // carry of the lower 32 a cycle after that. A level opens no row while
+  // either is pending, which costs a cycle per row and two per frame.
+  logic [MAX_LEVELS-1:0][AXI_ADDR_W-OFFSET_W-1:0] start_high;
+  logic [MAX_LEVELS-1:0][1:0][OFFSET_W:0] buffer_start;
+  logic [MAX_LEVELS-1:0][OFFSET_W:0] start_low;
+  logic [MAX_LEVELS-1:0][OFFSET_W:0] step_low;
   logic [MAX_LEVELS-1:0][OFFSET_W:0] low_sum;
 
   always_comb begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
-      if (start_pending[level]) begin
-        low_sum[level] = {1'b0, start_base[level][OFFSET_W-1:0]}
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        buffer_start[level][buffer] = {1'b0, cfg.pyr_base[buffer][OFFSET_W-1:0]}
             + {1'b0, cfg.pyr_level_offset[level]};
-      end else begin
-        low_sum[level] = {1'b0, request_addr[level][OFFSET_W-1:0]}
-            + (OFFSET_W + 1)'(cfg.pyr_pitch[level]);
       end
+      step_low[level] = {1'b0, request_addr[level][OFFSET_W-1:0]}
+          + (OFFSET_W + 1)'(cfg.pyr_pitch[level]);
+      low_sum[level] = start_pending[level] ? start_low[level] : step_low[level];
     end
   end
 
@@ -529,14 +533,13 @@ module dof_band
 
   always_ff @(posedge clk) begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
-      start_base[level] <= cfg.pyr_base[!entry[request_seq[level][0]].buffer];
+      start_high[level] <= cfg.pyr_base[!entry[request_seq[level][0]].buffer][AXI_ADDR_W-1:OFFSET_W];
+      start_low[level] <= buffer_start[level][!entry[request_seq[level][0]].buffer];
       if (!request_loaded[level]) begin
         request_slot[level] <= entry_slot[request_seq[level][0]][level];
       end
       if (start_pending[level]) begin
-        request_addr[level] <= {
-          start_base[level][AXI_ADDR_W-1:OFFSET_W], low_sum[level][OFFSET_W-1:0]
-        };
+        request_addr[level] <= {start_high[level], low_sum[level][OFFSET_W-1:0]};
       end else if (request_step[level]) begin
         request_slot[level] <= (32'(request_slot[level]) + 1 == 32'(ring_depth(
             level
@@ -560,6 +563,23 @@ module dof_band
     end
   end
 
+  // Resident pointer of each entry, taken by the cursor's entry after the
+  // adds and the end compare rather than ahead of them.
+  logic [MAX_LEVELS-1:0][ENTRIES-1:0][RING_W-1:0] resident_row_ptr;
+  logic [MAX_LEVELS-1:0][ENTRIES-1:0][RING_W-1:0] resident_end_ptr;
+  logic [MAX_LEVELS-1:0][ENTRIES-1:0] resident_past_end;
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      for (int index = 0; index < ENTRIES; index++) begin
+        resident_row_ptr[level][index] = entry[index].base[level] + RING_W'(resident_row[level]);
+        resident_end_ptr[level][index] = entry[index].base[level] +
+            RING_W'(level_rows(1'(index), level));
+        resident_past_end[level][index] = resident_row[level] > level_rows(1'(index), level);
+      end
+    end
+  end
+
   // Reported pointers hold while their frame is gone. An abort leaves no
   // frame that reads J, so the interlock then names the newest pyramid as
   // read in full, and no pyramid write waits on the band.
@@ -577,12 +597,10 @@ module dof_band
     end else begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
         if (present(resident_seq[level])) begin
-          if (resident_row[level] > level_rows(resident_seq[level][0], level)) begin
-            j_resident_ptr[level] <= entry[resident_seq[level][0]].base[level] +
-                RING_W'(level_rows(resident_seq[level][0], level));
+          if (resident_past_end[level][resident_seq[level][0]]) begin
+            j_resident_ptr[level] <= resident_end_ptr[level][resident_seq[level][0]];
           end else begin
-            j_resident_ptr[level] <= entry[resident_seq[level][0]].base[level]
-                + RING_W'(resident_row[level]);
+            j_resident_ptr[level] <= resident_row_ptr[level][resident_seq[level][0]];
           end
         end
         if (drop_entry && receive_seq[level] == newest_seq) begin
