@@ -68,7 +68,7 @@ module dof_axi_read
   logic         [CREDIT_W-1:0] response_count;
   logic                        response_pop;
   logic                        discard;
-  logic         [CREDIT_W-1:0] reserved;
+  logic         [CREDIT_W-1:0] room;
   logic         [CREDIT_W-1:0] grant_beats;
   logic                        burst_errored;
 
@@ -120,15 +120,16 @@ module dof_axi_read
       .out_tag  (split_tag)
   );
 
-  assign grant_beats = CREDIT_W'(burst_len) + 1'b1;
-  assign burst_valid = split_valid && !halt && tracker_ready
-      && 32'(reserved) + 32'(grant_beats) <= RESPONSE_DEPTH;
+  // The free response room is kept rather than the beats reserved, so a burst
+  // is checked against it by one compare on its length without an add.
+  assign grant_beats   = CREDIT_W'(burst_len) + 1'b1;
+  assign burst_valid   = split_valid && !halt && tracker_ready && room > CREDIT_W'(burst_len);
 
   // outstanding bursts
   assign burst_in.addr = burst_addr;
-  assign burst_in.len = burst_len;
+  assign burst_in.len  = burst_len;
   assign burst_in.last = split_last;
-  assign burst_in.tag = split_tag;
+  assign burst_in.tag  = split_tag;
 
   dof_fifo #(
       .DEPTH    (OUTSTANDING),
@@ -175,13 +176,13 @@ module dof_axi_read
   assign rsp_tag = response_head.tag;
   assign response_pop = response_valid && (rsp_ready || halt);
 
-  // beats granted and not yet delivered or dropped
+  // response room not taken by beats granted and not yet delivered or dropped
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserved <= '0;
+      room <= CREDIT_W'(RESPONSE_DEPTH);
     end else begin
-      reserved <= reserved + (burst_grant ? grant_beats : '0) - CREDIT_W'(response_pop)
-          - CREDIT_W'(discard);
+      room <= room - (burst_grant ? grant_beats : '0) + CREDIT_W'(response_pop)
+          + CREDIT_W'(discard);
     end
   end
 
@@ -236,7 +237,7 @@ module dof_axi_read
 
   a_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      32'(reserved) <= RESPONSE_DEPTH && response_count <= reserved);
+      32'(room) <= RESPONSE_DEPTH && 32'(response_count) + 32'(room) <= RESPONSE_DEPTH);
 `endif
 
 endmodule
