@@ -61,18 +61,18 @@ module dof_sched_ready
   need_t [MAX_LEVELS-1:0] i_have;
   need_t [MAX_LEVELS-1:0] j_have;
   logic [MAX_LEVELS-1:0] pending;
-  logic [MAX_LEVELS-1:0][KEY_W-1:0] key;
+  logic [MAX_LEVELS-1:0][MAX_LEVELS-1:0] key_not_above;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      i_sum      <= '0;
-      j_sum      <= '0;
-      coarse_sum <= '0;
-      free_sum   <= '0;
-      i_have     <= '0;
-      j_have     <= '0;
-      pending    <= '0;
-      key        <= '0;
+      i_sum         <= '0;
+      j_sum         <= '0;
+      coarse_sum    <= '0;
+      free_sum      <= '0;
+      i_have        <= '0;
+      j_have        <= '0;
+      pending       <= '0;
+      key_not_above <= '0;
     end else begin
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
         i_sum[level] <= need_t'(next_row[level]) + need_t'(half) + need_t'(2);
@@ -84,7 +84,10 @@ module dof_sched_ready
         i_have[level] <= ring_rows(i_write_ptr[level], i_base[level]);
         j_have[level] <= ring_rows(j_resident_ptr[level], j_base[level]);
         pending[level] <= (level < int'(levels)) && (next_row[level] < level_heights[level]);
-        key[level] <= KEY_W'(next_row[level]) << level;
+        for (int unsigned other = 0; other < MAX_LEVELS; other++) begin
+          key_not_above[level][other] <= (KEY_W'(next_row[level]) << level) <=
+              (KEY_W'(next_row[other]) << other);
+        end
       end
     end
   end
@@ -123,21 +126,31 @@ module dof_sched_ready
   end
 
   // oldest dependent level-0 row first, coarse level on a tie
-  logic [LEVEL_W-1:0] pick;
-  logic               pick_valid;
+  // Every pair of keys is compared as the keys are taken, so the pick is a
+  // single level of gates on registers rather than a chain of compares.
+  logic [   LEVEL_W-1:0] pick;
+  logic                  pick_valid;
+  logic [MAX_LEVELS-1:0] wins;
 
   always_comb begin
-    logic [KEY_W-1:0] best;
-    pick       = '0;
-    pick_valid = 1'b0;
-    best       = '0;
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-      if (ready[level] && (!pick_valid || key[level] <= best)) begin
-        pick       = LEVEL_W'(level);
-        pick_valid = 1'b1;
-        best       = key[level];
+      wins[level] = ready[level];
+      for (int unsigned other = 0; other < MAX_LEVELS; other++) begin
+        if (other < level && ready[other] && !key_not_above[level][other]) begin
+          wins[level] = 1'b0;
+        end
+        if (other > level && ready[other] && key_not_above[other][level]) begin
+          wins[level] = 1'b0;
+        end
       end
     end
+    pick = '0;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      if (wins[level]) begin
+        pick = LEVEL_W'(level);
+      end
+    end
+    pick_valid = |ready;
   end
 
   assign grant = pick_valid && !row_valid && holdoff == '0 && !hold && !frame_start;
@@ -222,6 +235,36 @@ module dof_sched_ready
   end
 
 `ifndef SYNTHESIS
+  logic [MAX_LEVELS-1:0][KEY_W-1:0] check_key;
+  logic [LEVEL_W-1:0] check_pick;
+
+  always_ff @(posedge clk) begin
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      check_key[level] <= KEY_W'(next_row[level]) << level;
+    end
+  end
+
+  always_comb begin
+    logic [KEY_W-1:0] best;
+    logic found;
+    check_pick = '0;
+    found = 1'b0;
+    best = '0;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      if (ready[level] && (!found || check_key[level] <= best)) begin
+        check_pick = LEVEL_W'(level);
+        found = 1'b1;
+        best = check_key[level];
+      end
+    end
+  end
+
+  a_pick_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> pick == check_pick);
+
+  a_pick_single :
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> $onehot(wins));
+
   a_row_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       row_valid && !row_ready && !hold && !frame_start |=> row_valid && $stable(
