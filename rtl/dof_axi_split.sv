@@ -41,22 +41,27 @@ module dof_axi_split
   logic [ AXI_STRB_W-1:0] rest_strb;
   tag_t                   rest_tag;
 
-  // burst on offer
-  logic                   cur_valid;
-  logic [ AXI_ADDR_W-1:0] cur_addr;
-  logic [  AXI_LEN_W-1:0] cur_len;
-  logic [ AXI_STRB_W-1:0] cur_strb;
-  logic                   cur_last;
-  tag_t                   cur_tag;
+  // bursts on offer
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [AXI_LEN_W-1:0]  len;
+    logic [AXI_STRB_W-1:0] strb;
+    logic                  last;
+    tag_t                  tag;
+  } burst_t;
 
-  logic [     TAKE_W-1:0] room;
-  logic [     TAKE_W-1:0] take;
-  logic                   take_last;
-  logic [        LOW_W:0] low_sum;
-  logic                   move;
-  logic                   in_fire;
-  logic [ROW_BEATS_W-1:0] request_beats;
-  logic [ AXI_STRB_W-1:0] request_strb;
+  burst_t                   offer_in;
+  burst_t                   offer_head;
+  logic                     offer_ready;
+
+  logic   [     TAKE_W-1:0] room;
+  logic   [     TAKE_W-1:0] take;
+  logic                     take_last;
+  logic   [        LOW_W:0] low_sum;
+  logic                     move;
+  logic                     in_fire;
+  logic   [ROW_BEATS_W-1:0] request_beats;
+  logic   [ AXI_STRB_W-1:0] request_strb;
 
   // next cut
   assign room = TAKE_W'(MAX_BEATS) - TAKE_W'(rest_low[BOUNDARY_W-1:0]);
@@ -64,7 +69,7 @@ module dof_axi_split
   assign take = take_last ? rest_beats[TAKE_W-1:0] : room;
   assign low_sum = {1'b0, rest_low} + (LOW_W + 1)'(take);
 
-  assign move = rest_valid && (!cur_valid || out_ready);
+  assign move = rest_valid && offer_ready;
   assign in_ready = !rest_valid || (move && take_last);
   assign in_fire = in_valid && in_ready && !flush;
 
@@ -107,35 +112,39 @@ module dof_axi_split
     end
   end
 
-  // offer stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cur_valid <= 1'b0;
-      cur_addr  <= '0;
-      cur_len   <= '0;
-      cur_strb  <= '0;
-      cur_last  <= 1'b0;
-      cur_tag   <= '0;
-    end else if (flush) begin
-      cur_valid <= 1'b0;
-    end else if (move) begin
-      cur_valid <= 1'b1;
-      cur_addr  <= {rest_page, rest_low, BEAT_SHIFT'(0)};
-      cur_len   <= AXI_LEN_W'(take - 1'b1);
-      cur_strb  <= take_last ? rest_strb : '1;
-      cur_last  <= take_last;
-      cur_tag   <= rest_tag;
-    end else if (out_ready) begin
-      cur_valid <= 1'b0;
-    end
-  end
+  // Offer queue of two bursts. The cut moves on whenever the queue has room,
+  // so the grant of the burst on offer reaches only the queue pointers and
+  // not the registers of the rest.
+  assign offer_in.addr = {rest_page, rest_low, BEAT_SHIFT'(0)};
+  assign offer_in.len  = AXI_LEN_W'(take - 1'b1);
+  assign offer_in.strb = take_last ? rest_strb : '1;
+  assign offer_in.last = take_last;
+  assign offer_in.tag  = rest_tag;
 
-  assign out_valid = cur_valid;
-  assign out_addr  = cur_addr;
-  assign out_len   = cur_len;
-  assign out_strb  = cur_strb;
-  assign out_last  = cur_last;
-  assign out_tag   = cur_tag;
+  // the occupancy output of the queue is left open
+  /* verilator lint_off PINCONNECTEMPTY */
+  dof_fifo_flop #(
+      .DEPTH    (2),
+      .payload_t(burst_t)
+  ) u_offer (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .flush    (flush),
+      .in_valid (move),
+      .in_ready (offer_ready),
+      .in_data  (offer_in),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (offer_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign out_addr = offer_head.addr;
+  assign out_len  = offer_head.len;
+  assign out_strb = offer_head.strb;
+  assign out_last = offer_head.last;
+  assign out_tag  = offer_head.tag;
 
 `ifndef SYNTHESIS
   logic [PAGE_SHIFT:0] burst_end;
