@@ -16,7 +16,9 @@ module dof_band_fill #(
 
   // Words shift towards entry 0 as they leave, so the head and the word
   // behind it come straight from registers and no read mux lies ahead of the
-  // store request. A push lands on the first entry left free by the pops.
+  // store request. The first entry left free by the pops takes the push data
+  // in every cycle, to keep the late push strobe off the data registers, and
+  // holds a word only once the count covers it.
   payload_t [DEPTH-1:0] entries;
   logic [COUNT_W-1:0] remaining;
 
@@ -30,7 +32,7 @@ module dof_band_fill #(
         end else if (pop == 2'd2 && index + 2 < DEPTH) begin
           entries[index] <= entries[index+2];
         end
-      end else if (push && COUNT_W'(index) == remaining) begin
+      end else if (COUNT_W'(index) == remaining) begin
         entries[index] <= push_data;
       end
     end
