@@ -495,26 +495,37 @@ module dof_band
     end
   end
 
-  // Read address and slot of the next row. The level start is summed in both
-  // buffers from the configuration, and that of the new frame's buffer is
-  // registered a cycle before it is taken. The upper address bits take the
-  // carry of the lower 32 a cycle after that. A level opens no row while
-  // either is pending, which costs a cycle per row and two per frame.
+  // Read address and slot of the next row. The level start in each buffer is
+  // summed from the configuration into a register and picked for each entry
+  // a cycle later. The layout cannot change while a frame that reads J is in
+  // flight, so the sums are settled long before a row is read. The upper
+  // address bits of a new frame are picked a cycle before they are taken and
+  // take the carry of the lower 32 a cycle after that. A level opens no row
+  // while either is pending, which costs a cycle per row and two per frame.
   logic [MAX_LEVELS-1:0][AXI_ADDR_W-OFFSET_W-1:0] start_high;
-  logic [MAX_LEVELS-1:0][1:0][OFFSET_W:0] buffer_start;
-  logic [MAX_LEVELS-1:0][OFFSET_W:0] start_low;
+  logic [1:0][MAX_LEVELS-1:0][OFFSET_W:0] level_start;
+  logic [ENTRIES-1:0][MAX_LEVELS-1:0][OFFSET_W:0] entry_start;
   logic [MAX_LEVELS-1:0][OFFSET_W:0] step_low;
   logic [MAX_LEVELS-1:0][OFFSET_W:0] low_sum;
 
-  always_comb begin
+  always_ff @(posedge clk) begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
       for (int buffer = 0; buffer < 2; buffer++) begin
-        buffer_start[level][buffer] = {1'b0, cfg.pyr_base[buffer][OFFSET_W-1:0]}
+        level_start[buffer][level] <= {1'b0, cfg.pyr_base[buffer][OFFSET_W-1:0]}
             + {1'b0, cfg.pyr_level_offset[level]};
       end
+      for (int index = 0; index < ENTRIES; index++) begin
+        entry_start[index][level] <= level_start[!entry[index].buffer][level];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
       step_low[level] = {1'b0, request_addr[level][OFFSET_W-1:0]}
           + (OFFSET_W + 1)'(cfg.pyr_pitch[level]);
-      low_sum[level] = start_pending[level] ? start_low[level] : step_low[level];
+      low_sum[level] = start_pending[level] ? entry_start[request_seq[level][0]][level]
+          : step_low[level];
     end
   end
 
@@ -534,7 +545,6 @@ module dof_band
   always_ff @(posedge clk) begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
       start_high[level] <= cfg.pyr_base[!entry[request_seq[level][0]].buffer][AXI_ADDR_W-1:OFFSET_W];
-      start_low[level] <= buffer_start[level][!entry[request_seq[level][0]].buffer];
       if (!request_loaded[level]) begin
         request_slot[level] <= entry_slot[request_seq[level][0]][level];
       end
