@@ -299,14 +299,20 @@ module dof_sched_coarse
   assign build_pixel = build_index[GROUP_IDX_W-1:0];
 
   // The right tap stops at the last column of the level. It is picked by
-  // comparison so that no index can pass the end of the window.
+  // comparison so that no index can pass the end of the window. The span to
+  // the last column is registered, as the fetch takes several cycles after
+  // its columns are set and before the first pixel is built.
+  logic [X_W:0] span;
+
+  always_ff @(posedge clk) begin
+    span <= (X_W + 1)'(coarse_last) - (X_W + 1)'(coarse_first);
+  end
+
   always_comb begin
     logic [LANE_W-1:0] left;
-    logic [LANE_W:0] right;
-    logic [X_W:0] span;
+    logic [  LANE_W:0] right;
     left  = LANE_W'(build_pixel >> 1);
     right = (LANE_W + 1)'(({1'b0, build_pixel} + 1'b1) >> 1);
-    span  = (X_W + 1)'(coarse_last) - (X_W + 1)'(coarse_first);
     if (span < (X_W + 1)'(right)) begin
       right = (LANE_W + 1)'(span);
     end
