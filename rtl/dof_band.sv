@@ -147,6 +147,7 @@ module dof_band
   // cursors per level: next row to request, to receive and to make resident
   seq_t [MAX_LEVELS-1:0] request_seq;
   row_t [MAX_LEVELS-1:0] request_row;
+  row_t [MAX_LEVELS-1:0] request_row_next;
   logic [MAX_LEVELS-1:0] request_loaded;
   logic [MAX_LEVELS-1:0][SLOT_W-1:0] request_slot;
   logic [MAX_LEVELS-1:0][AXI_ADDR_W-1:0] request_addr;
@@ -276,7 +277,7 @@ module dof_band
     for (int level = 0; level < MAX_LEVELS; level++) begin
       issued_rows[level] = '0;
       if (request_seq[level] == newest_seq && request_loaded[level]) begin
-        issued_rows[level] = request_row[level] + row_t'(request_step[level]);
+        issued_rows[level] = request_step[level] ? request_row_next[level] : request_row[level];
       end
     end
   end
@@ -409,6 +410,28 @@ module dof_band
     end
   end
 
+  // The row after the request cursor is kept beside it, so that a step and
+  // the rows issued ahead of a truncation need no incrementer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_row_next <= '{default: row_t'(1)};
+    end else if (frame_abort) begin
+      request_row_next <= '{default: row_t'(1)};
+    end else begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        if (drop_entry && request_seq[level] == newest_seq) begin
+          request_row_next[level] <= row_t'(1);
+        end else if (!request_loaded[level]) begin
+          if (present(request_seq[level])) begin
+            request_row_next[level] <= row_t'(1);
+          end
+        end else if (request_step[level]) begin
+          request_row_next[level] <= request_row_next[level] + 1'b1;
+        end
+      end
+    end
+  end
+
   // cursor stepping
   // A frame can retire before the next one arrives, so a cursor also moves on
   // from an entry that is no longer present.
@@ -446,7 +469,7 @@ module dof_band
             request_row[level] <= '0;
           end
         end else if (request_step[level]) begin
-          request_row[level] <= request_row[level] + 1'b1;
+          request_row[level] <= request_row_next[level];
         end else if ((request_row[level] >= level_span(
                 request_seq[level][0], level
             ) || !present(
@@ -653,6 +676,11 @@ module dof_band
   else $error("band rows in flight overflow");
 
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_level_check
+    a_request_row_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request_row_next[level] == request_row[level] + 1'b1)
+    else $error("band request row successor out of step");
+
     a_read_written :
     assert property (@(posedge clk) disable iff (!rst_n)
         load_request && chosen == LEVEL_W'(level) |-> row_written[level])
