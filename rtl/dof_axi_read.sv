@@ -176,13 +176,20 @@ module dof_axi_read
   assign rsp_tag = response_head.tag;
   assign response_pop = response_valid && (rsp_ready || halt);
 
-  // response room not taken by beats granted and not yet delivered or dropped
+  // Response room not taken by beats granted and not yet delivered or dropped.
+  // The room after a grant is formed beside the room without one and the
+  // grant, which arrives late from the arbiter, only selects between them.
+  logic [CREDIT_W-1:0] room_returned;
+  logic [CREDIT_W-1:0] room_granted;
+
+  assign room_returned = room + CREDIT_W'(response_pop) + CREDIT_W'(discard);
+  assign room_granted  = room_returned - grant_beats;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room <= CREDIT_W'(RESPONSE_DEPTH);
     end else begin
-      room <= room - (burst_grant ? grant_beats : '0) + CREDIT_W'(response_pop)
-          + CREDIT_W'(discard);
+      room <= burst_grant ? room_granted : room_returned;
     end
   end
 
