@@ -519,13 +519,17 @@ module dof_band
   end
 
   // Read address and slot of the next row. The level start in each buffer is
-  // summed from the configuration into a register and picked for each entry
-  // a cycle later. The layout cannot change while a frame that reads J is in
-  // flight, so the sums are settled long before a row is read. The upper
-  // address bits of a new frame are picked a cycle before they are taken and
-  // take the carry of the lower 32 a cycle after that. A level opens no row
-  // while either is pending, which costs a cycle per row and two per frame.
+  // summed from the configuration in two halves on successive cycles and
+  // picked for each entry a cycle later. The layout cannot change while a
+  // frame that reads J is in flight, so the sums are settled long before a
+  // row is read. The upper address bits of a new frame are picked a cycle
+  // before they are taken and take the carry of the lower 32 a cycle after
+  // that. A level opens no row while either is pending, which costs a cycle
+  // per row and two per frame.
+  localparam int unsigned HALF_W = OFFSET_W / 2;
+
   logic [MAX_LEVELS-1:0][AXI_ADDR_W-OFFSET_W-1:0] start_high;
+  logic [1:0][MAX_LEVELS-1:0][HALF_W:0] level_start_low;
   logic [1:0][MAX_LEVELS-1:0][OFFSET_W:0] level_start;
   logic [ENTRIES-1:0][MAX_LEVELS-1:0][OFFSET_W:0] entry_start;
   logic [MAX_LEVELS-1:0][OFFSET_W:0] step_low;
@@ -534,8 +538,14 @@ module dof_band
   always_ff @(posedge clk) begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
       for (int buffer = 0; buffer < 2; buffer++) begin
-        level_start[buffer][level] <= {1'b0, cfg.pyr_base[buffer][OFFSET_W-1:0]}
-            + {1'b0, cfg.pyr_level_offset[level]};
+        level_start_low[buffer][level] <= {1'b0, cfg.pyr_base[buffer][HALF_W-1:0]}
+            + {1'b0, cfg.pyr_level_offset[level][HALF_W-1:0]};
+        level_start[buffer][level] <= {
+          ({1'b0, cfg.pyr_base[buffer][OFFSET_W-1:HALF_W]}
+              + {1'b0, cfg.pyr_level_offset[level][OFFSET_W-1:HALF_W]}
+              + (OFFSET_W - HALF_W + 1)'(level_start_low[buffer][level][HALF_W])),
+          level_start_low[buffer][level][HALF_W-1:0]
+        };
       end
       for (int index = 0; index < ENTRIES; index++) begin
         entry_start[index][level] <= level_start[!entry[index].buffer][level];
