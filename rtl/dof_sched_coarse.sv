@@ -34,7 +34,7 @@ module dof_sched_coarse
   localparam int unsigned WORD_W = LANES * FLOW_W;
   localparam int unsigned SUM_X_W = FLOW_X_W + 2;
   localparam int unsigned SUM_Y_W = FLOW_Y_W + 2;
-  localparam int unsigned BUILD_LATENCY = 2;
+  localparam int unsigned BUILD_LATENCY = 3;
 
   // coarse store layout, four rows of every level from 1 up
   function automatic int unsigned row_words(int unsigned level);
@@ -284,6 +284,9 @@ module dof_sched_coarse
   logic                               build_valid;
   logic        [GROUP_IDX_W-1:0]      build_pixel;
   dof_flow_t   [            1:0][1:0] taps;
+  logic                               tap_valid;
+  logic        [GROUP_IDX_W-1:0]      tap_pixel;
+  dof_flow_t   [            1:0][1:0] taps_q;
   logic                               sum_valid;
   logic        [GROUP_IDX_W-1:0]      sum_pixel;
   logic signed [    SUM_X_W-1:0]      sum_x0;
@@ -327,6 +330,20 @@ module dof_sched_coarse
     end
   end
 
+  // the taps are registered ahead of the sums, to keep the tap select and an
+  // add out of one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_valid <= 1'b0;
+      tap_pixel <= '0;
+      taps_q    <= '0;
+    end else begin
+      tap_valid <= build_valid;
+      tap_pixel <= build_pixel;
+      taps_q    <= taps;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sum_valid   <= 1'b0;
@@ -339,12 +356,12 @@ module dof_sched_coarse
       guess_pixel <= '0;
       guess_flow  <= '0;
     end else begin
-      sum_valid <= build_valid;
-      sum_pixel <= build_pixel;
-      sum_x0    <= SUM_X_W'(taps[0][0].x) + SUM_X_W'(taps[0][1].x);
-      sum_x1    <= SUM_X_W'(taps[1][0].x) + SUM_X_W'(taps[1][1].x);
-      sum_y0    <= SUM_Y_W'(taps[0][0].y) + SUM_Y_W'(taps[0][1].y);
-      sum_y1    <= SUM_Y_W'(taps[1][0].y) + SUM_Y_W'(taps[1][1].y);
+      sum_valid <= tap_valid;
+      sum_pixel <= tap_pixel;
+      sum_x0    <= SUM_X_W'(taps_q[0][0].x) + SUM_X_W'(taps_q[0][1].x);
+      sum_x1    <= SUM_X_W'(taps_q[1][0].x) + SUM_X_W'(taps_q[1][1].x);
+      sum_y0    <= SUM_Y_W'(taps_q[0][0].y) + SUM_Y_W'(taps_q[0][1].y);
+      sum_y1    <= SUM_Y_W'(taps_q[1][0].y) + SUM_Y_W'(taps_q[1][1].y);
       guess_valid <= sum_valid;
       guess_pixel <= sum_pixel;
       guess_flow.x <= FLOW_X_W'((sum_x0 + sum_x1 + 1'b1) >>> 1);
