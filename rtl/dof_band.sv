@@ -147,6 +147,7 @@ module dof_band
   // cursors per level: next row to request, to receive and to make resident
   seq_t [MAX_LEVELS-1:0] request_seq;
   row_t [MAX_LEVELS-1:0] request_row;
+  row_t [MAX_LEVELS-1:0] request_row_next;
   logic [MAX_LEVELS-1:0] request_loaded;
   logic [MAX_LEVELS-1:0][SLOT_W-1:0] request_slot;
   logic [MAX_LEVELS-1:0][AXI_ADDR_W-1:0] request_addr;
@@ -276,7 +277,7 @@ module dof_band
     for (int level = 0; level < MAX_LEVELS; level++) begin
       issued_rows[level] = '0;
       if (request_seq[level] == newest_seq && request_loaded[level]) begin
-        issued_rows[level] = request_row[level] + row_t'(request_step[level]);
+        issued_rows[level] = request_step[level] ? request_row_next[level] : request_row[level];
       end
     end
   end
@@ -409,6 +410,28 @@ module dof_band
     end
   end
 
+  // The row after the request cursor is kept beside it, so that a step and
+  // the rows issued ahead of a truncation need no incrementer.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_row_next <= '{default: row_t'(1)};
+    end else if (frame_abort) begin
+      request_row_next <= '{default: row_t'(1)};
+    end else begin
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        if (drop_entry && request_seq[level] == newest_seq) begin
+          request_row_next[level] <= row_t'(1);
+        end else if (!request_loaded[level]) begin
+          if (present(request_seq[level])) begin
+            request_row_next[level] <= row_t'(1);
+          end
+        end else if (request_step[level]) begin
+          request_row_next[level] <= request_row_next[level] + 1'b1;
+        end
+      end
+    end
+  end
+
   // cursor stepping
   // A frame can retire before the next one arrives, so a cursor also moves on
   // from an entry that is no longer present.
@@ -446,7 +469,7 @@ module dof_band
             request_row[level] <= '0;
           end
         end else if (request_step[level]) begin
-          request_row[level] <= request_row[level] + 1'b1;
+          request_row[level] <= request_row_next[level];
         end else if ((request_row[level] >= level_span(
                 request_seq[level][0], level
             ) || !present(
@@ -495,22 +518,47 @@ module dof_band
     end
   end
 
-  // Read address and slot of the next row. The buffer base of a new frame is
-  // picked a cycle before the offset is added, and the upper address bits
-  // take the carry of the lower 32 a cycle after that. A level opens no row
-  // while either is pending, which costs a cycle per row and two per frame.
-  logic [MAX_LEVELS-1:0][AXI_ADDR_W-1:0] start_base;
+  // Read address and slot of the next row. The level start in each buffer is
+  // summed from the configuration in two halves on successive cycles and
+  // picked for each entry a cycle later. The layout cannot change while a
+  // frame that reads J is in flight, so the sums are settled long before a
+  // row is read. The upper address bits of a new frame are picked a cycle
+  // before they are taken and take the carry of the lower 32 a cycle after
+  // that. A level opens no row while either is pending, which costs a cycle
+  // per row and two per frame.
+  localparam int unsigned HALF_W = OFFSET_W / 2;
+
+  logic [MAX_LEVELS-1:0][AXI_ADDR_W-OFFSET_W-1:0] start_high;
+  logic [1:0][MAX_LEVELS-1:0][HALF_W:0] level_start_low;
+  logic [1:0][MAX_LEVELS-1:0][OFFSET_W:0] level_start;
+  logic [ENTRIES-1:0][MAX_LEVELS-1:0][OFFSET_W:0] entry_start;
+  logic [MAX_LEVELS-1:0][OFFSET_W:0] step_low;
   logic [MAX_LEVELS-1:0][OFFSET_W:0] low_sum;
+
+  always_ff @(posedge clk) begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        level_start_low[buffer][level] <= {1'b0, cfg.pyr_base[buffer][HALF_W-1:0]}
+            + {1'b0, cfg.pyr_level_offset[level][HALF_W-1:0]};
+        level_start[buffer][level] <= {
+          ({1'b0, cfg.pyr_base[buffer][OFFSET_W-1:HALF_W]}
+              + {1'b0, cfg.pyr_level_offset[level][OFFSET_W-1:HALF_W]}
+              + (OFFSET_W - HALF_W + 1)'(level_start_low[buffer][level][HALF_W])),
+          level_start_low[buffer][level][HALF_W-1:0]
+        };
+      end
+      for (int index = 0; index < ENTRIES; index++) begin
+        entry_start[index][level] <= level_start[!entry[index].buffer][level];
+      end
+    end
+  end
 
   always_comb begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
-      if (start_pending[level]) begin
-        low_sum[level] = {1'b0, start_base[level][OFFSET_W-1:0]}
-            + {1'b0, cfg.pyr_level_offset[level]};
-      end else begin
-        low_sum[level] = {1'b0, request_addr[level][OFFSET_W-1:0]}
-            + (OFFSET_W + 1)'(cfg.pyr_pitch[level]);
-      end
+      step_low[level] = {1'b0, request_addr[level][OFFSET_W-1:0]}
+          + (OFFSET_W + 1)'(cfg.pyr_pitch[level]);
+      low_sum[level] = start_pending[level] ? entry_start[request_seq[level][0]][level]
+          : step_low[level];
     end
   end
 
@@ -529,14 +577,12 @@ module dof_band
 
   always_ff @(posedge clk) begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
-      start_base[level] <= cfg.pyr_base[!entry[request_seq[level][0]].buffer];
+      start_high[level] <= cfg.pyr_base[!entry[request_seq[level][0]].buffer][AXI_ADDR_W-1:OFFSET_W];
       if (!request_loaded[level]) begin
         request_slot[level] <= entry_slot[request_seq[level][0]][level];
       end
       if (start_pending[level]) begin
-        request_addr[level] <= {
-          start_base[level][AXI_ADDR_W-1:OFFSET_W], low_sum[level][OFFSET_W-1:0]
-        };
+        request_addr[level] <= {start_high[level], low_sum[level][OFFSET_W-1:0]};
       end else if (request_step[level]) begin
         request_slot[level] <= (32'(request_slot[level]) + 1 == 32'(ring_depth(
             level
@@ -560,6 +606,23 @@ module dof_band
     end
   end
 
+  // Resident pointer of each entry, taken by the cursor's entry after the
+  // adds and the end compare rather than ahead of them.
+  logic [MAX_LEVELS-1:0][ENTRIES-1:0][RING_W-1:0] resident_row_ptr;
+  logic [MAX_LEVELS-1:0][ENTRIES-1:0][RING_W-1:0] resident_end_ptr;
+  logic [MAX_LEVELS-1:0][ENTRIES-1:0] resident_past_end;
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      for (int index = 0; index < ENTRIES; index++) begin
+        resident_row_ptr[level][index] = entry[index].base[level] + RING_W'(resident_row[level]);
+        resident_end_ptr[level][index] = entry[index].base[level] +
+            RING_W'(level_rows(1'(index), level));
+        resident_past_end[level][index] = resident_row[level] > level_rows(1'(index), level);
+      end
+    end
+  end
+
   // Reported pointers hold while their frame is gone. An abort leaves no
   // frame that reads J, so the interlock then names the newest pyramid as
   // read in full, and no pyramid write waits on the band.
@@ -577,12 +640,10 @@ module dof_band
     end else begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
         if (present(resident_seq[level])) begin
-          if (resident_row[level] > level_rows(resident_seq[level][0], level)) begin
-            j_resident_ptr[level] <= entry[resident_seq[level][0]].base[level] +
-                RING_W'(level_rows(resident_seq[level][0], level));
+          if (resident_past_end[level][resident_seq[level][0]]) begin
+            j_resident_ptr[level] <= resident_end_ptr[level][resident_seq[level][0]];
           end else begin
-            j_resident_ptr[level] <= entry[resident_seq[level][0]].base[level]
-                + RING_W'(resident_row[level]);
+            j_resident_ptr[level] <= resident_row_ptr[level][resident_seq[level][0]];
           end
         end
         if (drop_entry && receive_seq[level] == newest_seq) begin
@@ -625,6 +686,11 @@ module dof_band
   else $error("band rows in flight overflow");
 
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_level_check
+    a_request_row_next :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        request_row_next[level] == request_row[level] + 1'b1)
+    else $error("band request row successor out of step");
+
     a_read_written :
     assert property (@(posedge clk) disable iff (!rst_n)
         load_request && chosen == LEVEL_W'(level) |-> row_written[level])

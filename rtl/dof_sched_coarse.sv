@@ -34,7 +34,7 @@ module dof_sched_coarse
   localparam int unsigned WORD_W = LANES * FLOW_W;
   localparam int unsigned SUM_X_W = FLOW_X_W + 2;
   localparam int unsigned SUM_Y_W = FLOW_Y_W + 2;
-  localparam int unsigned BUILD_LATENCY = 2;
+  localparam int unsigned BUILD_LATENCY = 3;
 
   // coarse store layout, four rows of every level from 1 up
   function automatic int unsigned row_words(int unsigned level);
@@ -131,6 +131,8 @@ module dof_sched_coarse
   word_t                                 fetch_word_next;
   logic         [          1:0]          read_count;
   logic                                  read_issue;
+  logic                                  read_staged;
+  logic         [          1:0]          staged_tag;
   logic                                  read_returned;
   logic         [          1:0]          returned_tag;
   logic         [GROUP_IDX_W:0]          build_index;
@@ -158,14 +160,17 @@ module dof_sched_coarse
 
   // A word past the last row word is read from the next row or the spare word
   // and never selected, because the column clamp keeps every tap inside the row.
+  // The request is registered ahead of the macros, because the address feeds
+  // every macro row, so read data returns two cycles after the read.
   if (MAX_LEVELS > 1) begin : g_store
     logic ram_enable;
 
     assign ram_enable = store_pending || read_issue;
 
     dof_ram #(
-        .WORDS(WORDS),
-        .WIDTH(WORD_W)
+        .WORDS        (WORDS),
+        .WIDTH        (WORD_W),
+        .ADDRESS_STAGE(1'b1)
     ) u_store (
         .clk   (clk),
         .rst_n (rst_n),
@@ -240,15 +245,20 @@ module dof_sched_coarse
   end
 
   // read data capture
-
+  // A read issued as the fetch is flushed would return after the next fetch
+  // has started, so it is dropped from the return pipeline.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      read_staged     <= 1'b0;
+      staged_tag      <= '0;
       read_returned   <= 1'b0;
       returned_tag    <= '0;
       window_complete <= 1'b0;
     end else begin
-      read_returned <= read_issue;
-      returned_tag  <= read_count;
+      read_staged   <= read_issue && !flush && !frame_start;
+      staged_tag    <= read_count;
+      read_returned <= read_staged && !flush && !frame_start;
+      returned_tag  <= staged_tag;
       if (flush || frame_start || fetch_state == FETCH_IDLE) begin
         window_complete <= 1'b0;
       end else if (read_returned && returned_tag == 2'd3) begin
@@ -274,6 +284,9 @@ module dof_sched_coarse
   logic                               build_valid;
   logic        [GROUP_IDX_W-1:0]      build_pixel;
   dof_flow_t   [            1:0][1:0] taps;
+  logic                               tap_valid;
+  logic        [GROUP_IDX_W-1:0]      tap_pixel;
+  dof_flow_t   [            1:0][1:0] taps_q;
   logic                               sum_valid;
   logic        [GROUP_IDX_W-1:0]      sum_pixel;
   logic signed [    SUM_X_W-1:0]      sum_x0;
@@ -289,14 +302,20 @@ module dof_sched_coarse
   assign build_pixel = build_index[GROUP_IDX_W-1:0];
 
   // The right tap stops at the last column of the level. It is picked by
-  // comparison so that no index can pass the end of the window.
+  // comparison so that no index can pass the end of the window. The span to
+  // the last column is registered, as the fetch takes several cycles after
+  // its columns are set and before the first pixel is built.
+  logic [X_W:0] span;
+
+  always_ff @(posedge clk) begin
+    span <= (X_W + 1)'(coarse_last) - (X_W + 1)'(coarse_first);
+  end
+
   always_comb begin
     logic [LANE_W-1:0] left;
-    logic [LANE_W:0] right;
-    logic [X_W:0] span;
+    logic [  LANE_W:0] right;
     left  = LANE_W'(build_pixel >> 1);
     right = (LANE_W + 1)'(({1'b0, build_pixel} + 1'b1) >> 1);
-    span  = (X_W + 1)'(coarse_last) - (X_W + 1)'(coarse_first);
     if (span < (X_W + 1)'(right)) begin
       right = (LANE_W + 1)'(span);
     end
@@ -308,6 +327,20 @@ module dof_sched_coarse
           taps[row][1] = window[row][lane];
         end
       end
+    end
+  end
+
+  // the taps are registered ahead of the sums, to keep the tap select and an
+  // add out of one cycle
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tap_valid <= 1'b0;
+      tap_pixel <= '0;
+      taps_q    <= '0;
+    end else begin
+      tap_valid <= build_valid;
+      tap_pixel <= build_pixel;
+      taps_q    <= taps;
     end
   end
 
@@ -323,12 +356,12 @@ module dof_sched_coarse
       guess_pixel <= '0;
       guess_flow  <= '0;
     end else begin
-      sum_valid <= build_valid;
-      sum_pixel <= build_pixel;
-      sum_x0    <= SUM_X_W'(taps[0][0].x) + SUM_X_W'(taps[0][1].x);
-      sum_x1    <= SUM_X_W'(taps[1][0].x) + SUM_X_W'(taps[1][1].x);
-      sum_y0    <= SUM_Y_W'(taps[0][0].y) + SUM_Y_W'(taps[0][1].y);
-      sum_y1    <= SUM_Y_W'(taps[1][0].y) + SUM_Y_W'(taps[1][1].y);
+      sum_valid <= tap_valid;
+      sum_pixel <= tap_pixel;
+      sum_x0    <= SUM_X_W'(taps_q[0][0].x) + SUM_X_W'(taps_q[0][1].x);
+      sum_x1    <= SUM_X_W'(taps_q[1][0].x) + SUM_X_W'(taps_q[1][1].x);
+      sum_y0    <= SUM_Y_W'(taps_q[0][0].y) + SUM_Y_W'(taps_q[0][1].y);
+      sum_y1    <= SUM_Y_W'(taps_q[1][0].y) + SUM_Y_W'(taps_q[1][1].y);
       guess_valid <= sum_valid;
       guess_pixel <= sum_pixel;
       guess_flow.x <= FLOW_X_W'((sum_x0 + sum_x1 + 1'b1) >>> 1);
