@@ -19,6 +19,7 @@ initial begin
   string name;
   string root;
   string text;
+  string key;
   int unsigned rates[$];
   bit found;
   name  = "translate8_64x16";
@@ -27,13 +28,16 @@ initial begin
   void'($value$plusargs("case=%s", name));
   void'($value$plusargs("cases=%s", root));
   if (read_random_settings({root, "/", name, "/cfg"})) begin
+    // the keys are formed first, because Verilator stops on a formatted key inside the index
     for (int id = 0; id < 4; id++) begin
-      if (random_settings.exists($sformatf("class_ready_pct%0d", id))) begin
-        u_dram.class_ready_percent[id] = random_settings[$sformatf("class_ready_pct%0d", id)];
+      key = $sformatf("class_ready_pct%0d", id);
+      if (random_settings.exists(key)) begin
+        u_dram.class_ready_percent[id] = random_settings[key];
         found = 1'b1;
       end
-      if (random_settings.exists($sformatf("class_gap_pct%0d", id))) begin
-        u_dram.class_gap_percent[id] = random_settings[$sformatf("class_gap_pct%0d", id)];
+      key = $sformatf("class_gap_pct%0d", id);
+      if (random_settings.exists(key)) begin
+        u_dram.class_gap_percent[id] = random_settings[key];
         found = 1'b1;
       end
     end
