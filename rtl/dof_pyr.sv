@@ -71,14 +71,6 @@ module dof_pyr
     logic [WORD_W-1:0]     data;
   } store_word_t;
 
-  typedef struct packed {
-    dof_word_req_t     req;
-    logic              row_end;
-    logic [RING_W-1:0] count;
-    logic              job_end;
-    logic [WORD_W-1:0] data;
-  } write_word_t;
-
   function automatic slot_t depth_of(int unsigned level);
     return slot_t'(store_rows(STORE_I, level) - 1);
   endfunction
@@ -378,9 +370,6 @@ module dof_pyr
   logic                                                     filter_write_ready;
   dof_word_req_t                                            filter_write_req;
   logic          [    WORD_W-1:0]                           filter_write_data;
-  logic                                                     filter_write_last;
-  logic                                                     write_accept;
-  write_word_t                                              write_head;
   dof_word_req_t                                            queue_req;
 
   logic          [MAX_LEVELS-1:0][HEIGHT_W-1:0]             level_height;
@@ -409,7 +398,6 @@ module dof_pyr
       logic source_done;
       logic [Y_W+1:0] needed;
       logic [HEIGHT_W-1:0] source_last;
-      logic [HEIGHT_W-1:0] source_last_q;
 
       assign used = LEVELS_W'(level) < entry_levels[entry];
       // A level that skipped a frame can be ahead of the level below, so the
@@ -430,18 +418,6 @@ module dof_pyr
       assign source_width[level] = WIDTH_W'(({1'b0, entry_width[entry]}
           + (WIDTH_W + 1)'((1 << (level - 1)) - 1)) >> (level - 1));
       assign source_last = source_height[level] - HEIGHT_W'(1);
-
-      // The clamp reads the last source row a cycle late. It is used only
-      // once the level below has finished the frame, and the height is known
-      // at least a cycle before that.
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          source_last_q <= '0;
-        end else begin
-          source_last_q <= source_last;
-        end
-      end
-
       assign job_ok[level] = level_active[level] && !level_finish[level]
           && (source_done || (Y_W + 2)'(level_row[level-1]) >= needed)
           && ring_free(
@@ -456,8 +432,8 @@ module dof_pyr
           if (level_row[level] == '0 && tap < 2) begin
             offset = '0;
           end else if (source_done && (HEIGHT_W + 2)'({level_row[level], 1'b0}) + (HEIGHT_W + 2)'(tap)
-              > (HEIGHT_W + 2)'(source_last_q) + (HEIGHT_W + 2)'(2)) begin
-            offset = (SLOT_W + 2)'(source_last_q - HEIGHT_W'({level_row[level], 1'b0}));
+              > (HEIGHT_W + 2)'(source_last) + (HEIGHT_W + 2)'(2)) begin
+            offset = (SLOT_W + 2)'(source_last - HEIGHT_W'({level_row[level], 1'b0}));
           end
           position = signed'((SLOT_W + 2)'(source_centre[level])) + offset;
           if (position < 0) begin
@@ -535,9 +511,9 @@ module dof_pyr
           end
         end
       end
-      if (write_accept && write_head.row_end) begin
+      if (queue_pop && queue_head.last) begin
         level_row[0]   <= level_row[0] + Y_W'(1);
-        level_count[0] <= write_head.count + count_t'(1);
+        level_count[0] <= queue_head.count + count_t'(1);
       end
 
       for (int level = 0; level < MAX_LEVELS; level++) begin
@@ -592,8 +568,7 @@ module dof_pyr
       .write_valid     (filter_write_valid),
       .write_ready     (filter_write_ready),
       .write_req       (filter_write_req),
-      .write_data      (filter_write_data),
-      .write_last      (filter_write_last)
+      .write_data      (filter_write_data)
   );
 
   // writes: level 0 words ahead of filter rows
@@ -617,42 +592,11 @@ module dof_pyr
   assign queue_req.slot = queue_head.slot;
   assign queue_req.word = queue_head.word;
 
-  // Port 0 is fed from a two-word stage, so the store sees its request
-  // straight from flops and its ready reaches no further than the stage. The
-  // stage takes a word only when it has room, which keeps the offer stable.
-  logic        write_in_ready;
-  logic        write_in_valid;
-  write_word_t write_in;
-  logic        write_valid;
-
-  assign write_in_valid = write_in_ready && (queue_ok || filter_write_valid);
-  assign write_in.req = queue_ok ? queue_req : filter_write_req;
-  assign write_in.data = queue_ok ? queue_head.data : filter_write_data;
-  assign write_in.row_end = queue_ok && queue_head.last;
-  assign write_in.count = queue_head.count;
-  assign write_in.job_end = !queue_ok && filter_write_last;
-  assign queue_pop = queue_ok && write_in_ready;
-  assign filter_write_ready = !queue_ok && write_in_ready;
-
-  dof_skid #(
-      .payload_t(write_word_t)
-  ) u_write (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (write_in_valid),
-      .in_ready (write_in_ready),
-      .in_data  (write_in),
-      .out_valid(write_valid),
-      .out_ready(word_ready[PORT_WRITE]),
-      .out_data (write_head)
-  );
-
-  // rows count as stored once their last word is in the store
-  assign word_valid[PORT_WRITE] = write_valid;
-  assign word_req[PORT_WRITE] = write_head.req;
-  assign word_wdata[PORT_WRITE] = write_head.data;
-  assign write_accept = write_valid && word_ready[PORT_WRITE];
-  assign job_done = write_accept && write_head.job_end;
+  assign word_valid[PORT_WRITE] = queue_ok || filter_write_valid;
+  assign word_req[PORT_WRITE] = queue_ok ? queue_req : filter_write_req;
+  assign word_wdata[PORT_WRITE] = queue_ok ? queue_head.data : filter_write_data;
+  assign queue_pop = queue_ok && word_ready[PORT_WRITE];
+  assign filter_write_ready = !queue_ok && word_ready[PORT_WRITE];
 
   assign word_wdata[PORT_FILTER] = '0;
   assign word_wdata[PORT_PYRAMID] = '0;
@@ -785,18 +729,6 @@ module dof_pyr
   ))
   else $error("level 0 row written into a slot not yet released");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_accept && write_head.row_end |-> write_head.count == level_count[0])
-  else $error("level 0 row stored out of order");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_accept && write_head.job_end |-> write_head.req.level == running_level)
-  else $error("filter row end stored for a level that is not running");
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid |-> write_head.req.write && !(write_head.row_end && write_head.job_end))
-  else $error("stored word ends both a level 0 row and a filter row");
-
   assert property (@(posedge clk) disable iff (!rst_n) grad_word_valid |-> !grad_word_req.write)
   else $error("grad port writing the I store");
 
@@ -826,11 +758,6 @@ module dof_pyr
         level_count[level], release_ptr[level], level
     ))
     else $error("level %0d row written into a slot not yet released", level);
-
-    assert property (@(posedge clk) disable iff (!rst_n)
-        level_active[level] && g_level[level].g_filtered.source_done |->
-        g_level[level].g_filtered.source_last_q == g_level[level].g_filtered.source_last)
-    else $error("level %0d clamped against a stale source height", level);
   end
 
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_ring

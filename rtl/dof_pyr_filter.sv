@@ -10,7 +10,7 @@ module dof_pyr_filter
     input  logic [        4:0][SLOT_W-1:0] job_source_slot,
     input  logic [ SLOT_W-1:0]             job_slot,
     input  logic [WIDTH_W-1:0]             job_source_width,
-    input  logic                           job_done,
+    output logic                           job_done,
 
     output logic                               read_valid,
     input  logic                               read_ready,
@@ -21,8 +21,7 @@ module dof_pyr_filter
     output logic                               write_valid,
     input  logic                               write_ready,
     output dof_word_req_t                      write_req,
-    output logic          [WORD_PIX*PIX_W-1:0] write_data,
-    output logic                               write_last
+    output logic          [WORD_PIX*PIX_W-1:0] write_data
 );
 
   localparam int unsigned TAPS = 5;
@@ -135,27 +134,19 @@ module dof_pyr_filter
       end
       if (out_pop) begin
         writes_left <= writes_left - WORDS_W'(1);
-      end
-      // the job ends once its last word is in the store
-      if (job_done) begin
-        busy <= 1'b0;
+        if (writes_left == WORDS_W'(1)) begin
+          busy <= 1'b0;
+        end
       end
     end
   end
 
-  // Output words are reserved at issue and returned at write. Both steps
-  // are added ahead, so the store ready only selects.
-  logic reserve;
-
-  assign reserve = issue_fire && issue_needs_credit;
-
+  // output words reserved at issue, returned at write
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit <= CREDIT_W'(OUT_DEPTH);
-    end else if (reserve && !out_pop) begin
-      credit <= credit - CREDIT_W'(1);
-    end else if (out_pop && !reserve) begin
-      credit <= credit + CREDIT_W'(1);
+    end else begin
+      credit <= credit - CREDIT_W'(issue_fire && issue_needs_credit) + CREDIT_W'(out_pop);
     end
   end
 
@@ -387,8 +378,9 @@ module dof_pyr_filter
   assign write_req.slot = slot;
   assign write_req.word = out_head.word;
   assign write_data = out_head.data;
-  assign write_last = writes_left == WORDS_W'(1);
   assign out_pop = out_valid && write_ready;
+
+  assign job_done = out_pop && writes_left == WORDS_W'(1);
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_in_ready)
@@ -413,12 +405,6 @@ module dof_pyr_filter
 
   assert property (@(posedge clk) disable iff (!rst_n) read_rsp_valid |-> busy)
   else $error("filter read response outside a job");
-
-  assert property (@(posedge clk) disable iff (!rst_n) job_done |-> busy && writes_left == '0)
-  else $error("filter job closed before its last word was handed on");
-
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> writes_left != '0)
-  else $error("filter word beyond the row");
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(credit) + 32'(out_count) <= OUT_DEPTH)
   else $error("filter output credit overflow");

@@ -337,10 +337,8 @@ module dof_pyr_writer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credit <= CREDIT_W'(WORD_DEPTH);
-    end else if (read_fire && !word_pop) begin
-      credit <= credit - CREDIT_W'(1);
-    end else if (word_pop && !read_fire) begin
-      credit <= credit + CREDIT_W'(1);
+    end else begin
+      credit <= credit - CREDIT_W'(read_fire) + CREDIT_W'(word_pop);
     end
   end
 
