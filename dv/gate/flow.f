@@ -1,3 +1,4 @@
++define+DOF_GATE_LEVEL
 -f dv/gate/macros.f
 +incdir+dv/tb
 dv/common/dof_axi_dram_pkg.sv

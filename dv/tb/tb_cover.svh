@@ -242,6 +242,7 @@ always @(posedge clk) begin
   if (irq_frame === 1'b1) cover_draining = 1'b0;
 
   // conditions inside sched, read through the hierarchy
+`ifndef DOF_GATE_LEVEL
   if (rst_n) begin
     for (int lock = 0; lock < 4; lock++) begin
       if (u_dut.u_sched.cover_interlock[lock] === 1'b1) begin
@@ -252,6 +253,7 @@ always @(posedge clk) begin
     if (u_dut.u_sched.cover_coarse_full === 1'b1) cover_hit(CP_COARSE_STORE_FULL);
     if (u_dut.u_sched.cover_ring_wrap === 1'b1) cover_hit(CP_RING_WRAP);
   end
+`endif
 
   if (cover_rst_n_last && !rst_n && presetn) cover_reset(1'b1);
   if (cover_presetn_last && !presetn && rst_n) cover_reset(1'b0);

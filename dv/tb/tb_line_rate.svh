@@ -13,6 +13,8 @@ longint unsigned line_rate_done[int unsigned];
 
 initial line_rate_check = $test$plusargs("line_rate");
 
+// the checks read the scheduler's hierarchy, which a synthesized netlist does not keep
+`ifndef DOF_GATE_LEVEL
 always @(posedge clk) begin
   if (line_rate_check && rst_n) begin
     if (u_dut.u_sched.back_start) begin
@@ -50,6 +52,7 @@ function automatic void check_line_rate(int unsigned rows);
     fail($sformatf("%0.1f cycles per input line, LINE_CYCLES %0d", measured, stated));
   end
 endfunction
+`endif
 
 final begin
   if (line_rate_check && line_rate_frames == 0) $error("line rate: no frame was measured");
