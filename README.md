@@ -124,6 +124,27 @@ still failing. Recovery and removal checks are left out of the floorplan's
 timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
+Each unit was laid out by `make pnr PNR_TOP=<unit>` from the same settings,
+dof_csr and dof_ingest on the RTL with the command struct's abort_write field
+and the others on the RTL before it. Cells count the standard
+cells after layout (hold buffers included, fill and tap cells not), and run
+time and peak memory cover synthesis and the flow together. Every unit that
+was run has every signal net routed and no router DRC violation. TNS is zero
+where it is not given.
+
+| Unit | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|
+| dof_ingest | 3,475 | 4 | +313.0 / +655.7 | +26.8 / +9.1 | passed | 1 min | 0.4 GB |
+| dof_csr | 28,103 | 0 | +97.9 / +466.5 | +34.0 / +9.8 | passed | 2 min | 0.6 GB |
+| dof_sched | 35,747 | 5 | +64.6 / +597.6 | +36.1 / +8.4 | passed | 6 min | 0.7 GB |
+| dof_solve | 41,979 | 0 | +42.8 / +637.0 | +45.0 / +7.9 | passed | 10 min | 0.7 GB |
+| dof_post | 60,014 | 6 | +153.6 / +779.4 | +49.2 / +8.8 | passed | 8 min | 1.1 GB |
+| dof_axi | 62,003 | 12 | +410.6 / +719.3 | +41.9 / +8.5 | passed | 5 min | 0.9 GB |
+| dof_warp | 138,714 | 0 | +10.4 / +688.7 | +56.0 / +3.7 | passed | 5 min | 1.9 GB |
+| dof_grad | 252,724 | 122 | -15.6 (TNS -18.8) / +468.6 | +41.9 / +2.8 | failed setup at WC | 35 min | 4.3 GB |
+| dof_band | | | | | not run | | |
+| dof_pyr | | | | | not run | | |
+
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
 its report and in its own metrics, which must agree) and neither corner has
@@ -155,9 +176,10 @@ Every figure below names the target that measured it.
 | Worst setup slack before buffering | -498.0 ps (sched coarse store address), 3,844 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 524,322 cells, 87,893 registers, 350 macros, 214,584 um2 | `make pnr-synth` |
 | Layout of that build, whole | stopped 12 minutes into the clock tree step, not routed; -400.5 ps setup after the clock tree repair, -712.8 ps hold before hold repair | `make pnr` |
-| Layout of dof_csr alone, same config.mk and SDC | every net routed, no router DRC violation, setup +115.5 ps (slow) and +479.2 ps (fast), hold -102.8 ps (slow) and -53.6 ps (fast) | `make pnr PNR_TOP=dof_csr` |
-| Synthesized layout build from unknown values | every control output known and low in reset, known for 64 cycles after it | `make gate-sim` (`gate-reset`) |
-| Same netlist, flow test on translate15_64x16 | passed, three frames of 1,024 words equal to the model | `make gate-sim` (`gate-flow`) |
+| Layout unit by unit, same config.mk and SDC | 7 of 10 units pass; dof_grad misses setup at WC by 15.6 ps; dof_band and dof_pyr not run (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL | proved for dof_ingest, dof_csr, dof_sched, dof_solve, dof_post and dof_axi, in 2 s to 2.3 min | `make equivalence PNR_TOP=<unit>` |
+| Synthesized layout build from unknown values | every control output known and low in reset, known for 64 cycles after it (545,618 cells) | `make gate-sim` (`gate-reset`) |
+| Same netlist, flow test on translate15_64x16 | does not compile: the top-level testbench reads signals inside dof_sched, which the flat netlist does not have | `make gate-sim` (`gate-flow`) |
 | Proofs | 11 tasks pass, 4 of them unbounded; depths and reach in `formal/README.rst` | `make formal` |
 | Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
 | Registered tests | 494 runs passed, 0 failed, 6 runs of 4 tests known to fail | `make test` |
@@ -169,8 +191,9 @@ Tests that are known to fail are listed, with a reason each, in
 there. Beyond the failing tests:
 
 - The synthesis figures above were measured on the RTL before four later changes: the solver's eleven dividers owned per tensor, the hold of each column sum in dof_grad until its Ix/Iy word is stored, the three-stage reset synchronizer and the scheduler's three-group lookahead. `make synth` has not been run since. Before buffering, 3,844 end points failed, the worst from the sched coarse store's pending address into seven macros (-498.0 ps), and paths in solve (-237 ps), pyr (-213 ps), band (-211 ps), axi (-190 ps) and post (-178 ps) that fail on logic depth. Two attempts were made at the clock.
-- No layout of the MAX_WIDTH 640 build has completed. At 524,322 cells it is far over the 40,000 cells that one run of the flow is sized for. The one whole run was stopped 12 minutes into the clock tree step, so no route, DRC or fast-corner figure exists. After placement the worst setup path runs from a pyr store bank's read-row register through the window multiplexers (-1,035.75 ps); after the clock tree repair the worst end point is the write data of a grad store bank (-400.5 ps). Of the units laid out alone only dof_csr was run, and it fails hold on paths from its input ports because `syn/dof_pnr.sdc` times the ports from the clock pin while the clock reaches the registers 176 to 786 ps later.
-- The equivalence check of the synthesized layout build was stopped after 35 minutes without an answer, and that of a routed netlist has not been run. Its job treats an unknown value of the RTL as any value, so a pass would not cover those bits.
+- No layout of the whole MAX_WIDTH 640 build has completed. The one whole run was stopped 12 minutes into the clock tree step. Unit by unit, dof_grad misses setup at WC by 15.6 ps on the path from the input window_req[12] to u_store.lane_high_q[10], of which 759 ps are 20 hold buffers that hold repair put on that input path. Its clock tree is about 500 ps deep at WC, far more than the 100 ps that the constraints give the neighbour's launch, so the minimum input delays of the large units ask for more hold delay than a neighbour on the same tree would. dof_band and dof_pyr were not run in the time the shared machine allowed.
+- The equivalence check of the synthesized whole layout build was stopped after 35 minutes without an answer. The routed unit netlists are checked one by one. The job treats an unknown value of the RTL as any value, so a proof does not cover those bits.
+- The gate-level flow test does not compile, because the top-level testbench reads `u_dut.u_sched` signals (`dv/tb/tb_line_rate.svh`, `dv/tb/tb_cover.svh`) that a flat netlist does not have.
 - At MAX_WIDTH 640 nothing reads the third fakeram_512x8 column of each bank of ingest's line buffer. The layout build keeps these macros only so that the netlist can be compared with the RTL.
 - At K = 1 with W = 5, 7 or 9, the sustained rate is 2 % to 7 % slower than LINE_CYCLES in four rate tests (`dv/known_issues.txt`), so LINE_CYCLES understates the rate there. The cause has not been traced. Two attempts were made at the group start.
 - `make coverage` is outside CI. Its top-level Verilator build compiles the testbench's initial block as one coroutine of about 650,000 lines (a 47 MB C++ file), which was still compiling after 23 CPU minutes, so no coverage figure exists for the current tests, and the 90 % floor has not been checked. Verilator refuses to keep the test tasks out of line. The last figure, 96.4 % of lines and 94.9 % of branches, was taken on seven top-level tests before the median and memory-source mode were built.
