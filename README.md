@@ -125,8 +125,8 @@ timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
 Each unit was laid out by `make pnr PNR_TOP=<unit>` from the same settings,
-dof_csr and dof_ingest on the RTL with the command struct's abort_write field
-and the others on the RTL before it. Cells count the standard
+dof_csr, dof_ingest and dof_sched on the RTL with the command struct's
+abort_write field and the others on the RTL before it. Cells count the standard
 cells after layout (hold buffers included, fill and tap cells not), and run
 time and peak memory cover synthesis and the flow together. Every unit that
 was run has every signal net routed and no router DRC violation. TNS is zero
@@ -136,7 +136,7 @@ where it is not given.
 |---|---|---|---|---|---|---|---|
 | dof_ingest | 3,475 | 4 | +313.0 / +655.7 | +26.8 / +9.1 | passed | 1 min | 0.4 GB |
 | dof_csr | 28,103 | 0 | +97.9 / +466.5 | +34.0 / +9.8 | passed | 2 min | 0.6 GB |
-| dof_sched | 35,747 | 5 | +64.6 / +597.6 | +36.1 / +8.4 | passed | 6 min | 0.7 GB |
+| dof_sched | 36,201 | 5 | +61.0 / +592.4 | +44.6 / +8.8 | passed | 1 min | 0.7 GB |
 | dof_solve | 41,979 | 0 | +42.8 / +637.0 | +45.0 / +7.9 | passed | 10 min | 0.7 GB |
 | dof_post | 60,014 | 6 | +153.6 / +779.4 | +49.2 / +8.8 | passed | 8 min | 1.1 GB |
 | dof_axi | 62,003 | 12 | +410.6 / +719.3 | +41.9 / +8.5 | passed | 5 min | 0.9 GB |
