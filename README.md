@@ -177,7 +177,7 @@ Every figure below names the target that measured it.
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 524,322 cells, 87,893 registers, 350 macros, 214,584 um2 | `make pnr-synth` |
 | Layout of that build, whole | stopped 12 minutes into the clock tree step, not routed; -400.5 ps setup after the clock tree repair, -712.8 ps hold before hold repair | `make pnr` |
 | Layout unit by unit, same config.mk and SDC | 8 of 10 units pass; dof_grad misses setup at WC by 15.6 ps; dof_pyr not finished (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL | proved for dof_ingest, dof_csr, dof_sched, dof_solve, dof_post, dof_axi and dof_warp, in 2 s to 2.4 min; dof_grad stopped after 10 minutes without an answer | `make equivalence PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL | proved for dof_ingest, dof_csr, dof_sched, dof_solve, dof_post, dof_axi, dof_band and dof_warp, in 2 s to 3.1 min; dof_grad stopped after 10 minutes without an answer | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values | every control output known and low in reset, known for 64 cycles after it (545,618 cells) | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | does not compile: the top-level testbench reads signals inside dof_sched, which the flat netlist does not have | `make gate-sim` (`gate-flow`) |
 | Proofs | 11 tasks pass, 4 of them unbounded; depths and reach in `formal/README.rst` | `make formal` |
