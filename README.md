@@ -125,8 +125,8 @@ timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
 Each unit was laid out by `make pnr PNR_TOP=<unit>` from the same settings,
-dof_csr, dof_ingest, dof_sched and dof_band on the RTL with the command
-struct's abort_write field and the others on the RTL before it. Cells count the standard
+dof_csr, dof_ingest, dof_sched, dof_band and dof_pyr on the RTL with the
+command struct's abort_write field and the others on the RTL before it. Cells count the standard
 cells after layout (hold buffers included, fill and tap cells not), and run
 time and peak memory cover synthesis and the flow together. Every unit that
 was run has every signal net routed and no router DRC violation. TNS is zero
@@ -143,7 +143,7 @@ where it is not given.
 | dof_warp | 138,714 | 0 | +10.4 / +688.7 | +56.0 / +3.7 | passed | 5 min | 1.9 GB |
 | dof_grad | 252,724 | 122 | -15.6 (TNS -18.8) / +468.6 | +41.9 / +2.8 | failed setup at WC | 35 min | 4.3 GB |
 | dof_band | 88,524 | 32 | +15.4 / +501.7 | +26.8 / +2.7 | passed | 11 min | 2.1 GB |
-| dof_pyr | | | | | not run | | |
+| dof_pyr | 133,959 | 80 | -1.9 (TNS -1.9) / +427.1 | +57.2 / -2.1 (TNS -2.1) | failed setup at WC and hold at BC | 20 min | 3.5 GB |
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -176,7 +176,7 @@ Every figure below names the target that measured it.
 | Worst setup slack before buffering | -498.0 ps (sched coarse store address), 3,844 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 524,322 cells, 87,893 registers, 350 macros, 214,584 um2 | `make pnr-synth` |
 | Layout of that build, whole | stopped 12 minutes into the clock tree step, not routed; -400.5 ps setup after the clock tree repair, -712.8 ps hold before hold repair | `make pnr` |
-| Layout unit by unit, same config.mk and SDC | 8 of 10 units pass; dof_grad misses setup at WC by 15.6 ps; dof_pyr not finished (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Layout unit by unit, same config.mk and SDC | 8 of 10 units pass; dof_grad misses setup at WC by 15.6 ps, dof_pyr setup at WC by 1.9 ps and hold at BC by 2.1 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
 | Equivalence of the routed unit netlists with their RTL | proved for dof_ingest, dof_csr, dof_sched, dof_solve, dof_post, dof_axi, dof_band and dof_warp, in 2 s to 3.1 min; dof_grad stopped after 10 minutes without an answer | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values | every control output known and low in reset, known for 64 cycles after it (545,618 cells) | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | does not compile: the top-level testbench reads signals inside dof_sched, which the flat netlist does not have | `make gate-sim` (`gate-flow`) |
@@ -191,7 +191,7 @@ Tests that are known to fail are listed, with a reason each, in
 there. Beyond the failing tests:
 
 - The synthesis figures above were measured on the RTL before four later changes: the solver's eleven dividers owned per tensor, the hold of each column sum in dof_grad until its Ix/Iy word is stored, the three-stage reset synchronizer and the scheduler's three-group lookahead. `make synth` has not been run since. Before buffering, 3,844 end points failed, the worst from the sched coarse store's pending address into seven macros (-498.0 ps), and paths in solve (-237 ps), pyr (-213 ps), band (-211 ps), axi (-190 ps) and post (-178 ps) that fail on logic depth. Two attempts were made at the clock.
-- No layout of the whole MAX_WIDTH 640 build has completed. The one whole run was stopped 12 minutes into the clock tree step. Unit by unit, dof_grad misses setup at WC by 15.6 ps on the path from the input window_req[12] to u_store.lane_high_q[10], of which 759 ps are 20 hold buffers that hold repair put on that input path. Its clock tree is about 500 ps deep at WC, far more than the 100 ps that the constraints give the neighbour's launch, so the minimum input delays of the large units ask for more hold delay than a neighbour on the same tree would. dof_pyr did not finish in the time the shared machine allowed.
+- No layout of the whole MAX_WIDTH 640 build has completed. The one whole run was stopped 12 minutes into the clock tree step. Unit by unit, dof_grad misses setup at WC by 15.6 ps on the path from the input window_req[12] to u_store.lane_high_q[10], of which 759 ps are 20 hold buffers that hold repair put on that input path. Its clock tree is about 500 ps deep at WC, far more than the 100 ps that the constraints give the neighbour's launch, so the minimum input delays of the large units ask for more hold delay than a neighbour on the same tree would. dof_pyr misses setup at WC by 1.9 ps on the same kind of path (window_req[13] to u_store.lane_high_q[8], 769 ps of hold buffers) and hold at BC by 2.1 ps at the data pin of a store macro, where hold repair stopped short.
 - The equivalence check of the synthesized whole layout build was stopped after 35 minutes without an answer. The routed unit netlists are checked one by one. The job treats an unknown value of the RTL as any value, so a proof does not cover those bits.
 - The gate-level flow test does not compile, because the top-level testbench reads `u_dut.u_sched` signals (`dv/tb/tb_line_rate.svh`, `dv/tb/tb_cover.svh`) that a flat netlist does not have.
 - At MAX_WIDTH 640 nothing reads the third fakeram_512x8 column of each bank of ingest's line buffer. The layout build keeps these macros only so that the netlist can be compared with the RTL.
