@@ -124,13 +124,13 @@ still failing. Recovery and removal checks are left out of the floorplan's
 timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
-Each unit was laid out by `make pnr PNR_TOP=<unit>` from the same settings,
-dof_csr, dof_ingest, dof_sched, dof_band and dof_pyr on the RTL with the
-command struct's abort_write field and the others on the RTL before it. Cells count the standard
-cells after layout (hold buffers included, fill and tap cells not), and run
-time and peak memory cover synthesis and the flow together. Every unit that
-was run has every signal net routed and no router DRC violation. TNS is zero
-where it is not given.
+Each row is the last layout of a unit by `make pnr PNR_TOP=<unit>` from the
+same settings. dof_csr, dof_ingest, dof_sched, dof_band and dof_pyr were laid
+out on the RTL with the command struct's abort_write field and the others on
+the RTL before it. Cells count the standard cells after layout (hold buffers
+included, fill and tap cells not), and run time and peak memory cover
+synthesis and the flow together. Every unit has every signal net routed and no
+router DRC violation. TNS is zero where it is not given.
 
 | Unit | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|
