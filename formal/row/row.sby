@@ -1,0 +1,35 @@
+[tasks]
+lemmas prove_task
+reach cover_task
+
+[options]
+prove_task: mode prove
+prove_task: depth 8
+cover_task: mode cover
+cover_task: depth 40
+
+[engines]
+prove_task: smtbmc yices
+cover_task: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_row \
+  dof_pkg.sv \
+  dof_sched_ready.sv \
+  dof_sched_group.sv \
+  dof_formal_row.sv
+prep -top dof_formal_row
+prove_task: chformal -remove -cover
+flatten
+opt -full
+splitcells
+splitnets
+opt_clean
+opt -full
+setundef -anyseq
+
+[files]
+../../rtl/dof_pkg.sv
+../../rtl/dof_sched_ready.sv
+../../rtl/dof_sched_group.sv
+dof_formal_row.sv
