@@ -9,6 +9,7 @@ FORMAL_TASKS := \
   sched.ready sched.order sched.reach \
   rate.slots rate.gap rate.reach \
   row.lemmas row.reach \
+  coarse.store \
   band.own \
   axi.bmc axi.data axi.full axi.abort \
   line_store.image line_store.search line_store.gradient
@@ -17,7 +18,7 @@ FORMAL_LONG_TASKS := \
   axi.limits axi.limits_cover \
   line_store.image_data line_store.search_data line_store.gradient_data
 
-.PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-band formal-sva
+.PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-sva
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_TASKS))
@@ -30,6 +31,7 @@ formal-line-store: $(addprefix formal-task-,$(filter line_store.%,$(FORMAL_TASKS
 formal-sched: $(addprefix formal-task-,$(filter sched.%,$(FORMAL_TASKS)))
 formal-rate: $(addprefix formal-task-,$(filter rate.%,$(FORMAL_TASKS)))
 formal-row: $(addprefix formal-task-,$(filter row.%,$(FORMAL_TASKS)))
+formal-coarse: $(addprefix formal-task-,$(filter coarse.%,$(FORMAL_TASKS)))
 formal-band: $(addprefix formal-task-,$(filter band.%,$(FORMAL_TASKS)))
 
 formal-task-%: FORCE

@@ -1,0 +1,37 @@
+[tasks]
+store prove_task
+reach cover_task
+
+[options]
+prove_task: mode prove
+prove_task: depth 8
+cover_task: mode cover
+cover_task: depth 300
+
+[engines]
+prove_task: smtbmc yices
+cover_task: smtbmc yices
+
+[script]
+read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_coarse \
+  dof_pkg.sv \
+  dof_ram.sv \
+  dof_sched_coarse.sv \
+  dof_formal_coarse.sv
+prep -top dof_formal_coarse
+prove_task: chformal -remove -cover
+flatten
+opt -full
+memory_map
+opt -full
+splitcells
+splitnets
+opt_clean
+opt -full
+setundef -anyseq
+
+[files]
+../../rtl/dof_pkg.sv
+../../rtl/common/dof_ram.sv
+../../rtl/dof_sched_coarse.sv
+dof_formal_coarse.sv
