@@ -306,6 +306,15 @@ module dof_formal_row
                                             : (GROUP_IDX_W + 1)'(GROUP_PIX);
   end
 
+  // level-1 rows granted while level-0 rows up to d - 1 are done
+  rows_t coarse_limit;
+
+  assign coarse_limit = (rows_t'(done_rows[0]) + rows_t'(2 * COARSE_ROWS - 2)) / 2 + 1'b1;
+
+  p_coarse_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      levels != LEVELS_W'(2) || done_rows[0] == level_heights[0]
+      || next_row[1] <= rows_t'(COARSE_ROWS) || next_row[1] <= coarse_limit);
   p_row_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       !take || rows_t'(row_index) == taken_rows[row_level] && LEVELS_W'(row_level) < levels);
