@@ -77,8 +77,10 @@ only part of the row.
    * - formal_no_reference_progress
      - Proof, first frame and frame after an abort
      - Every row of a no-reference frame completes within its bound
-     - not proved. The rate proof (formal_row_bound) holds for every frame,
-       because issue timing never reads the reference flag, and
+     - not proved. The rate, ready and group proofs behind formal_row_bound
+       hold for every frame, because none of those units reads the reference
+       flag, but they run one frame from reset, so a frame after an abort is
+       not covered, and they leave the same parts of the bound open.
        ``a_row_bound`` checks the bound of every row in top_first_frame and
        the abort tests. No proof covers the band reporting J rows resident
        without reads
@@ -186,11 +188,11 @@ only part of the row.
    * - formal_coarse_store
      - Proof
      - No coarse-store row overwritten before its last reader
-     - not proved. ``a_read_own_row`` at the end of dof_sched_coarse checks in
-       the scheduler's unit tests and every top-level test that each coarse
-       read finds its own row, complete, in its slot. The scheduler proofs
-       (depth 41) end before the first reuse of a slot, by the fifth level-1
-       row
+     - the ``coarse`` proof, unbounded (``make formal``), with the grant rules
+       of the ready unit proved by the ``row`` proof. The ordering of the
+       issue unit's fetches, results and done rows is taken as given
+       (formal/README.rst). ``a_read_own_row`` checks the same property in the
+       scheduler's unit tests and every top-level test
      - DR-7
    * - top_full_hd_latency
      - 1920 x 1080, L = 4, W = 11, K = 1, 45-line blanking, DRAM latency random
@@ -202,16 +204,19 @@ only part of the row.
        which missed the targets when last measured (README.md)
      - DR-8
    * - formal_row_bound
-     - Proof of the issue and rate logic, frames up to 64 x 16, one or two
-       levels, slots of 2 and 3 cycles
+     - Proof of the issue and rate logic and of the ready and group logic,
+       frames up to 64 x 16, one or two levels, slots of 2 and 3 cycles
      - Each group issues its last pixel-iteration in the schedule's slot, and a
-       queued group waits at most 48 cycles. Each level-0 row's last result
-       leaves the scheduler within its bound after its inputs are present
-       (formal/README.rst)
-     - the ``rate`` proof, unbounded (``make formal``), and ``a_row_bound``,
-       ``a_group_slots`` and ``a_group_gap`` in the scheduler's unit tests and
-       every top-level test. The bound of a whole row is checked in
-       simulation only
+       queued group waits at most 48 cycles. A row is granted only when its
+       inputs are present, within 3 cycles, and its first group is offered
+       within 8. Each level-0 row's last result leaves the scheduler within
+       its bound after its inputs are present (formal/README.rst)
+     - the ``rate`` and ``row`` proofs, unbounded (``make formal``), which
+       give 887 of the 1,326 cycles of the bound at 64 x 16, L = 2, W = 5,
+       K = 1. The G side's answer time, grad's group acceptance and the
+       solver's latency are outside the proofs, so the bound of a whole row
+       is not proved. ``a_row_bound``, ``a_group_slots`` and ``a_group_gap``
+       check it in the scheduler's unit tests and every top-level test
      - DR-8
    * - top_max_width
      - 1920 x 8 frames, the default MAX_WIDTH, L = 2, W = 5, from the stream
