@@ -252,4 +252,58 @@ module dof_sched_ready
   end
 `endif
 
+  // grant wait
+`ifndef SYNTHESIS
+  localparam int unsigned CHECK_GRANT_WAIT = 3;
+
+  logic [MAX_LEVELS-1:0] check_open;
+  logic [           3:0] check_wait;
+
+  always_comb begin
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      need_t row;
+      logic  rules;
+      row = need_t'(next_row[level]);
+      rules = ring_rows(i_write_ptr[level], i_base[level]) >=
+          min_need(row + need_t'(half) + need_t'(2), level_heights[level]) &&
+          ring_rows(j_resident_ptr[level], j_base[level]) >=
+          min_need(row + need_t'(half) + need_t'(v_rows(level) + 2), level_heights[level]);
+      if (level + 1 < MAX_LEVELS) begin
+        if (level + 1 < int'(levels)) begin
+          rules = rules && need_t'(done_rows[level+1]) >=
+              min_need((row + 1'b1) / 2 + 1'b1, level_heights[level+1]);
+        end
+      end
+      if (level == 0) begin
+        rules = rules && credit != '0;
+      end else begin
+        rules = rules && need_t'(done_rows[level-1]) >= min_need(
+          (row < need_t'(COARSE_ROWS)) ? '0 : 2 * row - need_t'(2 * COARSE_ROWS - 2),
+          level_heights[level-1]
+        );
+      end
+      check_open[level] = level < int'(levels) && next_row[level] < level_heights[level] && rules;
+    end
+  end
+
+  // The cycle after a grant or a frame start is not counted, because the
+  // hold-off then still covers the readiness of the previous rows.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_wait <= '0;
+    end else if (check_open != '0 && !row_valid && !grant && !hold && !frame_start &&
+                 holdoff != HOLDOFF_W'(HOLDOFF)) begin
+      check_wait <= check_wait + 1'b1;
+    end else begin
+      check_wait <= '0;
+    end
+  end
+
+  a_grant_open :
+  assert property (@(posedge clk) disable iff (!rst_n) grant |-> check_open[pick]);
+
+  a_grant_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) check_wait <= 4'(CHECK_GRANT_WAIT));
+`endif
+
 endmodule
