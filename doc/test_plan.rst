@@ -215,8 +215,9 @@ only part of the row.
        give 887 of the 1,326 cycles of the bound at 64 x 16, L = 2, W = 5,
        K = 1. The G side's answer time, grad's group acceptance and the
        solver's latency are outside the proofs, so the bound of a whole row
-       is not proved. ``a_row_bound``, ``a_group_slots`` and ``a_group_gap``
-       check it in the scheduler's unit tests and every top-level test
+       is not proved. ``a_row_bound``, ``a_group_slots``, ``a_group_gap``
+       and ``a_grant_wait`` check it in the scheduler's unit tests and every
+       top-level test
      - DR-8
    * - top_max_width
      - 1920 x 8 frames, the default MAX_WIDTH, L = 2, W = 5, from the stream
