@@ -8,7 +8,7 @@ SBY ?= sby
 FORMAL_TASKS := \
   sched.ready sched.order sched.reach \
   rate.slots rate.gap rate.reach \
-  row.lemmas row.reach \
+  row.lemmas row.lemmas4 row.reach \
   coarse.store \
   band.own \
   axi.bmc axi.data axi.full axi.abort \

@@ -306,15 +306,18 @@ module dof_formal_row
                                             : (GROUP_IDX_W + 1)'(GROUP_PIX);
   end
 
-  // level-1 rows granted while level-0 rows up to d - 1 are done
-  rows_t coarse_limit;
+  // rows of a level granted while d rows of the level below are done
+  for (genvar level = 1; level < MAX_LEVELS; level++) begin : g_ahead
+    rows_t limit;
 
-  assign coarse_limit = (rows_t'(done_rows[0]) + rows_t'(2 * COARSE_ROWS - 2)) / 2 + 1'b1;
+    assign limit = (rows_t'(done_rows[level-1]) + rows_t'(2 * COARSE_ROWS - 2)) / 2 + 1'b1;
 
-  p_coarse_ahead :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      levels != LEVELS_W'(2) || done_rows[0] == level_heights[0]
-      || next_row[1] <= rows_t'(COARSE_ROWS) || next_row[1] <= coarse_limit);
+    p_coarse_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(levels) <= level || done_rows[level-1] == level_heights[level-1]
+        || next_row[level] <= rows_t'(COARSE_ROWS) || next_row[level] <= limit);
+  end
+
   p_row_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       !take || rows_t'(row_index) == taken_rows[row_level] && LEVELS_W'(row_level) < levels);

@@ -1,5 +1,6 @@
 [tasks]
 lemmas prove_task
+lemmas4 prove_task
 reach cover_task
 
 [options]
@@ -13,7 +14,8 @@ prove_task: smtbmc yices
 cover_task: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_row \
+~lemmas4: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_row \
+lemmas4: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=4 --top dof_formal_row \
   dof_pkg.sv \
   dof_sched_ready.sv \
   dof_sched_group.sv \
