@@ -9,7 +9,7 @@ FORMAL_TASKS := \
   sched.ready sched.order sched.reach \
   rate.slots rate.gap rate.reach \
   row.lemmas row.lemmas4 row.reach \
-  coarse.store \
+  coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
   band.own \
   axi.bmc axi.data axi.full axi.abort \
   line_store.image line_store.search line_store.gradient

@@ -1,6 +1,9 @@
 module dof_formal_coarse
   import dof_pkg::*;
-(
+#(
+    parameter int unsigned COARSE_LEVEL = 1,
+    parameter int unsigned MAX_ROWS     = 16
+) (
     input logic                         clk,
     input logic                         rst_n,
     input logic       [   LEVELS_W-1:0] levels,
@@ -17,8 +20,25 @@ module dof_formal_coarse
 
   localparam int unsigned LANES = GROUP_PIX / 2;
   localparam int unsigned ROWS_W = HEIGHT_W + 1;
-  localparam int unsigned ROW_WORDS = (level_width(1) + LANES - 1) / LANES;
-  localparam int unsigned ADDRESS_W = $clog2(COARSE_ROWS * ROW_WORDS + 1);
+  localparam int unsigned READ_LEVEL = COARSE_LEVEL - 1;
+
+  // store layout, four rows of every level from 1 up and one spare word
+  function automatic int unsigned words_of(int unsigned level);
+    return (level_width(level) + LANES - 1) / LANES;
+  endfunction
+
+  function automatic int unsigned base_of(int unsigned level);
+    int unsigned base;
+    base = 0;
+    for (int unsigned index = 1; index < level; index++) begin
+      base += COARSE_ROWS * words_of(index);
+    end
+    return base;
+  endfunction
+
+  localparam int unsigned ROW_WORDS = words_of(COARSE_LEVEL);
+  localparam int unsigned LEVEL_BASE = base_of(COARSE_LEVEL);
+  localparam int unsigned ADDRESS_W = $clog2(base_of(MAX_LEVELS) + 1);
 
   typedef logic [ROWS_W-1:0] rows_t;
 
@@ -53,12 +73,12 @@ module dof_formal_coarse
     end
   end
 
-  // level-1 results in raster order
+  // results of the coarse level in raster order
   rows_t           write_row;
   logic  [X_W-1:0] write_x;
   logic            write_row_last;
 
-  assign write_row_last = WIDTH_W'(write_x) == level_widths[1] - 1'b1;
+  assign write_row_last = WIDTH_W'(write_x) == level_widths[COARSE_LEVEL] - 1'b1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -74,7 +94,7 @@ module dof_formal_coarse
     end
   end
 
-  // level-0 groups prepared in raster order
+  // groups of the level below prepared in raster order
   logic                 prepare_ready;
   rows_t                prepare_row;
   logic       [X_W-1:0] prepare_x;
@@ -82,18 +102,18 @@ module dof_formal_coarse
   logic                 prepare_take;
   dof_group_t           prepare_group;
 
-  assign prepare_row_last = WIDTH_W'(prepare_x) + WIDTH_W'(GROUP_PIX) >= level_widths[0];
+  assign prepare_row_last = WIDTH_W'(prepare_x) + WIDTH_W'(GROUP_PIX) >= level_widths[READ_LEVEL];
 
   always_comb begin
     prepare_group = '0;
-    prepare_group.level = '0;
+    prepare_group.level = LEVEL_W'(READ_LEVEL);
     prepare_group.row = Y_W'(prepare_row);
     prepare_group.x = prepare_x;
-    prepare_group.count = prepare_row_last ? (GROUP_IDX_W + 1)'(level_widths[0] - WIDTH_W'(prepare_x)) :
+    prepare_group.count = prepare_row_last ? (GROUP_IDX_W + 1)'(level_widths[READ_LEVEL] - WIDTH_W'(prepare_x)) :
         (GROUP_IDX_W + 1)'(GROUP_PIX);
     prepare_group.row_first = prepare_x == '0;
     prepare_group.row_last = prepare_row_last;
-    prepare_group.level_last = prepare_row_last && prepare_row == rows_t'(level_heights[0] - 1'b1);
+    prepare_group.level_last = prepare_row_last && prepare_row == rows_t'(level_heights[READ_LEVEL] - 1'b1);
     prepare_group.frame = prepare_frame;
   end
 
@@ -127,7 +147,7 @@ module dof_formal_coarse
       .level_widths  (level_widths),
       .level_heights (level_heights),
       .write_valid   (write_valid),
-      .write_level   (LEVEL_W'(1)),
+      .write_level   (LEVEL_W'(COARSE_LEVEL)),
       .write_row_mod (write_row[1:0]),
       .write_x       (write_x),
       .write_row_last(write_row_last),
@@ -143,7 +163,7 @@ module dof_formal_coarse
       .row_done      (row_done)
   );
 
-  // level-1 rows reported done, and level-0 rows whose every fetch has ended
+  // coarse rows reported done, and rows below whose every fetch has ended
   rows_t coarse_done;
   rows_t prepared_rows;
   logic  fetch_row_last;
@@ -159,7 +179,7 @@ module dof_formal_coarse
       prepared_rows  <= '0;
       fetch_row_last <= 1'b0;
     end else begin
-      if (row_done[1]) begin
+      if (row_done[COARSE_LEVEL]) begin
         coarse_done <= coarse_done + 1'b1;
       end
       if (prepare_take) begin
@@ -171,9 +191,10 @@ module dof_formal_coarse
     end
   end
 
-  // The ready unit grants a level-0 row once the level-1 rows it reads are
-  // done, and a level-1 row r once level-0 rows up to 2r - 7 are done, which
-  // takes every fetch of those rows. Results of a level-1 row follow its grant.
+  // The ready unit grants a row of the level below once the coarse rows it
+  // reads are done, and a coarse row r once rows up to 2r - 7 of the level
+  // below are done, which takes every fetch of those rows. Results of a
+  // coarse row follow its grant.
   function automatic rows_t smaller(rows_t value, logic [HEIGHT_W-1:0] limit);
     return (value < rows_t'(limit)) ? value : rows_t'(limit);
   endfunction
@@ -187,17 +208,17 @@ module dof_formal_coarse
     end
     assume (levels != '0 && 32'(levels) <= MAX_LEVELS);
     assume (width >= WIDTH_W'(16) && 32'(width) <= MAX_WIDTH);
-    assume (height >= HEIGHT_W'(8) && height <= HEIGHT_W'(16));
+    assume (height >= HEIGHT_W'(8) && height <= HEIGHT_W'(MAX_ROWS));
     if (write_valid) begin
-      assume (levels == LEVELS_W'(2) && write_row < rows_t'(level_heights[1]));
+      assume (32'(levels) > COARSE_LEVEL && write_row < rows_t'(level_heights[COARSE_LEVEL]));
       assume (!u_coarse.store_pending);
       assume (write_row < rows_t'(COARSE_ROWS) ||
               fetched_rows + rows_t'(2 * COARSE_ROWS - 2) >= 2 * write_row);
     end
     if (prepare_valid) begin
-      assume (prepare_ready && prepare_row < rows_t'(level_heights[0]));
-      assume (levels != LEVELS_W'(2) || coarse_done >= smaller(
-          (prepare_row + 1'b1) / 2 + 1'b1, level_heights[1]
+      assume (prepare_ready && prepare_row < rows_t'(level_heights[READ_LEVEL]));
+      assume (32'(levels) <= COARSE_LEVEL || coarse_done >= smaller(
+          (prepare_row + 1'b1) / 2 + 1'b1, level_heights[COARSE_LEVEL]
       ));
     end
   end
@@ -210,14 +231,14 @@ module dof_formal_coarse
   always_ff @(posedge clk) begin
     if (prepare_take) begin
       fetch_rows[0] <= prepare_row >> 1;
-      fetch_rows[1] <= ((prepare_row + 1'b1) >> 1 >= rows_t'(level_heights[1])) ?
+      fetch_rows[1] <= ((prepare_row + 1'b1) >> 1 >= rows_t'(level_heights[COARSE_LEVEL])) ?
           prepare_row >> 1 : (prepare_row + 1'b1) >> 1;
       fetch_group_row <= prepare_row;
       fetch_group_x <= prepare_x;
     end
   end
 
-  // level-1 rows written to each slot, and whether the row is complete
+  // coarse rows written to each slot, and whether the row is complete
   rows_t [COARSE_ROWS-1:0] slot_row;
   logic  [COARSE_ROWS-1:0] slot_full;
 
@@ -236,7 +257,7 @@ module dof_formal_coarse
 
   always_comb begin
     read_row = fetch_rows[u_coarse.read_count[1]];
-    read_address = ADDRESS_W'(read_row[1:0]) * ADDRESS_W'(ROW_WORDS) +
+    read_address = ADDRESS_W'(LEVEL_BASE) + ADDRESS_W'(read_row[1:0]) * ADDRESS_W'(ROW_WORDS) +
         ADDRESS_W'(fetch_group_x >> (GROUP_IDX_W)) +
         ADDRESS_W'(u_coarse.read_count[0]);
   end
@@ -250,36 +271,38 @@ module dof_formal_coarse
   rows_t         fetch_first_need;
   logic  [X_W:0] fetch_next_x;
 
-  assign fetch_first_need = smaller((fetch_group_row + 1'b1) / 2 + 1'b1, level_heights[1]);
+  assign fetch_first_need = smaller(
+      (fetch_group_row + 1'b1) / 2 + 1'b1, level_heights[COARSE_LEVEL]
+  );
   assign fetch_next_x = (X_W + 1)'(fetch_group_x) + (X_W + 1)'(GROUP_PIX);
 
   p_fetch_registers :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !fetching || u_coarse.fetch_state != 2'd3 && levels == LEVELS_W'(2)
-      && u_coarse.fetch_row0 == ADDRESS_W'(fetch_rows[0][1:0]) * ADDRESS_W'(ROW_WORDS)
-      && u_coarse.fetch_row1 == ADDRESS_W'(fetch_rows[1][1:0]) * ADDRESS_W'(ROW_WORDS)
+      !fetching || u_coarse.fetch_state != 2'd3 && 32'(levels) > COARSE_LEVEL
+      && u_coarse.fetch_row0 == ADDRESS_W'(LEVEL_BASE) + ADDRESS_W'(fetch_rows[0][1:0]) * ADDRESS_W'(ROW_WORDS)
+      && u_coarse.fetch_row1 == ADDRESS_W'(LEVEL_BASE) + ADDRESS_W'(fetch_rows[1][1:0]) * ADDRESS_W'(ROW_WORDS)
       && u_coarse.fetch_word == fetch_group_x >> GROUP_IDX_W
       && u_coarse.fetch_word_next == (fetch_group_x >> GROUP_IDX_W) + 1'b1
       && (u_coarse.fetch_state == 2'd1 || u_coarse.read_count == 2'd0));
   p_fetch_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
       !fetching || fetch_rows[0] == fetch_group_row >> 1
-      && fetch_rows[1] == (((fetch_group_row + 1'b1) >> 1 >= rows_t'(level_heights[1])) ?
+      && fetch_rows[1] == (((fetch_group_row + 1'b1) >> 1 >= rows_t'(level_heights[COARSE_LEVEL])) ?
       fetch_group_row >> 1 : (fetch_group_row + 1'b1) >> 1)
-      && fetch_group_row < rows_t'(level_heights[0]) && coarse_done >= fetch_first_need);
+      && fetch_group_row < rows_t'(level_heights[READ_LEVEL]) && coarse_done >= fetch_first_need);
   p_fetch_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       prepared_rows == prepare_row && (!fetching || (fetch_row_last ?
       prepare_row == fetch_group_row + 1'b1 && prepare_x == '0 :
       prepare_row == fetch_group_row && (X_W + 1)'(prepare_x) == fetch_next_x)
-      && fetch_row_last == (fetch_next_x >= (X_W + 1)'(level_widths[0]))));
+      && fetch_row_last == (fetch_next_x >= (X_W + 1)'(level_widths[READ_LEVEL]))));
   p_done_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       coarse_done + rows_t'(u_coarse.store_pending && u_coarse.store_row_last)
-      + rows_t'(row_done[1]) == write_row && !row_done[0]
-      && (!u_coarse.store_pending || u_coarse.store_level == LEVEL_W'(1))
-      && write_row <= rows_t'(level_heights[1]) && WIDTH_W'(write_x) < level_widths[1]
-      && (write_x == '0 || write_row < rows_t'(level_heights[1])));
+      + rows_t'(row_done[COARSE_LEVEL]) == write_row && (row_done & ~(MAX_LEVELS'(1) << COARSE_LEVEL)) == '0
+      && (!u_coarse.store_pending || u_coarse.store_level == LEVEL_W'(COARSE_LEVEL))
+      && write_row <= rows_t'(level_heights[COARSE_LEVEL]) && WIDTH_W'(write_x) < level_widths[COARSE_LEVEL]
+      && (write_x == '0 || write_row < rows_t'(level_heights[COARSE_LEVEL])));
   p_free_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       (write_x == '0 || write_row < rows_t'(COARSE_ROWS)
