@@ -188,8 +188,9 @@ only part of the row.
    * - formal_coarse_store
      - Proof
      - No coarse-store row overwritten before its last reader
-     - the ``coarse`` proof, unbounded (``make formal``), with the grant rules
-       of the ready unit proved by the ``row`` proof. The ordering of the
+     - the ``coarse`` proof, unbounded (``make formal``), for the level-1
+       store of a two-level build and every level of a four-level build, with
+       the grant rules of the ready unit proved by the ``row`` proof. The ordering of the
        issue unit's fetches, results and done rows is taken as given
        (formal/README.rst). ``a_read_own_row`` checks the same property in the
        scheduler's unit tests and every top-level test
@@ -205,7 +206,8 @@ only part of the row.
      - DR-8
    * - formal_row_bound
      - Proof of the issue and rate logic and of the ready and group logic,
-       frames up to 64 x 16, one or two levels, slots of 2 and 3 cycles
+       frames up to 64 x 16, one or two levels (the ready and group logic also
+       in a four-level build), slots of 2 and 3 cycles
      - Each group issues its last pixel-iteration in the schedule's slot, and a
        queued group waits at most 48 cycles. A row is granted only when its
        inputs are present, within 3 cycles, and its first group is offered
