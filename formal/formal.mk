@@ -8,7 +8,7 @@ SBY ?= sby
 FORMAL_TASKS := \
   sched.ready sched.order sched.reach \
   rate.slots rate.gap rate.reach \
-  row.lemmas row.lemmas4 row.reach \
+  row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
   coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
   band.own \
   axi.bmc axi.data axi.full axi.abort \

@@ -1,6 +1,7 @@
 module dof_formal_row
   import dof_pkg::*;
 #(
+    parameter  int unsigned FRAMES      = 0,
     parameter  int unsigned GRANT_WAIT  = 3,
     parameter  int unsigned FRONT_WAIT  = 8,
     localparam int unsigned TABLE_ROWS  = SLOT_MAX * WARP_ROWS + 1,
@@ -20,7 +21,10 @@ module dof_formal_row
     input logic          [MAX_LEVELS-1:0]             j_arrive,
     input logic          [MAX_LEVELS-1:0]             row_done,
     input logic                                       flow_credit,
-    input logic                                       group_ready
+    input logic                                       group_ready,
+    input logic                                       hold,
+    input logic                                       frame_start,
+    input logic                                       credit_restore
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -37,7 +41,7 @@ module dof_formal_row
     started <= 1'b1;
   end
 
-  // frame held for the trace
+  // frame configuration, held while a frame runs
   logic          [  LEVELS_W-1:0]             held_levels;
   logic          [           2:0]             held_half;
   logic          [   WIDTH_W-1:0]             held_width;
@@ -66,6 +70,41 @@ module dof_formal_row
     end
   end
 
+  // A frame runs from its frame start to the first cycle of hold, which ends
+  // or aborts it. The configuration changes only while no frame runs and
+  // before the next frame's rows arrive, and settles before the frame start.
+  logic       running;
+  logic [1:0] hold_cycles;
+  logic [1:0] config_age;
+  logic       config_held;
+  logic       restored;
+
+  assign config_held = levels == held_levels && half == held_half && width == held_width
+      && height == held_height && i_base == held_base && i_base_slot == held_base_slot
+      && frame == held_frame;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      running     <= FRAMES == 0;
+      hold_cycles <= '0;
+      config_age  <= '0;
+      restored    <= 1'b0;
+    end else begin
+      if (frame_start) begin
+        running <= 1'b1;
+      end else if (hold) begin
+        running <= 1'b0;
+      end
+      hold_cycles <= !hold ? '0 : (hold_cycles == 2'd3) ? hold_cycles : hold_cycles + 1'b1;
+      config_age  <= !config_held ? '0 : (config_age == 2'd3) ? config_age : config_age + 1'b1;
+      if (frame_start) begin
+        restored <= 1'b0;
+      end else if (credit_restore) begin
+        restored <= 1'b1;
+      end
+    end
+  end
+
   // I and J rows present past the base, advancing up to the level height
   rows_t         [MAX_LEVELS-1:0] i_have;
   rows_t         [MAX_LEVELS-1:0] j_have;
@@ -73,7 +112,7 @@ module dof_formal_row
   dof_ring_ptr_t                  j_resident_ptr;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || running && hold) begin
       i_have <= '0;
       j_have <= '0;
     end else begin
@@ -106,8 +145,8 @@ module dof_formal_row
   dof_sched_ready u_ready (
       .clk           (clk),
       .rst_n         (rst_n),
-      .frame_start   (1'b0),
-      .hold          (1'b0),
+      .frame_start   (frame_start),
+      .hold          (hold),
       .levels        (levels),
       .half          (half),
       .level_heights (level_heights),
@@ -117,7 +156,7 @@ module dof_formal_row
       .j_resident_ptr(j_resident_ptr),
       .row_done      (row_done),
       .flow_credit   (flow_credit),
-      .credit_restore(1'b0),
+      .credit_restore(credit_restore),
       .row_valid     (row_valid),
       .row_ready     (row_ready),
       .row_level     (row_level),
@@ -129,8 +168,10 @@ module dof_formal_row
   dof_sched_group u_group (
       .clk            (clk),
       .rst_n          (rst_n),
-      .frame_start    (1'b0),
-      .flush          (1'b0),
+      .frame_start    (frame_start),
+      // the scheduler flushes only on an abort, but outside an abort hold
+      // finds the group unit idle
+      .flush          (hold),
       .half           (half),
       .level_widths   (level_widths),
       .level_heights  (level_heights),
@@ -155,7 +196,7 @@ module dof_formal_row
   logic                   row_end;
   rows_t [MAX_LEVELS-1:0] taken_rows;
   rows_t [MAX_LEVELS-1:0] ended_rows;
-  rows_t                  freed_rows;
+  rows_t                  post_rows;
   logic  [   LEVEL_W-1:0] active_level;
   logic  [       Y_W-1:0] active_row;
   logic                   active;
@@ -170,14 +211,19 @@ module dof_formal_row
     if (!rst_n) begin
       taken_rows    <= '0;
       ended_rows    <= '0;
-      freed_rows    <= '0;
       active        <= 1'b0;
       active_level  <= '0;
       active_row    <= '0;
       active_groups <= '0;
       active_age    <= '0;
+    end else if (frame_start) begin
+      taken_rows <= '0;
+      ended_rows <= '0;
+      active     <= 1'b0;
     end else begin
-      if (take) begin
+      if (hold) begin
+        active <= 1'b0;
+      end else if (take) begin
         taken_rows[row_level] <= taken_rows[row_level] + 1'b1;
         active                <= 1'b1;
         active_level          <= row_level;
@@ -196,23 +242,41 @@ module dof_formal_row
           ended_rows[active_level] <= ended_rows[active_level] + 1'b1;
         end
       end
-      if (flow_credit) begin
-        freed_rows <= freed_rows + 1'b1;
-      end
+    end
+  end
+
+  // done level-0 rows that post still holds, across frames
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      post_rows <= '0;
+    end else begin
+      post_rows <= post_rows + rows_t'(row_done[0] && !frame_start) - rows_t'(flow_credit);
     end
   end
 
   // A row is done only after its last group was accepted, and post frees a
-  // row buffer only for a done level-0 row.
+  // row buffer only for a done level-0 row. A frame starts three cycles or
+  // more into hold, and only once the credits of an aborted frame's open
+  // level-0 rows have been restored.
   always_comb begin
     if (!started) begin
       assume (!rst_n);
     end else begin
       assume (rst_n);
-      assume (levels == held_levels && half == held_half && width == held_width
-              && height == held_height && i_base == held_base
-              && i_base_slot == held_base_slot && frame == held_frame);
+      assume (config_held || !running && !frame_start && i_have == '0 && j_have == '0);
     end
+    if (FRAMES == 0) begin
+      assume (!hold && !frame_start && !credit_restore);
+    end
+    if (frame_start) begin
+      assume (!running && !hold && hold_cycles == 2'd3 && config_age >= 2'd2);
+      assume (restored || u_ready.next_row[0] == done_rows[0]);
+      assume (row_done == '0);
+    end else if (!running) begin
+      assume (hold);
+    end
+    assume (!credit_restore || hold && !restored && !frame_start);
+    assume (!row_done[0] || !hold);
     assume (levels != '0 && 32'(levels) <= MAX_LEVELS);
     assume (half != '0 && 32'(half) <= HALF_MAX);
     assume (width >= WIDTH_W'(16) && 32'(width) <= MAX_WIDTH);
@@ -222,7 +286,7 @@ module dof_formal_row
       assume (!j_arrive[level] || j_have[level] < rows_t'(level_heights[level]));
       assume (!row_done[level] || rows_t'(done_rows[level]) < ended_rows[level]);
     end
-    assume (!flow_credit || freed_rows < rows_t'(done_rows[0]));
+    assume (!flow_credit || post_rows != '0);
   end
 
   // inputs of each level's next row, from the current counts
@@ -280,8 +344,9 @@ module dof_formal_row
       grant_wait <= '0;
       front_wait <= '0;
     end else begin
-      grant_wait <= (open != '0 && !row_valid && !grant) ? grant_wait + 1'b1 : '0;
-      front_wait <= (front_busy && !group_valid) ? front_wait + 1'b1 : '0;
+      grant_wait <= (open != '0 && !row_valid && !grant && !hold && !frame_start) ?
+          grant_wait + 1'b1 : '0;
+      front_wait <= (front_busy && !group_valid && !hold && !frame_start) ? front_wait + 1'b1 : '0;
     end
   end
 
@@ -314,7 +379,7 @@ module dof_formal_row
 
     p_coarse_ahead :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(levels) <= level || done_rows[level-1] == level_heights[level-1]
+        !running || 32'(levels) <= level || done_rows[level-1] == level_heights[level-1]
         || next_row[level] <= rows_t'(COARSE_ROWS) || next_row[level] <= limit);
   end
 
@@ -329,7 +394,7 @@ module dof_formal_row
       && group.row_last == (active_groups + 1'b1 == row_groups));
   p_group_settle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !active || group_valid == (active_age >= COUNT_W'(4)));
+      !active || hold || group_valid == (active_age >= COUNT_W'(4)));
   p_wait_phase :
   assert property (@(posedge clk) disable iff (!rst_n)
       (active || row_valid || front_wait <= grant_wait)
@@ -357,11 +422,14 @@ module dof_formal_row
   assign settled = since_reset == 2'd2;
 
   p_holdoff_range :
-  assert property (@(posedge clk) disable iff (!rst_n) u_ready.holdoff <= HOLDOFF);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_ready.holdoff <= HOLDOFF && since_reset <= 2'd2 && (FRAMES != 0 || running));
   p_credit_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rows_t'(u_ready.credit) + next_row[0] == freed_rows + rows_t'(POST_ROW_BUFFERS)
-      && freed_rows <= rows_t'(done_rows[0]));
+      rows_t'(u_ready.credit) + (restored ? '0 : next_row[0] - rows_t'(done_rows[0])) + post_rows
+      == rows_t'(POST_ROW_BUFFERS) && rows_t'(done_rows[0]) <= next_row[0]
+      && u_ready.credit <= POST_ROW_BUFFERS && post_rows <= rows_t'(POST_ROW_BUFFERS)
+      && (FRAMES != 0 || post_rows <= rows_t'(done_rows[0])) && (!restored || !running));
   p_active_age :
   assert property (@(posedge clk) disable iff (!rst_n)
       !active || u_group.settle == ((active_age >= COUNT_W'(4)) ? 3'd0 : 3'(4 - active_age)));
@@ -370,31 +438,29 @@ module dof_formal_row
       active == u_group.row_active && (!active || u_group.level == active_level
       && u_group.row == active_row && u_group.x == X_W'(active_groups * GROUP_PIX)
       && u_group.width == row_width && u_group.height == level_heights[active_level]
-      && active_groups < row_groups && LEVELS_W'(active_level) < levels));
+      && active_groups < row_groups && LEVELS_W'(active_level) < levels && running));
   p_row_valid_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !row_valid || LEVELS_W'(row_level) < levels
+      !row_valid || running && LEVELS_W'(row_level) < levels
       && rows_t'(row_index) + 1'b1 == next_row[row_level]
       && rows_t'(row_index) == taken_rows[row_level]);
 
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_level
-    logic [ROWS_W-1:0] in_flight;
-
-    assign in_flight = (row_valid && row_level == LEVEL_W'(level) ? 1'b1 : 1'b0)
-        + (active && active_level == LEVEL_W'(level) ? 1'b1 : 1'b0);
-
     p_rows_counted :
     assert property (@(posedge clk) disable iff (!rst_n)
-        next_row[level] == taken_rows[level] + (row_valid && row_level == LEVEL_W'(level))
-        && taken_rows[level] == ended_rows[level] + (active && active_level == LEVEL_W'(level))
-        && rows_t'(done_rows[level]) <= ended_rows[level] && ended_rows[level] <= taken_rows[level]
-        && taken_rows[level] <= next_row[level] && next_row[level] <= rows_t'(level_heights[level])
+        rows_t'(done_rows[level]) <= ended_rows[level] && ended_rows[level] <= taken_rows[level]
+        && taken_rows[level] <= next_row[level]
+        && ended_rows[level] + (active && active_level == LEVEL_W'(level)) <= taken_rows[level]
         && i_have[level] <= rows_t'(level_heights[level])
         && j_have[level] <= rows_t'(level_heights[level])
-        && (32'(level) < 32'(levels) || next_row[level] == '0 && done_rows[level] == '0));
+        && (!running || next_row[level] == taken_rows[level]
+        + (row_valid && row_level == LEVEL_W'(level))
+        && taken_rows[level] == ended_rows[level] + (active && active_level == LEVEL_W'(level))
+        && next_row[level] <= rows_t'(level_heights[level])
+        && (32'(level) < 32'(levels) || next_row[level] == '0 && done_rows[level] == '0)));
     p_sums_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !settled || u_ready.holdoff > 3'd3 || u_ready.i_sum[level] == next_row[level] + rows_t'(half) + 2'd2
+        !settled || !config_held || u_ready.holdoff > 3'd3 || u_ready.i_sum[level] == next_row[level] + rows_t'(half) + 2'd2
         && u_ready.j_sum[level] == next_row[level] + rows_t'(half) + rows_t'(v_rows(
         level
     ) + 2) && u_ready.coarse_sum[level] == (next_row[level] + 1'b1) / 2 + 1'b1 && u_ready.free_sum[
@@ -403,10 +469,21 @@ module dof_formal_row
         (32'(level) < 32'(levels) && next_row[level] < rows_t'(level_heights[level])));
     p_have_behind :
     assert property (@(posedge clk) disable iff (!rst_n)
-        u_ready.i_have[level] <= i_have[level] && u_ready.j_have[level] <= j_have[level]);
+        !running || u_ready.i_have[level] <= i_have[level] && u_ready.j_have[level] <= j_have[level]);
     p_ready_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-        u_ready.holdoff > 3'd2 || !u_ready.ready[level] || open[level]);
+        !running || u_ready.holdoff > 3'd2 || !u_ready.ready[level] || open[level]);
+  end
+
+  // a frame that runs after one was aborted with a row granted and not done
+  logic after_abort;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      after_abort <= 1'b0;
+    end else if (running && hold && u_ready.next_row[0] != done_rows[0]) begin
+      after_abort <= 1'b1;
+    end
   end
 
   // reach: both waits at their bounds, a level-1 row granted behind level-0
@@ -415,6 +492,10 @@ module dof_formal_row
   cover property (@(posedge clk) disable iff (!rst_n) grant_wait == COUNT_W'(GRANT_WAIT));
   c_front_wait :
   cover property (@(posedge clk) disable iff (!rst_n) front_wait == COUNT_W'(FRONT_WAIT));
+  if (FRAMES != 0) begin : g_restart
+    c_restart_grant :
+    cover property (@(posedge clk) disable iff (!rst_n) grant && running && after_abort);
+  end
   c_coarse_grant :
   cover property (@(posedge clk) disable iff (!rst_n)
       grant && u_ready.pick == LEVEL_W'(1) && next_row[0] >= rows_t'(2));

@@ -1,7 +1,9 @@
 [tasks]
-lemmas prove_task
+lemmas prove_task one_frame
 lemmas4 prove_task
-reach cover_task
+frames prove_task several_frames
+reach cover_task one_frame
+frames_reach cover_task several_frames
 
 [options]
 prove_task: mode prove
@@ -14,8 +16,9 @@ prove_task: smtbmc yices
 cover_task: smtbmc yices
 
 [script]
-~lemmas4: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_row \
+one_frame: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_row \
 lemmas4: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=4 --top dof_formal_row \
+several_frames: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G FRAMES=1 -G GRANT_WAIT=4 -G FRONT_WAIT=10 --top dof_formal_row \
   dof_pkg.sv \
   dof_sched_ready.sv \
   dof_sched_group.sv \
