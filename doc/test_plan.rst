@@ -79,8 +79,9 @@ only part of the row.
      - Every row of a no-reference frame completes within its bound
      - not proved. The rate, ready and group proofs behind formal_row_bound
        hold for every frame, because none of those units reads the reference
-       flag, but they run one frame from reset, so a frame after an abort is
-       not covered, and they leave the same parts of the bound open.
+       flag, and they leave the same parts of the bound open. The ready and
+       group lemmas also hold in a frame after an abort (``row`` ``frames``
+       task), but the rate proof runs one frame from reset.
        ``a_row_bound`` checks the bound of every row in top_first_frame and
        the abort tests. No proof covers the band reporting J rows resident
        without reads
