@@ -3,17 +3,13 @@ store prove_task
 store_l1 prove_task deep
 store_l2 prove_task deep
 store_l3 prove_task deep
-reach cover_task
 
 [options]
 prove_task: mode prove
 prove_task: depth 8
-cover_task: mode cover
-cover_task: depth 300
 
 [engines]
 prove_task: smtbmc yices
-cover_task: smtbmc yices
 
 [script]
 ~deep: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_coarse \

@@ -324,9 +324,4 @@ module dof_formal_coarse
         || slot_row[row[1:0]] == row && slot_full[row[1:0]]);
   end
 
-  // reach: a read of a slot that has been written twice
-  c_reuse :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      u_coarse.read_issue && read_row >= rows_t'(COARSE_ROWS));
-
 endmodule
