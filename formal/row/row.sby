@@ -1,0 +1,40 @@
+[tasks]
+lemmas prove_task one_frame
+lemmas4 prove_task
+frames prove_task several_frames
+reach cover_task one_frame
+frames_reach cover_task several_frames
+
+[options]
+prove_task: mode prove
+prove_task: depth 8
+cover_task: mode cover
+cover_task: depth 40
+
+[engines]
+prove_task: smtbmc yices
+cover_task: smtbmc yices
+
+[script]
+one_frame: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_row \
+lemmas4: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=4 --top dof_formal_row \
+several_frames: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G FRAMES=1 -G GRANT_WAIT=4 -G FRONT_WAIT=10 --top dof_formal_row \
+  dof_pkg.sv \
+  dof_sched_ready.sv \
+  dof_sched_group.sv \
+  dof_formal_row.sv
+prep -top dof_formal_row
+prove_task: chformal -remove -cover
+flatten
+opt -full
+splitcells
+splitnets
+opt_clean
+opt -full
+setundef -anyseq
+
+[files]
+../../rtl/dof_pkg.sv
+../../rtl/dof_sched_ready.sv
+../../rtl/dof_sched_group.sv
+dof_formal_row.sv
