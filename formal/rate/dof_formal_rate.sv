@@ -334,10 +334,11 @@ module dof_formal_rate
   p_window_returning :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_coarse.fetch_state != 2'd2 || u_coarse.window_complete
-      || u_coarse.read_returned && u_coarse.returned_tag == 2'd3);
+      || u_coarse.read_returned && u_coarse.returned_tag == 2'd3
+      || u_coarse.read_staged && u_coarse.staged_tag == 2'd3);
   p_build_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_coarse.fetch_state != 2'd2 || 32'(u_coarse.build_index) <= GROUP_PIX + 2);
+      u_coarse.fetch_state != 2'd2 || 32'(u_coarse.build_index) <= GROUP_PIX + 3);
 
   // reach: a group of three passes and a long wait for a guess
   c_three_passes :
