@@ -36,7 +36,9 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        frame after ENABLE falls and rises. top_abort_then_clean and
        top_abort_states abort frames in mid-flight and check the two clean
        frames after them. The proof that every row of such a frame completes
-       (formal_no_reference_progress) is not written
+       (formal_no_reference_progress) is not written. The ready and group
+       lemmas of the ``row`` proof hold across aborts, but the issue side is
+       proved for one frame from reset only
    * - DR-2
      - high
      - I slots addressed as row mod depth. At level 0, 1080 mod 88 = 24, so
@@ -114,8 +116,11 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        complete and not overwritten, with slow J rows in
        sched_slow_j_96x64_l4_w11_k1, sched_slow_j_96x64_l4_w5_k2 and
        sched_slow_j_96x64_l2_w9_k1. top_coarse_store_stall holds band reads
-       for 12 line periods at L = 4. The proof of the coarse store
-       (formal_coarse_store) is not written
+       for 12 line periods at L = 4. The ``coarse`` proof of
+       ``make formal`` (formal_coarse_store) shows by induction that every
+       coarse store read of every level of a four-level build finds its own
+       row, complete, under three stated assumptions on the issue order
+       (formal/README.rst)
    * - DR-8
      - medium
      - Writes were not budgeted. Flow and pyramid writes average 828 MB/s and
@@ -127,10 +132,9 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
      - axi_random_latency and axi_random_latency_seed2 check that 16 writes, 16
        band reads and 8 source reads are outstanding at the peak (unit level).
        top_flow_1920x8 and top_memory_source_1920 write full-width flow rows
-       at random latency up to 1,150 cycles. The rate at 1920 x 1080 is
-       measured by ``make measure-1080p`` outside CI, which missed both
-       targets when last run (README.md), so this fix is not shown at full
-       size
+       at random latency up to 1,150 cycles. ``make measure-1080p`` (outside
+       CI) runs three 1920 x 1080 frames at that latency with no stream
+       backpressure and a worst row of 71.72 line periods against 96
    * - DR-9
      - medium
      - The 1 MB figure counted data bits. With 16 banks per level the stores
@@ -141,9 +145,11 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        list. The budget is macro capacity and count.
      - ram_macros checks the macro choice for an 860 x 192 array, the shape of
        an I or J bank. ``make synth`` reports the macros of the default build
-       (458 macros, 1,190,400 bytes, over the budget of about 1 MB, README.md).
-       No check of the budget and no synthesis of the MAX_WIDTH 640 build
-       (syn_default_macros, syn_layout_flops) exists
+       and fails above the budget of 1,048,576 bytes (syn_default_macros,
+       405 macros and 1,022,976 bytes in the release). ``make pnr-flops``
+       fails when a store of the MAX_WIDTH 640 build is kept in more than
+       4,096 register bits (syn_layout_flops), and passed on the ten unit
+       netlists; it was not run on the whole layout netlist
    * - DR-10
      - medium
      - The next frame's band prefill waited for the current frame's tail. At
@@ -156,7 +162,8 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        are filled before it starts (unit level). top_min_blanking_87 and
        top_flow_l4_w9_12bit run frames of 87 and 90 rows at L = 4 with 16
        line periods of blanking and fail on any stream backpressure. The
-       1920 x 1080 case is measured only by ``make measure-1080p``
+       1920 x 1080 case is measured by ``make measure-1080p`` (outside CI),
+       which ran three frames with no stream backpressure
    * - DR-11
      - low
      - Full-scale 12-bit checkerboard at W = 11. trace(G) = 4,058,104,050

@@ -23,9 +23,9 @@ memory-source test top_memory_source_class_rates give every AXI ID its own
 ready and response gap rate instead. Every run prints the
 backpressure cycles of each frame and the latency of each flow row in line
 periods (from the acceptance of its input line end to its last write
-response). Verilator runs every
-top-level test, and the team simulator repeats a subset of passing ones under
-names ending in ``_sim`` (dv/tb/README.rst). The random and directed tests of
+response). The simulator runs every
+top-level test, and Verilator runs every passing one again for ``make
+coverage`` (dv/tb/README.rst). The random and directed tests of
 dv/random/tests.list are registered for the simulator (dv/random/README.rst).
 
 Unless a row says otherwise, a top-level test compares every flow word, every
@@ -101,7 +101,8 @@ only part of the row.
      - the ``band`` proof for the J ring (formal/README.rst). Its ``wrap``
        task (``make formal-long``), which reaches the second frame's first
        reads, has not completed, and the ``own`` task of ``make formal`` checks
-       the first frame only. The I ring is planned
+       the first frame only. No proof covers the I ring, which
+       top_back_to_back_frames and top_back_to_back_96x64 check in simulation
      - DR-2
    * - top_one_pixel_frame
      - A first frame of one ``s_axis_tuser`` beat followed by the next frame's,
@@ -658,12 +659,15 @@ The Test column names tests that exist. A test named there passes unless the
 row says that it fails, in which case it is listed with its first failure in
 dv/known_issues.txt. Everything marked planned has no test yet.
 
-The last full run was ``make ci`` on a clean clone of the current design: lint,
+The last full run was ``make ci`` on a clean clone of the release: lint,
 elaboration, the deliberate test bugs, every line of every tests.list and of
-formal/tests.list, and the proofs of ``make formal``. The top-level tests and
-the parameter corners ran in the simulator, and every failure of that run is
-listed with its first failure in dv/known_issues.txt. Line and branch coverage
-was not part of it (``make coverage`` is outside CI).
+formal/tests.list, line and branch coverage with the cover counts, and the
+proofs of ``make formal``. The top-level tests and the parameter corners ran in
+the simulator and again under Verilator for coverage. Every failure of that run
+is listed with its first failure in dv/known_issues.txt. Two of them were found
+by that run: top_abort_pending and top_reset_in_drain_register fail under
+Verilator and with some simulator seeds, so their rows hold for the seeds of
+their lines only.
 
 The cover counts in the rows above come from one simulator run of every
 top-level test of dv/tb/tests.list (without the ``_sim`` repeats) and of

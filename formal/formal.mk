@@ -11,11 +11,11 @@ FORMAL_TASKS := \
   row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
   coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
   band.own \
-  axi.bmc axi.data axi.full axi.abort \
+  axi.bmc axi.data axi.abort \
   line_store.image line_store.search line_store.gradient
 FORMAL_LONG_TASKS := \
   band.wrap \
-  axi.limits axi.limits_cover \
+  axi.full axi.limits axi.limits_cover \
   line_store.image_data line_store.search_data line_store.gradient_data
 
 .PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-sva
