@@ -665,9 +665,9 @@ formal/tests.list, line and branch coverage with the cover counts, and the
 proofs of ``make formal``. The top-level tests and the parameter corners ran in
 the simulator and again under Verilator for coverage. Every failure of that run
 is listed with its first failure in dv/known_issues.txt. Two of them were found
-by that run: top_abort_pending and top_reset_in_drain_register fail under
-Verilator and with some simulator seeds, so their rows hold for the seeds of
-their lines only.
+by the first coverage runs under Verilator: top_abort_pending and
+top_reset_in_drain_register fail there and with some simulator seeds, so their
+rows hold for the seeds of their lines only.
 
 The cover counts in the rows above come from one simulator run of every
 top-level test of dv/tb/tests.list (without the ``_sim`` repeats) and of

@@ -96,16 +96,15 @@ the background, runs lint, elaboration, the deliberate test bugs and the tests
 beside them, and then runs coverage on the unit data of `make test` and on
 every passing top-level test under Verilator.
 
-One `.ci/run` on a clean clone with an empty HOME, on this machine (8
-processors, 23 GB) shared with layout and synthesis jobs, reached the end of
-coverage after 29 minutes of wall clock, with every proof but the unbounded AXI
-task already finished. That task has since left `make formal` (Known issues),
-and the run was stopped there, so its CPU time was not recorded. The top-level
-coverage build took 3.4 CPU minutes and 0.6 GB in its largest process, and the
-top-level runs under Verilator about 30 CPU minutes, on top of the 140 CPU
-minutes of the steps before coverage was added, so on 2 processors `.ci/run` is
-estimated at 90 to 110 minutes. Every Verilator build of `make test` is a unit
-testbench, and the top-level tests compile in the simulator in seconds.
+One `.ci/run` on a clean clone of the release with an empty HOME took 24
+minutes of wall clock on this machine (8 processors, 23 GB). It used 164
+minutes of CPU time, so on 2
+processors it is expected to take 85 to 100 minutes; it has not been run on
+such a machine. The largest process (`/usr/bin/time -v`, maximum resident set)
+held 0.82 GB. Every Verilator build of `make test` is a unit testbench, the
+top-level tests compile in the simulator in seconds, and the one top-level
+Verilator build, for coverage, compiles its tasks out of line in a few CPU
+minutes.
 
 | Step | Result |
 |---|---|
@@ -223,7 +222,7 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % of confident pixels within 1/8 px of the float64 model on the translation sequence; the accuracy target is stated for K=1 only.
-- On 2 processors `.ci/run` is estimated from its CPU time. It has not been run on such a machine.
+- On 2 processors `.ci/run` is estimated at 85 to 100 minutes from its CPU time. It has not been run on such a machine.
 
 ## Tools
 
