@@ -23,8 +23,10 @@ This is release 1.0. It contains the RTL of the ten units behind `dof_top`
 with their unit testbenches, the top-level testbench with its reference model,
 the proofs of `formal/`, the deliberate test bugs of `dv/mutants/`, and the
 synthesis, layout, equivalence and gate-level flows. Every figure below was
-measured on the RTL of this release, except where a row says otherwise, and
-the known issues at the end are part of it.
+measured on the RTL of this release, except the accuracy rows of `make
+accuracy`, which come from an earlier run of the reference model that this
+release leaves unchanged, and the layout rows that say otherwise. The known
+issues at the end are part of the release.
 
 ## Features
 
