@@ -126,6 +126,11 @@ def run_test(label, tests, name, arguments):
     completed = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace")
     (folder / "run.log").write_text(completed.stdout)
+    # each copy is built for one run, and its objects take about 150 MB
+    objects = folder / "run" / "verilator"
+    for log in objects.glob("*/build*.log"):
+        shutil.copy(log, folder / log.name)
+    shutil.rmtree(objects, ignore_errors=True)
     match = RESULT_LINE.search(completed.stdout)
     if not match:
         return "error", "no result line from the test runner"
@@ -178,29 +183,38 @@ def prove(row, arguments):
 
 def run_row(row, arguments):
     start = time.monotonic()
+    try:
+        result, reason = judge_row(row, arguments)
+    except OSError as error:
+        result, reason = "error", f"could not run: {error}"
+    return row, result, reason, time.monotonic() - start
+
+
+def judge_row(row, arguments):
     if row["test"] == "equivalent":
-        result, reason = prove(row, arguments)
-        return row, result, reason, time.monotonic() - start
+        return prove(row, arguments)
     if row["test"] == "waived":
-        return row, "waived", "reason in dv/mutants/README.rst", 0.0
+        return "waived", "reason in dv/mutants/README.rst"
     if row["test"] == "-":
-        return row, "error", "no test named for this unit", 0.0
+        return "error", "no test named for this unit"
     list_path, words = find_test(row["test"])
     if not words:
-        return row, "error", f"test {row['test']} is not registered", 0.0
+        return "error", f"test {row['test']} is not registered"
     tests, problem = prepare(row["id"], row, words, list_path, arguments)
     if problem:
-        return row, problem, "the row leaves the table", time.monotonic() - start
-    result, reason = run_test(row["id"], tests, row["test"], arguments)
-    return row, result, reason, time.monotonic() - start
+        return problem, "the row leaves the table"
+    return run_test(row["id"], tests, row["test"], arguments)
 
 
 def run_baseline(name, arguments):
     list_path, words = find_test(name)
     if not words:
         return name, False, "not registered"
-    tests, _ = prepare(f"base-{name}", None, words, list_path, arguments)
-    result, reason = run_test(f"base-{name}", tests, name, arguments)
+    try:
+        tests, _ = prepare(f"base-{name}", None, words, list_path, arguments)
+        result, reason = run_test(f"base-{name}", tests, name, arguments)
+    except OSError as error:
+        return name, False, f"could not run: {error}"
     return name, result == "survived", reason
 
 
