@@ -33,6 +33,9 @@ EQUIV_REF_COMMAND = gatesyn ref --top $(PNR_TOP) $(addprefix --blackbox ,$(MACRO
   -o $(EQUIV_DIR)/in/ref.v --findings $(EQUIV_DIR)/findings.txt $(PNR_DEFINES) -f $(DESIGN_LIST) \
   $(MACRO_MODELS)
 
+EQUIV_WALL_S ?= 3600
+EQUIV_RSS_GB ?= 7
+
 define EQUIV_JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -46,14 +49,20 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 report_json: 'report.json'
-budget_wall_s: 3000
+budget_wall_s: $(EQUIV_WALL_S)
+budget_rss_gb: $(EQUIV_RSS_GB)
 endef
 export EQUIV_JOB
 empty :=
 space := $(empty) $(empty)
 comma := ,
 
-EQUIV_JOB_COMMAND = printf '%s\n' "$$EQUIV_JOB" > $(EQUIV_DIR)/job.yaml
+# the stages name the macros without defining them, and eqcheck drops every
+# stage it cannot read, so each stage gets the box stubs of the reference
+EQUIV_HINTS_COMMAND = for stage in $(EQUIV_DIR)/in/stages/*.v; do \
+  cat $(EQUIV_DIR)/in/ref.v.boxes >> $$stage || exit 1; done
+
+EQUIV_JOB_COMMAND = printf '%s\n' "$$EQUIV_JOB" > $(EQUIV_DIR)/job.yaml && $(EQUIV_HINTS_COMMAND)
 EQUIV_COMMAND = cd $(EQUIV_DIR) && eqcheck --config job.yaml
 
 # netlist from unknown values with the kit's functional cell models
