@@ -184,18 +184,20 @@ the netlist, so a proof does not cover those bits. Only a proof passes, and a
 check that ends without an answer or refuses its inputs fails. The job gives
 the check one hour and 7 GB.
 
-The routed netlists of dof_grad and dof_pyr were proved equal to the RTL of
-this release. The other eight were proved equal to the RTL they were laid out
-from, which is older than the release. Against the release, dof_ingest and
+The routed netlists of dof_grad, dof_pyr and dof_warp were proved equal to the
+RTL of this release. The other seven were proved equal to the RTL they were
+laid out from, which is older than the release. Against the release, dof_ingest and
 dof_csr are refused before any comparison, because their netlists predate two
 changes of the RTL. The line buffer of dof_ingest now keeps 12 bits a pixel in
 fakeram_512x8 macros, where the netlist has fakeram7_256x32, and the stream
 event struct has lost its invalid_config field, which changes the width of the
-stream_events port of dof_csr. The check of dof_sched against the release was
-stopped after 19 minutes without an answer. The other five have not been
-checked against the release.
+stream_events port of dof_csr. The check of dof_sched against the release found
+no answer in two runs, the second by hand with the same job on the unchanged
+stages and a budget of 900 s, and its netlist lacks registers that the release RTL
+adds (read_staged and staged_tag of the coarse store read), so it predates the
+release as well. The other four have not been checked against the release.
 
-The eight proofs against the layouts' RTL ran under the earlier job, with 50
+The eight proofs of the first rows ran under the earlier job, with 50
 minutes and no memory budget, and in the units with macros without the inner
 stages of synthesis. Output and macro pin bits count the bits that were
 compared. Run time and peak memory cover the check alone, on a machine shared
@@ -215,7 +217,9 @@ with other jobs.
 | dof_grad | release | 1,753 | 8,878 | proved | 848 s | 4.8 GB |
 | dof_ingest | release | | | refused, macro names differ | | |
 | dof_csr | release | | | refused, port width differs | | |
+| dof_warp | release | 250 | 0 | proved | 501 s | 3.3 GB |
 | dof_sched | release | | | no answer, stopped | 1,140 s | 1.5 GB, sampled every 10 s |
+| dof_sched | release, stages not read | 644 | 563 | no answer, budget of 900 s spent | 901 s | 0.8 GB |
 
 ## Measured results
 
@@ -239,7 +243,7 @@ Every figure below names the target that measured it.
 | Worst setup slack before buffering | -248.8 ps (grad column s3_iy to s4), 3,067 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 542,758 cells, 215,984 um2 | `make pnr-synth` |
 | Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 8 of 10 units meet setup and hold at both corners, dof_grad misses setup at WC by 15.6 ps, dof_pyr setup at WC by 1.9 ps and hold at BC by 2.1 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL | dof_grad and dof_pyr proved against the release RTL, the other eight against the older RTL of their layouts (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL | dof_grad, dof_pyr and dof_warp proved against the release RTL, the other seven against the older RTL of their layouts (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs | 22 tasks pass: 12 unbounded, 6 bounded at depths 10 to 41, 4 covers; depths and reach in `formal/README.rst` | `make formal` |
@@ -255,7 +259,7 @@ there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 542,758 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
 - dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]) and dof_pyr by 1.9 ps (window_req[13] to u_store.lane_high_q[8]). About 760 ps of each path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock trees of these two units are about 500 ps deep at WC. dof_pyr also misses hold at BC by 2.1 ps at the data pin of a store macro, where hold repair stopped short.
-- The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. Only the layouts of dof_grad and dof_pyr are proved against the release RTL. Those of dof_ingest and dof_csr predate changes of the RTL that the check refuses, and the other six were proved against older RTL only. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
+- The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. Only the layouts of dof_grad, dof_pyr and dof_warp are proved against the release RTL. Those of dof_ingest and dof_csr predate changes of the RTL that the check refuses, that of dof_sched lacks registers of the release RTL and its check found no answer, and dof_solve, dof_post, dof_axi and dof_band were proved against older RTL only. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - At K = 1 with W = 5, 7 or 9, the sustained rate is 2 % to 7 % slower than LINE_CYCLES in four rate tests (`dv/known_issues.txt`), so LINE_CYCLES understates the rate there. The cause has not been traced. Two attempts were made at the group start.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 887 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
