@@ -123,6 +123,11 @@ package dof_pkg;
     return rows;
   endfunction
 
+  // size of a level, rounded up
+  function automatic int unsigned level_size(int unsigned size, int unsigned level);
+    return (size + (1 << level) - 1) >> level;
+  endfunction
+
   function automatic int unsigned level_width(int unsigned level);
     int unsigned width;
     width = MAX_WIDTH;
@@ -141,7 +146,7 @@ package dof_pkg;
   endfunction
 
   function automatic int unsigned v_rows(int unsigned level);
-    return (V_RANGE + (1 << level) - 1) >> level;
+    return level_size(V_RANGE, level);
   endfunction
 
   function automatic int unsigned j_rows(int unsigned level);
