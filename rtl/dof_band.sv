@@ -309,7 +309,7 @@ module dof_band
     for (int level = 0; level < MAX_LEVELS; level++) begin
       logic [WIDTH_W-1:0] width;
       logic [WIDTH_W-1:0] words;
-      width = WIDTH_W'((32'(cfg.width) + (1 << level) - 1) >> level);
+      width = WIDTH_W'(level_size(32'(cfg.width), level));
       words = WIDTH_W'((32'(width) + WORD_PIX - 1) >> PIX_SHIFT);
       level_bytes[level] <= ROW_BYTES_W'(32'(words) * WORD_BYTES);
       level_last_word[level] <= WORD_IDX_W'(32'(words) - 1);

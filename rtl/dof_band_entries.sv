@@ -44,7 +44,7 @@ module dof_band_entries
   endfunction
 
   function automatic row_t rows_at(logic [HEIGHT_W-1:0] rows, int unsigned level);
-    return row_t'((32'(rows) + (1 << level) - 1) >> level);
+    return row_t'(level_size(32'(rows), level));
   endfunction
 
   // Base slots are kept beside the counters, as the slot of the last base
