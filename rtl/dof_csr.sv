@@ -368,7 +368,7 @@ module dof_csr
         && 18'(candidate.flow_pitch) >= 18'(candidate.width) << 2
         && (!ctrl[1] || 18'(candidate.src_pitch) >= 18'(candidate.width) << 1);
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-      pitch_floor = ((18'(candidate.width) + 18'((1 << level) - 1)) >> level) << 1;
+      pitch_floor = 18'(level_size(32'(candidate.width), level)) << 1;
       if (32'(level) < 32'(levels_field) && 18'(candidate.pyr_pitch[level]) < pitch_floor) begin
         candidate_ok = 1'b0;
       end
