@@ -347,7 +347,7 @@ module dof_pyr
       if (base_update) begin
         for (int level = 0; level < MAX_LEVELS; level++) begin
           logic [HEIGHT_W:0] rows;
-          rows = ({1'b0, entry_height[base_entry]} + (HEIGHT_W + 1)'((1 << level) - 1)) >> level;
+          rows = (HEIGHT_W + 1)'(level_size(32'(entry_height[base_entry]), level));
           if (LEVELS_W'(level) >= entry_levels[base_entry]) begin
             rows = '0;
           end
@@ -381,8 +381,7 @@ module dof_pyr
     logic [ENTRY_W-1:0] entry;
 
     assign entry = ENTRY_W'(level_seq[level]);
-    assign level_height[level] = HEIGHT_W'(({1'b0, entry_height[entry]}
-        + (HEIGHT_W + 1)'((1 << level) - 1)) >> level);
+    assign level_height[level] = HEIGHT_W'(level_size(32'(entry_height[entry]), level));
     assign level_finish[level] = level_active[level] && entry_height_known[entry]
         && level_row[level] == level_height[level];
 
