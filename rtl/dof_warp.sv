@@ -162,8 +162,8 @@ module dof_warp
       width_of_level[0]  <= cfg.width;
       height_of_level[0] <= frame_rows;
       for (int level = 1; level < MAX_LEVELS; level++) begin
-        width_of_level[level]  <= WIDTH_W'((32'(cfg.width) + (1 << level) - 1) >> level);
-        height_of_level[level] <= HEIGHT_W'((32'(frame_rows) + (1 << level) - 1) >> level);
+        width_of_level[level]  <= WIDTH_W'(level_size(32'(cfg.width), level));
+        height_of_level[level] <= HEIGHT_W'(level_size(32'(frame_rows), level));
       end
       base_slot <= j_base_slot;
       for (int level = 0; level < MAX_LEVELS; level++) begin
