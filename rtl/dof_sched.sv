@@ -548,7 +548,7 @@ module dof_sched
       iterations <= cfg.iterations;
       i_base     <= head.base;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-        level_widths[level] <= WIDTH_W'((cfg.width + WIDTH_W'((1 << level) - 1)) >> level);
+        level_widths[level] <= WIDTH_W'(level_size(32'(cfg.width), level));
       end
     end
   end
@@ -562,7 +562,7 @@ module dof_sched
       level_heights <= '0;
     end else begin
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-        level_heights[level] <= HEIGHT_W'(({1'b0, height} + (HEIGHT_W + 1)'((1 << level) - 1)) >> level);
+        level_heights[level] <= HEIGHT_W'(level_size(32'(height), level));
       end
     end
   end
