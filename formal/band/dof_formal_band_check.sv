@@ -62,7 +62,7 @@ module dof_formal_band_check
   int unsigned                           depth;
 
   assign level = band_req.level;
-  assign level_height = HEIGHT_W'((32'(cfg.height) + (1 << level) - 1) >> level);
+  assign level_height = HEIGHT_W'(level_size(32'(cfg.height), level));
   assign counter = base[next_frame[level]][level] + ring_t'(band_req.row);
   assign ahead = counter - j_release_ptr[level];
   assign depth = j_rows(32'(level));

@@ -149,7 +149,7 @@ module dof_formal_sched
     assume (!front_rows_valid || pushed && !rows_reported);
     for (int level = 0; level < MAX_LEVELS; level++) begin
       int unsigned rows;
-      rows = (32'(cfg.height) + (1 << level) - 1) >> level;
+      rows = level_size(32'(cfg.height), level);
       if (!pushed) begin
         // nothing of the frame is written before it is queued
         assume (i_write_ptr[level] == front_base[level]

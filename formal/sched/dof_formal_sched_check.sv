@@ -54,8 +54,8 @@ module dof_formal_sched_check
 
   always_comb begin
     for (int level = 0; level < MAX_LEVELS; level++) begin
-      level_width[level]  = WIDTH_W'((cfg.width + WIDTH_W'((1 << level) - 1)) >> level);
-      level_height[level] = HEIGHT_W'((cfg.height + HEIGHT_W'((1 << level) - 1)) >> level);
+      level_width[level]  = WIDTH_W'(level_size(32'(cfg.width), level));
+      level_height[level] = HEIGHT_W'(level_size(32'(cfg.height), level));
     end
     half = 3'(window_size(cfg.window_sel) >> 1);
   end
