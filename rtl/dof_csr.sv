@@ -636,7 +636,9 @@ module dof_csr
         read_data[0] = front_busy || back_busy || pending || draining;
         read_data[1] = front_busy;
         read_data[2] = back_busy;
-        read_data[3] = pending;
+        // the scheduler queues a frame at its first pixel, so a queued frame
+        // reads as pending only once its front end has ended
+        read_data[3] = pending && !front_busy;
         read_data[4] = start_held;
         read_data[5] = ref_valid;
         read_data[6] = draining;

@@ -319,9 +319,8 @@ endtask
 
 localparam int FLOW_ID = int'(DOF_AXI_ID_FLOW);
 
-// Hold the flow response of a frame's last row, with every later flow response, once the
-// earlier ones have gone out. Pyramid responses and response gaps stay off until release.
-task automatic hold_last_flow_response(int stream, output int unsigned saved_gap);
+// Hold the flow response of a frame's last row, with every later flow response.
+task automatic hold_flow_from_last_row(int stream);
   addr_t last_address;
   longint unsigned limit;
   int index;
@@ -340,6 +339,14 @@ task automatic hold_last_flow_response(int stream, output int unsigned saved_gap
   for (int later = index; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
     u_dram.write_responses[FLOW_ID][later].due = 64'hffff_ffff_ffff_ffff;
   end
+endtask
+
+// The same hold, once the earlier responses have gone out. Pyramid responses and response
+// gaps stay off until release.
+task automatic hold_last_flow_response(int stream, output int unsigned saved_gap);
+  addr_t last_address;
+  hold_flow_from_last_row(stream);
+  last_address = layout.flow_addr(test_case.width - 1, test_case.height - 1);
   while (flow_response_index(last_address) != 0) @(negedge clk);
   saved_gap = u_dram.gap_percent;
   u_dram.hold[int'(DOF_AXI_ID_PYRAMID)] = 1'b1;

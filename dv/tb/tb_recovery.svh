@@ -1007,6 +1007,18 @@ task automatic test_axi_error();
     if (fault == "abort") begin
       wait_row_accepted(stream, test_case.height / 2 + 4);
     end else begin
+      // Frame 1 would leave the back end about one line period after its front end, so its
+      // last flow response is held until frame 2 has ended its front end behind it.
+      hold_flow_from_last_row(stream);
+      while (u_stream.busy()) begin
+        reg_read(DOF_STATUS_OFFSET, status);
+        if ((status & DOF_STATUS_FRONT_BUSY_MASK) != 0 && (status & DOF_STATUS_PENDING_MASK) != 0)
+        begin
+          fail($sformatf("STATUS 0x%08h shows frame 2 pending while its front end holds it", status));
+          break;
+        end
+      end
+      wait_stream_done();
       poll_status(DOF_STATUS_PENDING_MASK, "a pending frame", status);
       $display("frame pending at cycle %0d, STATUS 0x%08h", cycle, status);
     end
@@ -1015,6 +1027,7 @@ task automatic test_axi_error();
     effect = u_apb.done_cycle;
     tolerance = 0;
     $display("ABORT written at cycle %0d", effect);
+    if (fault == "abort_pending") release_flow_responses(u_dram.gap_percent);
   end else begin
     if (busy_all) begin
       if (!memory_source) wait_row_accepted(stream, test_case.height / 2);
