@@ -473,10 +473,13 @@ module dof_csr
 
   // An aborted frame is recorded once the drain has ended. Frames that end
   // during the drain wait here in the order of their numbers and are then
-  // recorded one per cycle.
-  assign abort_defer = crossing && frame_end_valid && frame_end_outcome == OUTCOME_ABORTED
+  // recorded one per cycle. The queue is engine state and fills even while
+  // the crossing is blocked, because the record is only made when the drain
+  // ends, so a presetn inside the drain keeps it. A replay in a blocked cycle
+  // is lost like any other event there.
+  assign abort_defer = frame_end_valid && frame_end_outcome == OUTCOME_ABORTED
       && (draining || abort_count != '0);
-  assign abort_replay = crossing && abort_count != '0 && !draining && !frame_end_valid;
+  assign abort_replay = abort_count != '0 && !draining && !frame_end_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
