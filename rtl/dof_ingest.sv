@@ -108,6 +108,8 @@ module dof_ingest
   logic                          start_early;
   logic                          early_wait;
   logic                          early_answered;
+  logic                          early_aborted;
+  logic                          start_aborted;
   logic                          early_accept;
   logic                          answer;
   logic                          answer_accept;
@@ -131,9 +133,10 @@ module dof_ingest
   logic       [LINE_COUNT_W-1:0] users_queued;
 
   // stream side
-  // A start beat accepted in the cycle of an ABORT write enters the line
-  // buffer as a plain beat, so it is dropped as stray input.
-  assign port_user = s_axis_tuser && !cmd.abort_write;
+  // A start beat accepted from the cycle of an ABORT write to the end of the
+  // drain enters the line buffer as a plain beat, so it is dropped as stray
+  // input even when a short drain has ended before it reaches the head.
+  assign port_user = s_axis_tuser && !cmd.abort_write && !abort_request;
   assign in_beat.data = s_axis_tdata[PIX_W-1:0];
   assign in_beat.user = port_user;
   assign in_beat.last = s_axis_tlast;
@@ -176,6 +179,7 @@ module dof_ingest
     if (!rst_n) begin
       early_wait     <= 1'b0;
       early_answered <= 1'b0;
+      early_aborted  <= 1'b0;
       early_accept   <= 1'b0;
       early_width    <= '0;
       early_height   <= '0;
@@ -193,9 +197,17 @@ module dof_ingest
       end
       if (state == START && answer) begin
         early_answered <= 1'b0;
+        early_aborted  <= 1'b0;
+      end else if (abort_request && (early_wait || early_answered)) begin
+        early_aborted <= 1'b1;
       end
     end
   end
+
+  // An early start's beat can reach the head only after a short drain has
+  // ended, so an abort in between is kept for it. Its frame then ends aborted
+  // and its start beat is dropped, so that the beat cannot start a frame again.
+  assign start_aborted = abort_request || early_aborted;
 
   assign answer = early_answered || (!early_wait && (frame_accept || frame_reject));
   assign answer_accept = early_answered ? early_accept : frame_accept;
@@ -274,7 +286,7 @@ module dof_ingest
         head_pop = head_valid && !head_start;
       end
       START: begin
-        head_pop = head_valid && answer && !answer_accept;
+        head_pop = head_valid && answer && (!answer_accept || start_aborted);
       end
       ACTIVE: begin
         if (head_valid && stage_ready && !abort_request) begin
@@ -360,7 +372,7 @@ module dof_ingest
 
         START: begin
           if (answer && answer_accept) begin
-            state        <= abort_request ? MARK : ACTIVE;
+            state        <= start_aborted ? MARK : ACTIVE;
             source_frame <= 1'b0;
             width        <= early_answered ? early_width : cfg_front.width;
             height       <= early_answered ? early_height : cfg_front.height;
@@ -368,8 +380,8 @@ module dof_ingest
             x            <= '0;
             y            <= '0;
             overrun      <= 1'b0;
-            truncating   <= abort_request;
-            aborting     <= abort_request;
+            truncating   <= start_aborted;
+            aborting     <= start_aborted;
           end else if (answer) begin
             state <= DROP;
           end
@@ -533,7 +545,7 @@ module dof_ingest
       if (idle) begin
         bp_saved_valid <= 1'b0;
       end
-      if (state == START && answer && !(answer_accept && !abort_request)) begin
+      if (state == START && answer && !(answer_accept && !start_aborted)) begin
         bp_saved_valid <= 1'b0;
       end
       if (frame_done) begin
@@ -576,6 +588,16 @@ module dof_ingest
 
   assert property (@(posedge clk) disable iff (!rst_n) early_wait || early_answered |-> !start_late)
   else $error("frame start repeated for a started beat");
+
+  assert property (@(posedge clk) disable iff (!rst_n) early_aborted |-> early_wait || early_answered)
+  else $error("abort kept without an early start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == START && answer && answer_accept && start_aborted |=> state == MARK && aborting)
+  else $error("frame accepted before an abort not aborted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) port_start_fire |-> !abort_request)
+  else $error("start beat taken from the port during an abort");
 
   assert property (@(posedge clk) disable iff (!rst_n) !(frame_accept && frame_reject))
   else $error("frame accepted and rejected at once");

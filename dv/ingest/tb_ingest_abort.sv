@@ -3,7 +3,6 @@ module tb;
 
   localparam int unsigned WIDTH = 8;
   localparam int unsigned HEIGHT = 4;
-  localparam int unsigned DRAIN_CYCLES = 30;
   localparam int unsigned WATCHDOG = 20000;
 
   logic clk;
@@ -61,12 +60,14 @@ module tb;
   );
 
   int unsigned edge_case;
+  int unsigned drain_cycles;
   int unsigned errors = 0;
   int unsigned cycle = 0;
   int unsigned starts = 0;
   int unsigned pixels = 0;
   int unsigned firsts = 0;
   dof_outcome_e outcomes[$];
+  logic [PIX_W-1:0] first_pixels[$];
   int unsigned rows[$];
 
   // abort on the accepted start beat, or one cycle after it
@@ -114,7 +115,7 @@ module tb;
       drain_left <= 0;
     end else if (cmd.abort_frame) begin
       drain <= 1'b1;
-      drain_left <= DRAIN_CYCLES;
+      drain_left <= drain_cycles;
     end else if (drain_left > 1) begin
       drain_left <= drain_left - 1;
     end else begin
@@ -131,7 +132,7 @@ module tb;
         pixels++;
         if (pixel.first) begin
           firsts++;
-          if (pixel.pixel != PIX_W'(12'h100)) fail("first pixel not from the clean frame");
+          first_pixels.push_back(pixel.pixel);
         end
         if (firsts == 0) fail("pixel before the first pixel of a frame");
       end
@@ -166,6 +167,7 @@ module tb;
 
   initial begin
     if (!$value$plusargs("edge=%d", edge_case)) edge_case = 1;
+    if (!$value$plusargs("drain=%d", drain_cycles)) drain_cycles = 30;
     rst_n = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata = '0;
@@ -177,13 +179,29 @@ module tb;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
-    // the start beat meets the abort command, or the abort follows it
-    if (edge_case == 1) abort_on_beat <= 1'b1;
-    send(IN_W'(12'h200), 1'b1, 1'b0);
-    if (edge_case == 2) begin
+    if (edge_case == 3) begin
+      // The abort comes in mid-line with a start beat. The line is padded while the short
+      // drain ends, so the start beat reaches the head after the drain.
+      send(IN_W'(12'h300), 1'b1, 1'b0);
+      for (int unsigned x = 1; x < 4; x++) send(IN_W'(12'h300 + x), 1'b0, 1'b0);
+      while (pixels < 2) @(posedge clk);
       abort_next <= 1'b1;
-      @(posedge clk);
-      abort_next <= 1'b0;
+      fork
+        begin
+          @(posedge clk);
+          abort_next <= 1'b0;
+        end
+        send(IN_W'(12'h200), 1'b1, 1'b0);
+      join
+    end else begin
+      // the start beat meets the abort command, or the abort follows it
+      if (edge_case == 1) abort_on_beat <= 1'b1;
+      send(IN_W'(12'h200), 1'b1, 1'b0);
+      if (edge_case == 2) begin
+        abort_next <= 1'b1;
+        @(posedge clk);
+        abort_next <= 1'b0;
+      end
     end
     for (int unsigned x = 1; x < WIDTH; x++) send(IN_W'(12'h200 + x), 1'b0, x == WIDTH - 1);
     s_axis_tvalid <= 1'b0;
@@ -195,9 +213,21 @@ module tb;
     s_axis_tvalid <= 1'b0;
     repeat (200) @(posedge clk);
 
-    if (pixels != WIDTH * HEIGHT)
-      fail($sformatf("%0d pixels, expected %0d", pixels, WIDTH * HEIGHT));
-    if (firsts != 1) fail($sformatf("%0d first pixels, expected 1", firsts));
+    if (edge_case == 3) begin
+      if (pixels != WIDTH + WIDTH * HEIGHT) begin
+        fail($sformatf("%0d pixels, expected %0d", pixels, WIDTH + WIDTH * HEIGHT));
+      end
+      if (firsts != 2 || first_pixels[0] != PIX_W'(12'h300) || first_pixels[1] != PIX_W'(12'h100))
+      begin
+        fail($sformatf("%0d first pixels, expected those of the aborted and the clean frame", firsts));
+      end
+    end else begin
+      if (pixels != WIDTH * HEIGHT)
+        fail($sformatf("%0d pixels, expected %0d", pixels, WIDTH * HEIGHT));
+      if (firsts != 1 || first_pixels[0] != PIX_W'(12'h100)) begin
+        fail($sformatf("%0d first pixels, expected the clean frame's only", firsts));
+      end
+    end
     if (edge_case == 1) begin
       if (starts != 1) fail($sformatf("%0d frame starts, expected 1", starts));
       if (outcomes.size() != 1) begin
@@ -210,7 +240,9 @@ module tb;
       if (outcomes.size() != 2) begin
         fail($sformatf("%0d frame ends, expected 2", outcomes.size()));
       end else begin
-        if (outcomes[0] != OUTCOME_ABORTED || rows[0] != 0) fail("aborted frame ended wrongly");
+        if (outcomes[0] != OUTCOME_ABORTED || rows[0] != (edge_case == 3 ? 1 : 0)) begin
+          fail("aborted frame ended wrongly");
+        end
         if (outcomes[1] != OUTCOME_COMPLETE || rows[1] != HEIGHT) fail("clean frame ended wrongly");
       end
     end
