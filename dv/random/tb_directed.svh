@@ -276,11 +276,14 @@ task automatic test_abort_states();
   started = starts_before(u_apb.done_cycle + 1);
   finish_abort("with the front and back ends", started);
 
-  // the second frame finishes its front end while the first is still in the back end
-  void'(queue_stream(test_case, 0, 2, clean()));
+  // The second frame finishes its front end while the first is still in the back end, which
+  // the first frame's held last flow response makes sure of.
+  stream = queue_stream(test_case, 0, 2, clean());
   void'(queue_stream(test_case, 1, 0, clean()));
+  hold_flow_from_last_row(stream);
   abort_in_state(DOF_STATUS_PENDING_MASK, 32'h0, "with a frame pending", cycle + frame_limit(
                  3 * test_case.height), placed);
+  release_flow_responses(u_dram.gap_percent);
   if (!placed) fail("STATUS never showed a frame pending");
   started = starts_before(u_apb.done_cycle + 1);
   finish_abort("with a frame pending", started);
