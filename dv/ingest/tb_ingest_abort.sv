@@ -219,7 +219,7 @@ module tb;
       end
       if (firsts != 2 || first_pixels[0] != PIX_W'(12'h300) || first_pixels[1] != PIX_W'(12'h100))
       begin
-        fail($sformatf("%0d first pixels, expected those of the aborted and the clean frame", firsts));
+        fail($sformatf("%0d first pixels, expected the aborted and the clean frame", firsts));
       end
     end else begin
       if (pixels != WIDTH * HEIGHT)

@@ -1014,7 +1014,7 @@ task automatic test_axi_error();
         reg_read(DOF_STATUS_OFFSET, status);
         if ((status & DOF_STATUS_FRONT_BUSY_MASK) != 0 && (status & DOF_STATUS_PENDING_MASK) != 0)
         begin
-          fail($sformatf("STATUS 0x%08h shows frame 2 pending while its front end holds it", status));
+          fail($sformatf("STATUS 0x%08h shows PENDING with FRONT_BUSY", status));
           break;
         end
       end
