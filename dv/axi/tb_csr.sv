@@ -1173,6 +1173,41 @@ module tb;
     if (!irq_frame) fail("irq_frame low after the drain");
   endtask
 
+  // A frame aborted while presetn holds the register file in reset is recorded
+  // there when the drain ends after the release. PENDING shows only a queued
+  // frame that has left the front end.
+  task automatic test_abort_across_reset();
+    reset_both();
+    next_frame = 16'd6;
+    draining = 1'b1;
+    presetn_pin = 1'b0;
+    repeat (2) @(negedge clk);
+    frame_end_valid   = 1'b1;
+    frame_end_outcome = OUTCOME_ABORTED;
+    frame_end_number  = 16'd5;
+    @(negedge clk);
+    frame_end_valid = 1'b0;
+    if (u_dut.crossing) fail("the frame end did not meet the blocked crossing");
+    repeat (2) @(negedge clk);
+    presetn_pin = 1'b1;
+    wait_released();
+    expect_reg(12'h03C, 32'd0);
+    expect_reg(12'h020, 32'd0);
+    draining = 1'b0;
+    @(negedge clk);
+    expect_reg(12'h03C, 32'd1);
+    expect_reg(12'h020, {16'd5, 13'd0, 3'(OUTCOME_ABORTED)});
+
+    pending = 1'b1;
+    front_busy = 1'b1;
+    back_busy = 1'b1;
+    expect_reg(12'h010, 32'h0006_0007);
+    front_busy = 1'b0;
+    expect_reg(12'h010, 32'h0006_000D);
+    pending   = 1'b0;
+    back_busy = 1'b0;
+  endtask
+
   // a dropped frame sets DROPPED and counts, but sets no FRAME
   task automatic test_drop_records();
     reset_both();
@@ -1288,6 +1323,7 @@ module tb;
       "bp_cycles": test_bp_cycles();
       "abort_records": test_abort_records();
       "drop_records": test_drop_records();
+      "abort_across_reset": test_abort_across_reset();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 
