@@ -1337,7 +1337,8 @@ endtask
 // ABORT completing +abort_offset cycles after the acceptance of frame 1's s_axis_tuser beat,
 // with frame 0 still in the back end. With the ABORT in the beat's cycle or before it the beat
 // is dropped as stray input and frame 1 never starts, and with the ABORT one cycle later
-// frame 1 starts and is aborted. Then a frame without a reference and a valid one.
+// frame 1 starts and is aborted. Then a frame without a reference and a valid one. With
+// +alone frame 1 comes after idle, so that nothing is outstanding and the drain ends at once.
 task automatic test_abort_at_start();
   dof_tb_expect frame;
   logic [31:0] status;
@@ -1348,20 +1349,25 @@ task automatic test_abort_at_start();
   int started;
   int pixels;
   int stream;
+  bit alone;
   offset = 0;
   void'($value$plusargs("abort_offset=%d", offset));
+  alone = $test$plusargs("alone");
   setup_recovery(1'b0);
   pixels = test_case.width * test_case.height;
 
-  stream = queue_stream(test_case, 0, first_vblank_lines, clean());
-  scoreboard.expect_rows(stream, 0, test_case.width, test_case.height);
-  wait_first_beat(stream);
-  void'(queue_stream(test_case, 1, 2, clean()));
+  if (!alone) begin
+    stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+    scoreboard.expect_rows(stream, 0, test_case.width, test_case.height);
+    wait_first_beat(stream);
+  end
+  void'(queue_stream(test_case, 1, alone ? first_vblank_lines : 2, clean()));
   rows_paused = 1'b1;
   write_near_frame_start(DOF_CMD_OFFSET[11:0], DOF_CMD_ABORT_MASK, offset);
   reg_read(DOF_STATUS_OFFSET, status);
   $display("STATUS 0x%08h after the ABORT", status);
-  if ((status & DOF_STATUS_DRAINING_MASK) == 0 && (status & DOF_STATUS_BUSY_MASK) == 0) begin
+  if (!alone && (status & DOF_STATUS_DRAINING_MASK) == 0 && (status & DOF_STATUS_BUSY_MASK) == 0)
+  begin
     fail("nothing was in flight at the ABORT");
   end
 
@@ -1379,9 +1385,9 @@ task automatic test_abort_at_start();
   repeat (16) @(posedge clk);
 
   // frame 1 started only if the abort came after its start
-  started = (offset > 0) ? 2 : 1;
+  started = (alone ? 0 : 1) + ((offset > 0) ? 1 : 0);
   check_counters_all(started, 0, 0, started, 0, 0, 0, "after the abort");
-  reg_expect(DOF_LAST_FRAME_OFFSET, record(started - 1, DOF_OUTCOME_ABORTED),
+  reg_expect(DOF_LAST_FRAME_OFFSET, (started > 0) ? record(started - 1, DOF_OUTCOME_ABORTED) : 0,
              "LAST_FRAME after the abort");
   reg_expect(DOF_STATUS_OFFSET, field(started, DOF_STATUS_NEXT_FRAME_SHIFT),
              "STATUS after the drain");
