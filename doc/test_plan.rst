@@ -68,11 +68,14 @@ only part of the row.
      - Outcomes aborted, drain ends, next frame no reference and completes,
        the one after is valid
      - top_abort_then_clean, ABORT in mid-frame and two clean frames.
-       top_abort_pending, ABORT while a frame is pending.
+       top_abort_pending, ABORT while a frame is pending, also with seeds 68
+       and 72 (top_abort_pending_seed68 and _seed72). Frame 1's last flow
+       response is held until frame 2 has ended its front end, and STATUS
+       must never show PENDING together with FRONT_BUSY.
        top_abort_during_drain, ABORT while an AXI error drains.
        top_abort_states, ABORT while idle, with the front end only, the back
-       end only, both, a frame pending and during a drain, then two clean
-       frames
+       end only, both, a frame pending (with the first frame's last flow
+       response held) and during a drain, then two clean frames
      - DR-1, DR-3
    * - formal_no_reference_progress
      - Proof, first frame and frame after an abort
@@ -315,7 +318,12 @@ only part of the row.
      - Frames in flight complete with correct words, registers at reset values,
        ENABLE 0 stops new frames, later events recorded
      - top_register_reset_mid_traffic, and top_register_reset_running with one
-       frame in the back end and the next in the front end
+       frame in the back end and the next in the front end.
+       top_reset_in_drain_register, also with seeds 104 and 105
+       (top_reset_in_drain_register_seed104 and _seed105), applies ``presetn``
+       while an AXI error drains, and the aborted frame must be recorded in
+       the reset registers when the drain ends. csr_abort_across_reset ends
+       the frame while the crossing is blocked (unit level)
      - DR-14
    * - top_access_after_engine_reset
      - APB write of CMD.START and a read of STATUS in the first cycle after
@@ -405,9 +413,10 @@ only part of the row.
        a memory-source frame runs. top_abort_before_start,
        top_abort_at_start and top_abort_after_start complete an ABORT one
        cycle before, in and one cycle after the cycle in which a frame's
-       ``s_axis_tuser`` is accepted. top_abort_at_start fails: the frame
-       starts and is aborted instead of its beat being dropped
-       (dv/known_issues.txt). top_held_start_rules holds a START across
+       ``s_axis_tuser`` is accepted. top_abort_idle_start_1 to _3 complete it
+       one to three cycles after a start that follows idle, so that the drain
+       ends at once and the start beat reaches the front end after it.
+       top_held_start_rules holds a START across
        ENABLE falling and rising while the front end is busy, discards one
        when SOURCE_MEMORY is 0 as the front end becomes idle, and writes
        START with ENABLE and with SOURCE_MEMORY at 0
@@ -557,9 +566,11 @@ only part of the row.
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs
-     - hit: PENDING in top_register_reset_running, top_abort_pending and
-       the abort tests, START_HELD in top_memory_source_back_to_back and the
-       source-read error tests
+     - hit: PENDING in top_abort_pending, top_abort_states and the
+       abort-at-frame-end tests, START_HELD in top_memory_source_back_to_back
+       and the source-read error tests. top_register_reset_running does not
+       hit PENDING, because its second frame is still in the front end while
+       the first is in the back end (simulator run of that test)
      - DR-4
    * - cp_interlock_wait
      - Cover point
@@ -665,9 +676,12 @@ formal/tests.list, line and branch coverage with the cover counts, and the
 proofs of ``make formal``. The top-level tests and the parameter corners ran in
 the simulator and again under Verilator for coverage. Every failure of that run
 is listed with its first failure in dv/known_issues.txt. Two of them were found
-by the first coverage runs under Verilator: top_abort_pending and
-top_reset_in_drain_register fail there and with some simulator seeds, so their
-rows hold for the seeds of their lines only.
+by the first coverage runs under Verilator, top_abort_pending and
+top_reset_in_drain_register. Both pass since the fixes of STATUS.PENDING and of
+the aborted frame's record across ``presetn``. Their lines, with the seeds that
+had failed as lines of their own, pass in the simulator and under Verilator with
+the build options of ``make coverage``, and 32 further seeds of each passed in
+the simulator.
 
 The cover counts in the rows above come from one simulator run of every
 top-level test of dv/tb/tests.list (without the ``_sim`` repeats) and of
@@ -720,22 +734,26 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        locked bursts, the RAM wrapper and its macro choice, the reset
        synchronizer at every phase of the pin edge (``dv/README.rst``)
    * - dof_csr
-     - csr_registers, csr_reset_crossing, csr_access_after_reset,
-       csr_cfg_hold
+     - csr_* (11 tests)
      - reset values and access types, W1C, frame-start copy and rejection,
        CFG_HOLD, row progress, frame-end records, error capture, commands,
        each reset around a frame start and a frame-end event, accesses in the
-       first cycle after a reset
+       first cycle after a reset, an aborted frame's record across
+       ``presetn`` and STATUS.PENDING
    * - dof_axi
      - axi_* (9 tests)
      - row writes and reads against a memory model that checks the AXI rules,
        random latency, backpressure, the outstanding limits, SLVERR, DECERR,
        abort and reset in mid-traffic, full-width flow rows
    * - dof_ingest
-     - ingest_* (12 tests)
+     - ingest_* (25 tests)
      - 12-bit, 8-bit and mixed input, short and long lines, cut frames, extra
        rows, early pixels, a rejected start, a full line buffer, output
-       backpressure and abort
+       backpressure and abort. With a two-cycle drain, a start beat accepted
+       during the abort, an abort before an early start's beat reaches the
+       head, and a start beat held behind the padding of the aborted line
+       (ingest_abort_start_short_drain, ingest_abort_started_short_drain and
+       ingest_abort_start_in_pad)
    * - dof_line_store
      - line_store_random, line_store_random_seed7
      - window and word ports against a reference array, with every read due
