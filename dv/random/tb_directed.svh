@@ -276,11 +276,14 @@ task automatic test_abort_states();
   started = starts_before(u_apb.done_cycle + 1);
   finish_abort("with the front and back ends", started);
 
-  // the second frame finishes its front end while the first is still in the back end
-  void'(queue_stream(test_case, 0, 2, clean()));
+  // The second frame finishes its front end while the first is still in the back end, which
+  // the first frame's held last flow response makes sure of.
+  stream = queue_stream(test_case, 0, 2, clean());
   void'(queue_stream(test_case, 1, 0, clean()));
+  hold_flow_from_last_row(stream);
   abort_in_state(DOF_STATUS_PENDING_MASK, 32'h0, "with a frame pending", cycle + frame_limit(
                  3 * test_case.height), placed);
+  release_flow_responses(u_dram.gap_percent);
   if (!placed) fail("STATUS never showed a frame pending");
   started = starts_before(u_apb.done_cycle + 1);
   finish_abort("with a frame pending", started);
@@ -319,9 +322,8 @@ endtask
 
 localparam int FLOW_ID = int'(DOF_AXI_ID_FLOW);
 
-// Hold the flow response of a frame's last row, with every later flow response, once the
-// earlier ones have gone out. Pyramid responses and response gaps stay off until release.
-task automatic hold_last_flow_response(int stream, output int unsigned saved_gap);
+// Hold the flow response of a frame's last row, with every later flow response.
+task automatic hold_flow_from_last_row(int stream);
   addr_t last_address;
   longint unsigned limit;
   int index;
@@ -340,6 +342,14 @@ task automatic hold_last_flow_response(int stream, output int unsigned saved_gap
   for (int later = index; later < u_dram.write_responses[FLOW_ID].size(); later++) begin
     u_dram.write_responses[FLOW_ID][later].due = 64'hffff_ffff_ffff_ffff;
   end
+endtask
+
+// The same hold, once the earlier responses have gone out. Pyramid responses and response
+// gaps stay off until release.
+task automatic hold_last_flow_response(int stream, output int unsigned saved_gap);
+  addr_t last_address;
+  hold_flow_from_last_row(stream);
+  last_address = layout.flow_addr(test_case.width - 1, test_case.height - 1);
   while (flow_response_index(last_address) != 0) @(negedge clk);
   saved_gap = u_dram.gap_percent;
   u_dram.hold[int'(DOF_AXI_ID_PYRAMID)] = 1'b1;
