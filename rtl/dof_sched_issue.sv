@@ -106,11 +106,23 @@ module dof_sched_issue
   logic      [ CONTEXTS-1:0] pending;
   logic      [ CONTEXTS-1:0] final_iteration;
   dof_flow_t [ CONTEXTS-1:0] context_flow;
-  logic      [          1:0] parity_busy;
 
-  for (genvar parity = 0; parity < 2; parity++) begin : g_parity_busy
-    assign parity_busy[parity] = |pending[parity*GROUP_PIX+:GROUP_PIX];
+  // Groups of one parity alternate between two generations, each with its own
+  // descriptor, so a group can start while the group two before it still has
+  // updates in flight. Each of its pixels waits for its own context instead.
+  logic      [          1:0] generation;
+  logic      [ CONTEXTS-1:0] context_generation;
+  logic      [ CONTEXTS-1:0] generation_match;
+  logic                      generation_busy;
+
+  always_comb begin
+    for (int unsigned index = 0; index < CONTEXTS; index++) begin
+      generation_match[index] = index / GROUP_PIX == 32'(next_entry.parity) &&
+          context_generation[index] != generation[next_entry.parity];
+    end
   end
+
+  assign generation_busy = |(pending & generation_match);
 
   logic                promote;
   logic                selected_valid;
@@ -130,11 +142,13 @@ module dof_sched_issue
   // dof_grad and the G side once per group.
   assign tensor_wait = current_valid && iteration == ITER_W'(1) &&
       pass_slot < PASS_W'(current.group.count) &&
-      !context_ready[{current.parity, GROUP_IDX_W'(pass_slot)}];
+      (!context_ready[{current.parity, GROUP_IDX_W'(pass_slot)}] ||
+      pending[{current.parity, GROUP_IDX_W'(pass_slot)}]);
 
   assign promote = slot_start && !current_valid && next_valid && next_prepared && !flush &&
       context_ready[{next_entry.parity, GROUP_IDX_W'(0)}] &&
-      guess_ready[next_entry.parity] && !parity_busy[next_entry.parity];
+      !pending[{next_entry.parity, GROUP_IDX_W'(0)}] &&
+      guess_ready[next_entry.parity] && !generation_busy;
   assign selected_valid = slot_start && !flush && (current_valid && !tensor_wait || promote);
   assign selected = current_valid ? current : next_entry;
   assign selected_iteration = current_valid ? iteration : ITER_W'(1);
@@ -218,8 +232,8 @@ module dof_sched_issue
   assign prepare_parity = next_entry.parity;
   assign prepare_group = next_entry.group;
 
-  // group descriptors kept per parity until its last update returns
-  dof_group_t [1:0] descriptor;
+  // group descriptors kept per parity and generation until the last update
+  dof_group_t [3:0] descriptor;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,12 +242,16 @@ module dof_sched_issue
       iteration     <= '0;
       pass_slot     <= '0;
       descriptor    <= '0;
+      generation    <= '0;
     end else if (flush || frame_start) begin
       current_valid <= 1'b0;
     end else if (selected_valid) begin
       if (promote) begin
-        current                       <= next_entry;
-        descriptor[next_entry.parity] <= next_entry.group;
+        logic next_generation;
+        next_generation = !generation[next_entry.parity];
+        current <= next_entry;
+        descriptor[{next_entry.parity, next_generation}] <= next_entry.group;
+        generation[next_entry.parity] <= next_generation;
       end
       if (pass_end) begin
         pass_slot     <= '0;
@@ -308,15 +326,18 @@ module dof_sched_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending         <= '0;
-      final_iteration <= '0;
+      pending            <= '0;
+      final_iteration    <= '0;
+      context_generation <= '0;
     end else begin
       if (update_valid) begin
         pending[update.ctx] <= 1'b0;
       end
       if (do_issue) begin
-        pending[issue_context]         <= 1'b1;
+        pending[issue_context] <= 1'b1;
         final_iteration[issue_context] <= last_iteration;
+        context_generation[issue_context] <= promote ? !generation[selected.parity] :
+            generation[selected.parity];
       end
     end
   end
@@ -335,7 +356,7 @@ module dof_sched_issue
   logic       [X_W-1:0] update_x;
   logic                 update_row_last;
 
-  assign owner           = descriptor[update_parity];
+  assign owner           = descriptor[{update_parity, context_generation[update.ctx]}];
   assign update_x        = owner.x + X_W'(update_index);
   assign update_row_last = WIDTH_W'(update_x) == level_widths[owner.level] - 1'b1;
 
