@@ -446,7 +446,7 @@ module dof_sched_issue
   assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !busy);
 `endif
 
-  // group slots and queue wait
+  // group slots, queue wait and context wait
 `ifndef SYNTHESIS
   localparam int unsigned CHECK_W = 12;
   localparam int unsigned CHECK_GAP_CYCLES = 48;
@@ -457,7 +457,11 @@ module dof_sched_issue
   logic [CHECK_W-1:0] check_last_offset;
   logic [CHECK_W-1:0] check_schedule_offset;
   logic               check_waiting;
+  logic [CHECK_W-1:0] check_group_age;
+  logic               check_context_wait;
 
+  assign check_context_wait = current_valid && tensor_wait &&
+      pending[{current.parity, GROUP_IDX_W'(pass_slot)}];
   assign check_this_offset = promote ? '0 : check_offset + 1'b1;
   assign check_waiting = next_valid && !current_valid && !promote && !flush &&
       context_ready[{next_entry.parity, GROUP_IDX_W'(0)}];
@@ -476,13 +480,19 @@ module dof_sched_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_offset <= '0;
-      check_gap    <= '0;
+      check_offset    <= '0;
+      check_gap       <= '0;
+      check_group_age <= '0;
     end else begin
       if (selected_valid) begin
         check_offset <= check_this_offset;
       end
       check_gap <= check_waiting ? check_gap + 1'b1 : '0;
+      if (promote) begin
+        check_group_age <= '0;
+      end else if (check_group_age != '1) begin
+        check_group_age <= check_group_age + 1'b1;
+      end
     end
   end
 
@@ -493,6 +503,10 @@ module dof_sched_issue
 
   a_group_gap :
   assert property (@(posedge clk) disable iff (!rst_n) check_gap <= CHECK_W'(CHECK_GAP_CYCLES));
+
+  a_context_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_context_wait |-> check_group_age < CHECK_W'(loop_slots) * CHECK_W'(slot_length));
 `endif
 
 endmodule
