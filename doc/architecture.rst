@@ -208,12 +208,14 @@ is the LINE_CYCLES figure of doc/interface.rst, 7810 cycles at 1920 x 1080,
 L = 4, W = 11 and K = 1, which every sched test of the default build checks.
 
 Pixel contexts are numbered {group parity, pixel index}, 32 in all. The
-parity alternates with every group that sched accepts. A group starts only
-when no context of its parity is still in flight and the G side of its first
-pixel is solved, so one group can drain while the next one starts. Every
-further pixel waits in its first pass, with its slot left idle, until its own
-G side is solved. dof_grad tags each tensor with the same context number, and
-dof_solve keeps the G-side results of each context until its last iteration.
+parity alternates with every group that sched accepts, and the groups of one
+parity alternate between two descriptors, so a group can start while the group
+two before it still has pixels in the loop. A group starts once its first
+context has no update outstanding and the G side of its first pixel is solved.
+Every further pixel waits in its first pass, with its slot left idle, until
+its own context has no update outstanding and its own G side is solved.
+dof_grad tags each tensor with the same context number, and dof_solve keeps
+the G-side results of each context until its last iteration.
 
 A context is owned from the acceptance of its tensor until the update of its
 last iteration, or until an abort that finds no issue of it in flight. A tensor
@@ -254,17 +256,17 @@ two frames that differ.
      - LINE_CYCLES
      - Result
    * - sched_line_rate_128x96_l3_w5_k1
-     - 349.3, 350.6
+     - 348.5, 349.8
      - 347
      - pass
    * - sched_line_rate_120x96_l4_w7_k1
-     - 352.9, 352.2
+     - 345.3, 344.5
      - 329
      - fail
    * - sched_line_rate_120x96_l2_w9_k1
-     - 469.6
+     - 462.7, 462.6
      - 460
-     - fail
+     - pass
    * - sched_line_rate_128x96_l4_w11_k1
      - 521.4, 521.5
      - 521
@@ -302,7 +304,7 @@ two frames that differ.
      - 1544
      - pass
    * - top_line_rate_w5_k1
-     - 274.3
+     - 266.1
      - 260
      - fail
    * - top_line_rate_w5_k3
@@ -314,7 +316,7 @@ two frames that differ.
      - 557
      - pass
    * - top_line_rate_w9_k1
-     - 661.8
+     - 657.8
      - 651
      - fail
    * - top_line_rate_w9_k2
@@ -322,7 +324,7 @@ two frames that differ.
      - 776
      - pass
    * - top_line_rate_w11_k1
-     - 385.7
+     - 384.5, 384.7, 384.6
      - 386
      - pass
    * - top_line_rate_w11_k3
@@ -330,8 +332,26 @@ two frames that differ.
      - 1967
      - pass
 
-The four tests that fail are listed in ``dv/known_issues.txt``. Their cause
-has not been traced.
+The three tests that fail are listed in ``dv/known_issues.txt``. Their frames
+have rows whose last group holds fewer than 16 pixels, and the idle slots
+follow those groups. A context is taken again by the group two after the one
+that used it, so after a short group n the next group reuses the contexts of
+the group before n only 16 + n slots after their issue. The context then waits
+for its last update and for the G side of its new tensor, about 56 cycles with
+the stand-ins of the sched tests and 60 in the top-level tests, which is more
+than 16 + n slots of 2 cycles for n below 12 to 14. In
+sched_line_rate_120x96_l4_w7_k1 the first group of the row after each 8-pixel
+group waits about 5 slots for its first tensor, and these waits make up about
+1,000 of the 1,490 to 1,570 cycles per frame above LINE_CYCLES. Most of the
+rest, about 460 cycles, is the coarse guess build of the group after a short
+group, which starts with the short group and takes about 27 cycles. In the
+top-level tests two further waits come from dof_grad. The first tensor of a
+level-0 row that follows a level-1 row came 188 cycles after its group was
+accepted, behind the tensors of the level-1 groups that waited at the solver
+for their contexts (top_line_rate_w9_k1), and single tensors inside a row came
+8 to 23 cycles after the one before them while their contexts were free (pixel
+14 of a group in top_line_rate_w5_k1, pixel 12 in top_line_rate_w9_k1). The
+context numbering and these waits of dof_grad lie outside dof_sched.
 
 The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
 the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),

@@ -187,7 +187,7 @@ Every figure below names the target that measured it.
 | Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure | 0 cycles (target 0) | `make measure-1080p` |
 | Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.71 line periods (target 96) | `make measure-1080p` |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
-| Cycles per input line against LINE_CYCLES, 12 scheduler and 7 top-level rate tests at W 5, 7, 9, 11 and K 1 to 3 | 15 within LINE_CYCLES, 4 at K = 1 (W 5, 7, 9) 2 % to 7 % above it | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
+| Cycles per input line against LINE_CYCLES, 12 scheduler and 7 top-level rate tests at W 5, 7, 9, 11 and K 1 to 3 | 16 within LINE_CYCLES, 3 at K = 1 (W 5, 7, 9) 1 % to 5 % above it | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
@@ -215,7 +215,7 @@ there. Beyond the failing tests:
 - dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]) and dof_pyr by 1.9 ps (window_req[13] to u_store.lane_high_q[8]). About 760 ps of each path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock trees of these two units are about 500 ps deep at WC. dof_pyr also misses hold at BC by 2.1 ps at the data pin of a store macro, where hold repair stopped short.
 - The equivalence check of the routed dof_grad was stopped after 10 minutes without an answer, and that of dof_pyr and of the whole layout build has not been run. The checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
-- At K = 1 with W = 5, 7 or 9, the sustained rate is 2 % to 7 % slower than LINE_CYCLES in four rate tests (`dv/known_issues.txt`), so LINE_CYCLES understates the rate there. The cause has not been traced. Two attempts were made at the group start.
+- At K = 1 with W = 5, 7 or 9, the sustained rate is 1 % to 5 % slower than LINE_CYCLES in three rate tests (`dv/known_issues.txt`), so LINE_CYCLES understates the rate there. The idle slots follow row ends whose last group holds fewer than 16 pixels, because the next group reuses the contexts of the group before the short one while they are still in the loop or in the G side. At the top level dof_grad adds waits of its own (`doc/architecture.rst`, rate tests). A frame 1920 pixels wide has no such group at up to four levels.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 887 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depth 41), and the band proof only the first frame (depth 36). No proof covers the progress of a frame without a reference after an abort or the I ring across two frames. The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI.
 - The scheduler departs from the schedule of `doc/algorithm.rst` in three ways that the rate tests measure but no test compares with the table: its slot timeline runs from reset and is not restarted at a frame start, a partial group's pass lasts max(n, loop slots) slots (13 with 3-cycle slots, where the schedule gives P = 16), and the first row of each level also waits for dof_grad's preload passes, which the schedule's event table does not list.
