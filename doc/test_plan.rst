@@ -210,18 +210,20 @@ only part of the row.
      - Proof of the issue and rate logic and of the ready and group logic,
        frames up to 64 x 16, one or two levels (the ready and group logic also
        in a four-level build), slots of 2 and 3 cycles
-     - Each group issues its last pixel-iteration in the schedule's slot, and a
-       queued group waits at most 48 cycles. A row is granted only when its
-       inputs are present, within 3 cycles, and its first group is offered
-       within 8. Each level-0 row's last result leaves the scheduler within
-       its bound after its inputs are present (formal/README.rst)
+     - Each group issues its last pixel-iteration in the schedule's slot, a
+       queued group waits at most 48 cycles, and a started group waits for
+       contexts of the group two before it only in its first 16 cycles. A
+       row is granted only when its inputs are present, within 3 cycles, and
+       its first group is offered within 8. Each level-0 row's last result
+       leaves the scheduler within its bound after its inputs are present
+       (formal/README.rst)
      - the ``rate`` and ``row`` proofs, unbounded (``make formal``), which
-       give 887 of the 1,326 cycles of the bound at 64 x 16, L = 2, W = 5,
+       give 1,067 of the 1,326 cycles of the bound at 64 x 16, L = 2, W = 5,
        K = 1. The G side's answer time, grad's group acceptance and the
        solver's latency are outside the proofs, so the bound of a whole row
-       is not proved. ``a_row_bound``, ``a_group_slots``, ``a_group_gap``
-       and ``a_grant_wait`` check it in the scheduler's unit tests and every
-       top-level test
+       is not proved. ``a_row_bound``, ``a_group_slots``, ``a_group_gap``,
+       ``a_context_wait`` and ``a_grant_wait`` check it in the scheduler's
+       unit tests and every top-level test
      - DR-8
    * - top_max_width
      - 1920 x 8 frames, the default MAX_WIDTH, L = 2, W = 5, from the stream

@@ -7,7 +7,7 @@ SBY ?= sby
 # proof folder and task, one entry each; the long tasks run outside make formal
 FORMAL_TASKS := \
   sched.ready sched.order sched.reach \
-  rate.slots rate.gap rate.reach \
+  rate.slots rate.wait rate.gap rate.reach \
   row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
   coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
   band.own \

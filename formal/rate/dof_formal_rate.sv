@@ -266,6 +266,23 @@ module dof_formal_rate
 
   assign last_issue = u_issue.do_issue && u_issue.last_iteration && u_issue.pass_end;
 
+  // A pixel of a first pass waits for a context that the group two before it
+  // still has in the loop only in the first LATENCY_MAX cycles of its group,
+  // because every such context was issued before the group started.
+  logic [COUNT_W-1:0] group_age;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || u_issue.promote) begin
+      group_age <= '0;
+    end else if (group_age != '1) begin
+      group_age <= group_age + 1'b1;
+    end
+  end
+
+  p_context_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(u_issue.current_valid && u_issue.tensor_wait) || group_age < COUNT_W'(LATENCY_MAX));
+
   p_group_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
       !last_issue || this_offset == last_offset && this_offset <= schedule_offset);

@@ -1,5 +1,6 @@
 [tasks]
 slots prove_task
+wait prove_task
 gap prove_task
 reach cover_task
 
@@ -8,12 +9,15 @@ slots: mode prove
 slots: depth 4
 gap: mode prove
 gap: depth 50
+wait: mode prove
+wait: depth 20
 cover_task: mode cover
 cover_task: depth 60
 
 [engines]
 slots: smtbmc yices
 gap: smtbmc yices
+wait: smtbmc yices
 cover_task: smtbmc yices
 
 [script]
@@ -25,8 +29,9 @@ read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal
   dof_formal_rate.sv
 prep -top dof_formal_rate
 prove_task: chformal -remove -cover
-slots: chformal -remove c:p_group_gap c:*p_pending_answered c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range
-gap: chformal -remove c:p_group_slots c:p_offset_held c:p_pass_in_range c:p_current_count c:*p_queue_count c:p_queued_room
+slots: chformal -remove c:p_context_wait c:p_group_gap c:*p_pending_answered c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range
+gap: chformal -remove c:p_context_wait c:p_group_slots c:p_offset_held c:p_pass_in_range c:p_current_count c:*p_queue_count c:p_queued_room
+wait: chformal -remove c:p_group_gap c:p_group_slots c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range
 flatten
 opt -full
 memory_map

@@ -216,7 +216,7 @@ there. Beyond the failing tests:
 - The equivalence check of the routed dof_grad was stopped after 10 minutes without an answer, and that of dof_pyr and of the whole layout build has not been run. The checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - At K = 1 with W = 5, 7 or 9, the sustained rate is 1 % to 5 % slower than LINE_CYCLES in three rate tests (`dv/known_issues.txt`), so LINE_CYCLES understates the rate there. The idle slots follow row ends whose last group holds fewer than 16 pixels, because the next group reuses the contexts of the group before the short one while they are still in the loop or in the G side. At the top level dof_grad adds waits of its own (`doc/architecture.rst`, rate tests). A frame 1920 pixels wide has no such group at up to four levels.
-- The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 887 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
+- The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depth 41), and the band proof only the first frame (depth 36). No proof covers the progress of a frame without a reference after an abort or the I ring across two frames. The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI.
 - The scheduler departs from the schedule of `doc/algorithm.rst` in three ways that the rate tests measure but no test compares with the table: its slot timeline runs from reset and is not restarted at a frame start, a partial group's pass lasts max(n, loop slots) slots (13 with 3-cycle slots, where the schedule gives P = 16), and the first row of each level also waits for dof_grad's preload passes, which the schedule's event table does not list.
 - cp_ring_wrap needs 2^16 rows from reset, so only the scheduler's cover task reaches it (`dv/coverage_exclusions.txt`).
