@@ -142,29 +142,34 @@ still failing. Recovery and removal checks are left out of the floorplan's
 timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
-Each row is the last layout of a unit by `make pnr PNR_TOP=<unit>` from the
-same settings. dof_ingest, dof_sched, dof_axi, dof_post, dof_solve and dof_band
-were laid out on the RTL of this release. dof_csr, dof_warp, dof_grad and
-dof_pyr were laid out on earlier RTL whose logic in those units is the same as
-the release's (their files and the common blocks are unchanged, and the
-command and event structs differ only in fields those units do not use).
-Cells count the standard cells after layout (hold buffers included, fill and
-tap cells not), and run time and peak memory cover synthesis and the flow
-together, on a machine shared with other jobs. Every unit has every signal net
-routed and no router DRC violation. TNS is zero where it is not given.
+Each row is one run of `make pnr PNR_TOP=<unit>` from the same settings, and
+the RTL column gives the commit that the unit was synthesized from. The RTL of
+0d081d6 is that of release 1.0. From b9b40e6 to da7f6a2 the RTL changes only
+in dof_csr, dof_ingest and dof_sched_issue, so dof_band and dof_pyr have the
+same RTL at both. Every routed netlist of the table is proved equal to the RTL of
+da7f6a2 (see Equivalence). Cells count the standard cells after layout (hold
+buffers included, fill and tap cells not). Run time and peak memory cover
+synthesis and the flow together, and the peak is the largest resident set of
+one process. dof_solve, dof_post, dof_axi, dof_band and dof_pyr ran while the
+machine was heavily loaded by other jobs (a load average of 75 to 87 on 8
+cores), the other five on a nearly idle machine, so run times compare only
+within each group. Every unit has every signal net routed and no router DRC
+violation. TNS is zero where it is not given.
 
-| Unit | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
-|---|---|---|---|---|---|---|---|
-| dof_ingest | 3,346 | 4 | +164.0 / +634.8 | +28.3 / +9.7 | passed | 2 min | 0.4 GB |
-| dof_csr | 28,103 | 0 | +97.9 / +466.5 | +34.0 / +9.8 | passed | 2 min | 0.6 GB |
-| dof_sched | 37,162 | 5 | +121.9 / +608.5 | +35.8 / +6.9 | passed | 5 min | 0.7 GB |
-| dof_solve | 42,411 | 0 | +76.5 / +644.5 | +37.7 / +8.1 | passed | 3 min | 0.7 GB |
-| dof_post | 53,790 | 6 | +230.8 / +779.5 | +67.6 / +9.0 | passed | 4 min | 1.0 GB |
-| dof_axi | 62,331 | 12 | +372.1 / +725.2 | +39.9 / +7.1 | passed | 10 min | 0.9 GB |
-| dof_band | 93,567 | 32 | +65.3 / +520.7 | +65.0 / +2.5 | passed | 15 min | 2.4 GB |
-| dof_warp | 138,714 | 0 | +10.4 / +688.7 | +56.0 / +3.7 | passed | 5 min | 1.9 GB |
-| dof_pyr | 133,959 | 80 | -1.9 (TNS -1.9) / +427.1 | +57.2 / -2.1 (TNS -2.1) | failed setup at WC and hold at BC | 20 min | 3.5 GB |
-| dof_grad | 252,724 | 122 | -15.6 (TNS -18.8) / +468.6 | +41.9 / +2.8 | failed setup at WC | 35 min | 4.3 GB |
+| Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
+|---|---|---|---|---|---|---|---|---|
+| dof_ingest | da7f6a2 | 3,386 | 4 | +185.3 / +589.3 | +29.6 / +9.5 | passed | 1 min | 0.4 GB |
+| dof_csr | da7f6a2 | 27,487 | 0 | +99.2 / +471.7 | +27.7 / +8.2 | passed | 1 min | 0.6 GB |
+| dof_sched | da7f6a2 | 38,753 | 5 | +49.5 / +602.8 | +41.2 / +8.8 | passed | 2 min | 0.7 GB |
+| dof_solve | 0d081d6 | 42,411 | 0 | +76.5 / +644.5 | +37.7 / +8.1 | passed | 12 min | 0.7 GB |
+| dof_post | 0d081d6 | 53,790 | 6 | +230.8 / +779.5 | +67.6 / +9.0 | passed | 12 min | 1.0 GB |
+| dof_axi | 0d081d6 | 62,331 | 12 | +372.1 / +725.2 | +39.9 / +7.1 | passed | 14 min | 0.9 GB |
+| dof_band | b9b40e6 | 93,567 | 32 | +65.3 / +520.7 | +65.0 / +2.5 | passed | 13 min | 2.4 GB |
+| dof_warp | da7f6a2 | 138,714 | 0 | +10.4 / +688.7 | +56.0 / +3.7 | passed | 4 min | 1.9 GB |
+| dof_pyr | b9b40e6 | 131,697 | 80 | +33.3 / +419.4 | +61.0 / +4.3 | passed | 14 min | 3.5 GB |
+| dof_grad | da7f6a2 | 252,724 | 122 | -15.6 (TNS -18.8) / +468.6 | +41.9 / +2.8 | failed setup at WC | 8 min | 4.3 GB |
+
+dof_grad misses setup on an input path, which is described under Known issues.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -184,42 +189,30 @@ the netlist, so a proof does not cover those bits. Only a proof passes, and a
 check that ends without an answer or refuses its inputs fails. The job gives
 the check one hour and 7 GB.
 
-The routed netlists of dof_grad, dof_pyr and dof_warp were proved equal to the
-RTL of this release. The other seven were proved equal to the RTL they were
-laid out from, which is older than the release. Against the release, dof_ingest and
-dof_csr are refused before any comparison, because their netlists predate two
-changes of the RTL. The line buffer of dof_ingest now keeps 12 bits a pixel in
-fakeram_512x8 macros, where the netlist has fakeram7_256x32, and the stream
-event struct has lost its invalid_config field, which changes the width of the
-stream_events port of dof_csr. The check of dof_sched against the release found
-no answer in two runs, the second by hand with the same job on the unchanged
-stages and a budget of 900 s, and its netlist lacks registers that the release RTL
-adds (read_staged and staged_tag of the coarse store read), so it predates the
-release as well. The other four have not been checked against the release.
+Every routed netlist of the Layout table was proved equal to the RTL of
+da7f6a2. Those of dof_solve, dof_post and dof_axi were also proved equal to the
+RTL of 0d081d6, which they were laid out from. Every check read the inner
+stages of synthesis and ran under the job above. Output and macro pin bits
+count the bits that were compared. Run time, processor time and peak memory
+are those of the check alone, as its report gives them. The three checks
+against 0d081d6 ran on the heavily loaded machine, the others on a nearly idle
+one.
 
-The eight proofs of the first rows ran under the earlier job, with 50
-minutes and no memory budget, and in the units with macros without the inner
-stages of synthesis. Output and macro pin bits count the bits that were
-compared. Run time and peak memory cover the check alone, on a machine shared
-with other jobs.
-
-| Unit | RTL | Output bits | Macro pin bits | Result | Run time | Peak memory |
-|---|---|---|---|---|---|---|
-| dof_ingest | layout's | 143 | 172 | proved | 1 s | 0.2 GB |
-| dof_csr | layout's | 914 | 0 | proved | 19 s | 0.8 GB |
-| dof_sched | layout's | 644 | 563 | proved | 34 s | 0.7 GB |
-| dof_solve | layout's | 73 | 0 | proved | 137 s | 1.2 GB |
-| dof_post | layout's | 2,280 | 511 | proved | 114 s | 0.8 GB |
-| dof_axi | layout's | 651 | 888 | proved | 104 s | 0.7 GB |
-| dof_band | layout's | 1,010 | 3,424 | proved | 180 s | 1.3 GB |
-| dof_warp | layout's | 250 | 0 | proved | 139 s | 3.2 GB |
-| dof_pyr | release | 1,416 | 6,976 | proved | 519 s | 3.5 GB |
-| dof_grad | release | 1,753 | 8,878 | proved | 848 s | 4.8 GB |
-| dof_ingest | release | | | refused, macro names differ | | |
-| dof_csr | release | | | refused, port width differs | | |
-| dof_warp | release | 250 | 0 | proved | 501 s | 3.3 GB |
-| dof_sched | release | | | no answer, stopped | 1,140 s | 1.5 GB, sampled every 10 s |
-| dof_sched | release, stages not read | 644 | 563 | no answer, budget of 900 s spent | 901 s | 0.8 GB |
+| Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
+|---|---|---|---|---|---|---|---|
+| dof_ingest | da7f6a2 | 142 | 80 | proved | 1 s | 3 s | 0.3 GB |
+| dof_csr | da7f6a2 | 914 | 0 | proved | 8 s | 14 s | 0.8 GB |
+| dof_sched | da7f6a2 | 644 | 563 | proved | 16 s | 29 s | 1.3 GB |
+| dof_solve | da7f6a2 | 73 | 0 | proved | 9 s | 24 s | 1.2 GB |
+| dof_post | da7f6a2 | 2,280 | 511 | proved | 14 s | 30 s | 1.5 GB |
+| dof_axi | da7f6a2 | 651 | 888 | proved | 10 s | 26 s | 1.5 GB |
+| dof_band | da7f6a2 | 1,010 | 3,424 | proved | 39 s | 89 s | 2.7 GB |
+| dof_warp | da7f6a2 | 250 | 0 | proved | 50 s | 109 s | 3.2 GB |
+| dof_pyr | da7f6a2 | 1,416 | 6,976 | proved | 50 s | 121 s | 3.4 GB |
+| dof_grad | da7f6a2 | 1,753 | 8,878 | proved | 77 s | 177 s | 4.8 GB |
+| dof_solve | 0d081d6 | 73 | 0 | proved | 97 s | 27 s | 1.2 GB |
+| dof_post | 0d081d6 | 2,280 | 511 | proved | 132 s | 47 s | 1.6 GB |
+| dof_axi | 0d081d6 | 651 | 888 | proved | 127 s | 34 s | 1.5 GB |
 
 ## Measured results
 
@@ -242,8 +235,8 @@ Every figure below names the target that measured it.
 | Worst setup slack by the synthesis tool's layout estimate | +3.5 ps at 1,739 ps (warp bilinear product) | `make synth` |
 | Worst setup slack before buffering | -248.8 ps (grad column s3_iy to s4), 3,067 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 542,758 cells, 215,984 um2 | `make pnr-synth` |
-| Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 8 of 10 units meet setup and hold at both corners, dof_grad misses setup at WC by 15.6 ps, dof_pyr setup at WC by 1.9 ps and hold at BC by 2.1 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL | dof_grad, dof_pyr and dof_warp proved against the release RTL, the other seven against the older RTL of their layouts (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners, dof_grad misses setup at WC by 15.6 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL | all ten proved equal to the RTL of da7f6a2 (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs | 22 tasks pass: 12 unbounded, 6 bounded at depths 10 to 41, 4 covers; depths and reach in `formal/README.rst` | `make formal` |
@@ -258,8 +251,8 @@ Tests that are known to fail are listed, with a reason each, in
 there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 542,758 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]) and dof_pyr by 1.9 ps (window_req[13] to u_store.lane_high_q[8]). About 760 ps of each path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock trees of these two units are about 500 ps deep at WC. dof_pyr also misses hold at BC by 2.1 ps at the data pin of a store macro, where hold repair stopped short.
-- The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. Only the layouts of dof_grad, dof_pyr and dof_warp are proved against the release RTL. Those of dof_ingest and dof_csr predate changes of the RTL that the check refuses, that of dof_sched lacks registers of the release RTL and its check found no answer, and dof_solve, dof_post, dof_axi and dof_band were proved against older RTL only. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
+- dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]). About 760 ps of the path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC.
+- The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - At K = 1 with W = 5, 7 or 9, the sustained rate is 1 % to 5 % slower than LINE_CYCLES in three rate tests (`dv/known_issues.txt`), so LINE_CYCLES understates the rate there. The idle slots follow row ends whose last group holds fewer than 16 pixels, because the next group reuses the contexts of the group before the short one while they are still in the loop or in the G side. At the top level dof_grad adds waits of its own (`doc/architecture.rst`, rate tests). A frame 1920 pixels wide has no such group at up to four levels.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
