@@ -4,7 +4,7 @@ module tb;
   localparam int unsigned MAX_ISSUES = 2048;
   localparam int unsigned RECORD_WORDS = 9;
   localparam int unsigned MAX_IMAGE_WORDS = 65536;
-  localparam int unsigned LEVELS = 4;
+  localparam int unsigned LEVELS = MAX_LEVELS;
   localparam int unsigned WATCHDOG = 400000;
   localparam int unsigned GRAD_PIX_W = 2 * GRAD_W;
   localparam int unsigned GRAD_BASE = 8;
@@ -151,6 +151,7 @@ module tb;
   int unsigned checked;
   int unsigned seed;
   int unsigned pad_fill;
+  string cases;
 
   // ring slots of the three stores
   function automatic int unsigned level_size(int unsigned size, int unsigned level);
@@ -334,15 +335,23 @@ module tb;
     int unsigned context_count;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("pad_fill=%d", pad_fill)) pad_fill = 0;
+    if (!$value$plusargs("cases=%s", cases)) cases = "dv/tests/cases/warp";
     void'($urandom(seed));
-    $readmemh("dv/tests/cases/warp/images.hex", image_words);
-    $readmemh("dv/tests/cases/warp/issues.hex", issue_words);
+    $readmemh({cases, "/images.hex"}, image_words);
+    $readmemh({cases, "/issues.hex"}, issue_words);
     records = issue_words[0];
     width   = issue_words[1];
     height  = issue_words[2];
     if (records == 0 || records > MAX_ISSUES || $isunknown(issue_words[0])) begin
       $error("no warp vectors");
       $finish;
+    end
+    for (int unsigned index = 0; index < records; index++) begin
+      if (issue_words[3+index*RECORD_WORDS] >= LEVELS) begin
+        $error("record %0d is at level %0d of a build with %0d levels", index,
+               issue_words[3+index*RECORD_WORDS], LEVELS);
+        $finish;
+      end
     end
     level_offset[0] = 0;
     for (int unsigned level = 1; level < LEVELS; level++) begin
