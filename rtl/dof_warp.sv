@@ -72,6 +72,7 @@ module dof_warp
   typedef logic [WINDOW_SELECTS-1:0][PHASE_W-1:0] slot_table_t;
 
   // slot length per window select, fixed at elaboration
+  /* verilator coverage_off */  // constant function, evaluated at elaboration
   function automatic slot_table_t slot_table();
     slot_table_t table_out;
     for (int unsigned select = 0; select < WINDOW_SELECTS; select++) begin
@@ -79,6 +80,7 @@ module dof_warp
     end
     return table_out;
   endfunction
+  /* verilator coverage_on */
 
   localparam slot_table_t SLOT_LENGTHS = slot_table();
   localparam int unsigned WINDOW_W = $clog2(WIN_MAX + 1);
@@ -95,6 +97,7 @@ module dof_warp
   // The ring slot (base + row) mod depth is formed as
   // 8 * ((value >> 3) mod (depth / 8)) + (value & 7), with a multiplicative
   // modulus in place of a divider.
+  /* verilator coverage_off */  // constant functions, evaluated at elaboration
   function automatic int unsigned ring_groups(int unsigned level);
     return store_rows(STORE_J, level) / STORE_ROW_BANKS;
   endfunction
@@ -135,6 +138,7 @@ module dof_warp
     end
     return 1'b1;
   endfunction
+  /* verilator coverage_on */
 
   localparam mult_table_t MOD_MULT = mult_table();
   localparam groups_table_t RING_GROUPS = groups_table();

@@ -9,6 +9,7 @@ module dof_warp_tree #(
     output logic signed [ OUT_W-1:0]           total
 );
 
+  /* verilator coverage_off */  // constant function, evaluated at elaboration
   function automatic int unsigned level_terms(int unsigned level);
     int unsigned count;
     count = INPUTS;
@@ -17,6 +18,7 @@ module dof_warp_tree #(
     end
     return count;
   endfunction
+  /* verilator coverage_on */
 
   // node[level][term] at the output width, each level registered at its own width
   logic signed [OUT_W-1:0] node[LEVELS+1][INPUTS];
