@@ -761,12 +761,12 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        the wrap of the ring counter, cut, dropped and aborted frames, and read
        errors in the middle, near the end and on the last row of a frame
    * - dof_warp
-     - warp_* (7 tests)
+     - warp_* (9 tests)
      - bx and by of every pixel-iteration against the model, due exactly
        WARP_LATENCY cycles after the last cycle of the slot, in the
-       WARP_ROWS 4, 2 and 1, MAX_LEVELS 5 and 2 and V_RANGE 7 builds, also
-       with the columns past each level width filled from elsewhere in the
-       row (warp_rows4_pad_fill)
+       WARP_ROWS 4, 2 and 1, MAX_LEVELS 5 and 2, V_RANGE 7 and MAX_WIDTH
+       320 and 3840 builds, also with the columns past each level width
+       filled from elsewhere in the row (warp_rows4_pad_fill)
    * - dof_solve
      - solve_* (12 tests)
      - updates against the model at K = 1 and 3, with a confidence threshold,
