@@ -67,6 +67,16 @@ CASES = {
     "translate_96x64_w7_k2": ("translate", 96, 64, 12, 3, 1, 2, False, 0, 73),
     "translate_96x64_w5_k3": ("translate", 96, 64, 12, 3, 0, 3, False, 0, 74),
     "translate15_64x16": ("translate", 64, 16, 8, 2, 0, 1, False, 0, 11),
+    "min_16x8_l1": ("translate", 16, 8, 12, 1, 3, 1, False, 0, 91),
+    "min_16x8_l2": ("two_object", 16, 8, 8, 2, 0, 3, True, 0, 92),
+    "min_16x8_l3": ("rotate", 16, 8, 12, 3, 2, 2, False, 100, 93),
+    "min_16x8_l4": ("translate", 16, 8, 12, 4, 3, 1, False, 0, 94),
+    "odd_17x9_l1": ("zoom", 17, 9, 8, 1, 1, 2, True, 0, 95),
+    "odd_33x11_l2": ("translate", 33, 11, 8, 2, 2, 1, False, 0, 96),
+    "odd_31x15_l3": ("two_object", 31, 15, 12, 3, 0, 3, True, 0, 97),
+    "odd_19x13_l4": ("rotate", 19, 13, 12, 4, 1, 2, False, 0, 98),
+    "max_1920x8_l4": ("translate", 1920, 8, 12, 4, 3, 1, False, 0, 99),
+    "tall_17x4095_l4": ("translate", 17, 4095, 12, 4, 3, 1, False, 0, 100),
 }
 
 # full-size cases, written only when named and never committed
@@ -90,6 +100,10 @@ OPTIONS = {
     "stripes_256x12": {"velocity": (100.0, 5.0)},
     "drop_33x63_l4": {"frames": 4},
     "translate15_64x16": {"max_width": 640, "v_range": 15},
+    "min_16x8_l1": {"velocity": (1.5, 0.5)},
+    "min_16x8_l4": {"velocity": (2.0, -1.0)},
+    "max_1920x8_l4": {"velocity": (3.0, 1.0)},
+    "tall_17x4095_l4": {"frames": 2, "velocity": (1.0, -2.0)},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
 }
@@ -335,6 +349,10 @@ def main():
     known = {**CASES, **LARGE_CASES}
     names = args.cases or list(CASES)
     for name in names:
+        # random cases of seeds outside RANDOM_SEEDS are written only when named, for seed sweeps
+        seed = name.removeprefix("random_")
+        if name not in known and seed.isdigit():
+            known[name], OPTIONS[name] = random_case(int(seed))
         if name not in known:
             parser.error(f"unknown case {name}")
         generate(name, known[name], args.out, args.v_range)
