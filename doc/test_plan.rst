@@ -554,6 +554,76 @@ only part of the row.
        had written it (see the grad_entering tests of dof_grad). Eleven seeds
        rather than twenty keep the CI time within its budget
      -
+   * - top_hunt_shapes
+     - Stream frames at 64 x 16 (L = 2) and 160 x 90 (L = 4), and memory-source frames at
+       the default source pitch, at 4,160 bytes and at 1920 x 8
+     - Every write burst and source read starts at its row address or where the burst
+       before it in the row ended, and ends at the next 256-byte boundary or at the row end
+       (for reads, the end of the row's last 64-byte block). Every strobe is high but those
+       past the row end in its last beat. Write data is never presented while no write
+       address is accepted or presented. Band reads stay inside the blocks of a pyramid row,
+       and every row that was begun is finished. The memory model accepts data before its
+       address, so this rule is the monitor's own
+     - top_hunt_shapes_translate, top_hunt_shapes_l4, top_hunt_shapes_memory,
+       top_hunt_shapes_memory_pitch and top_hunt_shapes_memory_1920. The size and noisy
+       tests below run the same monitor. Each stops at the first burst or beat that
+       breaks a rule, with its address, expected and actual shape
+     -
+   * - top_hunt_sizes
+     - 16 x 8 frames at L = 1 to 4 (level 3 is 2 x 1), odd sizes 17 x 9, 33 x 11, 31 x 15
+       and 19 x 13 at L = 1 to 4, 1920 x 8 at L = 4 and W = 11, and 17 x 4095 at L = 4
+       (two frames)
+     - Every word, pyramid row, tile mean and counter against the model, LINE_CYCLES at
+       K = 1, and ROW_PROGRESS at 4,095 rows with a VALID_COUNT above 65,535
+     - top_hunt_min_16x8_l1 to top_hunt_min_16x8_l4, top_hunt_odd_17x9_l1,
+       top_hunt_odd_33x11_l2, top_hunt_odd_31x15_l3, top_hunt_odd_19x13_l4,
+       top_hunt_max_1920x8_l4 and top_hunt_tall_17x4095_l4
+     - DR-15
+   * - top_hunt_noisy_input
+     - Random values in the ignored bits of ``s_axis_tdata`` (15:12 in 12-bit mode, 15:8 in
+       8-bit mode) on every beat
+     - Every word and pyramid row as for clean input
+     - top_hunt_noisy_12bit, top_hunt_noisy_checkerboard and top_hunt_noisy_8bit. The
+       generated 8-bit cases already carry random upper bits, the 12-bit cases did not
+     -
+   * - top_hunt_apb_decode
+     - Every mapped register read and written at each of its four byte addresses with
+       ``pprot`` at 3'b111, unmapped words (the per-level registers past MAX_LEVELS among
+       them) at each byte address, and CTRL, INT_STATUS and CMD written with partial
+       strobes
+     - The same value and no ``pslverr`` at every byte address of a register, ``pslverr``
+       and zero data at unmapped words, no wait state outside reset, ``pslverr`` low outside
+       a completing cycle, no bit changed behind a low strobe, and a START behind a low
+       strobe neither held nor taken. That ``pslverr`` stays low outside the completing
+       cycle is read from APB timing; the monitor also runs in every other top_hunt test
+     - top_hunt_apb_decode
+     -
+   * - top_hunt_reset_domains
+     - Two frames whose stream outruns the back end, ``rst_n`` alone, two more frames,
+       ``presetn`` alone
+     - After ``rst_n`` alone STATUS, ROW_PROGRESS, LINE_CYCLES and BP_CYCLES read 0 and
+       every register of the register file (records, statistics, counters, capture,
+       configuration) keeps its value. After ``presetn`` alone ROW_PROGRESS, LINE_CYCLES and
+       BP_CYCLES keep their values, STATUS keeps NEXT_FRAME and loses REF_VALID (ENABLE
+       has returned to 0), and every register of the register file reads its reset value
+     - top_hunt_reset_domains
+     - DR-14
+   * - top_hunt_counter_width
+     - 100 beats while ENABLE is 0, 70,000 stray beats before the first frame (some with
+       ``s_axis_tlast``), a frame, 65,540 one-beat extra rows and a frame
+     - Nothing counted while ENABLE is 0, STRAY_PIXELS reaches 70,000, beats with
+       ``s_axis_tlast`` before the first frame count as stray and not as extra rows,
+       EXTRA_ROWS wraps to 4, and both frames as the model gives
+     - top_hunt_counter_width
+     -
+   * - top_hunt_hold_after_reset
+     - A frame, CFG_HOLD set, ``rst_n`` alone, a stream frame, then CFG_HOLD cleared and
+       two frames
+     - The start under CFG_HOLD is rejected because ``rst_n`` cleared the front copy,
+       every beat of it counts as stray, and the next two frames are numbered from 0, the
+       first without a reference
+     - top_hunt_hold_after_reset
+     - DR-12
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs

@@ -382,6 +382,7 @@ module tb;
   `include "../random/tb_directed.svh"
   `include "tb_line_rate.svh"
   `include "tb_plan.svh"
+  `include "tb_hunt.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -456,6 +457,12 @@ module tb;
       "enable_mid_frame": test_enable_mid_frame();
       "take_same_cycle": test_take_same_cycle();
       "dropped_clear_same_cycle": test_dropped_clear_same_cycle();
+      "hunt_shapes": test_hunt_shapes();
+      "hunt_apb_decode": test_hunt_apb_decode();
+      "hunt_reset_domains": test_hunt_reset_domains();
+      "hunt_counter_width": test_hunt_counter_width();
+      "hunt_hold_after_reset": test_hunt_hold_after_reset();
+      "hunt_config_switch": test_hunt_config_switch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
