@@ -77,6 +77,9 @@ CASES = {
     "odd_19x13_l4": ("rotate", 19, 13, 12, 4, 1, 2, False, 0, 98),
     "max_1920x8_l4": ("translate", 1920, 8, 12, 4, 3, 1, False, 0, 99),
     "tall_17x4095_l4": ("translate", 17, 4095, 12, 4, 3, 1, False, 0, 100),
+    "switch_64x32_l3": ("translate", 64, 32, 12, 3, 1, 1, False, 0, 101),
+    "alternate_16x8_l2": ("translate", 16, 8, 8, 2, 0, 1, False, 0, 102),
+    "narrow_17x512_l4": ("translate", 17, 512, 12, 4, 3, 1, False, 0, 201),
 }
 
 # full-size cases, written only when named and never committed
@@ -104,6 +107,16 @@ OPTIONS = {
     "min_16x8_l4": {"velocity": (2.0, -1.0)},
     "max_1920x8_l4": {"velocity": (3.0, 1.0)},
     "tall_17x4095_l4": {"frames": 2, "velocity": (1.0, -2.0)},
+    # FLOW_CFG fields outside the geometry changed from frame to frame, each frame against
+    # the pyramid of the one before it
+    # frame 2 repeats frame 0, so that the frames 0, 1, 2, 1, 2 ... each have expected words
+    "alternate_16x8_l2": {"velocity": (2.0, 1.0), "repeat_first": True},
+    "narrow_17x512_l4": {"frames": 2, "velocity": (1.0, -1.0)},
+    "switch_64x32_l3": {"frames": 5, "velocity": (6.0, -2.0), "frame_configs": [
+        {}, {},
+        {"window_sel": 3, "iterations": 3, "median_en": True, "conf_threshold": 221},
+        {"window_sel": 0, "iterations": 2, "input_12bit": False, "conf_threshold": 227},
+        {}]},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
 }
@@ -294,11 +307,19 @@ def generate(name, entry, out_dir, v_range):
     scene = scenes.SCENES[scene_name](width, height, seed, **scene_options)
     upper_seed = seed + 1000 if bits == 8 else None
     tdata = scenes.frames(scene, count, bits, upper_seed)
+    if options.get("repeat_first"):
+        tdata[2] = tdata[0].copy()
     faults = FAULTS.get(name, {})
     if "short_frame" in faults:
         row = tdata[faults["short_frame"]][faults["short_row"]]
         row[faults["short_length"]:] = row[faults["short_length"] - 1]
-    results = model.flow_sequence(tdata, cfg)
+    frame_configs = [dataclasses.replace(cfg, **overrides)
+                     for overrides in options.get("frame_configs", [{}] * count)]
+    results = []
+    reference = None
+    for frame, frame_cfg in zip(tdata, frame_configs):
+        results.append(model.flow_frame(frame, reference, frame_cfg))
+        reference = results[-1].pyramid
 
     case_dir = os.path.join(out_dir, name)
     os.makedirs(case_dir, exist_ok=True)
@@ -318,6 +339,13 @@ def generate(name, entry, out_dir, v_range):
         **faults,
         **options.get("run", {}),
     }
+    if "frame_configs" in options:
+        for index, frame_cfg in enumerate(frame_configs):
+            settings.update({f"window_sel{index}": frame_cfg.window_sel,
+                             f"iterations{index}": frame_cfg.iterations,
+                             f"input_12bit{index}": int(frame_cfg.input_12bit),
+                             f"median_en{index}": int(frame_cfg.median_en),
+                             f"conf_threshold{index}": frame_cfg.conf_threshold})
     with open(os.path.join(case_dir, "cfg"), "w") as handle:
         handle.write(header())
         handle.write("".join(f"{key}={value}\n" for key, value in settings.items()))
