@@ -624,6 +624,39 @@ only part of the row.
        first without a reference
      - top_hunt_hold_after_reset
      - DR-12
+   * - top_hunt_config_switch
+     - Five 64 x 32 frames at L = 3 whose WINDOW, ITERATIONS, MEDIAN_EN, CONF_THRESHOLD
+       and INPUT_12BIT change from frame to frame, each FLOW_CFG write made once the frame
+       before has its first row accepted, with one line period of blanking so that every
+       frame starts while the one before is still in the back end
+     - Every word, pyramid row (at the input depth of its own frame) and tile mean against
+       the model run with each frame's own configuration and the pyramid of the frame
+       before, and LINE_CYCLES of the last configuration. A change outside the geometry
+       keeps the reference
+     - top_hunt_config_switch
+     - DR-12
+   * - top_hunt_tight_pitches
+     - Every pitch at the smallest value that the configuration check accepts, so rows of
+       a region follow one another, at 1920 x 8 and at 33 x 63 with L = 4
+     - Every word and pyramid row, and the burst shapes of top_hunt_shapes, so that no
+       burst runs on into the next row
+     - top_hunt_tight_1920 and top_hunt_tight_odd
+     -
+   * - top_hunt_many_frames
+     - 260 frames of 16 x 8 at L = 2, alternating between two images, memory latency 20 to
+       200 cycles
+     - Every word and pyramid row of every frame, LAST_FRAME, STATS_FRAME and ROW_PROGRESS
+       with frame numbers past 255, and both pyramid buffers reused 130 times
+     - top_hunt_many_frames
+     -
+   * - top_hunt_narrow_rate
+     - Two 17 x 512 frames at L = 4, W = 11, K = 1 with a line period of 104 cycles against a
+       LINE_CYCLES of 71, memory latency fixed at 20 cycles without backpressure
+     - No stream backpressure, as the Schedule rate section of doc/interface.rst gives
+       while LINE_CYCLES is below the line period
+     - top_hunt_narrow_rate, which fails: 17,004 backpressure cycles in frame 1, and the
+       row latency of frame 0 grows from 72 to 238 line periods (dv/known_issues.txt)
+     -
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs

@@ -506,9 +506,13 @@ task automatic test_hunt_flow();
   reset_all();
   program_registers(1'b0);
   expect_no_error_irq = 1'b1;
-  start_row_irq_check(1'b1);
+
+  // With +keep_row ROW is cleared only with FRAME, so every FRAME interrupt must find the ROW
+  // event of its frame's last multiple already set.
+  start_row_irq_check(!$test$plusargs("keep_row"));
   for (int frame = 0; frame < test_case.frames; frame++) begin
-    blank = (frame == 0) ? first_vblank_lines : vblank_lines;
+    blank = (frame == 0) ? first_vblank_lines :
+        (frame == test_case.frames - 1) ? vblank_last_lines : vblank_lines;
     stream = noisy ? hunt_queue_noisy_frame(frame, blank) : queue_case_frame(frame, blank);
     expect_frame(stream, frame, frame, frame == 0);
   end
@@ -523,7 +527,9 @@ task automatic test_hunt_shapes();
   hunt_shape_check = 1'b1;
   hunt_apb_check = 1'b1;
   if ($test$plusargs("memory_source")) test_memory_source();
-  else if ($test$plusargs("noisy") || $test$plusargs("tight")) test_hunt_flow();
+  else if ($test$plusargs("noisy") || $test$plusargs("tight") || $test$plusargs("keep_row")) begin
+    test_hunt_flow();
+  end
   else test_flow();
   hunt_shape_final();
 endtask
@@ -596,6 +602,7 @@ task automatic hunt_feed_switched_frames();
 endtask
 
 task automatic test_hunt_config_switch();
+  int unsigned cycles;
   setup_case();
   if (!read_random_settings({case_root, "/", case_name, "/cfg"})) begin
     fail($sformatf("case %s has no cfg in %s", case_name, case_root));
@@ -603,6 +610,20 @@ task automatic test_hunt_config_switch();
   end
   hunt_shape_check = 1'b1;
   hunt_apb_check = 1'b1;
+
+  // the line period follows the slowest configuration, so that no frame waits long enough
+  // as pending to be dropped
+  if (!$test$plusargs("line_period")) begin
+    for (int frame = 0; frame < test_case.frames; frame++) begin
+      cycles = line_cycles(test_case.width, test_case.levels,
+                           random_setting($sformatf("window_sel%0d", frame)),
+                           random_setting($sformatf("iterations%0d", frame)),
+                           dof_pkg::WARP_ROWS, 32);
+      if (cycles + cycles / 4 + 16 > line_period) line_period = cycles + cycles / 4 + 16;
+    end
+    $display("line period %0d cycles for the slowest configuration", line_period);
+  end
+
   reset_all();
   program_registers(1'b0);
   reg_write(DOF_FLOW_CFG_OFFSET, hunt_frame_flow_cfg(0));
@@ -628,5 +649,37 @@ task automatic test_hunt_config_switch();
   check_log_empty();
   check_counters(test_case.frames, test_case.frames - 1, 1);
   check_rate_registers(-1);
+  hunt_shape_final();
+endtask
+
+// +frames frames (260 by default) of a case whose frame 2 repeats frame 0: frame numbers past
+// 8 bits and both pyramid buffers many times over
+task automatic test_hunt_many_frames();
+  int count;
+  int case_frame;
+  int stream;
+  count = 260;
+  void'($value$plusargs("frames=%d", count));
+  setup_case();
+  hunt_shape_check = 1'b1;
+  hunt_apb_check = 1'b1;
+  reset_all();
+  program_registers(1'b0);
+  expect_no_error_irq = 1'b1;
+  start_row_irq_check(1'b1);
+  for (int number = 0; number < count; number++) begin
+    case_frame = (number == 0) ? 0 : 2 - number % 2;
+    stream = queue_case_frame(case_frame, (number == 0) ? first_vblank_lines : vblank_lines);
+    expect_frame(stream, case_frame, number, number == 0);
+  end
+  foreach (expected_frames[index]) check_frame_end(expected_frames[index]);
+  wait_idle();
+  check_pyramids_and_log();
+  check_counters(count, count - 1, 1);
+  reg_expect(DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK | field(count, DOF_STATUS_NEXT_FRAME_SHIFT),
+             "STATUS after the last frame");
+  reg_expect(DOF_ROW_PROGRESS_OFFSET, field(count - 1, DOF_ROW_PROGRESS_FRAME_SHIFT) | 32'(
+             test_case.height), "ROW_PROGRESS after the last frame");
+  check_rate_registers(stream);
   hunt_shape_final();
 endtask
