@@ -657,6 +657,20 @@ only part of the row.
      - top_hunt_narrow_rate, which fails: 17,004 backpressure cycles in frame 1, and the
        row latency of frame 0 grows from 72 to 238 line periods (dv/known_issues.txt)
      -
+   * - top_hunt_irq_back_to_back
+     - Three 96 x 64 frames with no blanking between them, ROW_IRQ of 64 (HEIGHT) and of
+       1, ROW cleared only together with FRAME
+     - At every FRAME interrupt INT_STATUS.ROW is already set by the frame's last row
+       event, every row event raises ``irq_row``, and every word and pyramid row
+     - top_hunt_irq_back_to_back_height and top_hunt_irq_back_to_back_rows
+     -
+   * - top_random_sweep
+     - The random test over seeds outside CI, each case written by ``dof_gen.py`` when
+       named (dv/random/README.rst)
+     - As top_random
+     - not in CI. Seeds 53 to 202 ran once in the simulator on the release RTL and all 150
+       passed
+     -
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs
