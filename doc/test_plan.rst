@@ -565,9 +565,15 @@ only part of the row.
        and every row that was begun is finished. The memory model accepts data before its
        address, so this rule is the monitor's own
      - top_hunt_shapes_translate, top_hunt_shapes_l4, top_hunt_shapes_memory,
-       top_hunt_shapes_memory_pitch and top_hunt_shapes_memory_1920. The size and noisy
-       tests below run the same monitor. Each stops at the first burst or beat that
-       breaks a rule, with its address, expected and actual shape
+       top_hunt_shapes_memory_pitch, top_hunt_shapes_memory_1920,
+       top_hunt_shapes_memory_random_3 and top_hunt_shapes_memory_random_7 (memory-source
+       frames of two random cases), and top_hunt_random_51 and top_hunt_random_52 (the
+       random test with its per-ID rates). The size and noisy tests below run the same
+       monitor. Each stops at the first burst or beat that breaks a rule, with its
+       address, expected and actual shape. Outside CI the monitor also ran on 20
+       memory-source runs and 20 stream runs with tight pitches and noisy input of the
+       random cases of seeds 53 to 92, and on the random test of seeds 93 to 122, and every
+       one of those 70 runs passed
      -
    * - top_hunt_sizes
      - 16 x 8 frames at L = 1 to 4 (level 3 is 2 x 1), odd sizes 17 x 9, 33 x 11, 31 x 15

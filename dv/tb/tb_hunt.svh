@@ -271,6 +271,10 @@ task automatic hunt_wait_stream();
   repeat (16) @(posedge clk);
 endtask
 
+localparam logic [31:0] HUNT_UNMAPPED[8] = '{
+    32'h02c, 32'h04c, 32'h06c, 32'h078, 32'h08c, 32'h0ac, 32'h0bc, 32'hffc
+};
+
 // byte address bits, pprot and strobes of the command and write-one-to-clear registers
 task automatic test_hunt_apb_decode();
   logic [31:0] pattern;
@@ -288,6 +292,8 @@ task automatic test_hunt_apb_decode();
     pattern = 32'h9e37_79b9 * 32'(index + 1);
     reg_write(registers[index].offset, pattern);
   end
+
+  if (pprot !== 3'b111) fail($sformatf("pprot reads %b under the force", pprot));
 
   // reads at every byte address of a register
   foreach (registers[index]) begin
@@ -312,7 +318,7 @@ task automatic test_hunt_apb_decode();
   end
 
   // unmapped words at every byte address, the per-level registers past MAX_LEVELS among them
-  unmapped = '{32'h02c, 32'h04c, 32'h06c, 32'h078, 32'h08c, 32'h0ac, 32'h0bc, 32'hffc};
+  foreach (HUNT_UNMAPPED[index]) unmapped.push_back(HUNT_UNMAPPED[index]);
   for (int level = int'(dof_pkg::MAX_LEVELS); level < 8; level++) begin
     unmapped.push_back(DOF_PYR_OFFSET_OFFSET(0) + 32'(4 * level));
     unmapped.push_back(DOF_PYR_PITCH_OFFSET(0) + 32'(4 * level));
@@ -681,5 +687,13 @@ task automatic test_hunt_many_frames();
   reg_expect(DOF_ROW_PROGRESS_OFFSET, field(count - 1, DOF_ROW_PROGRESS_FRAME_SHIFT) | 32'(
              test_case.height), "ROW_PROGRESS after the last frame");
   check_rate_registers(stream);
+  hunt_shape_final();
+endtask
+
+// the random test with the burst shape and apb monitors on
+task automatic test_hunt_random();
+  hunt_shape_check = 1'b1;
+  hunt_apb_check = 1'b1;
+  test_random();
   hunt_shape_final();
 endtask

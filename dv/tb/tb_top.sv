@@ -464,6 +464,7 @@ module tb;
       "hunt_hold_after_reset": test_hunt_hold_after_reset();
       "hunt_config_switch": test_hunt_config_switch();
       "hunt_many_frames": test_hunt_many_frames();
+      "hunt_random": test_hunt_random();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
