@@ -670,6 +670,12 @@ only part of the row.
        event, every row event raises ``irq_row``, and every word and pyramid row
      - top_hunt_irq_back_to_back_height and top_hunt_irq_back_to_back_rows
      -
+   * - top_hunt_row_irq_above_height
+     - Three 64 x 16 frames with a ROW_IRQ interval of 17
+     - ``irq_row`` never rises and INT_STATUS.ROW stays clear, because ROWS never reaches a
+       multiple of the interval
+     - top_hunt_row_irq_above_height
+     -
    * - top_random_sweep
      - The random test over seeds outside CI, each case written by ``dof_gen.py`` when
        named (dv/random/README.rst)
