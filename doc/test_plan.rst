@@ -598,7 +598,8 @@ only part of the row.
        them) at each byte address, and CTRL, INT_STATUS and CMD written with partial
        strobes
      - The same value and no ``pslverr`` at every byte address of a register, ``pslverr``
-       and zero data at unmapped words, no wait state outside reset, ``pslverr`` low outside
+       and zero data at unmapped words, no register changed by writes of all ones to every
+       unmapped word, no wait state outside reset, ``pslverr`` low outside
        a completing cycle, no bit changed behind a low strobe, and a START behind a low
        strobe neither held nor taken. That ``pslverr`` stays low outside the completing
        cycle is read from APB timing; the monitor also runs in every other top_hunt test

@@ -280,6 +280,7 @@ task automatic test_hunt_apb_decode();
   logic [31:0] pattern;
   logic [31:0] aligned;
   logic [31:0] unmapped[$];
+  logic [31:0] snapshot[$];
   logic [11:0] addr;
   progress_by_apb = 1'b1;
   build_register_map();
@@ -315,6 +316,20 @@ task automatic test_hunt_apb_decode();
                          pattern & registers[index].mask, 1'b0, {
                          registers[index].name, " after a write at a byte address"});
     end
+  end
+
+  // writes to every unmapped word change no register, so that no offset aliases a register
+  foreach (registers[index]) begin
+    reg_read(registers[index].offset, aligned);
+    snapshot.push_back(aligned);
+  end
+  for (int offset = 0; offset < 'h1000; offset += 4) begin
+    if (find_register(offset) >= 0) continue;
+    hunt_expect_access(12'(offset), 1'b1, 32'hffff_ffff, 4'hf, '0, 1'b1, "unmapped write");
+  end
+  foreach (registers[index]) begin
+    reg_expect(registers[index].offset, snapshot[index], {
+               registers[index].name, " after writes of all ones to every unmapped word"});
   end
 
   // unmapped words at every byte address, the per-level registers past MAX_LEVELS among them
