@@ -712,3 +712,24 @@ task automatic test_hunt_random();
   test_random();
   hunt_shape_final();
 endtask
+
+// the abort sequence, then every frame started must have exactly one outcome once idle
+task automatic test_hunt_abort_states();
+  logic [31:0] counts[6];
+  logic [31:0] offsets[6];
+  logic [31:0] value;
+  offsets = '{DOF_FRAMES_STARTED_OFFSET, DOF_FRAMES_COMPLETE_OFFSET, DOF_FRAMES_TRUNCATED_OFFSET,
+              DOF_FRAMES_ABORTED_OFFSET, DOF_FRAMES_DROPPED_OFFSET, DOF_FRAMES_NO_REF_OFFSET};
+  test_abort_states();
+  foreach (offsets[index]) reg_read(offsets[index], counts[index]);
+  reg_read(DOF_STRAY_PIXELS_OFFSET, value);
+  $display(
+      "started %0d, complete %0d, truncated %0d, aborted %0d, dropped %0d, no reference %0d, stray pixels %0d",
+      counts[0], counts[1], counts[2], counts[3], counts[4], counts[5], value);
+  foreach (tuser_cycles[index]) $display("s_axis_tuser beat %0d accepted at cycle %0d", index,
+                                         tuser_cycles[index]);
+  if (counts[0] != counts[1] + counts[2] + counts[3] + counts[4] + counts[5]) begin
+    fail($sformatf("FRAMES_STARTED %0d against %0d recorded outcomes with the engine idle",
+                   counts[0], counts[1] + counts[2] + counts[3] + counts[4] + counts[5]));
+  end
+endtask

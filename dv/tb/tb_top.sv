@@ -465,6 +465,7 @@ module tb;
       "hunt_config_switch": test_hunt_config_switch();
       "hunt_many_frames": test_hunt_many_frames();
       "hunt_random": test_hunt_random();
+      "hunt_abort_states": test_hunt_abort_states();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
