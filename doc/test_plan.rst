@@ -678,13 +678,16 @@ only part of the row.
      - top_hunt_row_irq_above_height
      -
    * - top_hunt_abort_states
-     - The sequence of top_abort_states at seed 302
+     - The sequence of top_abort_states at seeds 302 and 308
      - As top_abort_states, and at the end every frame started has exactly one outcome
-     - top_hunt_abort_states_302, which fails: FRAMES_STARTED reads 2 after the ABORT with
-       only the front end busy, where one ``s_axis_tuser`` beat had been accepted, and the
-       extra frame later ends truncated (dv/known_issues.txt). Outside CI the lines of
-       twelve recovery tests (aborts, resets, drops and error drains) ran at seeds 301 to
-       304, and only top_abort_states failed, at seed 302
+     - top_hunt_abort_states_302 and top_hunt_abort_states_308, which fail
+       (dv/known_issues.txt). At seed 302 FRAMES_STARTED reads 2 after the ABORT with only
+       the front end busy, where one ``s_axis_tuser`` beat had been accepted, and the extra
+       frame later ends truncated. At seed 308 the engine stays busy with NEXT_FRAME 2
+       after the same ABORT. Outside CI the lines of twelve recovery tests (aborts, resets,
+       drops and error drains) ran at seeds 301 to 304, and only top_abort_states failed,
+       at seed 302. top_abort_states then ran at seeds 305 to 316 and failed at 308, 310,
+       312, 313 and 314, each with the engine still busy after that ABORT
      -
    * - top_random_sweep
      - The random test over seeds outside CI, each case written by ``dof_gen.py`` when
