@@ -565,6 +565,148 @@ only part of the row.
        had written it (see the grad_entering tests of dof_grad). Eleven seeds
        rather than twenty keep the CI time within its budget
      -
+   * - top_hunt_shapes
+     - Stream frames at 64 x 16 (L = 2) and 160 x 90 (L = 4), and memory-source frames at
+       the default source pitch, at 4,160 bytes and at 1920 x 8
+     - Every write burst and source read starts at its row address or where the burst
+       before it in the row ended, and ends at the next 256-byte boundary or at the row end
+       (for reads, the end of the row's last 64-byte block). Every strobe is high but those
+       past the row end in its last beat. Write data is never presented while no write
+       address is accepted or presented. Band reads stay inside the blocks of a pyramid row,
+       and every row that was begun is finished. The memory model accepts data before its
+       address, so this rule is the monitor's own
+     - top_hunt_shapes_translate, top_hunt_shapes_l4, top_hunt_shapes_memory,
+       top_hunt_shapes_memory_pitch, top_hunt_shapes_memory_1920,
+       top_hunt_shapes_memory_random_3 and top_hunt_shapes_memory_random_7 (memory-source
+       frames of two random cases), and top_hunt_random_51 and top_hunt_random_52 (the
+       random test with its per-ID rates). The size and noisy tests below run the same
+       monitor. Each stops at the first burst or beat that breaks a rule, with its
+       address, expected and actual shape. Outside CI the monitor also ran on 20
+       memory-source runs and 20 stream runs with tight pitches and noisy input of the
+       random cases of seeds 53 to 92, and on the random test of seeds 93 to 122, and every
+       one of those 70 runs passed
+     -
+   * - top_hunt_sizes
+     - 16 x 8 frames at L = 1 to 4 (level 3 is 2 x 1), odd sizes 17 x 9, 33 x 11, 31 x 15
+       and 19 x 13 at L = 1 to 4, 1920 x 8 at L = 4 and W = 11, and 17 x 4095 at L = 4
+       (two frames)
+     - Every word, pyramid row, tile mean and counter against the model, LINE_CYCLES at
+       K = 1, and ROW_PROGRESS at 4,095 rows with a VALID_COUNT above 65,535
+     - top_hunt_min_16x8_l1 to top_hunt_min_16x8_l4, top_hunt_odd_17x9_l1,
+       top_hunt_odd_33x11_l2, top_hunt_odd_31x15_l3, top_hunt_odd_19x13_l4,
+       top_hunt_max_1920x8_l4 and top_hunt_tall_17x4095_l4
+     - DR-15
+   * - top_hunt_noisy_input
+     - Random values in the ignored bits of ``s_axis_tdata`` (15:12 in 12-bit mode, 15:8 in
+       8-bit mode) on every beat
+     - Every word and pyramid row as for clean input
+     - top_hunt_noisy_12bit, top_hunt_noisy_checkerboard and top_hunt_noisy_8bit. The
+       generated 8-bit cases already carry random upper bits, the 12-bit cases did not
+     -
+   * - top_hunt_apb_decode
+     - Every mapped register read and written at each of its four byte addresses with
+       ``pprot`` at 3'b111, unmapped words (the per-level registers past MAX_LEVELS among
+       them) at each byte address, and CTRL, INT_STATUS and CMD written with partial
+       strobes
+     - The same value and no ``pslverr`` at every byte address of a register, ``pslverr``
+       and zero data at unmapped words, no register changed by writes of all ones to every
+       unmapped word, no wait state outside reset, ``pslverr`` low outside
+       a completing cycle, no bit changed behind a low strobe, and a START behind a low
+       strobe neither held nor taken. That ``pslverr`` stays low outside the completing
+       cycle is read from APB timing; the monitor also runs in every other top_hunt test
+     - top_hunt_apb_decode
+     -
+   * - top_hunt_reset_domains
+     - Two frames whose stream outruns the back end, ``rst_n`` alone, two more frames,
+       ``presetn`` alone
+     - After ``rst_n`` alone STATUS, ROW_PROGRESS, LINE_CYCLES and BP_CYCLES read 0 and
+       every register of the register file (records, statistics, counters, capture,
+       configuration) keeps its value. After ``presetn`` alone ROW_PROGRESS, LINE_CYCLES and
+       BP_CYCLES keep their values, STATUS keeps NEXT_FRAME and loses REF_VALID (ENABLE
+       has returned to 0), and every register of the register file reads its reset value
+     - top_hunt_reset_domains
+     - DR-14
+   * - top_hunt_counter_width
+     - 100 beats while ENABLE is 0, 70,000 stray beats before the first frame (some with
+       ``s_axis_tlast``), a frame, 65,540 one-beat extra rows and a frame
+     - Nothing counted while ENABLE is 0, STRAY_PIXELS reaches 70,000, beats with
+       ``s_axis_tlast`` before the first frame count as stray and not as extra rows,
+       EXTRA_ROWS wraps to 4, and both frames as the model gives
+     - top_hunt_counter_width
+     -
+   * - top_hunt_hold_after_reset
+     - A frame, CFG_HOLD set, ``rst_n`` alone, a stream frame, then CFG_HOLD cleared and
+       two frames
+     - The start under CFG_HOLD is rejected because ``rst_n`` cleared the front copy,
+       every beat of it counts as stray, and the next two frames are numbered from 0, the
+       first without a reference
+     - top_hunt_hold_after_reset
+     - DR-12
+   * - top_hunt_config_switch
+     - Five 64 x 32 frames at L = 3 whose WINDOW, ITERATIONS, MEDIAN_EN, CONF_THRESHOLD
+       and INPUT_12BIT change from frame to frame, each FLOW_CFG write made once the frame
+       before has its first row accepted, with one line period of blanking so that every
+       frame starts while the one before is still in the back end
+     - Every word, pyramid row (at the input depth of its own frame) and tile mean against
+       the model run with each frame's own configuration and the pyramid of the frame
+       before, and LINE_CYCLES of the last configuration. A change outside the geometry
+       keeps the reference
+     - top_hunt_config_switch
+     - DR-12
+   * - top_hunt_tight_pitches
+     - Every pitch at the smallest value that the configuration check accepts, so rows of
+       a region follow one another, at 1920 x 8 and at 33 x 63 with L = 4
+     - Every word and pyramid row, and the burst shapes of top_hunt_shapes, so that no
+       burst runs on into the next row
+     - top_hunt_tight_1920 and top_hunt_tight_odd
+     -
+   * - top_hunt_many_frames
+     - 260 frames of 16 x 8 at L = 2, alternating between two images, memory latency 20 to
+       200 cycles
+     - Every word and pyramid row of every frame, LAST_FRAME, STATS_FRAME and ROW_PROGRESS
+       with frame numbers past 255, and both pyramid buffers reused 130 times
+     - top_hunt_many_frames
+     -
+   * - top_hunt_narrow_rate
+     - Two 17 x 512 frames at L = 4, W = 11, K = 1 with a line period of 104 cycles against a
+       LINE_CYCLES of 71, memory latency fixed at 20 cycles without backpressure
+     - No stream backpressure, as the Schedule rate section of doc/interface.rst gives
+       while LINE_CYCLES is below the line period
+     - top_hunt_narrow_rate, which fails: 17,004 backpressure cycles in frame 1, and the
+       row latency of frame 0 grows from 72 to 238 line periods (dv/known_issues.txt)
+     -
+   * - top_hunt_irq_back_to_back
+     - Three 96 x 64 frames with no blanking between them, ROW_IRQ of 64 (HEIGHT) and of
+       1, ROW cleared only together with FRAME
+     - At every FRAME interrupt INT_STATUS.ROW is already set by the frame's last row
+       event, every row event raises ``irq_row``, and every word and pyramid row
+     - top_hunt_irq_back_to_back_height and top_hunt_irq_back_to_back_rows
+     -
+   * - top_hunt_row_irq_above_height
+     - Three 64 x 16 frames with a ROW_IRQ interval of 17
+     - ``irq_row`` never rises and INT_STATUS.ROW stays clear, because ROWS never reaches a
+       multiple of the interval
+     - top_hunt_row_irq_above_height
+     -
+   * - top_hunt_abort_states
+     - The sequence of top_abort_states at seeds 302 and 308
+     - As top_abort_states, and at the end every frame started has exactly one outcome
+     - top_hunt_abort_states_302 and top_hunt_abort_states_308, which fail
+       (dv/known_issues.txt). At seed 302 FRAMES_STARTED reads 2 after the ABORT with only
+       the front end busy, where one ``s_axis_tuser`` beat had been accepted, and the extra
+       frame later ends truncated. At seed 308 the engine stays busy with NEXT_FRAME 2
+       after the same ABORT. Outside CI the lines of twelve recovery tests (aborts, resets,
+       drops and error drains) ran at seeds 301 to 304, and only top_abort_states failed,
+       at seed 302. top_abort_states then ran at seeds 305 to 316 and failed at 308, 310,
+       312, 313 and 314, each with the engine still busy after that ABORT
+     -
+   * - top_random_sweep
+     - The random test over seeds outside CI, each case written by ``dof_gen.py`` when
+       named (dv/random/README.rst)
+     - As top_random
+     - not in CI. Seeds 53 to 202 ran once in the simulator on the release RTL and all 150
+       passed
+     -
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs

@@ -67,6 +67,19 @@ CASES = {
     "translate_96x64_w7_k2": ("translate", 96, 64, 12, 3, 1, 2, False, 0, 73),
     "translate_96x64_w5_k3": ("translate", 96, 64, 12, 3, 0, 3, False, 0, 74),
     "translate15_64x16": ("translate", 64, 16, 8, 2, 0, 1, False, 0, 11),
+    "min_16x8_l1": ("translate", 16, 8, 12, 1, 3, 1, False, 0, 91),
+    "min_16x8_l2": ("two_object", 16, 8, 8, 2, 0, 3, True, 0, 92),
+    "min_16x8_l3": ("rotate", 16, 8, 12, 3, 2, 2, False, 100, 93),
+    "min_16x8_l4": ("translate", 16, 8, 12, 4, 3, 1, False, 0, 94),
+    "odd_17x9_l1": ("zoom", 17, 9, 8, 1, 1, 2, True, 0, 95),
+    "odd_33x11_l2": ("translate", 33, 11, 8, 2, 2, 1, False, 0, 96),
+    "odd_31x15_l3": ("two_object", 31, 15, 12, 3, 0, 3, True, 0, 97),
+    "odd_19x13_l4": ("rotate", 19, 13, 12, 4, 1, 2, False, 0, 98),
+    "max_1920x8_l4": ("translate", 1920, 8, 12, 4, 3, 1, False, 0, 99),
+    "tall_17x4095_l4": ("translate", 17, 4095, 12, 4, 3, 1, False, 0, 100),
+    "switch_64x32_l3": ("translate", 64, 32, 12, 3, 1, 1, False, 0, 101),
+    "alternate_16x8_l2": ("translate", 16, 8, 8, 2, 0, 1, False, 0, 102),
+    "narrow_17x512_l4": ("translate", 17, 512, 12, 4, 3, 1, False, 0, 201),
 }
 
 # full-size cases, written only when named and never committed
@@ -90,6 +103,20 @@ OPTIONS = {
     "stripes_256x12": {"velocity": (100.0, 5.0)},
     "drop_33x63_l4": {"frames": 4},
     "translate15_64x16": {"max_width": 640, "v_range": 15},
+    "min_16x8_l1": {"velocity": (1.5, 0.5)},
+    "min_16x8_l4": {"velocity": (2.0, -1.0)},
+    "max_1920x8_l4": {"velocity": (3.0, 1.0)},
+    "tall_17x4095_l4": {"frames": 2, "velocity": (1.0, -2.0)},
+    # FLOW_CFG fields outside the geometry changed from frame to frame, each frame against
+    # the pyramid of the one before it
+    # frame 2 repeats frame 0, so that the frames 0, 1, 2, 1, 2 ... each have expected words
+    "alternate_16x8_l2": {"velocity": (2.0, 1.0), "repeat_first": True},
+    "narrow_17x512_l4": {"frames": 2, "velocity": (1.0, -1.0)},
+    "switch_64x32_l3": {"frames": 5, "velocity": (6.0, -2.0), "frame_configs": [
+        {}, {},
+        {"window_sel": 3, "iterations": 3, "median_en": True, "conf_threshold": 221},
+        {"window_sel": 0, "iterations": 2, "input_12bit": False, "conf_threshold": 227},
+        {}]},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
 }
@@ -280,11 +307,19 @@ def generate(name, entry, out_dir, v_range):
     scene = scenes.SCENES[scene_name](width, height, seed, **scene_options)
     upper_seed = seed + 1000 if bits == 8 else None
     tdata = scenes.frames(scene, count, bits, upper_seed)
+    if options.get("repeat_first"):
+        tdata[2] = tdata[0].copy()
     faults = FAULTS.get(name, {})
     if "short_frame" in faults:
         row = tdata[faults["short_frame"]][faults["short_row"]]
         row[faults["short_length"]:] = row[faults["short_length"] - 1]
-    results = model.flow_sequence(tdata, cfg)
+    frame_configs = [dataclasses.replace(cfg, **overrides)
+                     for overrides in options.get("frame_configs", [{}] * count)]
+    results = []
+    reference = None
+    for frame, frame_cfg in zip(tdata, frame_configs):
+        results.append(model.flow_frame(frame, reference, frame_cfg))
+        reference = results[-1].pyramid
 
     case_dir = os.path.join(out_dir, name)
     os.makedirs(case_dir, exist_ok=True)
@@ -304,6 +339,13 @@ def generate(name, entry, out_dir, v_range):
         **faults,
         **options.get("run", {}),
     }
+    if "frame_configs" in options:
+        for index, frame_cfg in enumerate(frame_configs):
+            settings.update({f"window_sel{index}": frame_cfg.window_sel,
+                             f"iterations{index}": frame_cfg.iterations,
+                             f"input_12bit{index}": int(frame_cfg.input_12bit),
+                             f"median_en{index}": int(frame_cfg.median_en),
+                             f"conf_threshold{index}": frame_cfg.conf_threshold})
     with open(os.path.join(case_dir, "cfg"), "w") as handle:
         handle.write(header())
         handle.write("".join(f"{key}={value}\n" for key, value in settings.items()))
@@ -335,6 +377,10 @@ def main():
     known = {**CASES, **LARGE_CASES}
     names = args.cases or list(CASES)
     for name in names:
+        # random cases of seeds outside RANDOM_SEEDS are written only when named, for seed sweeps
+        seed = name.removeprefix("random_")
+        if name not in known and seed.isdigit():
+            known[name], OPTIONS[name] = random_case(int(seed))
         if name not in known:
             parser.error(f"unknown case {name}")
         generate(name, known[name], args.out, args.v_range)
