@@ -110,6 +110,7 @@ module dof_ingest
   logic                          early_answered;
   logic                          early_aborted;
   logic                          start_aborted;
+  logic                          own_start_aborted;
   logic                          early_accept;
   logic                          answer;
   logic                          answer_accept;
@@ -276,6 +277,12 @@ module dof_ingest
 
   assign stage_ready = !pixel_valid || pixel_ready;
 
+  // An abort that comes before the first pixel has left the head finds the
+  // frame's own start beat still there. The beat is dropped with the frame,
+  // because in DROP it would start a second frame once the drain has ended.
+  assign own_start_aborted = state == ACTIVE && abort_request && x == '0 && y == '0
+      && head_valid && head.user;
+
   // beat processing
   always_comb begin
     emit = 1'b0;
@@ -289,7 +296,9 @@ module dof_ingest
         head_pop = head_valid && answer && (!answer_accept || start_aborted);
       end
       ACTIVE: begin
-        if (head_valid && stage_ready && !abort_request) begin
+        if (own_start_aborted) begin
+          head_pop = 1'b1;
+        end else if (head_valid && stage_ready && !abort_request) begin
           if (head.user && (x != '0 || y != '0)) begin
             head_pop = 1'b0;
           end else if (overrun) begin
@@ -511,8 +520,8 @@ module dof_ingest
           && head.user && (x != '0 || y != '0);
       events.extra_rows <= cmd.enable && state == TAIL && head_pop && !overrun && !row_open
           && !head.user;
-      events.early_pixels <= cmd.enable && !source_mode
-          && ((state == SEEK || state == DROP) && head_pop || state == START && head_pop);
+      events.early_pixels <= cmd.enable && !source_mode && head_pop
+          && (state == SEEK || state == DROP || state == START || own_start_aborted);
     end
   end
 
@@ -595,6 +604,14 @@ module dof_ingest
   assert property (@(posedge clk) disable iff (!rst_n)
       state == START && answer && answer_accept && start_aborted |=> state == MARK && aborting)
   else $error("frame accepted before an abort not aborted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACTIVE && !source_frame && x == '0 && y == '0 |-> head_valid && head.user)
+  else $error("start beat gone from the head before the first pixel");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACTIVE && !source_frame && abort_request && x == '0 && y == '0 |-> head_pop)
+  else $error("start beat of an aborted frame left at the head");
 
   assert property (@(posedge clk) disable iff (!rst_n) port_start_fire |-> !abort_request)
   else $error("start beat taken from the port during an abort");

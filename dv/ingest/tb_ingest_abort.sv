@@ -4,6 +4,7 @@ module tb;
   localparam int unsigned WIDTH = 8;
   localparam int unsigned HEIGHT = 4;
   localparam int unsigned WATCHDOG = 20000;
+  localparam int unsigned OFFSETS = 10;
 
   logic clk;
   logic rst_n;
@@ -178,6 +179,48 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+
+    if (edge_case == 4) begin
+      // The abort follows an accepted start beat by 1 to OFFSETS cycles, and every aborted
+      // frame is followed by a clean one. One offset meets the frame's first cycle in ACTIVE,
+      // where its start beat is still at the head.
+      for (int unsigned offset = 1; offset <= OFFSETS; offset++) begin
+        send(IN_W'(12'h200), 1'b1, 1'b0);
+        fork
+          begin
+            repeat (offset - 1) @(posedge clk);
+            abort_next <= 1'b1;
+            @(posedge clk);
+            abort_next <= 1'b0;
+          end
+          for (int unsigned x = 1; x < WIDTH; x++) send(IN_W'(12'h200 + x), 1'b0, x == WIDTH - 1);
+        join
+        s_axis_tvalid <= 1'b0;
+        repeat (2) @(posedge clk);
+        wait (!drain);
+        repeat (5) @(posedge clk);
+        send_frame(12'h100);
+        s_axis_tvalid <= 1'b0;
+        repeat (100) @(posedge clk);
+      end
+      if (starts != 2 * OFFSETS)
+        fail($sformatf("%0d frame starts, expected %0d", starts, 2 * OFFSETS));
+      if (outcomes.size() != 2 * OFFSETS) begin
+        fail($sformatf("%0d frame ends, expected %0d", outcomes.size(), 2 * OFFSETS));
+      end else begin
+        foreach (outcomes[index]) begin
+          if (index % 2 == 0 && outcomes[index] != OUTCOME_ABORTED) begin
+            fail($sformatf("frame %0d not aborted", index));
+          end
+          if (index % 2 == 1 && (outcomes[index] != OUTCOME_COMPLETE || rows[index] != HEIGHT)) begin
+            fail($sformatf("clean frame %0d ended wrongly", index));
+          end
+        end
+      end
+      if (errors != 0) $fatal(1, "ingest abort test failed: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
 
     if (edge_case == 3) begin
       // The abort comes in mid-line with a start beat. The line is padded while the short
