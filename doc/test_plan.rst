@@ -691,14 +691,11 @@ only part of the row.
    * - top_hunt_abort_states
      - The sequence of top_abort_states at seeds 302 and 308
      - As top_abort_states, and at the end every frame started has exactly one outcome
-     - top_hunt_abort_states_302 and top_hunt_abort_states_308, which fail
-       (dv/known_issues.txt). At seed 302 FRAMES_STARTED reads 2 after the ABORT with only
-       the front end busy, where one ``s_axis_tuser`` beat had been accepted, and the extra
-       frame later ends truncated. At seed 308 the engine stays busy with NEXT_FRAME 2
-       after the same ABORT. Outside CI the lines of twelve recovery tests (aborts, resets,
-       drops and error drains) ran at seeds 301 to 304, and only top_abort_states failed,
-       at seed 302. top_abort_states then ran at seeds 305 to 316 and failed at 308, 310,
-       312, 313 and 314, each with the engine still busy after that ABORT
+     - top_hunt_abort_states_302 and top_hunt_abort_states_308. Both seeds once started a
+       second frame after the ABORT with only the front end busy, because the ABORT came
+       while the frame's own start beat was still at the head of the line buffer and the
+       drain ended before the beat was dropped. top_abort_states and top_hunt_abort_states
+       were then run outside CI at seeds 301 to 320 and passed at every seed
      -
    * - top_random_sweep
      - The random test over seeds outside CI, each case written by ``dof_gen.py`` when
@@ -890,14 +887,16 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        random latency, backpressure, the outstanding limits, SLVERR, DECERR,
        abort and reset in mid-traffic, full-width flow rows
    * - dof_ingest
-     - ingest_* (25 tests)
+     - ingest_* (26 tests)
      - 12-bit, 8-bit and mixed input, short and long lines, cut frames, extra
        rows, early pixels, a rejected start, a full line buffer, output
        backpressure and abort. With a two-cycle drain, a start beat accepted
        during the abort, an abort before an early start's beat reaches the
        head, and a start beat held behind the padding of the aborted line
        (ingest_abort_start_short_drain, ingest_abort_started_short_drain and
-       ingest_abort_start_in_pad)
+       ingest_abort_start_in_pad). With a one-cycle drain, an abort at each of the
+       ten cycles after an accepted start beat, each followed by a clean frame
+       (ingest_abort_first_cycle)
    * - dof_line_store
      - line_store_random, line_store_random_seed7
      - window and word ports against a reference array, with every read due
