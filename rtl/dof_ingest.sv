@@ -132,6 +132,8 @@ module dof_ingest
   logic       [            31:0] bp_saved;
   logic                          bp_saved_valid;
   logic       [LINE_COUNT_W-1:0] users_queued;
+  logic       [LINE_COUNT_W-1:0] users_next;
+  logic       [LINE_COUNT_W-1:0] stale_users;
 
   // stream side
   // A start beat accepted from the cycle of an ABORT write to the end of the
@@ -215,8 +217,10 @@ module dof_ingest
 
   // Leftover source beats in the line buffer after an abort never start a
   // frame, because the source select only changes once the buffer is empty.
-  assign head_start = head.user && !source_mode
-      && (start_allowed && !cmd.source_memory || early_wait || early_answered);
+  // Stream start beats that were accepted before an abort are stray as well,
+  // even when a short drain has ended before they reach the head.
+  assign head_start = head.user && !source_mode && (start_allowed && !cmd.abort_frame
+      && !cmd.source_memory && stale_users == '0 || early_wait || early_answered);
 
   // The select waits for a cycle without a beat at the port, so every beat in
   // the line buffer comes from the selected source.
@@ -535,12 +539,25 @@ module dof_ingest
   assign port_start_fire = s_axis_tvalid && s_axis_tready && port_user;
   assign port_stall = s_axis_tvalid && !s_axis_tready && !s_axis_tuser;
 
+  assign users_next = users_queued + LINE_COUNT_W'(port_start_fire)
+      - LINE_COUNT_W'(head_pop && head.user && !source_mode);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       users_queued <= '0;
     end else begin
-      users_queued <= users_queued + LINE_COUNT_W'(port_start_fire)
-          - LINE_COUNT_W'(head_pop && head.user && !source_mode);
+      users_queued <= users_next;
+    end
+  end
+
+  // start beats buffered at an abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_users <= '0;
+    end else if (abort_request) begin
+      stale_users <= users_next;
+    end else if (head_pop && head.user && !source_mode && stale_users != '0) begin
+      stale_users <= stale_users - LINE_COUNT_W'(1);
     end
   end
 
@@ -660,6 +677,13 @@ module dof_ingest
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(users_queued) <= 32'(line_count) + 32'(head_valid))
   else $error("more start beats counted than buffered");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stale_users <= users_queued)
+  else $error("more stale start beats than buffered ones");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_start && !early_wait && !early_answered |-> stale_users == '0)
+  else $error("start beat accepted before an abort taken as a start");
 
   assert property (@(posedge clk) disable iff (!rst_n) cmd.abort_frame |-> !start_early)
   else $error("frame start taken in the abort cycle");

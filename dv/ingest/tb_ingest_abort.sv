@@ -180,6 +180,43 @@ module tb;
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
 
+    if (edge_case == 5) begin
+      // A start beat cuts the line short and is still in the line buffer when the abort
+      // comes. It was accepted before the abort, so it is stray, like the beats after it.
+      send(IN_W'(12'h300), 1'b1, 1'b0);
+      for (int unsigned x = 1; x < 3; x++) send(IN_W'(12'h300 + x), 1'b0, 1'b0);
+      while (pixels < 1) @(posedge clk);
+      send(IN_W'(12'h200), 1'b1, 1'b0);
+      abort_next <= 1'b1;
+      fork
+        begin
+          @(posedge clk);
+          abort_next <= 1'b0;
+        end
+        for (int unsigned x = 1; x < WIDTH; x++) send(IN_W'(12'h200 + x), 1'b0, x == WIDTH - 1);
+      join
+      s_axis_tvalid <= 1'b0;
+      repeat (2) @(posedge clk);
+      wait (!drain);
+      repeat (5) @(posedge clk);
+      send_frame(12'h100);
+      s_axis_tvalid <= 1'b0;
+      repeat (200) @(posedge clk);
+      if (starts != 2) fail($sformatf("%0d frame starts, expected 2", starts));
+      if (outcomes.size() != 2) begin
+        fail($sformatf("%0d frame ends, expected 2", outcomes.size()));
+      end else begin
+        if (outcomes[0] != OUTCOME_ABORTED) fail("cut frame not aborted");
+        if (outcomes[1] != OUTCOME_COMPLETE || rows[1] != HEIGHT) fail("clean frame ended wrongly");
+      end
+      if (firsts != 2 || first_pixels[1] != PIX_W'(12'h100)) begin
+        fail($sformatf("%0d first pixels, expected the cut and the clean frame", firsts));
+      end
+      if (errors != 0) $fatal(1, "ingest abort test failed: %0d errors", errors);
+      $display("TEST PASSED");
+      $finish;
+    end
+
     if (edge_case == 4) begin
       // The abort follows an accepted start beat by 1 to OFFSETS cycles, and every aborted
       // frame is followed by a clean one. One offset meets the frame's first cycle in ACTIVE,
