@@ -887,7 +887,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        random latency, backpressure, the outstanding limits, SLVERR, DECERR,
        abort and reset in mid-traffic, full-width flow rows
    * - dof_ingest
-     - ingest_* (26 tests)
+     - ingest_* (27 tests)
      - 12-bit, 8-bit and mixed input, short and long lines, cut frames, extra
        rows, early pixels, a rejected start, a full line buffer, output
        backpressure and abort. With a two-cycle drain, a start beat accepted
@@ -896,7 +896,8 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        (ingest_abort_start_short_drain, ingest_abort_started_short_drain and
        ingest_abort_start_in_pad). With a one-cycle drain, an abort at each of the
        ten cycles after an accepted start beat, each followed by a clean frame
-       (ingest_abort_first_cycle)
+       (ingest_abort_first_cycle), and a start beat that cuts a line and is still
+       buffered at the abort, which is dropped as stray (ingest_abort_buffered_start)
    * - dof_line_store
      - line_store_random, line_store_random_seed7
      - window and word ports against a reference array, with every read due
