@@ -110,6 +110,7 @@ module dof_ingest
   logic                          early_answered;
   logic                          early_aborted;
   logic                          start_aborted;
+  logic                          own_start_aborted;
   logic                          early_accept;
   logic                          answer;
   logic                          answer_accept;
@@ -131,6 +132,8 @@ module dof_ingest
   logic       [            31:0] bp_saved;
   logic                          bp_saved_valid;
   logic       [LINE_COUNT_W-1:0] users_queued;
+  logic       [LINE_COUNT_W-1:0] users_next;
+  logic       [LINE_COUNT_W-1:0] stale_users;
 
   // stream side
   // A start beat accepted from the cycle of an ABORT write to the end of the
@@ -214,8 +217,10 @@ module dof_ingest
 
   // Leftover source beats in the line buffer after an abort never start a
   // frame, because the source select only changes once the buffer is empty.
-  assign head_start = head.user && !source_mode
-      && (start_allowed && !cmd.source_memory || early_wait || early_answered);
+  // Stream start beats that were accepted before an abort are stray as well,
+  // even when a short drain has ended before they reach the head.
+  assign head_start = head.user && !source_mode && (start_allowed && !cmd.abort_frame
+      && !cmd.source_memory && stale_users == '0 || early_wait || early_answered);
 
   // The select waits for a cycle without a beat at the port, so every beat in
   // the line buffer comes from the selected source.
@@ -276,6 +281,12 @@ module dof_ingest
 
   assign stage_ready = !pixel_valid || pixel_ready;
 
+  // An abort that comes before the first pixel has left the head finds the
+  // frame's own start beat still there. The beat is dropped with the frame,
+  // because in DROP it would start a second frame once the drain has ended.
+  assign own_start_aborted = state == ACTIVE && abort_request && x == '0 && y == '0
+      && head_valid && head.user;
+
   // beat processing
   always_comb begin
     emit = 1'b0;
@@ -289,7 +300,9 @@ module dof_ingest
         head_pop = head_valid && answer && (!answer_accept || start_aborted);
       end
       ACTIVE: begin
-        if (head_valid && stage_ready && !abort_request) begin
+        if (own_start_aborted) begin
+          head_pop = 1'b1;
+        end else if (head_valid && stage_ready && !abort_request) begin
           if (head.user && (x != '0 || y != '0)) begin
             head_pop = 1'b0;
           end else if (overrun) begin
@@ -511,8 +524,8 @@ module dof_ingest
           && head.user && (x != '0 || y != '0);
       events.extra_rows <= cmd.enable && state == TAIL && head_pop && !overrun && !row_open
           && !head.user;
-      events.early_pixels <= cmd.enable && !source_mode
-          && ((state == SEEK || state == DROP) && head_pop || state == START && head_pop);
+      events.early_pixels <= cmd.enable && !source_mode && head_pop
+          && (state == SEEK || state == DROP || state == START || own_start_aborted);
     end
   end
 
@@ -526,12 +539,25 @@ module dof_ingest
   assign port_start_fire = s_axis_tvalid && s_axis_tready && port_user;
   assign port_stall = s_axis_tvalid && !s_axis_tready && !s_axis_tuser;
 
+  assign users_next = users_queued + LINE_COUNT_W'(port_start_fire)
+      - LINE_COUNT_W'(head_pop && head.user && !source_mode);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       users_queued <= '0;
     end else begin
-      users_queued <= users_queued + LINE_COUNT_W'(port_start_fire)
-          - LINE_COUNT_W'(head_pop && head.user && !source_mode);
+      users_queued <= users_next;
+    end
+  end
+
+  // start beats buffered at an abort
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_users <= '0;
+    end else if (abort_request) begin
+      stale_users <= users_next;
+    end else if (head_pop && head.user && !source_mode && stale_users != '0) begin
+      stale_users <= stale_users - LINE_COUNT_W'(1);
     end
   end
 
@@ -596,6 +622,14 @@ module dof_ingest
       state == START && answer && answer_accept && start_aborted |=> state == MARK && aborting)
   else $error("frame accepted before an abort not aborted");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACTIVE && !source_frame && x == '0 && y == '0 |-> head_valid && head.user)
+  else $error("start beat gone from the head before the first pixel");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACTIVE && !source_frame && abort_request && x == '0 && y == '0 |-> head_pop)
+  else $error("start beat of an aborted frame left at the head");
+
   assert property (@(posedge clk) disable iff (!rst_n) port_start_fire |-> !abort_request)
   else $error("start beat taken from the port during an abort");
 
@@ -643,6 +677,13 @@ module dof_ingest
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(users_queued) <= 32'(line_count) + 32'(head_valid))
   else $error("more start beats counted than buffered");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stale_users <= users_queued)
+  else $error("more stale start beats than buffered ones");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_start && !early_wait && !early_answered |-> stale_users == '0)
+  else $error("start beat accepted before an abort taken as a start");
 
   assert property (@(posedge clk) disable iff (!rst_n) cmd.abort_frame |-> !start_early)
   else $error("frame start taken in the abort cycle");
