@@ -1,7 +1,8 @@
 [tasks]
 rows rows_unit
 rows_reach rows_unit
-pace band_unit
+pace band_unit band_bmc
+pace_deep band_unit band_bmc
 pace_reach band_unit
 flag flag_unit
 flag_reach flag_unit
@@ -12,8 +13,9 @@ flag: depth 4
 flag_reach: mode cover
 flag_reach: depth 12
 
-pace: mode bmc
-pace: depth 40
+band_bmc: mode bmc
+pace: depth 32
+pace_deep: depth 40
 pace_reach: mode cover
 pace_reach: depth 30
 
@@ -25,7 +27,7 @@ rows_reach: depth 40
 [engines]
 rows_unit: smtbmc yices
 flag_unit: smtbmc yices
-pace: smtbmc yices
+band_bmc: smtbmc yices
 pace_reach: smtbmc yices
 
 [script]
@@ -43,7 +45,7 @@ flag_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top
 flag_unit:   dof_pkg.sv dof_sched_frame.sv dof_formal_noref_flag.sv
 flag_unit: prep -top dof_formal_noref_flag
 flag: chformal -remove -cover
-pace: chformal -remove -cover
+band_bmc: chformal -remove -cover
 flatten
 opt -full
 band_unit: memory_map
