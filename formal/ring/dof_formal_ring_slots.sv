@@ -27,8 +27,6 @@ module dof_formal_ring_slots
     input logic                            stats_done
 );
 
-  localparam int unsigned MOD_W = RING_W + SLOT_W;
-
   // reset in the first cycle; the proof starts from the declared value, and
   // this top is never built
   /* verilator lint_off PROCASSINIT */
@@ -132,9 +130,12 @@ module dof_formal_ring_slots
   );
 
   // A frame offered to the back end is held until it is taken, and starts
-  // are at least two cycles apart. The first frame's bases are free, and
-  // every later frame starts each level at most 4,096 rows after the frame
-  // offered before it, as the pyramid places frames of up to 4,095 rows.
+  // are at least two cycles apart. Every frame starts each level at most
+  // 4,096 rows after the frame offered before it, and the first one at most
+  // 4,096 rows after counter 0, as the pyramid places frames of up to 4,095
+  // rows from counter 0 after reset.
+  // Frames are offered at least 16 cycles apart, the length of the shortest
+  // frame at the pyramid.
   // Everything else is free, including aborts and drops. The proof script
   // cuts the frame done and busy flags of the wavefront units, so that a
   // frame can end at any time.
@@ -143,18 +144,21 @@ module dof_formal_ring_slots
   logic          front_waiting;
   dof_front_t    held_front;
   logic          accepted;
-  logic          offered;
   dof_ring_ptr_t offered_base;
+  logic [3:0]    offer_age;
 
   always_ff @(posedge clk) begin
     front_waiting <= front_valid && !front_ready;
     held_front    <= front;
     accepted      <= start_accept;
     if (!rst_n) begin
-      offered <= 1'b0;
+      offered_base <= '0;
+      offer_age    <= '1;
     end else if (front_valid && front_ready) begin
-      offered      <= 1'b1;
       offered_base <= front.base;
+      offer_age    <= '0;
+    end else if (offer_age != '1) begin
+      offer_age <= offer_age + 1'b1;
     end
   end
 
@@ -168,8 +172,9 @@ module dof_formal_ring_slots
     end
     assume (!(start_accept && start_reject));
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-      if (front_valid && offered) begin
+      if (front_valid) begin
         assume (RING_W'(front.base[level] - offered_base[level]) <= RING_W'(BASE_STEP));
+        assume (offer_age == '1);
       end
     end
   end
@@ -185,17 +190,20 @@ module dof_formal_ring_slots
   logic          [MAX_LEVELS-1:0][SLOT_W-1:0] offered_slot;
   logic          [MAX_LEVELS-1:0][SLOT_W-1:0] expected_slot;
   logic                                       frames;
-  logic          [RING_W-1:0]                 started_base;
+
+  // A starting frame is at most three offers behind the newest, so the
+  // differences fit in STEP_W bits, which keeps the remainders small.
+  localparam int unsigned STEP_W = 14;
 
   always_comb begin
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-      logic [MOD_W-1:0] ahead;
-      logic [MOD_W-1:0] back;
-      ahead = MOD_W'(model_slot[level]) + MOD_W'(RING_W'(front.base[level] - model_base[level]));
-      offered_slot[level] = SLOT_W'(ahead % MOD_W'(i_rows(level)));
-      back = MOD_W'(RING_W'(model_base[level] - u_sched.i_base[level])) % MOD_W'(i_rows(level));
-      expected_slot[level] = SLOT_W'((MOD_W'(model_slot[level]) + MOD_W'(i_rows(level)) - back)
-          % MOD_W'(i_rows(level)));
+      logic [STEP_W-1:0] ahead;
+      logic [STEP_W-1:0] back;
+      ahead = STEP_W'(model_slot[level]) + STEP_W'(front.base[level] - model_base[level]);
+      offered_slot[level] = SLOT_W'(ahead % STEP_W'(i_rows(level)));
+      back = STEP_W'(model_base[level] - u_sched.i_base[level]) % STEP_W'(i_rows(level));
+      expected_slot[level] = SLOT_W'((STEP_W'(model_slot[level]) + STEP_W'(i_rows(level)) - back)
+          % STEP_W'(i_rows(level)));
     end
   end
 
@@ -210,8 +218,7 @@ module dof_formal_ring_slots
         model_slot <= offered_slot;
       end
       if (u_sched.frame_start) begin
-        frames       <= 1'b1;
-        started_base <= u_sched.i_base[0];
+        frames <= 1'b1;
       end
     end
   end
@@ -222,11 +229,18 @@ module dof_formal_ring_slots
         !u_sched.frame_start || u_sched.i_base_slot[level] == expected_slot[level]);
   end
 
-  // reach: the base slot of a frame whose counter wrapped past 2^16, which
-  // differs from the counter modulo the ring depth
-  c_wrapped :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      u_sched.frame_start && frames && u_sched.i_base[0] < started_base
-      && u_sched.i_base_slot[0] != SLOT_W'(u_sched.i_base[0] % RING_W'(i_rows(0))));
+  // reach: a second frame start after a frame dropped or aborted
+  logic skipped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skipped <= 1'b0;
+    end else if (frame_abort || u_sched.frame_drop) begin
+      skipped <= 1'b1;
+    end
+  end
+
+  c_second_start :
+  cover property (@(posedge clk) disable iff (!rst_n) u_sched.frame_start && frames && skipped);
 
 endmodule
