@@ -35,10 +35,10 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        top_first_frame requires no band reads in that frame and in the first
        frame after ENABLE falls and rises. top_abort_then_clean and
        top_abort_states abort frames in mid-flight and check the two clean
-       frames after them. The proof that every row of such a frame completes
-       (formal_no_reference_progress) is not written. The ready and group
-       lemmas of the ``row`` proof hold across aborts, but the issue side is
-       proved for one frame from reset only
+       frames after them. formal_no_reference_progress proves the reference flag, the progress
+       of the ready and group units in every frame, also after an abort, and
+       the band's marking of J rows without reads for the first rows of the
+       first frame. The issue side is proved for one frame from reset only
    * - DR-2
      - high
      - I slots addressed as row mod depth. At level 0, 1080 mod 88 = 24, so
@@ -53,8 +53,10 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        check every word and pyramid row of three frames at 0 and 2 lines of
        blanking (heights 90 and 64), and the top_random tests at random
        heights and blanking. band_ring_wrap runs the band across the wrap of
-       the ring counter. The two-frame proof of the rings
-       (formal_ring_two_frames) is not written
+       the ring counter. formal_ring_two_frames proves the release
+       pointers across frames, the scheduler's I base slots at the first frame
+       start and the pyramid's I slots to depth 24. The band's J writes
+       across frames are proved for the first frame only
    * - DR-3
      - high
      - A frame cut after 10 rows was used as the next reference, so a clean

@@ -75,16 +75,16 @@ only part of the row.
        frames
      - DR-1, DR-3
    * - formal_no_reference_progress
-     - Proof, first frame and frame after an abort
+     - Proof, first frame, frame after an abort and after a new configuration
      - Every row of a no-reference frame completes within its bound
-     - not proved. The rate, ready and group proofs behind formal_row_bound
-       hold for every frame, because none of those units reads the reference
-       flag, and they leave the same parts of the bound open. The ready and
-       group lemmas also hold in a frame after an abort (``row`` ``frames``
-       task), but the rate proof runs one frame from reset.
-       ``a_row_bound`` checks the bound of every row in top_first_frame and
-       the abort tests. No proof covers the band reporting J rows resident
-       without reads
+     - ``noref`` proof (formal/README.rst). The reference flag and the tag of
+       every frame are proved in full, the progress of the ready and group
+       units in every frame in full, which bounds a 64 x 16 frame by 1,313
+       cycles under the answer times stated there, and the band's marking of
+       J rows without reads to depth 32 (40 in ``make formal-long``), which
+       reaches the first rows of the first frame only. The pyramid's pace and the issue side are taken as
+       given. ``a_row_bound`` checks the bound of every row in
+       top_first_frame and the abort tests
      - DR-1
    * - top_back_to_back_frames
      - Five frames with vertical blanking of 0 and 2 line periods at heights
@@ -98,11 +98,17 @@ only part of the row.
    * - formal_ring_two_frames
      - Proof over two frames
      - No row written into a slot that is not released
-     - the ``band`` proof for the J ring (formal/README.rst). Its ``wrap``
-       task (``make formal-long``), which reaches the second frame's first
-       reads, has not completed, and the ``own`` task of ``make formal`` checks
-       the first frame only. No proof covers the I ring, which
-       top_back_to_back_frames and top_back_to_back_96x64 check in simulation
+     - ``ring`` proof (formal/README.rst). The release pointers hold every
+       row that a granted or future row reads, across any number of frames
+       and aborts (full, two builds), the scheduler's I base slots follow the
+       ring counters at the first frame start after reset (the depth-52 task
+       for two frame starts has not completed), and the pyramid writes I rows into
+       the slots of their counters and only into released slots to depth 24,
+       which reaches the first slot of a second frame (its k-induction does
+       not close).
+       The ``band`` proof covers the J writes of the first frame only. Both
+       rings are checked across frames in top_back_to_back_frames and
+       top_back_to_back_96x64
      - DR-2
    * - top_one_pixel_frame
      - A first frame of one ``s_axis_tuser`` beat followed by the next frame's,

@@ -11,14 +11,16 @@ FORMAL_TASKS := \
   row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
   coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
   band.own \
+  noref.flag noref.flag_reach noref.rows noref.rows_reach noref.pace noref.pace_reach \
+  ring.release ring.release_v1 ring.release_reach ring.slots_reach ring.pyr_bmc ring.pyr_reach \
   axi.bmc axi.data axi.abort \
   line_store.image line_store.search line_store.gradient
 FORMAL_LONG_TASKS := \
-  band.wrap \
+  band.wrap noref.pace_deep ring.slots ring.pyr \
   axi.full axi.limits axi.limits_cover \
   line_store.image_data line_store.search_data line_store.gradient_data
 
-.PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-sva
+.PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-noref formal-ring formal-sva
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_TASKS))
@@ -33,6 +35,8 @@ formal-rate: $(addprefix formal-task-,$(filter rate.%,$(FORMAL_TASKS)))
 formal-row: $(addprefix formal-task-,$(filter row.%,$(FORMAL_TASKS)))
 formal-coarse: $(addprefix formal-task-,$(filter coarse.%,$(FORMAL_TASKS)))
 formal-band: $(addprefix formal-task-,$(filter band.%,$(FORMAL_TASKS)))
+formal-noref: $(addprefix formal-task-,$(filter noref.%,$(FORMAL_TASKS)))
+formal-ring: $(addprefix formal-task-,$(filter ring.%,$(FORMAL_TASKS)))
 
 formal-task-%: FORCE
 	@mkdir -p $(FORMAL_BUILD)
