@@ -502,9 +502,9 @@ module dof_formal_ring_release
     end
   end
 
-  // the first frame after reset starts at zero, as the pyramid places it
-  // The scheduler loads the next configuration several cycles after a frame
-  // ends, after the release unit has taken the end of the frame.
+  // The first frame after reset starts at zero, as the pyramid places it.
+  // The scheduler loads the next configuration two or more cycles after a
+  // frame ends, once the release unit has taken the end of the frame.
   always_comb begin
     if (frame_start) begin
       assume (i_base == (base_known ? end_base : '0));
@@ -547,8 +547,8 @@ module dof_formal_ring_release
     end
   end
 
-  // release unit as the scheduler drives it: the frame runs until hold
-  // starts, and the first cycle of hold ends or aborts it
+  // The release unit runs as the scheduler drives it. A frame runs until
+  // hold starts, and the first cycle of hold ends or aborts it.
   dof_ring_ptr_t i_release_ptr;
   dof_ring_ptr_t grad_release_ptr;
   dof_ring_ptr_t j_release_ptr;
