@@ -353,6 +353,63 @@ for their contexts (top_line_rate_w9_k1), and single tensors inside a row came
 14 of a group in top_line_rate_w5_k1, pixel 12 in top_line_rate_w9_k1). The
 context numbering and these waits of dof_grad lie outside dof_sched.
 
+Narrow frames at four levels fall much further behind. In
+top_hunt_narrow_rate (17 x 512, L = 4, W = 11, K = 1, line period 104 cycles,
+fixed memory latency of 20 cycles) the stream sees 13,522 cycles of
+backpressure in frame 1, and the row latency of frame 0 grows from 72 to 218
+line periods, so the back end sustains about 134 cycles per input line against
+a LINE_CYCLES of 71. The schedule of doc/algorithm.rst, with the offsets of
+the units at zero, keeps pace at this size. Its model (``python3 dv/model/dof_schedule.py --size 17x512 --line-period 104
+--latency 20 --frames 2``) gives a worst latency of 71.5 line periods in both
+frames, because coarse rows that are ready early fill the loop latency of the
+rows that need them. The loss lies in the offsets that the schedule leaves to
+the units. A 17-pixel row of level 0 is a group of 16 pixels and a group of 1,
+and levels 1 to 3 have single groups of 9, 5 and 3 pixels, so nearly every
+group follows a short one. Each group then waits at the head of the issue
+queue for its first pixel. It reuses the contexts of the group two before it,
+its coarse guesses are built only once the group before it has been promoted,
+and a row that becomes ready only when its coarse rows complete or its flow
+row buffer returns reaches its first issue 94 to 126 cycles after its grant
+(level 0). Of those cycles the ready and group units take about 8 (readiness,
+grant, take and group settle time), dof_grad takes about 60 to 95 for the first tensor of
+the row and the G side of dof_solve 23. Level-0 rows are also paced by the two flow
+row buffers. Row y is granted 14 cycles after row y - 2 delivers its last
+result, so with that latency two level-0 rows take about 210 cycles where their
+slots take 102.
+
+The split below comes from a trace of the scheduler's handshakes in one run of
+the test (``make test``, top_hunt_narrow_rate), over 60,000 cycles of frame 0
+in which the back end stays behind the stream. Each idle slot is charged to
+the state of the group at the head of the issue queue, so the split is
+approximate.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Cycles of 8 input lines
+     - Cycles
+   * - slots that issue (185) and their maintenance cycles
+     - 567
+   * - head group waits for the G side of its first tensor
+     - 219
+   * - head group waits for its first tensor from dof_grad
+     - 148
+   * - first tensor held until the group two before releases the context
+     - 81
+   * - head group waits for its coarse guesses
+     - 60
+   * - issue queue empty
+     - 12
+   * - total, 136 cycles per input line in this window
+     - 1,087
+
+The waits lie in the context numbering of dof_sched_issue, the guess
+preparation of dof_sched_coarse and the tensor latency of dof_grad and
+dof_solve. The ready unit takes a flow row buffer at the grant of a level-0
+row, about 100 cycles ahead of the row's first slot, where the schedule takes
+it.
+
 The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
 the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),
 the entries past the last window row repeat that row, because the rows below
