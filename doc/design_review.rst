@@ -35,10 +35,12 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        top_first_frame requires no band reads in that frame and in the first
        frame after ENABLE falls and rises. top_abort_then_clean and
        top_abort_states abort frames in mid-flight and check the two clean
-       frames after them. formal_no_reference_progress proves the reference flag, the progress
-       of the ready and group units in every frame, also after an abort, and
-       the band's marking of J rows without reads for the first rows of the
-       first frame. The issue side is proved for one frame from reset only
+       frames after them. The ``noref`` proof of ``make formal`` proves the
+       reference flag (task ``flag``) and the progress of the ready and group
+       units in every frame, also after an abort (``rows``), and checks the
+       band's marking of J rows without reads to depth 32 (``pace``), which
+       reaches the first rows of the first frame only. The issue side is
+       proved for one frame from reset only
    * - DR-2
      - high
      - I slots addressed as row mod depth. At level 0, 1080 mod 88 = 24, so
@@ -53,10 +55,13 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        check every word and pyramid row of three frames at 0 and 2 lines of
        blanking (heights 90 and 64), and the top_random tests at random
        heights and blanking. band_ring_wrap runs the band across the wrap of
-       the ring counter. formal_ring_two_frames proves the release
-       pointers across frames, the scheduler's I base slots at the first frame
-       start and the pyramid's I slots to depth 24. The band's J writes
-       across frames are proved for the first frame only
+       the ring counter. The ``ring`` proof of ``make formal`` proves the
+       release pointers across frames (tasks ``release`` and ``release_v1``)
+       and checks the pyramid's I slots to depth 24 (``pyr_bmc``), which
+       reaches the first slot of a second frame. The scheduler's I base slots
+       are checked only by the ``slots`` task of ``make formal-long``, which
+       has not completed, and the band's J writes across frames are not
+       proved (the ``band`` proof reaches the first frame only)
    * - DR-3
      - high
      - A frame cut after 10 rows was used as the next reference, so a clean
@@ -119,10 +124,10 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        sched_slow_j_96x64_l4_w11_k1, sched_slow_j_96x64_l4_w5_k2 and
        sched_slow_j_96x64_l2_w9_k1. top_coarse_store_stall holds band reads
        for 12 line periods at L = 4. The ``coarse`` proof of
-       ``make formal`` (formal_coarse_store) shows by induction that every
-       coarse store read of every level of a four-level build finds its own
-       row, complete, under three stated assumptions on the issue order
-       (formal/README.rst)
+       ``make formal`` (tasks ``store`` and ``store_l1`` to ``store_l3``)
+       shows by induction that every coarse store read of every level of a
+       four-level build finds its own row, complete, under three stated
+       assumptions on the issue order (formal/README.rst)
    * - DR-8
      - medium
      - Writes were not budgeted. Flow and pyramid writes average 828 MB/s and
@@ -135,8 +140,8 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        band reads and 8 source reads are outstanding at the peak (unit level).
        top_flow_1920x8 and top_memory_source_1920 write full-width flow rows
        at random latency up to 1,150 cycles. ``make measure-1080p`` (outside
-       CI) runs three 1920 x 1080 frames at that latency with no stream
-       backpressure and a worst row of 71.72 line periods against 96
+       CI) ran three 1920 x 1080 frames at that latency with no stream
+       backpressure and every row within the 96 line periods of the target
    * - DR-9
      - medium
      - The 1 MB figure counted data bits. With 16 banks per level the stores
