@@ -113,6 +113,21 @@ only part of the row.
        rings are checked across frames in top_back_to_back_frames and
        top_back_to_back_96x64
      - DR-2
+   * - formal_band_ownership
+     - Proof of the band with V_RANGE 1 (J rings of 16 rows), two frames with
+       a reference, memory with free timing
+     - Band reads follow the rows in order, a read goes only to a slot whose
+       row has been released, and resident rows stay within one ring depth of
+       the release pointer
+     - ``band`` proof, task ``own`` of ``make formal``, bounded at depth 36,
+       which reaches the reads of the first frame only. The ring does not wrap
+       there, so no slot is reused inside the proof. The ``wrap`` task of
+       ``make formal-long`` (depth 48) reaches the second frame's reads from
+       cycle 45 but has not completed. ``a_slot_owner_released`` and
+       ``a_resident_in_ring`` check every read in the band's unit tests and
+       every top-level test, and band_ring_wrap runs the band across the wrap
+       of the ring counter
+     - DR-2
    * - top_one_pixel_frame
      - A first frame of one ``s_axis_tuser`` beat followed by the next frame's,
        at L = 2 and L = 4
@@ -196,6 +211,35 @@ only part of the row.
      - top_coarse_store_stall.
        sched_slow_j_96x64_l4_w11_k1 and two more sched tests at the unit level
      - DR-7
+   * - formal_sched_ready
+     - Proof of the whole scheduler, one frame of 16 to 64 by 8 to 16 pixels,
+       one or two levels, W = 5, K of 1 to 3
+     - No pixel is issued before its coarse flows, I rows and J rows are
+       present, or after they are released, and at most two level-0 rows hold
+       a flow row buffer
+     - ``sched`` proof, task ``ready`` of ``make formal``, bounded at depth
+       41. The first pixel-iteration of a frame issues in cycle 38, so the
+       proof checks the first issues of a frame and leaves out a second group
+       or row, the hand-over between levels, every release and the frame end.
+       The ``row`` proof shows without a bound that a row is granted only when
+       its inputs are present. ``a_issue_i_present``, ``a_issue_j_present``,
+       ``a_issue_coarse_complete``, ``a_issue_i_held`` and ``a_issue_j_held``
+       check every issue in the scheduler's unit tests and every top-level
+       test. The row buffer limit has no concurrent form
+     - DR-7
+   * - formal_sched_order
+     - As formal_sched_ready
+     - Every pixel of every level is solved exactly K times, and every level-0
+       result is emitted once, in raster order, with its line and frame end
+       flags
+     - ``sched`` proof, task ``order`` of ``make formal``, bounded at depth
+       41, which reaches the first iteration of the first pixels and the first
+       level-0 result (cycle 40). A second iteration, a row end and a frame
+       end, where the count of final updates applies, lie beyond it. The
+       concurrent forms at the end of ``dof_sched`` (``a_first_in_order`` to
+       ``a_frame_solved``) check whole frames in the scheduler's unit tests
+       and every top-level test. The frame end flag has no concurrent form
+     -
    * - formal_coarse_store
      - Proof
      - No coarse-store row overwritten before its last reader
@@ -212,8 +256,8 @@ only part of the row.
      - No backpressure, every row acknowledged within 96 line periods of its
        input row, LINE_CYCLES = 7810
      - not in CI. ``make measure-1080p`` runs three such frames at 16 line
-       periods of blanking (measure_1080p_random) and reports both figures,
-       which missed the targets when last measured (README.md)
+       periods of blanking (measure_1080p_random) and reports both figures.
+       Its last run, on the release RTL, met both targets
      - DR-8
    * - formal_row_bound
      - Proof of the issue and rate logic and of the ready and group logic,
@@ -285,9 +329,7 @@ only part of the row.
      - Accepted or rejected as doc/interface.rst gives
      - top_config_check, each accepted start aborted 20 cycles after it.
        top_abort_after_memory_start runs the same starts with the ABORT in
-       the next access, and fails: the design's assertion ``a_out_stable`` of
-       the source reader fails after 13 of the 18 aborts
-       (dv/known_issues.txt)
+       the next access
      -
    * - csr_cfg_hold
      - Unit: frame starts between the two halves of a base write, with and
@@ -454,8 +496,7 @@ only part of the row.
        an aborted frame and the frame after it, with STATUS read back to back
      - DROPPING set only while discarded beats are held, and 0 once the input
        has stopped
-     - top_status_dropping, which fails: DROPPING reads 1 two cycles after
-       the start of the frame that follows an abort (dv/known_issues.txt)
+     - top_status_dropping
      -
    * - ingest_line_errors
      - Unit: short and long lines, ``s_axis_tuser`` with ``s_axis_tlast``,
@@ -515,6 +556,26 @@ only part of the row.
        cycle after an ABORT's cycle (one abort, the error captured in the
        same cycle)
      -
+   * - formal_axi_bursts
+     - Proof of the AXI master at the default outstanding limits, with free
+       response codes, aborts and resume commands and a legal memory
+     - Every burst is issued once and retired once, no response is lost or
+       repeated, also across aborts and errors, and the channel, length and
+       4 KB rules hold
+     - ``axi`` proof, tasks ``bmc`` (depth 12), ``data`` (depth 10) and
+       ``abort`` (depth 14) of ``make formal``. The master issues at most one
+       address every two cycles, so these depths reach five to seven bursts a
+       channel, with aborts and errors at any cycle among them, and none of
+       the outstanding limits, which can first be reached in cycle 21 (source
+       reads) and 38 (writes and band reads). The ``limits`` tasks and the
+       unbounded ``full`` and ``prove`` tasks run outside ``make formal`` and
+       have not completed on the current RTL. The assertions at the end of
+       ``dof_axi`` check the burst counts, the channel, length and 4 KB rules,
+       the drain and the rows and read beats counted through aborts in every
+       top-level test, and
+       formal_sva_axi, formal_sva_axi_abort and formal_sva_axi_errors bind the
+       whole checker into the unit testbench
+     - DR-17, DR-18
    * - top_abort_at_frame_end
      - ABORT timed to the last write response of a frame, one cycle before,
        in and after
@@ -821,14 +882,22 @@ The last full run was ``make ci`` on a clean clone of the release: lint,
 elaboration, the deliberate test bugs, every line of every tests.list and of
 formal/tests.list, line and branch coverage with the cover counts, and the
 proofs of ``make formal``. The top-level tests and the parameter corners ran in
-the simulator and again under Verilator for coverage. Every failure of that run
-is listed with its first failure in dv/known_issues.txt. Two of them were found
+the simulator, and the top-level tests of the default build ran again under
+Verilator for coverage. Every failure of that run is listed with its first
+failure in dv/known_issues.txt. Two failures were found
 by the first coverage runs under Verilator, top_abort_pending and
 top_reset_in_drain_register. Both pass since the fixes of STATUS.PENDING and of
 the aborted frame's record across ``presetn``. Their lines, with the seeds that
 had failed as lines of their own, pass in the simulator and under Verilator with
 the build options of ``make coverage``, and 32 further seeds of each passed in
 the simulator.
+
+``make ci`` leaves out the tasks of ``make formal-long`` and ``make
+formal-axi-full``, ``make measure-1080p``, ``make accuracy``, ``make synth``,
+``make pnr``, ``make equivalence``, ``make gate-sim`` and the seeds of
+top_random_sweep. Their last runs are described with their results in
+formal/README.rst and README.md, and the rows above that name them say where
+they have not completed.
 
 The cover counts in the rows above come from one simulator run of every
 top-level test of dv/tb/tests.list (without the ``_sim`` repeats) and of
