@@ -739,8 +739,8 @@ only part of the row.
        LINE_CYCLES of 71, memory latency fixed at 20 cycles without backpressure
      - No stream backpressure, as the Schedule rate section of doc/interface.rst gives
        while LINE_CYCLES is below the line period
-     - top_hunt_narrow_rate, which fails: 17,004 backpressure cycles in frame 1, and the
-       row latency of frame 0 grows from 72 to 238 line periods (dv/known_issues.txt)
+     - top_hunt_narrow_rate, which fails with stream backpressure in frame 1 and a row
+       latency that grows through frame 0 (dv/known_issues.txt)
      -
    * - top_hunt_irq_back_to_back
      - Three 96 x 64 frames with no blanking between them, ROW_IRQ of 64 (HEIGHT) and of
