@@ -572,9 +572,8 @@ only part of the row.
        have not completed on the current RTL. The assertions at the end of
        ``dof_axi`` check the burst counts, the channel, length and 4 KB rules,
        the drain and the rows and read beats counted through aborts in every
-       top-level test, and
-       formal_sva_axi, formal_sva_axi_abort and formal_sva_axi_errors bind the
-       whole checker into the unit testbench
+       top-level test, and formal_sva_axi, formal_sva_axi_abort and
+       formal_sva_axi_errors bind the whole checker into the unit testbench
      - DR-17, DR-18
    * - top_abort_at_frame_end
      - ABORT timed to the last write response of a frame, one cycle before,
