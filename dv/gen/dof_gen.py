@@ -80,6 +80,35 @@ CASES = {
     "switch_64x32_l3": ("translate", 64, 32, 12, 3, 1, 1, False, 0, 101),
     "alternate_16x8_l2": ("translate", 16, 8, 8, 2, 0, 1, False, 0, 102),
     "narrow_17x512_l4": ("translate", 17, 512, 12, 4, 3, 1, False, 0, 201),
+    "blocks12_32x24_l4": ("blocks", 32, 24, 12, 4, 3, 3, False, 0, 301),
+    "blocks8_48x24_l3": ("blocks", 48, 24, 8, 3, 2, 2, True, 0, 302),
+    "spots_64x16_l2": ("spots", 64, 16, 12, 2, 0, 2, True, 0, 303),
+    "spots8_64x16_l4": ("spots", 64, 16, 8, 4, 1, 1, False, 0, 304),
+    "steps_48x24_l3": ("steps", 48, 24, 12, 3, 1, 3, False, 0, 305),
+    "low_contrast8_48x24_l3": ("low_contrast", 48, 24, 8, 3, 3, 2, False, 0, 306),
+    "low_contrast_48x16_l2": ("low_contrast", 48, 16, 12, 2, 0, 1, True, 0, 307),
+    "clamp_32x48_l4": ("blocks", 32, 48, 12, 4, 1, 2, False, 0, 317),
+    "faint_spots_64x16_l1": ("spots", 64, 16, 12, 1, 1, 3, False, 0, 343),
+    "faint_spots8_64x16_l3": ("spots", 64, 16, 8, 3, 2, 1, True, 0, 344),
+    "faint_steps_48x24_l3": ("steps", 48, 24, 12, 3, 1, 2, False, 0, 341),
+    "faint_steps7_48x24_l3": ("steps", 48, 24, 12, 3, 2, 2, False, 0, 345),
+    "faint_steps_48x24_l5": ("steps", 48, 24, 12, 5, 0, 3, True, 0, 346),
+    "ramp_48x16_l2": ("ramp", 48, 16, 12, 2, 3, 1, False, 0, 351),
+    "ramp_steep_48x16_l2": ("ramp", 48, 16, 12, 2, 3, 2, True, 0, 352),
+    "schedule_blocks_48x16_l3": ("blocks", 48, 16, 12, 3, 2, 3, True, 0, 361),
+    "schedule_faint_48x16_l3": ("spots", 48, 16, 12, 3, 2, 3, True, 0, 362),
+    "schedule_blocks_48x16_t200": ("blocks", 48, 16, 12, 3, 2, 3, False, 200, 363),
+    "schedule_ramp_48x16_t200": ("ramp", 48, 16, 12, 3, 2, 3, False, 200, 364),
+    "rate_33x64_l3_w11_k3": ("translate", 33, 64, 12, 3, 3, 3, False, 0, 371),
+    "sweep_32x12_l1": ("translate", 32, 12, 12, 1, 0, 1, False, 0, 321),
+    "sweep_32x12_l2": ("translate", 32, 12, 12, 2, 0, 1, False, 0, 322),
+    "sweep_32x12_l3": ("translate", 32, 12, 12, 3, 0, 1, False, 0, 323),
+    "sweep_32x12_l4": ("translate", 32, 12, 12, 4, 0, 1, False, 0, 324),
+    "sweep_33x9_l3": ("translate", 33, 9, 12, 3, 0, 1, False, 0, 325),
+    "sweep_16x8_l4": ("translate", 16, 8, 8, 4, 0, 1, False, 0, 326),
+    "sweep_17x9_l4": ("translate", 17, 9, 12, 4, 0, 1, False, 0, 327),
+    "levels_48x16": ("translate", 48, 16, 12, 1, 0, 1, False, 0, 330),
+    "thresholds_32x16": ("blocks", 32, 16, 12, 2, 3, 1, False, 0, 331),
 }
 
 # full-size cases, written only when named and never committed
@@ -117,6 +146,61 @@ OPTIONS = {
         {"window_sel": 3, "iterations": 3, "median_en": True, "conf_threshold": 221},
         {"window_sel": 0, "iterations": 2, "input_12bit": False, "conf_threshold": 227},
         {}]},
+    # data path corners: full-scale blocks, single pixels and steps on group and row edges,
+    # textures of a few codes, and motion past V_RANGE
+    "blocks12_32x24_l4": {"velocity": (3.0, -2.0)},
+    "blocks8_48x24_l3": {"velocity": (-2.0, 1.0), "scene_options": {"block": 3}},
+    "spots_64x16_l2": {"velocity": (1.0, 1.0)},
+    "spots8_64x16_l4": {"velocity": (2.0, -1.0)},
+    "steps_48x24_l3": {"velocity": (1.0, 1.0)},
+    "low_contrast8_48x24_l3": {"velocity": (1.5, -0.75), "scene_options": {"contrast": 0.02}},
+    "low_contrast_48x16_l2": {"velocity": (0.5, 0.25), "scene_options": {"contrast": 0.002}},
+    "clamp_32x48_l4": {"velocity": (0.0, 44.0), "scene_options": {"block": 8}},
+    # patterns of one pixel code: G of a few units, det_n a power of two (R = 2^15), Lg of
+    # values below 16, and with a flash between frames flows far past both clamps
+    "faint_spots_64x16_l1": {"velocity": (1.0, 0.0),
+                             "scene_options": {"faint_bits": 12, "flash": False}},
+    "faint_spots8_64x16_l3": {"velocity": (2.0, -1.0), "scene_options": {"faint_bits": 8}},
+    "faint_steps_48x24_l3": {"velocity": (1.0, 1.0), "scene_options": {"faint_bits": 12}},
+    "faint_steps7_48x24_l3": {"v_range": 7, "velocity": (1.0, -1.0),
+                              "scene_options": {"faint_bits": 12}},
+    "faint_steps_48x24_l5": {"max_levels": 5, "velocity": (-1.0, 1.0),
+                             "scene_options": {"faint_bits": 12}},
+    # planes whose G has det = 0 with a positive det_n, and det > 0 with det_n <= 0
+    "ramp_48x16_l2": {"velocity": (2.0, 1.0), "scene_options": {"slope": (13.0, 6.5)}},
+    "ramp_steep_48x16_l2": {"velocity": (2.0, 1.0), "scene_options": {"slope": (40.0, 19.9)}},
+    # pairs of one configuration and very different content, for the schedule comparison
+    "schedule_blocks_48x16_l3": {"velocity": (3.0, -2.0)},
+    "schedule_faint_48x16_l3": {"velocity": (1.0, 1.0), "scene_options": {"faint_bits": 12}},
+    "schedule_blocks_48x16_t200": {"velocity": (-3.0, 2.0)},
+    "schedule_ramp_48x16_t200": {"velocity": (2.0, 1.0), "scene_options": {"slope": (40.0, 19.9)}},
+    # every window with K = 2 and 3 at one level count, each frame against the one before
+    **{f"sweep_32x12_l{levels}": {"frames": 9, "velocity": (2.5, -1.25), "frame_configs": [
+        {}, {"window_sel": 0, "iterations": 2}, {"window_sel": 1, "iterations": 2, "median_en": True},
+        {"window_sel": 2, "iterations": 2}, {"window_sel": 3, "iterations": 2, "median_en": True},
+        {"window_sel": 0, "iterations": 3, "median_en": True}, {"window_sel": 1, "iterations": 3},
+        {"window_sel": 2, "iterations": 3, "median_en": True}, {"window_sel": 3, "iterations": 3}]}
+       for levels in (1, 2, 3, 4)},
+    # the same at odd and smallest sizes: a one-pixel group at level 0 and 1, one-row levels
+    **{name: {"frames": 9, "velocity": (1.5, 0.5), "frame_configs": [
+        {}, {"window_sel": 0, "iterations": 2}, {"window_sel": 1, "iterations": 2, "median_en": True},
+        {"window_sel": 2, "iterations": 2}, {"window_sel": 3, "iterations": 2, "median_en": True},
+        {"window_sel": 0, "iterations": 3, "median_en": True}, {"window_sel": 1, "iterations": 3},
+        {"window_sel": 2, "iterations": 3, "median_en": True}, {"window_sel": 3, "iterations": 3}]}
+       for name in ("sweep_33x9_l3", "sweep_16x8_l4", "sweep_17x9_l4")},
+    # LEVELS changed between frames, each change without a reference
+    "levels_48x16": {"frames": 8, "velocity": (3.0, 1.5), "frame_configs": [
+        {"levels": 1}, {"levels": 1, "window_sel": 3, "iterations": 2},
+        {"levels": 3, "window_sel": 2, "iterations": 2}, {"levels": 3, "window_sel": 1},
+        {"levels": 2, "iterations": 3}, {"levels": 4, "window_sel": 3},
+        {"levels": 4, "window_sel": 0, "iterations": 3, "median_en": True},
+        {"levels": 2, "window_sel": 1}]},
+    # thresholds around the largest confidence of full-scale blocks, in both input depths
+    "thresholds_32x16": {"frames": 8, "velocity": (1.0, 2.0), "frame_configs": [
+        {}, {"conf_threshold": 243}, {"conf_threshold": 244, "median_en": True},
+        {"conf_threshold": 245}, {"conf_threshold": 246, "input_12bit": False},
+        {"conf_threshold": 255, "input_12bit": False}, {"conf_threshold": 1, "median_en": True},
+        {"conf_threshold": 240, "input_12bit": False, "median_en": True}]},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
 }
@@ -317,9 +401,14 @@ def generate(name, entry, out_dir, v_range):
                      for overrides in options.get("frame_configs", [{}] * count)]
     results = []
     reference = None
+    previous_levels = None
     for frame, frame_cfg in zip(tdata, frame_configs):
+        # a frame whose level count differs from the frame before has no usable reference
+        if frame_cfg.levels != previous_levels:
+            reference = None
         results.append(model.flow_frame(frame, reference, frame_cfg))
         reference = results[-1].pyramid
+        previous_levels = frame_cfg.levels
 
     case_dir = os.path.join(out_dir, name)
     os.makedirs(case_dir, exist_ok=True)
@@ -340,7 +429,10 @@ def generate(name, entry, out_dir, v_range):
         **options.get("run", {}),
     }
     if "frame_configs" in options:
+        per_frame_levels = any("levels" in overrides for overrides in options["frame_configs"])
         for index, frame_cfg in enumerate(frame_configs):
+            if per_frame_levels:
+                settings[f"levels{index}"] = frame_cfg.levels
             settings.update({f"window_sel{index}": frame_cfg.window_sel,
                              f"iterations{index}": frame_cfg.iterations,
                              f"input_12bit{index}": int(frame_cfg.input_12bit),

@@ -159,6 +159,117 @@ class Checkerboard(Scene):
         return np.full(x.shape, np.nan), np.full(x.shape, np.nan)
 
 
+def whole_pixels(velocity, scale):
+    return tuple(int(round(speed * scale)) for speed in velocity)
+
+
+class Blocks(Scene):
+    """Random square blocks at 0 and full scale, moving by whole pixels."""
+
+    def __init__(self, width, height, seed, velocity=(90.0, -60.0), block=2):
+        super().__init__(width, height, seed)
+        self.velocity = whole_pixels(velocity, self.scale)
+        rows = (height + 2 * self.margin) // block + 1
+        cols = (width + 2 * self.margin) // block + 1
+        self.cells = self.rng.integers(0, 2, (rows, cols)).astype(np.float64)
+        self.block = block
+
+    def render(self, t):
+        x, y = self.grid()
+        col = (x.astype(int) - t * self.velocity[0] + self.margin) // self.block
+        row = (y.astype(int) - t * self.velocity[1] + self.margin) // self.block
+        rows, cols = self.cells.shape
+        return self.cells[row % rows, col % cols]
+
+    def previous(self, t, x, y):
+        return x - self.velocity[0], y - self.velocity[1]
+
+
+def faint(image, t, faint_bits, flash):
+    """A pattern of one pixel code, with flash at the bottom of the range in even frames and at
+    the top in odd ones, so that G is tiny while the temporal difference is near full scale."""
+    if not faint_bits:
+        return image
+    code = 1.0 / ((1 << faint_bits) - 1)
+    return (1.0 - code if flash and t % 2 else 0.0) + code * image
+
+
+class Spots(Scene):
+    """Single full-scale pixels on a black frame, in frame 1 on group and row edges."""
+
+    def __init__(self, width, height, seed, velocity=(30.0, 30.0), faint_bits=0, flash=True):
+        super().__init__(width, height, seed)
+        self.velocity = whole_pixels(velocity, self.scale)
+        self.faint_bits = faint_bits
+        self.flash = flash
+        columns = sorted({0, 15, 16, 31, 32, width // 2, width - 17, width - 16, width - 1})
+        rows = sorted({0, 7, 8, height // 2, height - 8, height - 1})
+        self.spots = [(column, rows[index % len(rows)]) for index, column in enumerate(columns)]
+
+    def render(self, t):
+        image = np.zeros((self.height, self.width))
+        for column, row in self.spots:
+            x = column + (t - 1) * self.velocity[0]
+            y = row + (t - 1) * self.velocity[1]
+            if 0 <= x < self.width and 0 <= y < self.height:
+                image[y, x] = 1.0
+        return faint(image, t, self.faint_bits, self.flash)
+
+    def previous(self, t, x, y):
+        return x - self.velocity[0], y - self.velocity[1]
+
+
+class Steps(Scene):
+    """Full-scale steps that lie on every 16-pixel group edge and every eighth row in frame 1."""
+
+    def __init__(self, width, height, seed, velocity=(30.0, 30.0), faint_bits=0, flash=True):
+        super().__init__(width, height, seed)
+        self.velocity = whole_pixels(velocity, self.scale)
+        self.faint_bits = faint_bits
+        self.flash = flash
+
+    def render(self, t):
+        x, y = self.grid()
+        column = x.astype(int) - (t - 1) * self.velocity[0] + 64
+        row = y.astype(int) - (t - 1) * self.velocity[1] + 64
+        return faint(((column // 16 + row // 8) % 2).astype(np.float64), t, self.faint_bits,
+                     self.flash)
+
+    def previous(self, t, x, y):
+        return x - self.velocity[0], y - self.velocity[1]
+
+
+class Ramp(Scene):
+    """A plane of slope_x codes per column and slope_y per row, in whole codes, moving by whole
+    pixels. Wherever the window holds one gradient det is exactly 0, while G normalized to
+    15 bits can keep a positive det_n."""
+
+    def __init__(self, width, height, seed, velocity=(30.0, 30.0), slope=(13.0, 6.5),
+                 offset=200, bits=12):
+        super().__init__(width, height, seed)
+        self.velocity = whole_pixels(velocity, self.scale)
+        self.slope = slope
+        self.offset = offset
+        self.top = (1 << bits) - 1
+
+    def render(self, t):
+        x, y = self.grid()
+        codes = (np.floor(self.slope[0] * (x - t * self.velocity[0]))
+                 + np.floor(self.slope[1] * (y - t * self.velocity[1])) + self.offset)
+        return np.clip(codes, 0, self.top) / self.top
+
+    def previous(self, t, x, y):
+        return x - self.velocity[0], y - self.velocity[1]
+
+
+class LowContrast(Translate):
+    """Textured noise of a few pixel codes around mid grey, for small det and trace."""
+
+    def __init__(self, width, height, seed, velocity=(37.3, -12.6), contrast=0.02):
+        super().__init__(width, height, seed, velocity)
+        self.texture = 0.5 + (self.texture - 0.5) * contrast
+
+
 SCENES = {
     "translate": Translate,
     "rotate": Rotate,
@@ -167,6 +278,11 @@ SCENES = {
     "stripes": Stripes,
     "flat": Flat,
     "checkerboard": Checkerboard,
+    "blocks": Blocks,
+    "spots": Spots,
+    "steps": Steps,
+    "low_contrast": LowContrast,
+    "ramp": Ramp,
 }
 
 
