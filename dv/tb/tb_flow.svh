@@ -54,6 +54,7 @@ task automatic setup_case();
     finish_test();
   end
   layout = new(test_case.width, test_case.height, test_case.levels, dof_pkg::MAX_LEVELS);
+  if ($test$plusargs("far_layout")) dp_place_far(layout, dof_pkg::MAX_LEVELS);
   layout.add_regions(u_dram.memory);
   scoreboard = new(u_dram.memory, layout);
   if (line_period == 0) line_period = default_line_period();
@@ -84,26 +85,27 @@ function automatic logic [31:0] ctrl_value(bit enable, bit memory_source);
 endfunction
 
 task automatic program_registers(bit memory_source);
-  reg_write(DOF_FRAME_SIZE_OFFSET, frame_size_value());
-  reg_write(DOF_FLOW_CFG_OFFSET, flow_cfg_value());
-  reg_write(DOF_ROW_IRQ_OFFSET, row_irq);
+  dp_config_write(DOF_FRAME_SIZE_OFFSET, frame_size_value());
+  dp_config_write(DOF_FLOW_CFG_OFFSET, flow_cfg_value());
+  dp_config_write(DOF_ROW_IRQ_OFFSET, row_irq);
   for (int buffer = 0; buffer < 2; buffer++) begin
-    reg_write(DOF_PYR_BASE_LO_OFFSET(buffer), layout.pyr_base[buffer][31:0]);
-    reg_write(DOF_PYR_BASE_HI_OFFSET(buffer), 32'(layout.pyr_base[buffer][39:32]));
+    dp_config_write(DOF_PYR_BASE_LO_OFFSET(buffer), layout.pyr_base[buffer][31:0]);
+    dp_config_write(DOF_PYR_BASE_HI_OFFSET(buffer), 32'(layout.pyr_base[buffer][39:32]));
   end
-  reg_write(DOF_FLOW_BASE_LO_OFFSET, layout.flow_base[31:0]);
-  reg_write(DOF_FLOW_BASE_HI_OFFSET, 32'(layout.flow_base[39:32]));
-  reg_write(DOF_FLOW_PITCH_OFFSET, layout.flow_pitch);
-  reg_write(DOF_SRC_BASE_LO_OFFSET, layout.src_base[31:0]);
-  reg_write(DOF_SRC_BASE_HI_OFFSET, 32'(layout.src_base[39:32]));
-  reg_write(DOF_SRC_PITCH_OFFSET, layout.src_pitch);
+  dp_config_write(DOF_FLOW_BASE_LO_OFFSET, layout.flow_base[31:0]);
+  dp_config_write(DOF_FLOW_BASE_HI_OFFSET, 32'(layout.flow_base[39:32]));
+  dp_config_write(DOF_FLOW_PITCH_OFFSET, layout.flow_pitch);
+  dp_config_write(DOF_SRC_BASE_LO_OFFSET, layout.src_base[31:0]);
+  dp_config_write(DOF_SRC_BASE_HI_OFFSET, 32'(layout.src_base[39:32]));
+  dp_config_write(DOF_SRC_PITCH_OFFSET, layout.src_pitch);
   for (int level = 0; level < int'(dof_pkg::MAX_LEVELS); level++) begin
-    reg_write(DOF_PYR_OFFSET_OFFSET(level), layout.pyr_offset[level][31:0]);
-    reg_write(DOF_PYR_PITCH_OFFSET(level), layout.pyr_pitch[level]);
+    dp_config_write(DOF_PYR_OFFSET_OFFSET(level), layout.pyr_offset[level][31:0]);
+    dp_config_write(DOF_PYR_PITCH_OFFSET(level), layout.pyr_pitch[level]);
   end
   reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
-  reg_write(DOF_INT_ENABLE_OFFSET, DOF_INT_ALL_MASK);
-  reg_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, memory_source));
+  dp_config_write(DOF_INT_ENABLE_OFFSET, DOF_INT_ALL_MASK);
+  dp_config_write(DOF_CTRL_OFFSET, ctrl_value(1'b1, memory_source));
+  dp_check_config_registers();
 endtask
 
 // source frame for memory-source mode, written behind the engine

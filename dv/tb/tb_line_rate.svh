@@ -39,17 +39,25 @@ function automatic void check_line_rate(int unsigned rows);
   first = (rows / 4 + period - 1) / period * period;
   last = first + (rows / 2) / period * period;
   stated = int'(u_dut.u_sched.line_cycles);
+
+  // With +line_rate_formula the rate may not run faster than the formula of doc/interface.rst
+  // at the smallest pass length P of 16. The register is not used then.
+  if ($test$plusargs("line_rate_formula")) begin
+    stated = line_cycles(test_case.width, test_case.levels, test_case.window_sel,
+                         test_case.iterations, dof_pkg::WARP_ROWS, 16);
+  end
   if (last <= first || last >= rows) begin
     fail($sformatf("frame of %0d rows is too short to measure the line rate", rows));
     return;
   end
   measured = real'(line_rate_done[last] - line_rate_done[first]) / real'(last - first);
   line_rate_frames++;
-  $display("line rate: %0.1f cycles per input line over rows %0d to %0d, LINE_CYCLES %0d",
-           measured, first, last, stated);
-  if (measured > real'(stated) * (1.0 + LINE_RATE_ABOVE) ||
+  $display("line rate: %0.1f cycles per input line over rows %0d to %0d, %s %0d", measured,
+           first, last, $test$plusargs("line_rate_formula") ? "formula at P = 16" : "LINE_CYCLES",
+           stated);
+  if ((measured > real'(stated) * (1.0 + LINE_RATE_ABOVE) && !$test$plusargs("line_rate_formula")) ||
       measured < real'(stated) * (1.0 - LINE_RATE_BELOW)) begin
-    fail($sformatf("%0.1f cycles per input line, LINE_CYCLES %0d", measured, stated));
+    fail($sformatf("%0.1f cycles per input line, expected %0d", measured, stated));
   end
 endfunction
 `endif

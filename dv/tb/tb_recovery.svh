@@ -889,7 +889,7 @@ task automatic start_frame(int case_frame, int unsigned blank_lines, bit memory_
   for (int y = 0; y < test_case.height; y++) begin
     for (int x = 0; x < test_case.width; x++) begin
       u_dram.memory.poke16(base + addr_t'(y) * addr_t'(layout.src_pitch) + addr_t'(2 * x),
-                           test_case.frame[case_frame].pixels[y*test_case.width+x]);
+                           dp_source_pixel(test_case.frame[case_frame].pixels[y*test_case.width+x]));
     end
   end
   reg_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK);

@@ -383,6 +383,7 @@ module tb;
   `include "tb_line_rate.svh"
   `include "tb_plan.svh"
   `include "tb_hunt.svh"
+  `include "tb_dp.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -466,6 +467,9 @@ module tb;
       "hunt_many_frames": test_hunt_many_frames();
       "hunt_random": test_hunt_random();
       "hunt_abort_states": test_hunt_abort_states();
+      "dp_sequence": test_dp_sequence();
+      "dp_layout_change": test_dp_layout_change();
+      "dp_schedule": test_dp_schedule();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
