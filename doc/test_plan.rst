@@ -703,6 +703,115 @@ only part of the row.
        drain ended before the beat was dropped. top_abort_states and top_hunt_abort_states
        were then run outside CI at seeds 301 to 320 and passed at every seed
      -
+   * - top_dp_extremes
+     - Full-scale content: random 2 x 2 blocks of 0 and 4095 (32 x 24, L = 4, W = 11,
+       K = 3), 3 x 3 blocks of 0 and 255 in 8-bit mode with the median (48 x 24, L = 3),
+       single full-scale pixels on black at columns 0, 15, 16, 31, 32 and the last and on
+       rows 0, 7, 8 and the last (64 x 16, L = 2 and 4), and full-scale steps on every
+       16-pixel group edge and every eighth row (48 x 24, L = 3, K = 3)
+     - Every word, pyramid row and tile mean against the model. The blocks reach the vertical
+       clamp, the spots leave most words invalid with a coarse guess
+     - top_dp_blocks12_l4, top_dp_blocks8_l3, top_dp_spots_l2, top_dp_spots8_l4 and
+       top_dp_steps_l3
+     -
+   * - top_dp_small_tensor
+     - Textures of a few codes (8-bit around mid grey, 12-bit of about one code), spots of
+       one code on black so that G holds a few units and det_n is a power of two (R = 2^15),
+       and spots and steps of one code that flash between the bottom and the top of the range,
+       so that It is near full scale and the flows of every level run far past both clamps.
+       The flashing steps also run in the V_RANGE 7 and MAX_LEVELS 5 builds, and once with
+       band reads held for 8 line periods at a memory latency of 600 to 1,150 cycles
+     - Every word, pyramid row and tile mean against the model, with confidences of 122 to
+       183 and traces below 16 among the valid words
+     - top_dp_low_contrast8_l3, top_dp_low_contrast_l2, top_dp_faint_spots_l1,
+       top_dp_faint_spots8_l3, top_dp_faint_steps_l3, top_dp_vrange7_faint,
+       top_dp_levels5_faint and top_dp_faint_band_stall
+     -
+   * - top_dp_singular_edges
+     - Planes of 13 codes per column and 6.5 per row, where det is 0 while G normalized to
+       15 bits keeps a positive det_n, and of 40 and 19.9 codes, where det is positive while
+       det_n is not (48 x 16, L = 2, W = 11, threshold 0)
+     - Both kinds of pixel invalid, as the threshold of 0 acting as 1 and the singular test
+       of doc/algorithm.rst give, every word against the model
+     - top_dp_ramp_l2 and top_dp_ramp_steep_l2
+     - cp_singular
+   * - top_dp_clamp
+     - Blocks of 8 pixels moving 44 rows per frame, beyond V_RANGE (32 x 48, L = 4)
+     - Words at both vertical clamps of level 0, every word against the model
+     - top_dp_clamp_l4
+     - cp_flow_clamp
+   * - top_dp_window_sweep
+     - Nine frames per run with FLOW_CFG rewritten once the frame before has its first row
+       accepted: every window at K = 2 and at K = 3, the median on in four of them, at L = 1
+       to 4 (32 x 12), at 33 x 9 (L = 3, a one-pixel group at levels 0 and 1), 16 x 8 (L = 4,
+       level 3 of 2 x 1) and 17 x 9 (L = 4), and at L = 2 and 3 in the WARP_ROWS 1 and 2
+       builds
+     - Every word, pyramid row and tile mean of every frame against the model run with that
+       frame's configuration and the pyramid of the frame before
+     - top_dp_sweep_l1 to top_dp_sweep_l4, top_dp_sweep_33x9_l3, top_dp_sweep_16x8_l4,
+       top_dp_sweep_17x9_l4, top_dp_rows1_sweep_l2 and top_dp_rows2_sweep_l3
+     - cp_partial_group, cp_short_slot_wait
+   * - top_dp_line_cycles
+     - The 33 x 9 sweep ending at W = 11 and K = 3, and 33 x 64 frames at L = 3, W = 11,
+       K = 3 with a line period of 300 cycles and a fixed memory latency
+     - LINE_CYCLES equal to the formula of doc/interface.rst for a pass length P of 16 or
+       more, and a back-end rate over the middle rows no faster than the formula at P = 16
+     - top_dp_line_cycles_partial_k3 and top_dp_line_rate_partial_k3, which both fail:
+       LINE_CYCLES reads 519 and the back end runs 515 cycles per input line against 551 at
+       P = 16 (dv/known_issues.txt). Every word of both runs matches
+     -
+   * - top_dp_levels_change
+     - Eight 48 x 16 frames with LEVELS 1, 1, 3, 3, 2, 4, 4, 2 and other fields changed with
+       them, each LEVELS change written once the engine is idle
+     - Every frame after a LEVELS change without a reference (zero words, outcome no
+       reference), the frame after it valid against it, every pyramid at its own level count
+     - top_dp_levels
+     -
+   * - top_dp_thresholds
+     - Full-scale 32 x 16 blocks with CONF_THRESHOLD 243, 244, 245, 246, 255, 1 and 240 in
+       turn, INPUT_12BIT and MEDIAN_EN switched between frames, once more with every reserved
+       bit of the configuration registers written as one
+     - Every word against the model: the largest confidence of these frames is 245, so 245
+       keeps 60 valid words and 246 and 255 none
+     - top_dp_thresholds and top_dp_thresholds_reserved
+     -
+   * - top_dp_far_layout
+     - Pyramid level offsets above 0xF0000000 with buffer 1 at 0xFE30000000 (its base plus
+       offset carries into bits 39:32), buffer 0 rows crossing 2^39, the last flow row in the
+       last 64 KB of the 40-bit space, a source row across a 4 GB boundary, and the largest
+       pitch of 0xFFC0 for level 0, flow and source, from the stream (L = 2 and 4) and from
+       DRAM
+     - Every word, pyramid row and burst shape as in top_hunt_shapes, and every configuration
+       register written with its reserved bits and address bits 5:0 set reads back its
+       fields only
+     - top_dp_far_layout, top_dp_far_layout_l4 and top_dp_far_memory
+     -
+   * - top_dp_memory_source
+     - Memory-source frames with random values in the ignored bits of every pixel (full-scale
+       12-bit blocks and flashing 8-bit spots), and 17 x 9 frames at the smallest source
+       pitch of 64 bytes
+     - Every word, pyramid row and burst shape as in top_hunt_shapes
+     - top_dp_memory_noisy_12bit, top_dp_memory_noisy_8bit and top_dp_memory_tight_odd
+     -
+   * - top_dp_layout_change
+     - Twelve 16 x 8 frames (L = 2) with one change while idle before each: FLOW_BASE and
+       FLOW_PITCH, the offsets and pitches of levels 2 and 3, SRC_BASE, SRC_PITCH and
+       ROW_IRQ, and WIDTH, LEVELS and PYR_PITCH(0) written away and back, then PYR_PITCH(1),
+       PYR_OFFSET(0), PYR_BASE0 and PYR_BASE1_HI, once more with reserved bits set
+     - The reference kept after each of the first four changes and dropped for one frame
+       after each of the last four, words at the new flow placement, every pyramid at its own
+       layout and the counters of each outcome
+     - top_dp_layout_change and top_dp_layout_change_reserved
+     -
+   * - top_dp_schedule
+     - The three frames of one configuration (48 x 16, L = 3, W = 9, K = 3) with two different
+       contents at a fixed memory latency: full-scale blocks against flashing one-code spots
+       whose flows reach the clamps, and at a threshold of 200 valid blocks against planes
+       that are invalid at every pixel
+     - Every word of both contents, and every row completing at the same cycle after its
+       frame start with either content
+     - top_dp_schedule_faint and top_dp_schedule_invalid
+     -
    * - top_random_sweep
      - The random test over seeds outside CI, each case written by ``dof_gen.py`` when
        named (dv/random/README.rst)
