@@ -719,13 +719,15 @@ only part of the row.
        one code on black so that G holds a few units and det_n is a power of two (R = 2^15),
        and spots and steps of one code that flash between the bottom and the top of the range,
        so that It is near full scale and the flows of every level run far past both clamps.
-       The flashing steps also run in the V_RANGE 7 and MAX_LEVELS 5 builds, and once with
-       band reads held for 8 line periods at a memory latency of 600 to 1,150 cycles
+       The flashing steps also run at 256 x 16 (L = 4, W = 11), where flows at both
+       horizontal clamps read J 127 pixels away inside the row, in the V_RANGE 7 and
+       MAX_LEVELS 5 builds, and once with band reads held for 8 line periods at a memory
+       latency of 600 to 1,150 cycles
      - Every word, pyramid row and tile mean against the model, with confidences of 122 to
        183 and traces below 16 among the valid words
      - top_dp_low_contrast8_l3, top_dp_low_contrast_l2, top_dp_faint_spots_l1,
-       top_dp_faint_spots8_l3, top_dp_faint_steps_l3, top_dp_vrange7_faint,
-       top_dp_levels5_faint and top_dp_faint_band_stall
+       top_dp_faint_spots8_l3, top_dp_faint_steps_l3, top_dp_faint_wide_l4,
+       top_dp_vrange7_faint, top_dp_levels5_faint and top_dp_faint_band_stall
      -
    * - top_dp_singular_edges
      - Planes of 13 codes per column and 6.5 per row, where det is 0 while G normalized to
