@@ -154,10 +154,6 @@ module tb;
   string cases;
 
   // ring slots of the three stores
-  function automatic int unsigned level_size(int unsigned size, int unsigned level);
-    return (size + (1 << level) - 1) >> level;
-  endfunction
-
   function automatic int unsigned i_slot_of(int unsigned level, int unsigned row);
     return (8 * (level + 1) + row) % store_rows(STORE_I, level);
   endfunction
