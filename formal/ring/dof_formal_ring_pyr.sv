@@ -35,7 +35,7 @@ module dof_formal_ring_pyr
   endfunction
 
   function automatic ring_t level_rows(int unsigned level);
-    return ring_t'((32'(cfg.height) + (1 << level) - 1) >> level);
+    return ring_t'(level_size(32'(cfg.height), level));
   endfunction
 
   function automatic ring_t round_eight(ring_t count);

@@ -66,8 +66,8 @@ module dof_formal_ring_release
 
   always_comb begin
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-      level_widths[level]  = WIDTH_W'((width + WIDTH_W'((1 << level) - 1)) >> level);
-      level_heights[level] = HEIGHT_W'((height + HEIGHT_W'((1 << level) - 1)) >> level);
+      level_widths[level]  = WIDTH_W'(level_size(32'(width), level));
+      level_heights[level] = HEIGHT_W'(level_size(32'(height), level));
     end
   end
 
