@@ -166,6 +166,42 @@ module tb;
     end
   endtask
 
+  // beats after the start beat of the aborted line
+  task automatic send_line_rest();
+    for (int unsigned x = 1; x < WIDTH; x++) send(IN_W'(12'h200 + x), 1'b0, x == WIDTH - 1);
+  endtask
+
+  // one-cycle abort command
+  task automatic pulse_abort(int unsigned delay);
+    repeat (delay) @(posedge clk);
+    abort_next <= 1'b1;
+    @(posedge clk);
+    abort_next <= 1'b0;
+  endtask
+
+  // clean frame once the drain has ended
+  task automatic send_clean(int unsigned idle, int unsigned settle);
+    s_axis_tvalid <= 1'b0;
+    repeat (idle) @(posedge clk);
+    wait (!drain);
+    repeat (5) @(posedge clk);
+    send_frame(12'h100);
+    s_axis_tvalid <= 1'b0;
+    repeat (settle) @(posedge clk);
+  endtask
+
+  // Start beat, an abort after the given delay while the line goes on, then a
+  // clean frame. The pulse can end in the cycle that raises drain, so the
+  // clean frame waits two cycles before it looks at drain.
+  task automatic abort_then_clean(int unsigned delay, int unsigned settle);
+    send(IN_W'(12'h200), 1'b1, 1'b0);
+    fork
+      pulse_abort(delay);
+      send_line_rest();
+    join
+    send_clean(2, settle);
+  endtask
+
   initial begin
     if (!$value$plusargs("edge=%d", edge_case)) edge_case = 1;
     if (!$value$plusargs("drain=%d", drain_cycles)) drain_cycles = 30;
@@ -186,22 +222,7 @@ module tb;
       send(IN_W'(12'h300), 1'b1, 1'b0);
       for (int unsigned x = 1; x < 3; x++) send(IN_W'(12'h300 + x), 1'b0, 1'b0);
       while (pixels < 1) @(posedge clk);
-      send(IN_W'(12'h200), 1'b1, 1'b0);
-      abort_next <= 1'b1;
-      fork
-        begin
-          @(posedge clk);
-          abort_next <= 1'b0;
-        end
-        for (int unsigned x = 1; x < WIDTH; x++) send(IN_W'(12'h200 + x), 1'b0, x == WIDTH - 1);
-      join
-      s_axis_tvalid <= 1'b0;
-      repeat (2) @(posedge clk);
-      wait (!drain);
-      repeat (5) @(posedge clk);
-      send_frame(12'h100);
-      s_axis_tvalid <= 1'b0;
-      repeat (200) @(posedge clk);
+      abort_then_clean(0, 200);
       if (starts != 2) fail($sformatf("%0d frame starts, expected 2", starts));
       if (outcomes.size() != 2) begin
         fail($sformatf("%0d frame ends, expected 2", outcomes.size()));
@@ -222,23 +243,7 @@ module tb;
       // frame is followed by a clean one. One offset meets the frame's first cycle in ACTIVE,
       // where its start beat is still at the head.
       for (int unsigned offset = 1; offset <= OFFSETS; offset++) begin
-        send(IN_W'(12'h200), 1'b1, 1'b0);
-        fork
-          begin
-            repeat (offset - 1) @(posedge clk);
-            abort_next <= 1'b1;
-            @(posedge clk);
-            abort_next <= 1'b0;
-          end
-          for (int unsigned x = 1; x < WIDTH; x++) send(IN_W'(12'h200 + x), 1'b0, x == WIDTH - 1);
-        join
-        s_axis_tvalid <= 1'b0;
-        repeat (2) @(posedge clk);
-        wait (!drain);
-        repeat (5) @(posedge clk);
-        send_frame(12'h100);
-        s_axis_tvalid <= 1'b0;
-        repeat (100) @(posedge clk);
+        abort_then_clean(offset - 1, 100);
       end
       if (starts != 2 * OFFSETS)
         fail($sformatf("%0d frame starts, expected %0d", starts, 2 * OFFSETS));
@@ -265,33 +270,18 @@ module tb;
       send(IN_W'(12'h300), 1'b1, 1'b0);
       for (int unsigned x = 1; x < 4; x++) send(IN_W'(12'h300 + x), 1'b0, 1'b0);
       while (pixels < 2) @(posedge clk);
-      abort_next <= 1'b1;
       fork
-        begin
-          @(posedge clk);
-          abort_next <= 1'b0;
-        end
+        pulse_abort(0);
         send(IN_W'(12'h200), 1'b1, 1'b0);
       join
     end else begin
       // the start beat meets the abort command, or the abort follows it
       if (edge_case == 1) abort_on_beat <= 1'b1;
       send(IN_W'(12'h200), 1'b1, 1'b0);
-      if (edge_case == 2) begin
-        abort_next <= 1'b1;
-        @(posedge clk);
-        abort_next <= 1'b0;
-      end
+      if (edge_case == 2) pulse_abort(0);
     end
-    for (int unsigned x = 1; x < WIDTH; x++) send(IN_W'(12'h200 + x), 1'b0, x == WIDTH - 1);
-    s_axis_tvalid <= 1'b0;
-    wait (!drain);
-    repeat (5) @(posedge clk);
-
-    // clean frame after the drain
-    send_frame(12'h100);
-    s_axis_tvalid <= 1'b0;
-    repeat (200) @(posedge clk);
+    send_line_rest();
+    send_clean(0, 200);
 
     if (edge_case == 3) begin
       if (pixels != WIDTH + WIDTH * HEIGHT) begin
