@@ -236,6 +236,22 @@ module tb
     end
   endtask
 
+  function automatic void push_expect(expect_t item, int index);
+    expect_queue.push_back(item);
+    expect_owner.push_back(index);
+  endfunction
+
+  // lone frame end of a truncated frame
+  function automatic void push_truncated_end(int index, int unsigned rows);
+    expect_t item;
+    item = '0;
+    item.frame_end = 1'b1;
+    item.truncated = 1'b1;
+    push_expect(item, index);
+    end_queue.push_back('{OUTCOME_TRUNCATED, rows, index});
+    want_truncated++;
+  endfunction
+
   // independent model of the stream rules
   task automatic model();
     int unsigned rows;
@@ -283,26 +299,14 @@ module tb
             item.first = rows == 0 && x == 0;
             item.line_end = x == frame.width - 1;
             item.frame_end = item.line_end && rows == frame.height - 1;
-            begin
-              expect_queue.push_back(item);
-              expect_owner.push_back(index);
-            end
+            push_expect(item, index);
           end
           rows++;
           if (rows == frame.height) begin
             end_queue.push_back('{OUTCOME_COMPLETE, rows, index});
             complete = 1'b1;
           end else begin
-            expect_t item;
-            item = '0;
-            item.frame_end = 1'b1;
-            item.truncated = 1'b1;
-            begin
-              expect_queue.push_back(item);
-              expect_owner.push_back(index);
-            end
-            end_queue.push_back('{OUTCOME_TRUNCATED, rows, index});
-            want_truncated++;
+            push_truncated_end(index, rows);
             complete = 1'b1;
           end
           continue;
@@ -316,10 +320,7 @@ module tb
           item.line_end = x == frame.width - 1;
           item.frame_end = item.line_end && (cut_line || rows == frame.height - 1);
           item.truncated = item.line_end && cut_line;
-          begin
-            expect_queue.push_back(item);
-            expect_owner.push_back(index);
-          end
+          push_expect(item, index);
         end
         rows++;
         if (cut_line) begin
@@ -331,18 +332,7 @@ module tb
           complete = 1'b1;
         end
       end
-      if (!complete) begin
-        expect_t item;
-        item = '0;
-        item.frame_end = 1'b1;
-        item.truncated = 1'b1;
-        begin
-          expect_queue.push_back(item);
-          expect_owner.push_back(index);
-        end
-        end_queue.push_back('{OUTCOME_TRUNCATED, rows, index});
-        want_truncated++;
-      end
+      if (!complete) push_truncated_end(index, rows);
     end
   endtask
 
