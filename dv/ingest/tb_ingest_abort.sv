@@ -202,6 +202,12 @@ module tb;
     send_clean(2, settle);
   endtask
 
+  task automatic finish_test();
+    if (errors != 0) $fatal(1, "ingest abort test failed: %0d errors", errors);
+    $display("TEST PASSED");
+    $finish;
+  endtask
+
   initial begin
     if (!$value$plusargs("edge=%d", edge_case)) edge_case = 1;
     if (!$value$plusargs("drain=%d", drain_cycles)) drain_cycles = 30;
@@ -233,9 +239,7 @@ module tb;
       if (firsts != 2 || first_pixels[1] != PIX_W'(12'h100)) begin
         fail($sformatf("%0d first pixels, expected the cut and the clean frame", firsts));
       end
-      if (errors != 0) $fatal(1, "ingest abort test failed: %0d errors", errors);
-      $display("TEST PASSED");
-      $finish;
+      finish_test();
     end
 
     if (edge_case == 4) begin
@@ -259,9 +263,7 @@ module tb;
           end
         end
       end
-      if (errors != 0) $fatal(1, "ingest abort test failed: %0d errors", errors);
-      $display("TEST PASSED");
-      $finish;
+      finish_test();
     end
 
     if (edge_case == 3) begin
@@ -316,9 +318,7 @@ module tb;
         if (outcomes[1] != OUTCOME_COMPLETE || rows[1] != HEIGHT) fail("clean frame ended wrongly");
       end
     end
-    if (errors != 0) $fatal(1, "ingest abort test failed: %0d errors", errors);
-    $display("TEST PASSED");
-    $finish;
+    finish_test();
   end
 
 endmodule
