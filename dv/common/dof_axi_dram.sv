@@ -110,6 +110,8 @@ module dof_axi_dram
   logic [1:0] error_resp = 2'b10;
   int error_id = -1;
   int unsigned errors_injected = 0;
+  // beats of a failed read burst that carry the error: 0 all, 1 first, 2 last, 3 middle, 4 odd
+  int unsigned error_beat = 0;
 
   // state
   dof_dram_memory memory = new();
@@ -227,6 +229,16 @@ module dof_axi_dram
     write_responses[request.id].push_back(response);
   endfunction
 
+  function automatic bit error_on_beat(int unsigned index, int unsigned beats);
+    case (error_beat)
+      1: return index == 0;
+      2: return index == beats - 1;
+      3: return index == beats / 2;
+      4: return index % 2 == 1;
+      default: return 1'b1;
+    endcase
+  endfunction
+
   function automatic void accept_read();
     read_beat_t beat;
     logic [1:0] resp;
@@ -235,7 +247,7 @@ module dof_axi_dram
     due = due_time(1, arid);
     for (int unsigned index = 0; index <= int'(arlen); index++) begin
       beat.data = memory.read_line(araddr + addr_t'(index * STRB_W));
-      beat.resp = resp;
+      beat.resp = error_on_beat(index, int'(arlen) + 1) ? resp : RESP_OKAY;
       beat.last = (index == int'(arlen));
       beat.due = due;
       read_beats[arid].push_back(beat);

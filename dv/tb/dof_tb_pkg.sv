@@ -574,7 +574,7 @@ package dof_tb_pkg;
         return;
       end
       frame = row_frames[0];
-      offset = longint'(64'(addr) - 64'(frame.flow_base));
+      offset = longint'(64'(addr_t'(addr - frame.flow_base)));
       row = int'(offset / longint'(frame.flow_pitch));
       if (offset < 0 || row >= frame.height) begin
         fail($sformatf("flow write at 0x%010h lies outside the flow rows", addr));

@@ -1247,7 +1247,7 @@ task automatic access_across_reset(bit engine, bit register_file, int unsigned s
     begin
       if (engine) rst_n = 1'b0;
       if (register_file) presetn = 1'b0;
-      repeat (RESET_CYCLES) @(negedge clk);
+      repeat (reset_low_cycles) @(negedge clk);
       if (engine) rst_n = 1'b1;
       repeat (stagger) @(negedge clk);
       if (register_file) presetn = 1'b1;
@@ -1290,7 +1290,7 @@ task automatic test_reset_release();
 
   @(negedge clk);
   rst_n = 1'b0;
-  repeat (RESET_CYCLES) @(negedge clk);
+  repeat (reset_low_cycles) @(negedge clk);
   rst_n = 1'b1;
   released = cycle;
   u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, DOF_CMD_START_MASK, 4'hf, 1'b1, data, error);
@@ -1514,7 +1514,7 @@ task automatic test_register_reset_running();
     end
     begin
       presetn = 1'b0;
-      repeat (RESET_CYCLES) @(negedge clk);
+      repeat (reset_low_cycles) @(negedge clk);
       presetn = 1'b1;
     end
   join

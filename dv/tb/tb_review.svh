@@ -288,7 +288,7 @@ task automatic test_register_reset_in_access();
     begin
       @(negedge clk);
       presetn = 1'b0;
-      repeat (RESET_CYCLES) @(negedge clk);
+      repeat (reset_low_cycles) @(negedge clk);
       presetn  = 1'b1;
       released = cycle;
     end
@@ -313,7 +313,7 @@ task automatic test_register_reset_in_access();
     u_apb.access(DOF_INT_ENABLE_OFFSET[11:0], 1'b1, DOF_INT_FRAME_MASK, 4'hf, 1'b1, data, error);
     begin
       presetn = 1'b0;
-      repeat (RESET_CYCLES) @(negedge clk);
+      repeat (reset_low_cycles) @(negedge clk);
       presetn = 1'b1;
     end
   join
@@ -333,7 +333,7 @@ task automatic test_register_reset_in_access();
   fork
     u_apb.access(DOF_INT_ENABLE_OFFSET[11:0], 1'b1, DOF_INT_FRAME_MASK, 4'hf, 1'b1, data, error);
     begin
-      repeat (RESET_CYCLES - 1) @(negedge clk);
+      repeat (reset_low_cycles - 1) @(negedge clk);
       presetn  = 1'b1;
       released = cycle;
     end

@@ -362,7 +362,7 @@ task automatic test_engine_reset();
     begin
       rst_n = 1'b0;
       u_stream.flush();
-      repeat (RESET_CYCLES) @(negedge clk);
+      repeat (reset_low_cycles) @(negedge clk);
       rst_n = 1'b1;
     end
   join
@@ -445,7 +445,7 @@ task automatic test_register_reset();
     end
     begin
       presetn = 1'b0;
-      repeat (RESET_CYCLES) @(negedge clk);
+      repeat (reset_low_cycles) @(negedge clk);
       presetn = 1'b1;
     end
   join
@@ -505,7 +505,7 @@ task automatic test_access_after_engine_reset();
   // STATUS read
   @(negedge clk);
   rst_n = 1'b0;
-  repeat (RESET_CYCLES) @(negedge clk);
+  repeat (reset_low_cycles) @(negedge clk);
   rst_n = 1'b1;
   released = cycle;
   u_apb.access(DOF_STATUS_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
@@ -521,7 +521,7 @@ task automatic test_access_after_engine_reset();
   @(posedge clk);
   @(negedge clk);
   rst_n = 1'b0;
-  repeat (RESET_CYCLES) @(negedge clk);
+  repeat (reset_low_cycles) @(negedge clk);
   rst_n = 1'b1;
   released = cycle;
   u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, DOF_CMD_START_MASK, 4'hf, 1'b1, data, error);
@@ -550,7 +550,7 @@ task automatic test_access_after_register_reset();
 
   @(negedge clk);
   presetn = 1'b0;
-  repeat (RESET_CYCLES) @(negedge clk);
+  repeat (reset_low_cycles) @(negedge clk);
   presetn  = 1'b1;
   released = cycle;
   u_apb.access(DOF_ID_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
@@ -566,7 +566,7 @@ task automatic test_access_after_register_reset();
   @(posedge clk);
   @(negedge clk);
   presetn = 1'b0;
-  repeat (RESET_CYCLES) @(negedge clk);
+  repeat (reset_low_cycles) @(negedge clk);
   presetn  = 1'b1;
   released = cycle;
   u_apb.access(DOF_CTRL_OFFSET[11:0], 1'b1, DOF_CTRL_ENABLE_MASK, 4'hf, 1'b1, data, error);
@@ -595,7 +595,7 @@ task automatic test_stream_after_engine_reset();
     stream = queue_case_frame(frame, (frame == 0) ? 0 : vblank_lines);
     expect_frame(stream, frame, frame, frame == 0);
   end
-  repeat (RESET_CYCLES) @(negedge clk);
+  repeat (reset_low_cycles) @(negedge clk);
   while (s_axis_tvalid !== 1'b1) @(negedge clk);
   @(negedge clk);
   rst_n = 1'b1;

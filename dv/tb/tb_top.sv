@@ -211,6 +211,7 @@ module tb;
   int unsigned first_vblank_lines = 2;
   int unsigned row_irq = 4;
   int unsigned stall_lines = 0;
+  int unsigned reset_low_cycles = RESET_CYCLES;
   bit no_backpressure = 1'b0;
   bit progress_by_apb = 1'b0;
 
@@ -256,6 +257,7 @@ module tb;
     void'($value$plusargs("first_vblank=%d", first_vblank_lines));
     void'($value$plusargs("row_irq=%d", row_irq));
     void'($value$plusargs("stall_lines=%d", stall_lines));
+    void'($value$plusargs("reset_cycles=%d", reset_low_cycles));
     no_backpressure = $test$plusargs("no_bp");
     if ($value$plusargs("lat_min=%d", value)) u_dram.latency_min = value;
     if ($value$plusargs("lat_max=%d", value)) u_dram.latency_max = value;
@@ -383,6 +385,7 @@ module tb;
   `include "tb_line_rate.svh"
   `include "tb_plan.svh"
   `include "tb_hunt.svh"
+  `include "tb_if.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -466,6 +469,13 @@ module tb;
       "hunt_many_frames": test_hunt_many_frames();
       "hunt_random": test_hunt_random();
       "hunt_abort_states": test_hunt_abort_states();
+      "if_fields": test_if_fields();
+      "if_ro_writes": test_if_ro_writes();
+      "if_tuser_tlast": test_if_tuser_tlast();
+      "if_apb_back_to_back": test_if_apb_back_to_back();
+      "if_interlock": test_if_interlock();
+      "if_wrap": test_if_wrap();
+      "if_overlap": test_if_overlap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
