@@ -703,6 +703,81 @@ only part of the row.
        drain ended before the beat was dropped. top_abort_states and top_hunt_abort_states
        were then run outside CI at seeds 301 to 320 and passed at every seed
      -
+   * - top_if_fields
+     - top_random_51, top_memory_source_back_to_back, top_hunt_abort_states and
+       top_interrupts again, the first two with the read-only registers also read in the
+       background
+     - Every read of a mapped register: bits outside its fields read 0, STATUS.BUSY is set
+       exactly when FRONT_BUSY, BACK_BUSY, PENDING or DRAINING is, PENDING never comes
+       with FRONT_BUSY, NEXT_FRAME never decreases, LAST_FRAME holds outcome 0 to 5 and a
+       valid AXI_ERR_INFO holds SLVERR or DECERR
+     - top_if_fields_random_51, top_if_fields_memory_source, top_if_fields_abort_states
+       and top_if_fields_interrupts, which fails in the simulator only
+       (dv/known_issues.txt)
+     -
+   * - top_if_ro_writes
+     - The sequence of top_malformed_stream or an SLVERR on a band read, then writes of 0,
+       all ones, a pattern and the inverse of the value to every read-only register, zeros
+       to INT_STATUS and ones to the read-only fields of AXI_ERR_INFO and undefined CMD bits
+     - No register changes and no write returns ``pslverr``. Each INT_STATUS bit clears
+       alone, and clearing AXI_ERR_INFO.VALID keeps the client, response, count and address
+     - top_if_ro_writes_malformed and top_if_ro_writes_axi_error
+     -
+   * - top_if_tuser_tlast
+     - ``s_axis_tuser`` in the last pixel of a middle row and of the last row, with
+       ``s_axis_tlast`` on the same beat (a one-pixel first line) or on the next, at
+       L = 2 and L = 4
+     - The cut frame ends truncated with the cut row padded from its pixel WIDTH - 2, the
+       next frame starts with its first line padded, SHORT_LINES and INT LINE count that
+       line, and every word is zero (no usable reference)
+     - top_if_tuser_tlast, top_if_tuser_tlast_l4 and top_if_tuser_two_pixel_line, all of
+       which fail (dv/known_issues.txt)
+     -
+   * - top_if_apb_back_to_back
+     - APB transfers with ``psel`` high from one access phase into the next setup phase
+     - No wait state, every write seen by the read in the next transfer, strobes, and
+       ``pslverr`` only on the unmapped offsets
+     - top_if_apb_back_to_back
+     -
+   * - top_if_read_error_beats
+     - SLVERR or DECERR on the first, the last, the middle or every odd beat of a read
+       burst only, on source reads (every client busy) and band reads
+     - One abort, AXI_ERR_INFO with the burst address, client, response and a count of 1,
+       then a frame without a reference and a valid one
+     - top_if_source_error_first_beat, top_if_source_error_last_beat,
+       top_if_source_error_odd_beats and top_if_band_error_middle_beat
+     -
+   * - top_if_min_reset
+     - Each reset pin held low for three cycles, the shortest allowed, in the sequences of
+       top_engine_reset_all_busy, top_register_reset_mid_traffic, top_reset_release and
+       top_register_reset_in_access
+     - As those tests
+     - top_if_min_reset_engine, which fails in the simulator only
+       (dv/known_issues.txt), top_if_min_reset_register, top_if_min_reset_release and
+       top_if_min_reset_in_access
+     - DR-14
+   * - top_if_interlock
+     - Frames back to back at 64 x 16 and 96 x 64, a band stall of 6 line periods, and
+       pyramid writes held until the stream stalls at 160 x 90 (L = 4)
+     - No band read is issued while a pyramid write of one of its bytes waits for its
+       response, and no pyramid write while a band read of one of its bytes waits for its
+       last beat
+     - top_if_interlock_back_to_back, top_if_interlock_96x64,
+       top_if_interlock_band_stall and top_if_interlock_slow_pyramid
+     - DR-2
+   * - top_if_wrap
+     - The flow region, and pyramid buffer 1 at L = 4, placed so that rows from the middle
+       of the frame on run past 2^40
+     - Every word and pyramid row at the wrapped addresses, no AXI error
+     - top_if_wrap_flow and top_if_wrap_pyramid
+     -
+   * - top_if_overlap
+     - Three 64 x 16 frames with the flow region placed over level 0 of pyramid buffer 0
+     - Every frame ends with its outcome (no reference, then complete), ROW_PROGRESS shows
+       every row of the last frame, and no AXI error. Words and pyramids are not compared,
+       because the overlap may corrupt them
+     - top_if_overlap
+     -
    * - top_random_sweep
      - The random test over seeds outside CI, each case written by ``dof_gen.py`` when
        named (dv/random/README.rst)
