@@ -412,8 +412,10 @@ module dof_pyr
       // source rows 2Y-2 .. 2Y+2, clamped to the source level
       assign source_done = ahead(level_seq[level-1], level_seq[level]);
       assign needed = {level_row[level], 1'b0} + (Y_W + 2)'(3);
-      assign source_height[level] = HEIGHT_W'(level_size(32'(entry_height[entry]), level - 1));
-      assign source_width[level] = WIDTH_W'(level_size(32'(entry_width[entry]), level - 1));
+      assign source_height[level] = HEIGHT_W'(({1'b0, entry_height[entry]}
+          + (HEIGHT_W + 1)'((1 << (level - 1)) - 1)) >> (level - 1));
+      assign source_width[level] = WIDTH_W'(({1'b0, entry_width[entry]}
+          + (WIDTH_W + 1)'((1 << (level - 1)) - 1)) >> (level - 1));
       assign source_last = source_height[level] - HEIGHT_W'(1);
       assign job_ok[level] = level_active[level] && !level_finish[level]
           && (source_done || (Y_W + 2)'(level_row[level-1]) >= needed)

@@ -145,6 +145,7 @@ module dof_pyr_writer
   logic                                     read_fire;
 
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_level
+    localparam int unsigned SHIFT = level;
     logic [ENTRY_W-1:0] entry;
     logic [HEIGHT_W-1:0] height;
     logic present;
@@ -155,7 +156,8 @@ module dof_pyr_writer
     logic [OFFSET_W:0] start_low;
 
     assign entry = ENTRY_W'(writer_seq[level]);
-    assign height = HEIGHT_W'(level_size(32'(entry_height[entry]), level));
+    assign height = HEIGHT_W'(({1'b0, entry_height[entry]} + (HEIGHT_W + 1)'((1 << SHIFT) - 1))
+        >> SHIFT);
     assign used = LEVELS_W'(level) < entry_levels[entry];
     assign present = ahead(level_seq[level], writer_seq[level]) || row[level] < level_row[level];
     assign cleared = band_clear(
@@ -208,7 +210,8 @@ module dof_pyr_writer
           {address_carry[level], address_low[level]} <= start_low;
           address_high[level] <= entry_buffer_base[entry][AXI_ADDR_W-1:OFFSET_W];
           pitch[level] <= entry_pitch[entry][level];
-          width[level] <= WIDTH_W'(level_size(32'(entry_width[entry]), level));
+          width[level]   <= WIDTH_W'(({1'b0, entry_width[entry]}
+              + (WIDTH_W + 1)'((1 << SHIFT) - 1)) >> SHIFT);
         end else if (skip[level] || finish[level]) begin
           active[level]     <= 1'b0;
           writer_seq[level] <= writer_seq[level] + SEQ_W'(1);
