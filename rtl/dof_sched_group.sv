@@ -208,6 +208,78 @@ module dof_sched_group
   a_slots_in_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
       group_valid |-> group_i_slot[0] < depth && group_i_slot[TABLE_ROWS-1] < depth);
+
+  // taken row, groups accepted and cycles since the take
+  localparam int unsigned CHECK_COUNT_W = 8;
+  localparam int unsigned CHECK_SETTLE = 4;
+
+  logic                     check_take;
+  logic                     check_accept;
+  logic                     check_active;
+  logic [      LEVEL_W-1:0] check_level;
+  logic [          Y_W-1:0] check_row;
+  logic [CHECK_COUNT_W-1:0] check_groups;
+  logic [CHECK_COUNT_W-1:0] check_age;
+  logic [      WIDTH_W-1:0] check_width;
+  logic [CHECK_COUNT_W-1:0] check_row_groups;
+  logic [      WIDTH_W-1:0] check_x;
+  logic [    GROUP_IDX_W:0] check_count;
+
+  assign check_take   = row_valid && row_ready && !flush && !frame_start;
+  assign check_accept = group_valid && group_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_active <= 1'b0;
+      check_level  <= '0;
+      check_row    <= '0;
+      check_groups <= '0;
+      check_age    <= '0;
+    end else if (flush || frame_start) begin
+      check_active <= 1'b0;
+    end else if (check_take) begin
+      check_active <= 1'b1;
+      check_level  <= row_level;
+      check_row    <= row_index;
+      check_groups <= '0;
+      check_age    <= '0;
+    end else if (check_active) begin
+      if (check_age != '1) begin
+        check_age <= check_age + 1'b1;
+      end
+      if (check_accept) begin
+        check_groups <= check_groups + 1'b1;
+        if (group.row_last) begin
+          check_active <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    check_width = level_widths[check_level];
+    check_row_groups = CHECK_COUNT_W'((check_width + WIDTH_W'(GROUP_PIX - 1)) >> GROUP_IDX_W);
+    check_x = WIDTH_W'(check_groups) << GROUP_IDX_W;
+    check_count = (check_x + WIDTH_W'(GROUP_PIX) >= check_width) ?
+        (GROUP_IDX_W + 1)'(check_width - check_x) : (GROUP_IDX_W + 1)'(GROUP_PIX);
+  end
+
+  a_group_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      group_valid |-> check_active && group.level == check_level && group.row == check_row
+      && WIDTH_W'(group.x) == check_x && group.count == check_count
+      && group.row_first == (check_groups == '0)
+      && group.row_last == (check_groups + 1'b1 == check_row_groups))
+  else $error("group %0d of row %0d out of shape", check_groups, check_row);
+
+  a_group_settle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_active && !flush |-> group_valid == (check_age >= CHECK_COUNT_W'(CHECK_SETTLE)))
+  else $error("group offered %0d cycles after its row was taken", check_age + 1'b1);
+
+  a_row_free :
+  assert property (@(posedge clk) disable iff (!rst_n) row_ready == !check_active)
+  else $error("row ready does not follow the last group of the row");
 `endif
 
 endmodule
