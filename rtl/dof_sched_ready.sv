@@ -347,6 +347,20 @@ module dof_sched_ready
 
   a_grant_wait :
   assert property (@(posedge clk) disable iff (!rst_n) check_wait <= 4'(CHECK_GRANT_WAIT));
+
+  // rows of a level granted against the rows done on the level below
+  for (genvar level = 1; level < MAX_LEVELS; level++) begin : g_ahead
+    need_t check_limit;
+
+    assign check_limit = ((need_t'(done_rows[level-1]) + need_t'(2 * COARSE_ROWS - 2)) >> 1) + 1'b1;
+
+    a_coarse_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !hold && !frame_start && level < int'(levels)
+        && done_rows[level-1] != level_heights[level-1] |->
+        need_t'(next_row[level]) <= need_t'(COARSE_ROWS) || need_t'(next_row[level]) <= check_limit)
+    else $error("level %0d granted ahead of %0d rows done below", level, done_rows[level-1]);
+  end
 `endif
 
 endmodule
