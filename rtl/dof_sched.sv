@@ -1078,6 +1078,142 @@ module dof_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       back_end && !back_aborted && launched |-> check_all_solved);
 
+  a_result_frame_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> result.frame_end == (result.line_end
+      && HEIGHT_W'(check_raster_y) == level_heights[0] - 1'b1))
+  else $error("frame end flag wrong on result row %0d", check_raster_y);
+
+  // Level-0 rows started and not yet freed by post are counted only up to
+  // the first abort, because post drops the partial rows of an aborted frame
+  // without returning their credits.
+  localparam int unsigned CHECK_BUFFERS_W = 8;
+
+  logic                       check_row_started;
+  logic                       check_buffers_counted;
+  logic [CHECK_BUFFERS_W-1:0] check_buffers;
+
+  assign check_row_started = check_first_pass && issue.level == '0 && issue.x == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_buffers_counted <= 1'b1;
+      check_buffers         <= '0;
+    end else begin
+      if (flush || state == BACK_END && back_aborted && launched) begin
+        check_buffers_counted <= 1'b0;
+      end
+      check_buffers <= check_buffers + CHECK_BUFFERS_W'(check_row_started) -
+          CHECK_BUFFERS_W'(flow_credit);
+    end
+  end
+
+  a_row_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_buffers_counted |-> check_buffers <= CHECK_BUFFERS_W'(POST_ROW_BUFFERS))
+  else $error("%0d level-0 rows started and not freed by post", check_buffers);
+
+  // rows taken by the group unit
+  localparam int unsigned CHECK_FRONT_WAIT = 10;
+  localparam int unsigned CHECK_WAIT_W = 8;
+
+  logic                                  check_row_take;
+  logic [  MAX_LEVELS-1:0][HEIGHT_W-1:0] check_taken;
+  logic                                  check_front_hold;
+  logic                                  check_front_busy;
+  logic [CHECK_WAIT_W-1:0]               check_front_wait;
+
+  assign check_row_take = row_valid && row_ready && !flush && !frame_start;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_taken <= '0;
+    end else if (frame_start) begin
+      check_taken <= '0;
+    end else if (check_row_take) begin
+      check_taken[row_level] <= check_taken[row_level] + 1'b1;
+    end
+  end
+
+  a_row_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_row_take |-> HEIGHT_W'(row_index) == check_taken[row_level]
+      && LEVELS_W'(row_level) < levels)
+  else $error("level %0d row %0d taken out of order", row_level, row_index);
+
+  // The wait counts from a frame start too, when the hold-off and the
+  // readiness pipeline start again, so it is 10 cycles instead of the 8 of a
+  // running frame.
+  assign check_front_hold = state != BACK_RUN || flush;
+  assign check_front_busy = u_ready.check_open != '0 || row_valid ||
+      u_group.row_active && u_group.settle != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_front_wait <= '0;
+    end else if (check_front_busy && !generated_valid && !check_front_hold && !frame_start) begin
+      check_front_wait <= check_front_wait + 1'b1;
+    end else begin
+      check_front_wait <= '0;
+    end
+  end
+
+  a_front_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) check_front_wait <= CHECK_WAIT_W'(CHECK_FRONT_WAIT))
+  else $error("no group offered for %0d cycles with a row open", check_front_wait);
+
+  // gradient rows held, and every row released two cycles after a frame ends
+  localparam int unsigned CHECK_END_W = 2;
+
+  logic                            check_ended;
+  logic          [CHECK_END_W-1:0] check_since_end;
+  dof_ring_ptr_t                   check_end_ptr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_ended     <= 1'b0;
+      check_since_end <= '0;
+      check_end_ptr   <= '0;
+    end else if (frame_start) begin
+      check_ended     <= 1'b0;
+      check_since_end <= '0;
+    end else if (release_end && !check_ended) begin
+      check_ended     <= 1'b1;
+      check_since_end <= '0;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        check_end_ptr[level] <= i_base[level] +
+            ((level < int'(levels)) ? RING_W'(round_up8(int'(level_heights[level]))) : '0);
+      end
+    end else if (check_ended && check_since_end != '1) begin
+      check_since_end <= check_since_end + 1'b1;
+    end
+  end
+
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_release_checks
+    logic        [RING_W-1:0] check_grad_lead;
+    logic        [RING_W-1:0] check_i_lead;
+    int unsigned              check_done;
+
+    assign check_done = int'(done_rows[level]);
+    assign check_grad_lead = i_base[level] + RING_W'((done_rows[level] == level_heights[level]) ?
+        round_up8(
+        check_done
+    ) : (check_done > int'(half)) ? check_done - int'(half) : 0) - grad_release_ptr[level];
+    assign check_i_lead = check_end_ptr[level] - i_release_ptr[level];
+
+    a_grad_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state == BACK_RUN && !flush && !frame_start && level < int'(levels) |-> !check_grad_lead[RING_W-1])
+    else $error("level %0d gradient rows released past the oldest row in use", level);
+
+    a_release_at_end :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        check_ended && check_since_end >= CHECK_END_W'(2) |->
+        grad_release_ptr[level] == check_end_ptr[level]
+        && j_release_ptr[level] == check_end_ptr[level] && !check_i_lead[RING_W-1])
+    else $error("level %0d rows still held two cycles after the frame end", level);
+  end
+
   // internal cover points, counted by the testbench
   logic [3:0] cover_interlock;
   logic       cover_coarse_full;
