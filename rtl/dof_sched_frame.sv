@@ -111,6 +111,59 @@ module dof_sched_frame
 
   a_starts_apart :
   assert property (@(posedge clk) disable iff (!rst_n) start_accept |=> !start_accept);
+
+  // reference flag and tags as the specification states them
+  logic                      check_flag;
+  layout_t                   check_layout;
+  logic                      check_due;
+  logic                      check_tagged;
+  logic                      check_reference;
+  logic    [FRAME_CNT_W-1:0] check_frames;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_flag      <= 1'b0;
+      check_layout    <= '0;
+      check_due       <= 1'b0;
+      check_tagged    <= 1'b0;
+      check_reference <= 1'b0;
+      check_frames    <= '0;
+    end else begin
+      if (!enable || start_reject || drop || abort) begin
+        check_flag <= 1'b0;
+      end else if (front_end) begin
+        check_flag <= front_outcome == OUTCOME_COMPLETE;
+      end
+      check_due    <= start_accept;
+      check_tagged <= check_due;
+      if (start_accept) begin
+        check_frames <= check_frames + 1'b1;
+      end
+      if (check_due) begin
+        check_layout    <= layout_of(cfg_front);
+        check_reference <= check_flag && layout_of(cfg_front) == check_layout;
+      end
+    end
+  end
+
+  a_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) ref_valid == check_flag)
+  else $error("reference flag %0d, expected %0d", ref_valid, check_flag);
+
+  a_frame_count :
+  assert property (@(posedge clk) disable iff (!rst_n) next_frame == check_frames)
+  else $error("frame count %0d, expected %0d", next_frame, check_frames);
+
+  a_tag_reference :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_tagged |-> front_tag.reference_ok == check_reference)
+  else $error("frame %0d tagged with the wrong reference", front_tag.frame);
+
+  a_tag_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_tagged |-> front_tag.frame + 1'b1 == check_frames
+      && front_tag.buffer == !check_frames[0])
+  else $error("frame tag %0d, expected %0d", front_tag.frame, check_frames - 1'b1);
 `endif
 
 endmodule
