@@ -768,6 +768,65 @@ module dof_band
     else $error("level %0d cursor holds rows of a frame not in the band", level);
   end
 
+  // Rows of a level are requested in order from row 0 of each frame. A frame
+  // cut short or dropped may end on any row, so every such frame lets the
+  // next one of each level start early once. The frame count of the proof
+  // form is not checked.
+  localparam int unsigned CHECK_CUT_W = 4;
+
+  logic                                   check_held;
+  logic                                   check_fresh;
+  logic                                   check_cut_frame;
+  logic                                   check_early;
+  logic [MAX_LEVELS-1:0][        Y_W-1:0] check_next;
+  logic [MAX_LEVELS-1:0][CHECK_CUT_W-1:0] check_cuts;
+  logic [  HEIGHT_W-1:0]                  check_height;
+
+  assign check_fresh = band_req_valid && !check_held;
+  assign check_height = HEIGHT_W'(level_size(32'(cfg.height), 32'(band_req.level)));
+  assign check_cut_frame = front_rows_valid && front_rows != cfg.height || frame_drop;
+  assign check_early = check_fresh && band_req.row == '0 && check_next[band_req.level] != '0
+      && check_next[band_req.level] != Y_W'(check_height);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_held <= 1'b0;
+      check_next <= '0;
+      check_cuts <= '0;
+    end else if (frame_abort) begin
+      check_held <= 1'b0;
+      check_next <= '0;
+      check_cuts <= '0;
+    end else begin
+      check_held <= band_req_valid && !band_req_ready;
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        logic [CHECK_CUT_W-1:0] cuts;
+        cuts = check_cuts[level];
+        if (check_cut_frame && cuts != '1) begin
+          cuts = cuts + 1'b1;
+        end
+        if (check_early && band_req.level == LEVEL_W'(level) && cuts != '0) begin
+          cuts = cuts - 1'b1;
+        end
+        check_cuts[level] <= cuts;
+      end
+      if (check_fresh) begin
+        check_next[band_req.level] <= band_req.row + 1'b1;
+      end
+    end
+  end
+
+  a_request_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_fresh |-> 32'(band_req.level) < 32'(cfg.levels) && band_req.row < Y_W'(check_height)
+      && (band_req.row == check_next[band_req.level] || band_req.row == '0
+      && (!check_early || check_cuts[band_req.level] != '0)))
+  else $error("band read of level %0d row %0d out of order", band_req.level, band_req.row);
+
+  a_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      load_request |-> entry[request_seq[chosen][0]].reference_ok)
+  else $error("band read for a frame without a reference");
 `endif
 
   // ownership of J slots
