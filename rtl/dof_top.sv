@@ -641,4 +641,58 @@ module dof_top
       .m_axi_rready    (m_axi_rready)
   );
 
+`ifndef SYNTHESIS
+  // The release pointer follows the saved pointer of the pyramid, so an I row
+  // is released only after it was sent to the memory. This rests on the
+  // pyramid, which only advances the saved pointer, and is checked here.
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_ring_checks
+    logic [RING_W-1:0] check_saved_lead;
+
+    assign check_saved_lead = i_done_ptr[level] - i_release_ptr[level];
+
+    a_i_saved :
+    assert property (@(posedge clk) disable iff (!engine_rst_n) !check_saved_lead[RING_W-1])
+    else $error("level %0d I rows released before the pyramid saved them", level);
+  end
+
+  // Ring slot of the newest frame base offered to the scheduler, stepped from
+  // slot 0 at counter 0. The counters wrap at 2^16, which is no multiple of
+  // the ring depth, so the slot is followed from base to base. This rests on
+  // the base steps of the pyramid and is checked here.
+  dof_ring_ptr_t                              check_base;
+  logic          [MAX_LEVELS-1:0][SLOT_W-1:0] check_slot;
+
+  always_ff @(posedge clk or negedge engine_rst_n) begin
+    if (!engine_rst_n) begin
+      check_base <= '0;
+      check_slot <= '0;
+    end else if (pyr_front_valid && front_ready) begin
+      check_base <= pyr_front.base;
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        check_slot[level] <= SLOT_W'((int'(check_slot[level]) +
+            int'(RING_W'(pyr_front.base[level] - check_base[level]))) % i_rows(level));
+      end
+    end
+  end
+
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_slot_checks
+    int unsigned check_back;
+    int unsigned check_expected;
+
+    assign check_back = int'(RING_W'(check_base[level] - u_sched.i_base[level])) % i_rows(level);
+    assign check_expected = (int'(check_slot[level]) + i_rows(level) - check_back) % i_rows(level);
+
+    a_base_slot :
+    assert property (@(posedge clk) disable iff (!engine_rst_n)
+        u_sched.frame_start |-> int'(u_sched.i_base_slot[level]) == check_expected)
+    else
+      $error(
+          "level %0d frame base slot %0d, expected %0d",
+          level,
+          u_sched.i_base_slot[level],
+          check_expected
+      );
+  end
+`endif
+
 endmodule
