@@ -85,7 +85,7 @@ module dof_sched
   typedef logic [WINDOW_SELECTS-1:0][SLOT_COUNT_W-1:0] slot_table_t;
   typedef logic [WINDOW_SELECTS-1:0][LOOP_SLOTS_W-1:0] loop_table_t;
 
-  // slot length and loop slots per window select, fixed at elaboration
+  // slot length, loop slots and pass length per window select, fixed at elaboration
   function automatic slot_table_t slot_table();
     slot_table_t table_out;
     for (int unsigned select = 0; select < WINDOW_SELECTS; select++) begin
@@ -104,8 +104,21 @@ module dof_sched
     return table_out;
   endfunction
 
+  // pass length P of every pass but a group's last, at least a full group
+  function automatic loop_table_t pass_table();
+    loop_table_t loops;
+    loop_table_t table_out;
+    loops = loop_table();
+    for (int unsigned select = 0; select < WINDOW_SELECTS; select++) begin
+      table_out[select] = (loops[select] > LOOP_SLOTS_W'(GROUP_PIX)) ? loops[select] :
+          LOOP_SLOTS_W'(GROUP_PIX);
+    end
+    return table_out;
+  endfunction
+
   localparam slot_table_t SLOT_LENGTHS = slot_table();
   localparam loop_table_t LOOP_SLOTS = loop_table();
+  localparam loop_table_t PASS_SLOTS = pass_table();
 
   // back frame and one pending frame, each with a flag for its final row count
   dof_front_t                     head;
@@ -767,7 +780,7 @@ module dof_sched
       .levels      (cfg.levels),
       .iterations  (cfg.iterations),
       .slot_length (SLOT_LENGTHS[cfg.window_sel]),
-      .loop_slots  (LOOP_SLOTS[cfg.window_sel]),
+      .pass_slots  (PASS_SLOTS[cfg.window_sel]),
       .level_widths(level_widths),
       .line_cycles (line_cycles)
   );

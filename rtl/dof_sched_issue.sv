@@ -156,11 +156,11 @@ module dof_sched_issue
   assign count = PASS_W'(selected.group.count);
   assign last_iteration = selected_iteration == iterations;
 
-  // a pass that is not the last waits out the loop latency
+  // a pass that is not the last waits out the loop latency and a full group
   always_comb begin
     pass_length = count;
-    if (!last_iteration && PASS_W'(loop_slots) > count) begin
-      pass_length = PASS_W'(loop_slots);
+    if (!last_iteration) begin
+      pass_length = (loop_slots > LOOP_SLOTS_W'(GROUP_PIX)) ? PASS_W'(loop_slots) : PASS_W'(GROUP_PIX);
     end
   end
 
@@ -471,7 +471,7 @@ module dof_sched_issue
     logic [CHECK_W-1:0] pass;
     logic [CHECK_W-1:0] schedule_pass;
     pixels = CHECK_W'(selected.group.count);
-    pass = (CHECK_W'(loop_slots) > pixels) ? CHECK_W'(loop_slots) : pixels;
+    pass = (CHECK_W'(loop_slots) > CHECK_W'(GROUP_PIX)) ? CHECK_W'(loop_slots) : CHECK_W'(GROUP_PIX);
     schedule_pass = (loop_slots > LOOP_SLOTS_W'(GROUP_PIX)) ? CHECK_W'(loop_slots) :
         CHECK_W'(GROUP_PIX);
     check_last_offset = CHECK_W'(iterations - 1'b1) * pass + pixels - 1'b1;

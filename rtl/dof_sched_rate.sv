@@ -10,7 +10,7 @@ module dof_sched_rate
     input  logic [    LEVELS_W-1:0]              levels,
     input  logic [      ITER_W-1:0]              iterations,
     input  logic [SLOT_COUNT_W-1:0]              slot_length,
-    input  logic [LOOP_SLOTS_W-1:0]              loop_slots,
+    input  logic [LOOP_SLOTS_W-1:0]              pass_slots,
     input  logic [  MAX_LEVELS-1:0][WIDTH_W-1:0] level_widths,
     output logic [            23:0]              line_cycles
 );
@@ -39,12 +39,12 @@ module dof_sched_rate
   logic        [     TOTAL_W-1:0] rounding;
   logic        [       LEVEL_W:0] shift;
   logic        [     WIDTH_W-1:0] group_count;
-  logic        [     WIDTH_W-1:0] pass_slots;
+  logic        [     WIDTH_W-1:0] group_slots;
 
   // slots of one pass of the next group, scaled to the finest row spacing
   assign group_count = (remaining > WIDTH_W'(GROUP_PIX)) ? WIDTH_W'(GROUP_PIX) : remaining;
-  assign pass_slots = (pass != iterations && WIDTH_W'(loop_slots) > group_count) ?
-      WIDTH_W'(loop_slots) : group_count;
+  assign group_slots = (pass != iterations && WIDTH_W'(pass_slots) > group_count) ?
+      WIDTH_W'(pass_slots) : group_count;
   assign shift = (LEVEL_W + 1)'(levels) - 1'b1 - (LEVEL_W + 1)'(level);
 
   // Slots of every level are summed in units of one coarsest row, each level
@@ -76,7 +76,7 @@ module dof_sched_rate
           end
         end
         RATE_GROUPS: begin
-          term  <= TOTAL_W'(pass_slots) << shift;
+          term  <= TOTAL_W'(group_slots) << shift;
           slots <= slots + term;
           if (pass != iterations) begin
             pass <= pass + 1'b1;
