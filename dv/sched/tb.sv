@@ -360,8 +360,9 @@ module tb;
   function automatic longint unsigned expected_line_cycles();
     longint unsigned total;
     longint unsigned cycles;
-    int unsigned loop_slots;
-    loop_slots = (slot + LOOP_CYCLES + slot - 1) / slot;
+    int unsigned pass;
+    pass = (slot + LOOP_CYCLES + slot - 1) / slot;
+    if (pass < GROUP_PIX) pass = GROUP_PIX;
     total = 0;
     for (int unsigned level = 0; level < levels; level++) begin
       longint unsigned row_slots;
@@ -369,7 +370,7 @@ module tb;
       for (int unsigned x = 0; x < level_w[level]; x += GROUP_PIX) begin
         int unsigned count;
         count = (level_w[level] - x) < GROUP_PIX ? level_w[level] - x : GROUP_PIX;
-        row_slots += (iterations - 1) * (count > loop_slots ? count : loop_slots) + count;
+        row_slots += (iterations - 1) * (count > pass ? count : pass) + count;
       end
       total += row_slots * (1 << (levels - 1 - level));
     end
@@ -489,13 +490,7 @@ module tb;
       .levels(LEVELS_W'(4)),
       .iterations(ITER_W'(1)),
       .slot_length(4'(slot_cycles(2'd3))),
-      .loop_slots(6'((slot_cycles(
-          2'd3
-      ) + LOOP_CYCLES + slot_cycles(
-          2'd3
-      ) - 1) / slot_cycles(
-          2'd3
-      ))),
+      .pass_slots(6'(GROUP_PIX)),
       .level_widths(full_widths),
       .line_cycles(full_line_cycles)
   );

@@ -240,7 +240,6 @@ module dof_formal_rate
   logic [COUNT_W-1:0] pass_slots;
   logic [COUNT_W-1:0] group_count;
   logic [COUNT_W-1:0] last_offset;
-  logic [COUNT_W-1:0] schedule_offset;
   logic               last_issue;
 
   assign this_offset = u_issue.promote ? '0 : slot_offset + 1'b1;
@@ -253,15 +252,16 @@ module dof_formal_rate
     end
   end
 
-  // pass lengths of the implementation, max(n, loop slots), and of the
-  // schedule, max(n, P) with P = max(16, loop slots)
+  // pass length of the schedule, max(n, P) with P = max(16, loop slots)
+  logic [COUNT_W-1:0] pass_minimum;
+
+  assign pass_minimum = (loop_slots > LOOP_SLOTS_W'(GROUP_PIX)) ? COUNT_W'(loop_slots) :
+      COUNT_W'(GROUP_PIX);
+
   always_comb begin
-    logic [COUNT_W-1:0] pass;
     group_count = COUNT_W'(u_issue.selected.group.count);
-    pass_slots = (COUNT_W'(loop_slots) > group_count) ? COUNT_W'(loop_slots) : group_count;
-    pass = (loop_slots > LOOP_SLOTS_W'(GROUP_PIX)) ? COUNT_W'(loop_slots) : COUNT_W'(GROUP_PIX);
+    pass_slots = (pass_minimum > group_count) ? pass_minimum : group_count;
     last_offset = COUNT_W'(iterations - 1'b1) * pass_slots + group_count - 1'b1;
-    schedule_offset = COUNT_W'(iterations - 1'b1) * pass + group_count - 1'b1;
   end
 
   assign last_issue = u_issue.do_issue && u_issue.last_iteration && u_issue.pass_end;
@@ -285,7 +285,7 @@ module dof_formal_rate
 
   p_group_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !last_issue || this_offset == last_offset && this_offset <= schedule_offset);
+      !last_issue || this_offset == last_offset);
   p_group_gap :
   assert property (@(posedge clk) disable iff (!rst_n) gap_cycles <= COUNT_W'(GAP_CYCLES));
 
@@ -295,7 +295,7 @@ module dof_formal_rate
 
   always_comb begin
     current_count = COUNT_W'(u_issue.current.group.count);
-    current_pass = (COUNT_W'(loop_slots) > current_count) ? COUNT_W'(loop_slots) : current_count;
+    current_pass = (pass_minimum > current_count) ? pass_minimum : current_count;
   end
 
   p_offset_held :

@@ -12,7 +12,7 @@ gap: depth 50
 wait: mode prove
 wait: depth 20
 cover_task: mode cover
-cover_task: depth 60
+cover_task: depth 90
 
 [engines]
 slots: smtbmc yices
