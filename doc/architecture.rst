@@ -173,7 +173,9 @@ loop holds one or two cycles of margin. Every pass of a group but the last
 occupies P = max(16, ceil((S + 34) / S)) slots, and the slots beyond the
 group's pixels are left idle, as doc/algorithm.rst defines. The loop therefore
 fits in a 16-slot pass with 3-cycle slots and needs two extra slots per pass
-with 2-cycle slots.
+with 2-cycle slots. The short group at a row end keeps the same pass length,
+so at K > 1 a group of 9 pixels with 3-cycle slots takes 16 slots per pass
+although its loop would fit in 13.
 
 .. list-table::
    :header-rows: 1
@@ -195,8 +197,8 @@ with 2-cycle slots.
      - 18
      - does not fit, so the pass takes 18 slots with two idle
 
-These figures follow from the latencies above through ``loop_slots_of`` in
-``dof_sched``. The sched tests with K > 1 (sched_64x16_l1_w11_k2,
+These figures follow from the latencies above through the ``LOOP_SLOTS`` and
+``PASS_SLOTS`` tables of ``dof_sched``. The sched tests with K > 1 (sched_64x16_l1_w11_k2,
 sched_64x16_l2_w7_k3 and sched_64x16_l1_w5_k3 among them) answer every issue
 through stand-ins at exactly these latencies and fail if a pixel is issued
 before its update or with a stale flow. sched_rate_128x64_l3_w5_k2 checks
@@ -284,8 +286,8 @@ two frames that differ.
      - 1029
      - pass
    * - sched_line_rate_120x96_l2_w11_k2
-     - 935.9
-     - 936
+     - 949.7
+     - 950
      - pass
    * - sched_line_rate_128x96_l2_w5_k3
      - 1072.8
@@ -296,8 +298,8 @@ two frames that differ.
      - 842
      - pass
    * - sched_line_rate_120x96_l4_w9_k3
-     - 1498.3
-     - 1498
+     - 1529.7
+     - 1530
      - pass
    * - sched_line_rate_128x96_l3_w11_k3
      - 1543.8

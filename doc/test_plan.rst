@@ -818,9 +818,9 @@ only part of the row.
        K = 3 with a line period of 300 cycles and a fixed memory latency
      - LINE_CYCLES equal to the formula of doc/interface.rst for a pass length P of 16 or
        more, and a back-end rate over the middle rows no faster than the formula at P = 16
-     - top_dp_line_cycles_partial_k3 and top_dp_line_rate_partial_k3, which both fail:
-       LINE_CYCLES reads 519 and the back end runs 515 cycles per input line against 551 at
-       P = 16 (dv/known_issues.txt). Every word of both runs matches
+     - top_dp_line_cycles_partial_k3 and top_dp_line_rate_partial_k3 pass: LINE_CYCLES
+       reads 551, the formula at P = 16, and the back end runs 546.6 cycles per input line.
+       Every word of both runs matches
      -
    * - top_dp_levels_change
      - Eight 48 x 16 frames with LEVELS 1, 1, 3, 3, 2, 4, 4, 2 and other fields changed with

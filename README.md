@@ -258,7 +258,7 @@ there. Beyond the failing tests:
 - Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 134 cycles per line where LINE_CYCLES reads 71, so a stream at a line period of 104 cycles sees 13,522 cycles of backpressure in the second frame (`top_hunt_narrow_rate`). 64 and 160 pixels wide at 512 rows keep pace. LINE_CYCLES is not at fault, because the schedule's model keeps pace at this size. Nearly every group of a 17-pixel frame follows a short one, so the next group waits for contexts of the group two before it, for the G side of its first tensor, for that tensor from dof_grad and for its coarse guesses, and a row granted only when its coarse rows complete or its flow row buffer returns issues 94 to 126 cycles after its grant. These waits take about half of the back end's cycles (`doc/architecture.rst`, rate tests). They lie in the context numbering and guess preparation of the scheduler's issue side and in the tensor latency of dof_grad and dof_solve. The ready unit also takes the flow row buffer at a level-0 row's grant, about 100 cycles before the row's first slot, where `doc/algorithm.rst` takes it.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depth 41), and the band proof only the first frame (depth 36). The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots only at the first frame start after reset (the task for two frame starts has not completed) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI.
-- The scheduler departs from the schedule of `doc/algorithm.rst` in three ways: its slot timeline runs from reset and is not restarted at a frame start, a partial group's pass lasts max(n, loop slots) slots (13 with 3-cycle slots, where the schedule gives P = 16), and the first row of each level also waits for dof_grad's preload passes, which the schedule's event table does not list. The partial-group passes are compared with the formula by `top_dp_line_cycles_partial_k3` and `top_dp_line_rate_partial_k3`, which fail (LINE_CYCLES 519 and 515 cycles per line against 551 at 33x9 and 33x64, L=3, W=11, K=3). The other two are measured by the rate tests but compared with no table.
+- The scheduler departs from the schedule of `doc/algorithm.rst` in two ways: its slot timeline runs from reset and is not restarted at a frame start, and the first row of each level also waits for dof_grad's preload passes, which the schedule's event table does not list. Both are measured by the rate tests but compared with no table.
 - cp_ring_wrap needs 2^16 rows from reset, so only the scheduler's cover task reaches it (`dv/coverage_exclusions.txt`).
 - Ports close from the second stage of the three-stage reset synchronizer, so the AXI master's valids can still be high at the first two edges that sample `rst_n` low. The interconnect must be reset together with `rst_n`, as `doc/interface.rst` states.
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
