@@ -322,16 +322,16 @@ two frames that differ.
      - 651
      - fail
    * - top_line_rate_w9_k2
-     - 770.5
-     - 776
+     - 772.5
+     - 778
      - pass
    * - top_line_rate_w11_k1
      - 384.5, 384.7, 384.6
      - 386
      - pass
    * - top_line_rate_w11_k3
-     - 1942.5
-     - 1967
+     - 1949.0
+     - 1974
      - pass
 
 The three tests that fail are listed in ``dv/known_issues.txt``. Their frames
