@@ -922,8 +922,7 @@ only part of the row.
        top_engine_reset_all_busy, top_register_reset_mid_traffic, top_reset_release and
        top_register_reset_in_access
      - As those tests
-     - top_if_min_reset_engine, which fails in the simulator only
-       (dv/known_issues.txt), top_if_min_reset_register, top_if_min_reset_release and
+     - top_if_min_reset_engine, top_if_min_reset_register, top_if_min_reset_release and
        top_if_min_reset_in_access
      - DR-14
    * - top_if_interlock

@@ -567,20 +567,27 @@ module dof_warp
       && issue.y < height_of_level[issue.level])
   else $error("issue outside the level");
 
+  // the response checks start once a whole store latency has been sampled
+  // out of reset, as in dof_line_store
+  sequence s_latency_out_of_reset; rst_n [* STORE_READ_LATENCY] ##1 1'b1; endsequence
+
   a_i_response :
-  assert property (@(posedge clk) disable iff (!rst_n) i_window_rsp_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_latency_out_of_reset |-> i_window_rsp_valid == $past(
       i_window_valid, STORE_READ_LATENCY
   ))
   else $error("I window response off its latency");
 
   a_grad_response :
-  assert property (@(posedge clk) disable iff (!rst_n) grad_window_rsp_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_latency_out_of_reset |-> grad_window_rsp_valid == $past(
       grad_window_valid, STORE_READ_LATENCY
   ))
   else $error("gradient window response off its latency");
 
   a_j_response :
-  assert property (@(posedge clk) disable iff (!rst_n) j_window_rsp_valid == $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_latency_out_of_reset |-> j_window_rsp_valid == $past(
       j_window_valid, STORE_READ_LATENCY
   ))
   else $error("J window response off its latency");

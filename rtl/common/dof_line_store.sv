@@ -377,7 +377,13 @@ module dof_line_store
       window_valid && two_words |-> word_high == word_low + WORD_IDX_W'(1))
   else $error("window spans more than two words");
 
-  assert property (@(posedge clk) disable iff (!rst_n) window_rsp_valid == $past(
+  // The latency checks start once rst_n has been sampled high for a whole
+  // read latency. The disable condition reads rst_n after the release edge,
+  // where the reset response registers still face requests from before it.
+  sequence s_latency_out_of_reset; rst_n [* STORE_READ_LATENCY] ##1 1'b1; endsequence
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_latency_out_of_reset |-> window_rsp_valid == $past(
       window_valid, STORE_READ_LATENCY
   ))
   else $error("window response off its fixed latency");
@@ -396,7 +402,8 @@ module dof_line_store
         && {1'b0, word_req[port].word} < LEVEL_WORDS[word_req[port].level])
     else $error("word port %0d request out of range", port);
 
-    assert property (@(posedge clk) disable iff (!rst_n) word_rsp_valid[port] == $past(
+    assert property (@(posedge clk) disable iff (!rst_n)
+        s_latency_out_of_reset |-> word_rsp_valid[port] == $past(
         word_valid[port] && word_ready[port] && !word_req[port].write, STORE_READ_LATENCY
     ))
     else $error("word port %0d response off its fixed latency", port);
