@@ -882,8 +882,7 @@ only part of the row.
        with FRONT_BUSY, NEXT_FRAME never decreases, LAST_FRAME holds outcome 0 to 5 and a
        valid AXI_ERR_INFO holds SLVERR or DECERR
      - top_if_fields_random_51, top_if_fields_memory_source, top_if_fields_abort_states
-       and top_if_fields_interrupts, which fails in the simulator only
-       (dv/known_issues.txt)
+       and top_if_fields_interrupts
      -
    * - top_if_ro_writes
      - The sequence of top_malformed_stream or an SLVERR on a band read, then writes of 0,

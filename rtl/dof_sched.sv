@@ -687,9 +687,25 @@ module dof_sched
   assign group_valid  = generated_valid && next_free;
   assign group_accept = group_valid && group_ready;
 
+  // A frame cut can lower the level heights while a group waits for grad, so
+  // a waiting group keeps the height it was announced with. Its rows were
+  // granted below the rows received, so the cut never reaches its window.
+  logic                waiting;
+  logic [HEIGHT_W-1:0] waiting_height;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting        <= 1'b0;
+      waiting_height <= '0;
+    end else begin
+      waiting        <= group_valid && !group_ready && !flush;
+      waiting_height <= group.height;
+    end
+  end
+
   always_comb begin
     group        = generated;
-    group.height = level_heights[generated.level];
+    group.height = waiting ? waiting_height : level_heights[generated.level];
     group.i_slot = table_i_slot[half];
   end
 
