@@ -123,6 +123,8 @@ module dof_ingest
   logic                          idle;
   logic                          frame_done;
   logic                          blank_marker;
+  logic                          cut_beat;
+  logic                          line_beat;
 
   logic                          port_user;
   logic                          port_start_fire;
@@ -287,6 +289,13 @@ module dof_ingest
   assign own_start_aborted = state == ACTIVE && abort_request && x == '0 && y == '0
       && head_valid && head.user;
 
+  // A start beat inside a frame cuts it. The frame's own start beat is the
+  // first pixel of row 0, so its tlast and the line length count like those of
+  // any other pixel (a one-pixel first line is short).
+  assign cut_beat = head.user && (x != '0 || y != '0);
+  assign line_beat = state == ACTIVE && head_valid && stage_ready && !abort_request && !cut_beat
+      && !overrun;
+
   // beat processing
   always_comb begin
     emit = 1'b0;
@@ -303,7 +312,7 @@ module dof_ingest
         if (own_start_aborted) begin
           head_pop = 1'b1;
         end else if (head_valid && stage_ready && !abort_request) begin
-          if (head.user && (x != '0 || y != '0)) begin
+          if (cut_beat) begin
             head_pop = 1'b0;
           end else if (overrun) begin
             head_pop = 1'b1;
@@ -406,7 +415,7 @@ module dof_ingest
             truncating <= 1'b1;
             state      <= (x == '0) ? MARK : PAD;
           end else if (head_valid && stage_ready) begin
-            if (head.user && (x != '0 || y != '0)) begin
+            if (cut_beat) begin
               truncating <= 1'b1;
               state      <= (x == '0) ? MARK : PAD;
             end else if (overrun) begin
@@ -516,12 +525,10 @@ module dof_ingest
         frame_rows <= emit_pixel.line_end ? y + HEIGHT_W'(1) : y;
       end
       events <= '0;
-      events.short_line <= state == ACTIVE && head_valid && stage_ready && !abort_request
-          && !head.user && !overrun && head.last && !last_column;
-      events.long_line <= state == ACTIVE && head_valid && stage_ready && !abort_request
-          && !head.user && !overrun && last_column && !head.last;
+      events.short_line <= line_beat && head.last && !last_column;
+      events.long_line <= line_beat && last_column && !head.last;
       events.truncated <= state == ACTIVE && head_valid && stage_ready && !abort_request
-          && head.user && (x != '0 || y != '0);
+          && cut_beat;
       events.extra_rows <= cmd.enable && state == TAIL && head_pop && !overrun && !row_open
           && !head.user;
       events.early_pixels <= cmd.enable && !source_mode && head_pop
@@ -692,6 +699,23 @@ module dof_ingest
       (state == START && answer && answer_accept || state == FETCH && source_answer
       && frame_accept) && abort_request |=> state == MARK && aborting)
   else $error("accepted frame aborted before its first pixel without a frame end");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      line_beat && head.last && !last_column |=> state == PAD && events.short_line)
+  else $error("short line not padded or not counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == ACTIVE && head_valid && stage_ready && !abort_request && cut_beat
+      |=> truncating && (state == PAD || state == MARK))
+  else $error("cut frame not truncated");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_done && truncating && !aborting |-> emit_pixel.truncated)
+  else $error("cut frame ended without its truncation");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_end && frame_outcome == OUTCOME_COMPLETE |-> frame_rows == height)
+  else $error("complete frame short of its rows");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       blank_marker && stage_ready |=> frame_end && frame_outcome == OUTCOME_ABORTED && !pixel_valid)

@@ -98,6 +98,7 @@ module tb
   int unsigned seed;
   int unsigned mode;
   int unsigned ready_percent;
+  int unsigned framing;
   int unsigned early_beats;
   expect_t expect_queue[$];
   end_t end_queue[$];
@@ -225,6 +226,25 @@ module tb
       frames[6].cut = frames[6].width + 2;
       frames[7].lines = 1;
       frames[7].cut = 1;
+    end
+    if (framing == 1) begin
+      // one-pixel first lines, tuser and tlast on one beat, one of them the cut of frame 2
+      frames[2].lines = 1 + $urandom_range(frames[2].height - 2);
+      frames[2].cut = frames[2].width - 1;
+      frames[3].length[0] = 1;
+      frames[5].length[0] = 1;
+      frames[8].length[0] = 1;
+      frames[8].length[1] = 1;
+    end
+    if (framing == 2) begin
+      // cuts in the last row, two by a tuser beat in its last pixel and one after its first pixel
+      frames[2].lines = frames[2].height - 1;
+      frames[2].cut = frames[2].width - 1;
+      frames[4].lines = frames[4].height - 1;
+      frames[4].cut = frames[4].width - 1;
+      frames[5].length[0] = 1;
+      frames[6].lines = frames[6].height - 1;
+      frames[6].cut = 1;
     end
 
     // a clean last frame, since only the next tuser shows that a frame was cut short
@@ -362,6 +382,7 @@ module tb
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%d", mode)) mode = 0;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
+    if (!$value$plusargs("framing=%d", framing)) framing = 0;
     if (!$value$plusargs("abort=%d", abort_enable)) abort_enable = 0;
     void'($urandom(seed));
     plan();
