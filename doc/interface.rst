@@ -1151,7 +1151,11 @@ Errors and recovery
 
 A frame has at least one row once its ``s_axis_tuser`` beat has been taken, so
 there is no empty frame. A beat with ``s_axis_tuser`` followed at once by
-another gives a truncated frame of one row, padded from its single pixel. While ENABLE is 0 the stream port accepts and drops beats without
+another gives a truncated frame of one row, padded from its single pixel.
+A start beat that also carries ``s_axis_tlast`` ends a first line of one
+pixel, which counts as a short line when WIDTH is above 1. An
+``s_axis_tuser`` beat in place of the last pixel of the last row truncates the
+frame, although the padded row completes HEIGHT rows. While ENABLE is 0 the stream port accepts and drops beats without
 counting them.
 
 Resets

@@ -900,8 +900,8 @@ only part of the row.
      - The cut frame ends truncated with the cut row padded from its pixel WIDTH - 2, the
        next frame starts with its first line padded, SHORT_LINES and INT LINE count that
        line, and every word is zero (no usable reference)
-     - top_if_tuser_tlast, top_if_tuser_tlast_l4 and top_if_tuser_two_pixel_line, all of
-       which fail (dv/known_issues.txt)
+     - top_if_tuser_tlast, top_if_tuser_tlast_l4 and top_if_tuser_two_pixel_line.
+       ingest_one_pixel_first_line and ingest_cut_last_pixel at the unit level
      -
    * - top_if_apb_back_to_back
      - APB transfers with ``psel`` high from one access phase into the next setup phase

@@ -108,10 +108,14 @@ module dof_sched
   localparam loop_table_t LOOP_SLOTS = loop_table();
 
   // back frame and one pending frame, each with a flag for its final row count
+  // and one for a cut reported by the front end
   dof_front_t                     head;
   dof_front_t                     tail;
   logic                           head_final;
   logic                           tail_final;
+  logic                           head_cut;
+  logic                           tail_cut;
+  logic                           front_cut;
   logic         [            1:0] queued;
   dof_outcome_e                   back_outcome;
   logic                           push;
@@ -298,17 +302,23 @@ module dof_sched
       tail       <= '0;
       head_final <= 1'b0;
       tail_final <= 1'b0;
+      head_cut   <= 1'b0;
+      tail_cut   <= 1'b0;
       queued     <= '0;
     end else begin
       dof_front_t next_head;
       dof_front_t next_tail;
       logic next_head_final;
       logic next_tail_final;
+      logic next_head_cut;
+      logic next_tail_cut;
       logic [1:0] next_queued;
       next_head       = head;
       next_tail       = tail;
       next_head_final = head_final;
       next_tail_final = tail_final;
+      next_head_cut   = head_cut;
+      next_tail_cut   = tail_cut;
       next_queued     = queued;
 
       // final row count of the newest frame
@@ -316,9 +326,11 @@ module dof_sched
         if (queued == 2'd2) begin
           next_tail.rows  = front_rows;
           next_tail_final = 1'b1;
+          next_tail_cut   = front_cut;
         end else begin
           next_head.rows  = front_rows;
           next_head_final = 1'b1;
+          next_head_cut   = front_cut;
         end
       end
 
@@ -329,6 +341,7 @@ module dof_sched
       if (pop) begin
         next_head       = next_tail;
         next_head_final = next_tail_final;
+        next_head_cut   = next_tail_cut;
         next_queued     = next_queued - 1'b1;
       end
 
@@ -341,9 +354,11 @@ module dof_sched
         if (next_queued == '0) begin
           next_head       = entry;
           next_head_final = rows_queued;
+          next_head_cut   = rows_queued && front_cut;
         end else begin
           next_tail       = entry;
           next_tail_final = rows_queued;
+          next_tail_cut   = rows_queued && front_cut;
         end
         next_queued = next_queued + 1'b1;
       end
@@ -352,6 +367,8 @@ module dof_sched
       tail       <= next_tail;
       head_final <= next_head_final;
       tail_final <= next_tail_final;
+      head_cut   <= next_head_cut;
+      tail_cut   <= next_tail_cut;
       queued     <= next_queued;
     end
   end
@@ -503,11 +520,15 @@ module dof_sched
   assign back_end = state == BACK_END;
   assign back_pending = queued == 2'd2 || (queued == 2'd1 && state == BACK_IDLE);
 
+  // A cut in the last pixel of the last row leaves every row in place, so the
+  // truncation is taken from the front end's outcome rather than the row count.
+  assign front_cut = front_outcome == OUTCOME_TRUNCATED;
+
   // outcome reported with back_end
   always_comb begin
     if (back_aborted) begin
       back_outcome = OUTCOME_ABORTED;
-    end else if (head.rows != cfg.height) begin
+    end else if (head_cut || head.rows != cfg.height) begin
       back_outcome = OUTCOME_TRUNCATED;
     end else if (!head.frame.reference_ok) begin
       back_outcome = OUTCOME_NO_REFERENCE;
@@ -850,6 +871,13 @@ module dof_sched
   a_truncated_first :
   assert property (@(posedge clk) disable iff (!rst_n)
       back_end && !back_aborted && head.rows != cfg.height |-> report_outcome == OUTCOME_TRUNCATED);
+
+  a_cut_truncated :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_end && !back_aborted && head_cut |-> report_outcome == OUTCOME_TRUNCATED);
+
+  a_cut_final :
+  assert property (@(posedge clk) disable iff (!rst_n) queued != '0 && head_cut |-> head_final);
 
   a_report_one :
   assert property (@(posedge clk) disable iff (!rst_n) !(drop_held && (back_end || frame_drop)));
