@@ -59,12 +59,15 @@ equivalence:
 # synthesized netlist from unknown values: reset, then one flow test
 gate-sim: gate-reset gate-flow
 
+# the netlist comes from pnr-synth, run here when the build has none
 gate-reset:
+	@test -f $(PNR_NETLIST) || $(MAKE) --no-print-directory pnr-synth
 	@mkdir -p $(GATE_DIR)
 	$(GATE_RESET_COMMAND) > $(GATE_DIR)/reset.log 2>&1
 	@grep -q '^PASS' $(GATE_DIR)/reset.log
 
 gate-flow:
+	@test -f $(PNR_NETLIST) || $(MAKE) --no-print-directory pnr-synth
 	@mkdir -p $(GATE_DIR)
 	$(GATE_FLOW_COMMAND) > $(GATE_DIR)/flow.log 2>&1
 	@grep -q '^TEST flow PASSED' $(GATE_DIR)/flow.log
