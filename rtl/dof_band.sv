@@ -770,8 +770,9 @@ module dof_band
 
   // Rows of a level are requested in order from row 0 of each frame. A frame
   // cut short or dropped may end on any row, so every such frame lets the
-  // next one of each level start early once. The frame count of the proof
-  // form is not checked.
+  // next one of each level start early once. The end of a level is the height
+  // of the frame that last read it, because the next frame may change the
+  // geometry. The frame count of the proof form is not checked.
   localparam int unsigned CHECK_CUT_W = 4;
 
   logic                                   check_held;
@@ -781,22 +782,25 @@ module dof_band
   logic [MAX_LEVELS-1:0][        Y_W-1:0] check_next;
   logic [MAX_LEVELS-1:0][CHECK_CUT_W-1:0] check_cuts;
   logic [  HEIGHT_W-1:0]                  check_height;
+  logic [MAX_LEVELS-1:0][   HEIGHT_W-1:0] check_end;
 
   assign check_fresh = band_req_valid && !check_held;
   assign check_height = HEIGHT_W'(level_size(32'(cfg.height), 32'(band_req.level)));
   assign check_cut_frame = front_rows_valid && front_rows != cfg.height || frame_drop;
   assign check_early = check_fresh && band_req.row == '0 && check_next[band_req.level] != '0
-      && check_next[band_req.level] != Y_W'(check_height);
+      && check_next[band_req.level] != Y_W'(check_end[band_req.level]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_held <= 1'b0;
       check_next <= '0;
       check_cuts <= '0;
+      check_end  <= '0;
     end else if (frame_abort) begin
       check_held <= 1'b0;
       check_next <= '0;
       check_cuts <= '0;
+      check_end  <= '0;
     end else begin
       check_held <= band_req_valid && !band_req_ready;
       for (int level = 0; level < MAX_LEVELS; level++) begin
@@ -812,6 +816,7 @@ module dof_band
       end
       if (check_fresh) begin
         check_next[band_req.level] <= band_req.row + 1'b1;
+        check_end[band_req.level]  <= check_height;
       end
     end
   end
