@@ -22,11 +22,13 @@ for every pixel. Registers are reached over APB4.
 This is release 1.0. It contains the RTL of the ten units behind `dof_top`
 with their unit testbenches, the top-level testbench with its reference model,
 the proofs of `formal/`, the deliberate test bugs of `dv/mutants/`, and the
-synthesis, layout, equivalence and gate-level flows. Every figure below was
-measured on the RTL of this release, except the accuracy rows of `make
-accuracy`, which come from an earlier run of the reference model that this
-release leaves unchanged, and the layout rows that say otherwise. The known
-issues at the end are part of the release.
+synthesis, layout, equivalence and gate-level flows. The CI figures, the test,
+coverage, proof and mutant counts and the rate figures were measured on the RTL
+of this release. The accuracy rows come from an earlier run of the reference
+model, which this release leaves unchanged. The rows of `make measure-1080p`
+and `make synth` and the layout, equivalence and gate-level rows say which RTL
+they were measured on where it is older than the release. The known issues at
+the end are part of the release.
 
 ## Features
 
@@ -71,7 +73,7 @@ calls `make ci`.
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
 | `make mutants-ci` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test` | Every test of `dv/*/tests.list` and `formal/tests.list` (unit, top-level, reference-model and property-checker tests), closing with `N passed, N failed` |
-| `make formal` | The bounded and unbounded SymbiYosys proofs of sched, the band, the AXI master and the line store (`formal/README.rst`); `make formal-ci` runs them in CI and fails unless every task ends in PASS |
+| `make formal` | The bounded and unbounded SymbiYosys proofs of the scheduler (sched, rate, row, coarse), the band, frames without a reference (noref), the rings across frames (ring), the AXI master and the line store (`formal/README.rst`); `make formal-ci` runs them in CI and fails unless every task ends in PASS |
 | `make coverage` | Line and branch coverage of `rtl/` under Verilator by the unit tests and the passing top-level tests; fails below 90 % of the lines or of the branches, or when a cover point of the test plan is neither hit nor excluded with a reason |
 | `make ci` | `make lint`, `make elab`, `make mutants-ci`, `make test`, `make coverage` and `make formal-ci` |
 | `make formal-long`, `make formal-axi-full` | The deeper bounded tasks and the unbounded AXI attempt, outside CI because they do not finish in its time |
@@ -143,24 +145,31 @@ timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
 Each row is one run of `make pnr PNR_TOP=<unit>` from the same settings, and
-the RTL column gives the commit that the unit was synthesized from. The RTL of
-0d081d6 is that of release 1.0. From b9b40e6 to da7f6a2 the RTL changes only
-in dof_csr, dof_ingest and dof_sched_issue, so dof_band and dof_pyr have the
-same RTL at both. Every routed netlist of the table is proved equal to the RTL of
-da7f6a2 (see Equivalence). Cells count the standard cells after layout (hold
+the RTL column gives the commit that the unit was synthesized from. dof_ingest
+and dof_sched were laid out on c92e7df, whose RTL of those units is that of the
+release. For the other eight units the release's sources are those of da7f6a2
+apart from assertions and coverage comments that synthesis leaves out, which
+was checked by comparing the sources after the preprocessor with SYNTHESIS
+defined. From b9b40e6 to da7f6a2 the RTL changes only in dof_csr, dof_ingest and
+dof_sched_issue, so dof_band and dof_pyr have the same RTL at both. A second
+run of dof_pyr, on RTL that wrote its level sizes through the package's
+`level_size` and whose netlist was proved equal to the RTL of its row, missed
+setup at WC by 22.3 ps (TNS -115.6) on window_req[12] to u_store.lane_high_q[9],
+the same kind of input path as that of dof_grad. The release keeps the RTL of
+the passing run, whose margin on that path is small. Cells count the standard cells after layout (hold
 buffers included, fill and tap cells not). Run time and peak memory cover
 synthesis and the flow together, and the peak is the largest resident set of
-one process. dof_solve, dof_post, dof_axi, dof_band and dof_pyr ran while the
-machine was heavily loaded by other jobs (a load average of 75 to 87 on 8
-cores), the other five on a nearly idle machine, so run times compare only
-within each group. Every unit has every signal net routed and no router DRC
+one process. dof_ingest, dof_sched, dof_solve, dof_post, dof_axi, dof_band and
+dof_pyr ran while the machine was heavily loaded by other jobs (a load average
+of 30 to 87 on 8 cores), the other three on a nearly idle machine, so run times
+compare only within each group. Every unit has every signal net routed and no router DRC
 violation. TNS is zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
-| dof_ingest | da7f6a2 | 3,386 | 4 | +185.3 / +589.3 | +29.6 / +9.5 | passed | 1 min | 0.4 GB |
+| dof_ingest | c92e7df | 3,446 | 4 | +201.9 / +631.8 | +30.7 / +8.9 | passed | 22 min | 0.4 GB |
 | dof_csr | da7f6a2 | 27,487 | 0 | +99.2 / +471.7 | +27.7 / +8.2 | passed | 1 min | 0.6 GB |
-| dof_sched | da7f6a2 | 38,753 | 5 | +49.5 / +602.8 | +41.2 / +8.8 | passed | 2 min | 0.7 GB |
+| dof_sched | c92e7df | 38,748 | 5 | +61.7 / +544.5 | +43.3 / +7.7 | passed | 16 min | 0.7 GB |
 | dof_solve | 0d081d6 | 42,411 | 0 | +76.5 / +644.5 | +37.7 / +8.1 | passed | 12 min | 0.7 GB |
 | dof_post | 0d081d6 | 53,790 | 6 | +230.8 / +779.5 | +67.6 / +9.0 | passed | 12 min | 1.0 GB |
 | dof_axi | 0d081d6 | 62,331 | 12 | +372.1 / +725.2 | +39.9 / +7.1 | passed | 14 min | 0.9 GB |
@@ -189,20 +198,22 @@ the netlist, so a proof does not cover those bits. Only a proof passes, and a
 check that ends without an answer or refuses its inputs fails. The job gives
 the check one hour and 7 GB.
 
-Every routed netlist of the Layout table was proved equal to the RTL of
-da7f6a2. Those of dof_solve, dof_post and dof_axi were also proved equal to the
-RTL of 0d081d6, which they were laid out from. Every check read the inner
+The routed netlists of dof_ingest and dof_sched were proved equal to the RTL
+of c92e7df, and the other eight to the RTL of da7f6a2, whose sources of those
+units read the same as the release's under SYNTHESIS (see Layout). Those of
+dof_solve, dof_post and dof_axi were also proved equal to the RTL of 0d081d6,
+which they were laid out from. Every check read the inner
 stages of synthesis and ran under the job above. Output and macro pin bits
 count the bits that were compared. Run time, processor time and peak memory
 are those of the check alone, as its report gives them. The three checks
-against 0d081d6 ran on the heavily loaded machine, the others on a nearly idle
-one.
+against 0d081d6 and the two against c92e7df ran on the heavily loaded machine,
+the others on a nearly idle one.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| dof_ingest | da7f6a2 | 142 | 80 | proved | 1 s | 3 s | 0.3 GB |
+| dof_ingest | c92e7df | 142 | 80 | proved | 24 s | 6 s | 0.3 GB |
 | dof_csr | da7f6a2 | 914 | 0 | proved | 8 s | 14 s | 0.8 GB |
-| dof_sched | da7f6a2 | 644 | 563 | proved | 16 s | 29 s | 1.3 GB |
+| dof_sched | c92e7df | 644 | 563 | proved | 81 s | 41 s | 1.3 GB |
 | dof_solve | da7f6a2 | 73 | 0 | proved | 9 s | 24 s | 1.2 GB |
 | dof_post | da7f6a2 | 2,280 | 511 | proved | 14 s | 30 s | 1.5 GB |
 | dof_axi | da7f6a2 | 651 | 888 | proved | 10 s | 26 s | 1.5 GB |
@@ -216,27 +227,32 @@ one.
 
 ## Measured results
 
-Every figure below names the target that measured it.
+Every figure below names the target that measured it. The `make
+measure-1080p` and `make synth` rows were measured on the RTL of 80724c2 and
+were not run again on the release. The release changes dof_sched and
+dof_ingest after it only for frames cut short, framing errors, a group that
+waits while its frame is cut and partial groups at K > 1, and adds assertions
+that synthesis leaves out. The 1080p frames hold none of those cases.
 
 | Figure | Value | Target |
 |---|---|---|
 | Mean angular error, fixed point against float64, 1920x1080, L=4, W=11, K=1, five sequences | within 0.004 degrees (limit 0.5) | `make accuracy` |
 | Confident pixels within 1/8 px of float64, same runs | 98.85 % to 99.98 % (limit 95 %) | `make accuracy` |
 | Same at 320x180, every sequence | differences at most 0.06 degrees, at least 99.97 % | `make test` (`model_accuracy_320x180`) |
-| Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure | 0 cycles (target 0) | `make measure-1080p` |
-| Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.71 line periods (target 96) | `make measure-1080p` |
+| Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure, RTL of 80724c2 | 0 cycles (target 0) | `make measure-1080p` |
+| Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.72 line periods (target 96) | `make measure-1080p` |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
 | Cycles per input line against LINE_CYCLES, 12 scheduler and 7 top-level rate tests at W 5, 7, 9, 11 and K 1 to 3 | 16 within LINE_CYCLES, 3 at K = 1 (W 5, 7, 9) 1 % to 5 % above it | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Synthesis of the default build, ASAP7 slow corner, 575 MHz | 420,700 um2 (macros 343,641, cells 77,059), 96,872 flops, no latches | `make synth` |
+| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 80724c2 | 420,677 um2 (macros 343,641, cells 77,035), 96,963 flops, no latches | `make synth` |
 | SRAM macros of the default build | 405 (fakeram_256x64 x 117, fakeram_256x128 x 116, fakeram7_128x64 x 115, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,022,976 bytes (budget 1,048,576, checked by the summary); I and J stores 93.9 % and 96.4 % full | `make synth` |
-| Worst setup slack by the synthesis tool's layout estimate | +3.5 ps at 1,739 ps (warp bilinear product) | `make synth` |
-| Worst setup slack before buffering | -248.8 ps (grad column s3_iy to s4), 3,067 end points failing | `make synth` |
+| Worst setup slack by the synthesis tool's layout estimate | +3.3 ps at 1,739 ps (warp bilinear product) | `make synth` |
+| Worst setup slack before buffering | -292.6 ps (penable to the scheduler's frame tag), 4,319 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 542,758 cells, 215,984 um2 | `make pnr-synth` |
 | Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners, dof_grad misses setup at WC by 15.6 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL | all ten proved equal to the RTL of da7f6a2 (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs | 22 tasks pass: 12 unbounded, 6 bounded at depths 10 to 41, 4 covers; depths and reach in `formal/README.rst` | `make formal` |
