@@ -100,12 +100,12 @@ the background, runs lint, elaboration, the deliberate test bugs and the tests
 beside them, and then runs coverage on the unit data of `make test` and on
 every passing top-level test under Verilator.
 
-One `.ci/run` on a clean clone of the release with an empty HOME took 24
-minutes of wall clock on this machine (8 processors, 23 GB). It used 164
-minutes of CPU time, so on 2
-processors it is expected to take 85 to 100 minutes; it has not been run on
-such a machine. The largest process (`/usr/bin/time -v`, maximum resident set)
-held 0.82 GB. Every Verilator build of `make test` is a unit testbench, the
+One `.ci/run` on a clean clone of the release RTL with an empty HOME took 58
+minutes of wall clock on this machine (8 processors, 23 GB) while a gate-level
+simulation and a unit layout ran beside it. It used 409 minutes of CPU time,
+so on 2 processors it would take about 3.4 hours, over the two hours that CI
+allows; it has not been run on such a machine. The largest process
+(`/usr/bin/time -v`, maximum resident set) held 0.94 GB. Every Verilator build of `make test` is a unit testbench, the
 top-level tests compile in the simulator in seconds, and the one top-level
 Verilator build, for coverage, compiles its tasks out of line in a few CPU
 minutes.
@@ -114,9 +114,9 @@ minutes.
 |---|---|
 | `make lint`, `make elab` | 8 builds clean, rtl/ formatted, no latch, loop or undriven net |
 | `make mutants-ci` | 27 killed, 2 proved equivalent, 1 waived, of 30 |
-| `make test` | 545 passed, 0 failed, 6 known failures (4 tests) |
-| `make coverage` | 368 runs, 98.5 % of lines, 98.5 % of branches, every cover point hit or excluded with its reason |
-| `make formal-ci` | 22 tasks PASS |
+| `make test` | 681 passed, 0 failed, 5 known failures (4 tests) |
+| `make coverage` | 488 runs, 99.0 % of lines, 99.0 % of branches, every cover point hit or excluded with its reason |
+| `make formal-ci` | 35 tasks PASS |
 
 ### Layout
 
@@ -255,10 +255,10 @@ that synthesis leaves out. The 1080p frames hold none of those cases.
 | Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
-| Proofs | 22 tasks pass: 12 unbounded, 6 bounded at depths 10 to 41, 4 covers; depths and reach in `formal/README.rst` | `make formal` |
+| Proofs | 35 tasks pass: 17 unbounded, 8 bounded at depths 10 to 41, 10 covers; depths and reach in `formal/README.rst` | `make formal` |
 | Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
-| Registered tests | 545 runs passed, 0 failed, 6 runs of 4 tests known to fail | `make test` |
-| Line and branch coverage of `rtl/`, 368 unit and top-level runs under Verilator | 98.5 % of lines (4,770 of 4,845), 98.5 % of branches (5,707 of 5,795); lowest unit warp at 85.7 % and 86.0 %; every cover point of the test plan hit but two bins excluded with their reasons | `make coverage` |
+| Registered tests | 681 runs passed, 0 failed, 5 runs of 4 tests known to fail | `make test` |
+| Line and branch coverage of `rtl/`, 488 unit and top-level runs under Verilator | 99.0 % of lines (4,935 of 4,984), 99.0 % of branches (5,897 of 5,959); lowest unit grad at 96.4 % and 96.6 %; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
 
 ## Known issues
 
@@ -285,7 +285,7 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
-- On 2 processors `.ci/run` is estimated at 85 to 100 minutes from its CPU time. It has not been run on such a machine.
+- `.ci/run` used 409 minutes of CPU time in its last run, so on a machine with 2 processors it would take about 3.4 hours, over the two hours that CI allows. Most of it is the simulator's runs of the top-level tests and their second run under Verilator for coverage. It fits only a machine with 4 or more processors.
 
 ## Tools
 
