@@ -1060,13 +1060,10 @@ The Test column names tests that exist. A test named there passes unless the
 row says that it fails, in which case it is listed with its first failure in
 dv/known_issues.txt. Everything marked planned has no test yet.
 
-The last full run was ``.ci/run`` on a clone of b79ea3e, whose RTL, tests
-and proofs equal those of 7ec529c apart from the ``noref`` and ``ring``
-proofs, which came later: lint, elaboration, the deliberate test bugs, every
-line of every tests.list and of formal/tests.list, line and branch coverage
-with the cover counts, and the other proofs of ``make formal``. The ``noref``
-and ``ring`` tasks of ``make formal`` passed on 7ec529c in a run of ``make
-formal-noref formal-ring``. The top-level tests and the parameter corners ran in
+The last full run was ``.ci/run`` on a clone of 0be423c, whose RTL, tests
+and proofs are those of the release: lint, elaboration, the deliberate test
+bugs, every line of every tests.list and of formal/tests.list, line and branch
+coverage with the cover counts, and every task of ``make formal``. The top-level tests and the parameter corners ran in
 the simulator, and the top-level tests of the default build ran again under
 Verilator for coverage. Every failure of that run is listed with its first
 failure in dv/known_issues.txt. Two failures were found

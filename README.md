@@ -285,7 +285,7 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
-- `.ci/run` used 409 minutes of CPU time in its last run, so on a machine with 2 processors it would take about 3.4 hours, over the two hours that CI allows. Most of it is the simulator's runs of the top-level tests and their second run under Verilator for coverage. It fits only a machine with 4 or more processors.
+- `.ci/run` used 409 minutes of CPU time in its last run, so on a machine with 2 processors it would take about 3.4 hours, over the two hours that CI allows. Most of it is the simulator's runs of the top-level tests and their second run under Verilator for coverage. By its CPU time alone it needs about 4 processors to finish within two hours.
 
 ## Tools
 
