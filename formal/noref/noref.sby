@@ -58,6 +58,7 @@ setundef -anyseq
 ../../rtl/dof_sched_ready.sv
 ../../rtl/dof_sched_group.sv
 dof_formal_noref_rows.sv
+../common/dof_formal_front_env.svh
 ../../rtl/common/dof_ram.sv
 ../../rtl/common/dof_fifo_flop.sv
 ../../rtl/macros/fakeram_512x8.sv

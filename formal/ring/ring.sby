@@ -78,6 +78,7 @@ setundef -anyseq
 ../../rtl/dof_sched_group.sv
 ../../rtl/dof_sched_release.sv
 dof_formal_ring_release.sv
+../common/dof_formal_front_env.svh
 dof_formal_ring_slots.sv
 ../../rtl/common/dof_skid.sv
 ../../rtl/common/dof_fifo.sv

@@ -38,3 +38,4 @@ setundef -anyseq
 ../../rtl/dof_sched_ready.sv
 ../../rtl/dof_sched_group.sv
 dof_formal_row.sv
+../common/dof_formal_front_env.svh
