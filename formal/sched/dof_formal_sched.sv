@@ -2,6 +2,7 @@ module dof_formal_sched
   import dof_pkg::*;
 #(
     parameter  int unsigned LATENCY_MAX = 6,
+    parameter  int unsigned FRAMES      = 0,
     localparam int unsigned LATENCY_W   = $clog2(LATENCY_MAX + 1)
 ) (
     input logic                           clk,
@@ -23,7 +24,13 @@ module dof_formal_sched
     input logic                           flow_credit,
     input logic                           flow_row_done,
     input logic                           stats_done,
-    input logic          [ LATENCY_W-1:0] latency
+    input logic          [ LATENCY_W-1:0] latency,
+    input logic          [   LEVEL_W-1:0] watch_level,
+    input logic          [       X_W-1:0] watch_x,
+    input logic          [       Y_W-1:0] watch_y,
+    input logic          [   LEVEL_W-1:0] coarse_level,
+    input logic          [       X_W-1:0] coarse_x,
+    input logic          [       Y_W-1:0] coarse_y
 );
 
   localparam int unsigned HISTORY = LATENCY_MAX;
@@ -76,7 +83,8 @@ module dof_formal_sched
     started <= 1'b1;
   end
 
-  // one frame, with its configuration held
+  // One frame, or with FRAMES set any number of frames one after another,
+  // each queued once the frame before has ended. The configuration is held.
   logic front_push;
   logic pushed;
   logic rows_reported;
@@ -102,7 +110,10 @@ module dof_formal_sched
       rows_reported <= 1'b0;
     end else begin
       if (front_push) begin
-        pushed <= 1'b1;
+        pushed        <= 1'b1;
+        rows_reported <= 1'b0;
+      end else if (FRAMES != 0 && back_end) begin
+        pushed <= 1'b0;
       end
       if (front_rows_valid) begin
         rows_reported <= 1'b1;
@@ -122,6 +133,23 @@ module dof_formal_sched
     held_j_resident <= j_resident_ptr;
     if (front_push) begin
       frame_base <= front_base;
+    end
+  end
+
+  // Across frames each frame starts every level at the multiple of eight
+  // after the rows of the frame before, as the pyramid places them.
+  dof_ring_ptr_t next_base;
+  logic          base_known;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      base_known <= 1'b0;
+    end else if (front_push) begin
+      base_known <= 1'b1;
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        next_base[level] <= (32'(level) < 32'(cfg.levels)) ? (front_base[level] + ring_t'(
+            level_size(32'(cfg.height), level)) + ring_t'(7)) & ~ring_t'(7) : front_base[level];
+      end
     end
   end
 
@@ -147,6 +175,9 @@ module dof_formal_sched
     assume (32'(latency) >= 1 && 32'(latency) <= LATENCY_MAX);
     assume (!pushed || !front_valid);
     assume (!front_rows_valid || pushed && !rows_reported);
+    if (FRAMES != 0 && base_known) begin
+      assume (front_base == next_base);
+    end
     for (int level = 0; level < MAX_LEVELS; level++) begin
       int unsigned rows;
       rows = level_size(32'(cfg.height), level);
@@ -195,31 +226,25 @@ module dof_formal_sched
   end
 
   // post takes a row before it frees a buffer or writes it
-  logic [HEIGHT_W-1:0] rows_emitted;
-  logic [HEIGHT_W-1:0] credits_returned;
-  logic [HEIGHT_W-1:0] rows_written;
+  logic [HEIGHT_W-1:0] credits_owed;
+  logic [HEIGHT_W-1:0] writes_owed;
+  logic                row_emitted;
+
+  assign row_emitted = result_valid && result.line_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rows_emitted     <= '0;
-      credits_returned <= '0;
-      rows_written     <= '0;
+      credits_owed <= '0;
+      writes_owed  <= '0;
     end else begin
-      if (result_valid && result.line_end) begin
-        rows_emitted <= rows_emitted + 1'b1;
-      end
-      if (flow_credit) begin
-        credits_returned <= credits_returned + 1'b1;
-      end
-      if (flow_row_done) begin
-        rows_written <= rows_written + 1'b1;
-      end
+      credits_owed <= credits_owed + HEIGHT_W'(row_emitted) - HEIGHT_W'(flow_credit);
+      writes_owed  <= writes_owed + HEIGHT_W'(row_emitted) - HEIGHT_W'(flow_row_done);
     end
   end
 
   always_comb begin
-    assume (!flow_credit || credits_returned < rows_emitted);
-    assume (!flow_row_done || rows_written < rows_emitted);
+    assume (!flow_credit || credits_owed != '0);
+    assume (!flow_row_done || writes_owed != '0);
   end
 
   dof_sched u_sched (
@@ -302,6 +327,66 @@ module dof_formal_sched
       .back_end      (back_end),
       .back_aborted  (back_aborted)
   );
+
+  // watched pixels, held for the trace and inside the frame
+  if (FRAMES != 0) begin : g_watch
+    logic [LEVEL_W-1:0] held_watch_level;
+    logic [    X_W-1:0] held_watch_x;
+    logic [    Y_W-1:0] held_watch_y;
+    logic [LEVEL_W-1:0] held_coarse_level;
+    logic [    X_W-1:0] held_coarse_x;
+    logic [    Y_W-1:0] held_coarse_y;
+
+    always_ff @(posedge clk) begin
+      held_watch_level  <= watch_level;
+      held_watch_x      <= watch_x;
+      held_watch_y      <= watch_y;
+      held_coarse_level <= coarse_level;
+      held_coarse_x     <= coarse_x;
+      held_coarse_y     <= coarse_y;
+    end
+
+    always_comb begin
+      if (started) begin
+        assume (watch_level == held_watch_level && watch_x == held_watch_x
+                && watch_y == held_watch_y && coarse_level == held_coarse_level
+                && coarse_x == held_coarse_x && coarse_y == held_coarse_y);
+      end
+      assume (32'(watch_level) < 32'(cfg.levels) && 32'(coarse_level) < 32'(cfg.levels));
+      assume (32'(watch_x) < level_size(32'(cfg.width), 32'(watch_level)));
+      assume (32'(watch_y) < level_size(32'(cfg.height), 32'(watch_level)));
+      assume (32'(coarse_x) < level_size(32'(cfg.width), 32'(coarse_level)));
+      assume (32'(coarse_y) < level_size(32'(cfg.height), 32'(coarse_level)));
+    end
+
+    dof_formal_sched_watch u_watch (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cfg           (cfg),
+        .base          (frame_base),
+        .i_write_ptr   (i_write_ptr),
+        .j_resident_ptr(j_resident_ptr),
+        .i_release_ptr (i_release_ptr),
+        .j_release_ptr (j_release_ptr),
+        .back_start    (back_start),
+        .back_end      (back_end),
+        .back_aborted  (back_aborted),
+        .issue_valid   (issue_valid),
+        .issue_first   (issue_first),
+        .issue         (issue),
+        .update        (update),
+        .result        (result),
+        .update_valid  (update_valid),
+        .result_valid  (result_valid),
+        .flow_credit   (flow_credit),
+        .watch_level   (watch_level),
+        .watch_x       (watch_x),
+        .watch_y       (watch_y),
+        .coarse_level  (coarse_level),
+        .coarse_x      (coarse_x),
+        .coarse_y      (coarse_y)
+    );
+  end
 
   // reach of the bounded proofs, and a ring counter that wraps inside a frame
   logic wrapped;

@@ -1,7 +1,11 @@
 [tasks]
-ready prove_task
-order prove_task
-reach cover_task
+ready prove_task one_frame
+order prove_task one_frame
+reach cover_task one_frame
+watch watch_unit
+watch_pdr watch_unit
+watch_bmc watch_unit
+
 
 [options]
 prove_task: mode bmc
@@ -9,13 +13,23 @@ prove_task: depth 41
 cover_task: mode cover
 cover_task: depth 44
 cover_task: vcd off
+watch: mode prove
+watch: depth 24
+watch: vcd off
+watch_pdr: mode prove
+watch_bmc: mode bmc
+watch_bmc: depth 41
 
 [engines]
 prove_task: abc bmc3
 cover_task: smtbmc bitwuzla
+watch: smtbmc bitwuzla
+watch_pdr: abc pdr
+watch_bmc: abc bmc3
 
 [script]
-read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_sched \
+one_frame: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_sched \
+watch_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G FRAMES=1 --top dof_formal_sched \
   dof_pkg.sv \
   dof_ram.sv \
   fakeram_512x8.sv \
@@ -34,12 +48,15 @@ read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal
   dof_sched_frame.sv \
   dof_sched.sv \
   dof_formal_sched_check.sv \
+  dof_formal_sched_watch.sv \
   dof_formal_sched.sv
 prep -top dof_formal_sched
 flatten
 ready: chformal -remove c:u_check.p_* c:*p_i_present %d c:*p_j_present %d c:*p_coarse_complete %d c:*p_i_held %d c:*p_j_held %d c:*p_row_buffer %d
 order: chformal -remove c:*p_i_present c:*p_j_present c:*p_coarse_complete c:*p_i_held c:*p_j_held c:*p_row_buffer
 prove_task: chformal -remove -cover
+watch_unit: chformal -remove -cover
+watch_unit: chformal -remove c:u_check.*
 opt -full
 memory_map
 opt -full
@@ -68,4 +85,5 @@ setundef -anyseq
 ../../rtl/dof_sched_frame.sv
 ../../rtl/dof_sched.sv
 dof_formal_sched_check.sv
+dof_formal_sched_watch.sv
 dof_formal_sched.sv
