@@ -1431,4 +1431,22 @@ module dof_sched
   assert property (@(posedge clk) disable iff (!rst_n) bound_count <= bound_cycles);
 `endif
 
+  // no result between the frame end flag and the next frame
+`ifndef SYNTHESIS
+  logic check_frame_emitted;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_frame_emitted <= 1'b0;
+    end else if (back_start) begin
+      check_frame_emitted <= 1'b0;
+    end else if (result_valid && result.frame_end) begin
+      check_frame_emitted <= 1'b1;
+    end
+  end
+
+  a_result_once :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> !check_frame_emitted);
+`endif
+
 endmodule
