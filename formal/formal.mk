@@ -18,7 +18,7 @@ FORMAL_TASKS := \
 FORMAL_LONG_TASKS := \
   sched.watch sched.watch_pdr \
   band.wrap noref.pace_deep ring.slots ring.pyr \
-  axi.full axi.limits axi.limits_cover \
+  axi.full axi.limits axi.limits_cover axi.counts axi.counts_induct \
   line_store.image_data line_store.search_data line_store.gradient_data
 
 .PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-noref formal-ring formal-sva

@@ -6,6 +6,8 @@ prove
 limits limit
 limits_cover limit
 abort
+counts
+counts_induct
 
 [options]
 bmc: mode bmc
@@ -20,6 +22,10 @@ limits_cover: mode cover
 limits_cover: depth 40
 abort: mode bmc
 abort: depth 14
+counts: mode prove
+counts_induct: mode prove
+counts_induct: depth 16
+counts_induct: vcd off
 
 [engines]
 bmc: abc bmc3
@@ -29,6 +35,8 @@ prove: abc pdr
 limits: abc bmc3
 limits_cover: smtbmc bitwuzla
 abort: abc bmc3
+counts: abc pdr
+counts_induct: smtbmc bitwuzla
 
 [script]
 ~limit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
@@ -60,6 +68,10 @@ prep -top dof_formal_axi
 flatten
 ~data: chformal -remove c:*p_w_data_stable
 abort: chformal -remove c:u_check.p_* c:*p_drain_complete %d c:*p_rows_done_across_aborts %d c:*p_read_beats_across_aborts %d c:*p_read_rows_across_aborts %d c:*p_b_matched %d c:*p_r_matched %d
+counts: chformal -remove c:u_check.p_* c:*p_write_ids %d c:*p_read_ids %d c:*p_write_limit %d c:*p_band_limit %d c:*p_source_limit %d c:*p_b_matched %d c:*p_r_matched %d
+counts: chformal -remove -cover
+counts_induct: chformal -remove -cover
+counts_induct: chformal -remove c:u_check.p_* c:*p_write_ids %d c:*p_read_ids %d c:*p_write_limit %d c:*p_band_limit %d c:*p_source_limit %d c:*p_b_matched %d c:*p_r_matched %d
 full: chformal -remove c:u_check.p_* c:*p_aw_page %d c:*p_aw_length %d c:*p_aw_stable %d c:*p_ar_stable %d c:*p_w_stable %d c:*p_read_ids %d c:*p_write_ids %d
 opt -full
 memory_map
