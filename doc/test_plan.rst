@@ -240,6 +240,21 @@ only part of the row.
        ``a_frame_solved``) check whole frames in the scheduler's unit tests
        and every top-level test. The frame end flag has no concurrent form
      -
+   * - formal_sched_watch
+     - Proof of the whole scheduler, any number of frames one after another,
+       each of 16 to 64 by 8 to 16 pixels, one or two levels, W = 5, K of 1
+       to 3, with a watched pixel and a coarse pixel chosen by the solver
+     - The readiness, iteration and result order properties of
+       formal_sched_ready and formal_sched_order, stated for the watched
+       pixel, and no result after the frame end flag
+     - ``sched`` proof, task ``watch_bmc`` of ``make formal``, bounded at
+       depth 41, which reaches the first issues of the first frame and no
+       watched result. The unbounded ``watch`` (k-induction) and
+       ``watch_pdr`` tasks of ``make formal-long`` do not close.
+       ``a_result_once`` and the concurrent forms of formal_sched_ready and
+       formal_sched_order check every pixel in the scheduler's unit tests and
+       every top-level test
+     -
    * - formal_coarse_store
      - Proof
      - No coarse-store row overwritten before its last reader

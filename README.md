@@ -255,7 +255,7 @@ that synthesis leaves out. The 1080p frames hold none of those cases.
 | Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
-| Proofs | 35 tasks pass: 17 unbounded, 8 bounded at depths 10 to 41, 10 covers; depths and reach in `formal/README.rst` | `make formal` |
+| Proofs | 36 tasks: 17 unbounded, 9 bounded at depths 10 to 41, 10 covers; the 21 tasks of the sched, row, noref and ring proofs passed again after the watched-pixel task was added and the front end's environment moved into one file, the others were not run again; depths and reach in `formal/README.rst` | `make formal` |
 | Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
 | Registered tests | 681 runs passed, 0 failed, 5 runs of 4 tests known to fail | `make test` |
 | Line and branch coverage of `rtl/`, 488 unit and top-level runs under Verilator | 99.0 % of lines (4,935 of 4,984), 99.0 % of branches (5,897 of 5,959); lowest unit grad at 96.4 % and 96.6 %; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
@@ -273,7 +273,7 @@ there. Beyond the failing tests:
 - At K = 1 with W = 5, 7 or 9, the sustained rate is 1 % to 5 % slower than LINE_CYCLES in three rate tests (`dv/known_issues.txt`), so LINE_CYCLES understates the rate there. The idle slots follow row ends whose last group holds fewer than 16 pixels, because the next group reuses the contexts of the group before the short one while they are still in the loop or in the G side. At the top level dof_grad adds waits of its own (`doc/architecture.rst`, rate tests). A frame 1920 pixels wide has no such group at up to four levels.
 - Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 134 cycles per line where LINE_CYCLES reads 71, so a stream at a line period of 104 cycles sees 13,522 cycles of backpressure in the second frame (`top_hunt_narrow_rate`). 64 and 160 pixels wide at 512 rows keep pace. LINE_CYCLES is not at fault, because the schedule's model keeps pace at this size. Nearly every group of a 17-pixel frame follows a short one, so the next group waits for contexts of the group two before it, for the G side of its first tensor, for that tensor from dof_grad and for its coarse guesses, and a row granted only when its coarse rows complete or its flow row buffer returns issues 94 to 126 cycles after its grant. These waits take about half of the back end's cycles (`doc/architecture.rst`, rate tests). They lie in the context numbering and guess preparation of the scheduler's issue side and in the tensor latency of dof_grad and dof_solve. The ready unit also takes the flow row buffer at a level-0 row's grant, about 100 cycles before the row's first slot, where `doc/algorithm.rst` takes it.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
-- The scheduler's bounded proofs reach only the first issues and the first result of a frame (depth 41), and the band proof only the first frame (depth 36). The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI.
+- The scheduler's bounded proofs reach only the first issues and the first result of a frame (depth 41), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) fails the induction step on the row buffer count from a state that reset cannot reach, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI. The burst counts and outstanding limits were also tried without a bound (`axi` `counts` by PDR, stopped undecided after 20 minutes, and `counts_induct` by k-induction at depth 16, whose induction step fails on `p_b_matched` from a state that reset cannot reach), and both moved to `make formal-long`. No watched-burst form was written, and the limits are still reached only in `limits_cover` of `make formal-long`.
 - The scheduler departs from the schedule of `doc/algorithm.rst` in two ways: its slot timeline runs from reset and is not restarted at a frame start, and the first row of each level also waits for dof_grad's preload passes, which the schedule's event table does not list. Both are measured by the rate tests but compared with no table.
 - Some properties still have no concurrent form in their unit: the frame count of the band's request order, the pyramid's frame, word and job slots of the ring proof, and four progress properties of frames without a reference (`formal/README.rst`, Concurrent forms). `a_row_buffer` counts only up to the first abort of a run, `a_request_order` allows one early restart of a level for every frame cut short or dropped, and `a_grad_held`, `a_release_at_end` and `a_no_read` largely restate the RTL's own formula. The AXI and line store checkers of the proofs run whole only in their unit testbenches (`make formal-sva`); binding them into the top-level testbench passed in the tests that were run but took about 60 % more simulator time, so it is not part of this release.
 - The sched unit testbench and the scheduler proof fix the front end's outcome of every frame at complete, so the outcome of a frame cut in its last pixel is checked only by the top-level tests. A line longer than WIDTH = 1 that starts with the frame's start beat has no test.
