@@ -76,7 +76,7 @@ calls `make ci`.
 | `make formal` | The bounded and unbounded SymbiYosys proofs of the scheduler (sched, rate, row, coarse), the band, frames without a reference (noref), the rings across frames (ring), the AXI master and the line store (`formal/README.rst`); `make formal-ci` runs them in CI and fails unless every task ends in PASS |
 | `make coverage` | Line and branch coverage of `rtl/` under Verilator by the unit tests and the passing top-level tests; fails below 90 % of the lines or of the branches, or when a cover point of the test plan is neither hit nor excluded with a reason |
 | `make ci` | `make lint`, `make elab`, `make mutants-ci`, `make test`, `make coverage` and `make formal-ci` |
-| `make formal-long`, `make formal-axi-full` | The deeper bounded tasks and the unbounded AXI attempt, outside CI because they do not finish in its time |
+| `make formal-long`, `make formal-axi-full` | The deeper bounded tasks and the unbounded attempts on the scheduler's watched pixel and on the AXI master, outside CI because they do not finish in its time or do not close |
 | `make model`, `make accuracy` | Model tests and the check that every generated case is current; the fixed-point model against the float64 model at 1920x1080 |
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, with the capacity and fill of every store, outside CI |
 | `make measure-1080p` | Three 1920x1080 frames at L=4, W=11, K=1 with the figures of the latency and throughput targets, in the simulator, outside CI |
