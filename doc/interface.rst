@@ -188,7 +188,8 @@ present and must be tied off by the interconnect.
      - Level, active high. Any enabled error bit of INT_STATUS.
 
 Each interrupt output is driven by a flop and follows INT_STATUS and
-INT_ENABLE one cycle later. It is low while the register file is in reset.
+INT_ENABLE one cycle later. It falls with ``presetn`` and is low while the
+register file is in reset.
 
 Build parameters
 ----------------
@@ -211,13 +212,11 @@ APB timing
 ----------
 
 An access completes in its first access cycle (``pready`` high with
-``penable``) except while a reset is in progress. ``pready`` is held low from
-the second cycle after a rising edge of ``clk`` at which ``rst_n`` or
-``presetn`` was sampled low, and in every cycle in which either internal reset
-is asserted, including the synchronizer cycles after a pin is released (see
-`Resets`_). An access that starts in that interval waits and
-completes, with the register values seen after both resets have ended, in the
-first cycle in which both internal resets are released.
+``penable``) except while a reset is in progress. ``pready`` falls with
+``rst_n`` or ``presetn`` and stays low until both internal resets have
+released (see `Resets`_). An access that is in progress then waits and
+completes, with the register values seen after both resets have ended, at the
+first edge at which both ports are open.
 
 A write takes effect at the clock edge that completes its access phase. A read
 returns the value that the register holds at the start of the completing
@@ -1161,55 +1160,89 @@ counting them.
 Resets
 ------
 
-Each reset pin drives its own three-stage synchronizer. The internal reset
-asserts in the third cycle after the rising edge that samples the pin low and
-releases in the third cycle after the edge that samples it high, so both edges
-are synchronous. The pin must stay low for at least three clock cycles, with
-the clock running. Port handshakes are closed by the second synchronizer
-stage, from the second cycle after the edge that samples the pin low. That is
-one cycle ahead of the internal reset, so no port accepts a transfer while the
-logic behind it is in reset. The first stage can go metastable and drives no
-logic. The ports open in the cycle in which the internal reset releases:
+Each reset pin drives its own three-stage synchronizer. Assertion is
+asynchronous: when the pin falls, the internal reset asserts at once and clears
+every flop of its domain, whether the clock is running or stopped. Release is
+synchronous. Let R1, R2 and R3 be the first three rising edges of ``clk`` at
+which the pin is sampled high. The internal reset releases at R3, and the
+ports behind it can complete a transfer from R4 on. If the pin rises close to
+an edge, that edge or the next one can be R1.
 
-* From the second cycle after an edge that samples ``rst_n`` low, and while
-  the engine's internal reset is asserted, ``s_axis_tready`` is low, every AXI
-  valid and ready output is low, and ``pready`` is low.
-* From the second cycle after an edge that samples ``presetn`` low, and while
-  the register file's internal reset is asserted, ``pready`` and the interrupt
-  outputs are low.
+The pin must stay low for at least one clock period (1.74 ns at the target),
+with the clock running or stopped. There is no minimum in clock cycles. The pin
+may rise again before the clock starts, and the domain then releases at the
+third edge after the clock has started. Both pins can be asserted and
+released in any order and at any time relative to each other.
 
-A transfer can therefore still complete at the first two rising edges that
-sample the pin low. It is taken by logic that resets one cycle later, so it
-has the same effect as a transfer in the cycle before the pin fell.
+Every handshake output is driven low by a flop that the internal reset clears,
+so it falls with the pin and needs no clock edge. No output depends on a pin
+through any other path.
 
-Configuration copies, commands, events and status that cross between the
-register file and the engine are blocked from one cycle before either internal
-reset asserts until both have released. An event blocked there is lost.
+.. list-table::
+   :header-rows: 1
+   :widths: 16 42 42
+
+   * - Output
+     - Low while the internal reset of
+     - First edge of a transfer after release
+   * - ``s_axis_tready``
+     - ``rst_n``
+     - R4 of ``rst_n``, when the engine is enabled in stream mode
+   * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``
+     - ``rst_n``
+     - R4 of ``rst_n``, once a frame has issued a request
+   * - ``m_axi_bready``, ``m_axi_rready``
+     - ``rst_n``
+     - R4 of ``rst_n``
+   * - ``pready``
+     - ``rst_n`` or ``presetn``
+     - R4 of the later of the two releases
+   * - ``irq_frame``, ``irq_row``, ``irq_error``
+     - ``presetn``
+     - Not a transfer. INT_STATUS and INT_ENABLE are 0 after ``presetn``, so
+       an interrupt rises only after an event is recorded with its enable set
+
+While ``rst_n`` is low the other AXI outputs (address, ID, length, data and
+strobes) may take any value and must be ignored. ``prdata`` and ``pslverr``
+are low whenever ``pready`` is low.
+
+What each reset clears
+~~~~~~~~~~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
    :widths: 14 43 43
 
    * - Reset
-     - Lost
+     - Cleared
      - Kept
    * - ``rst_n`` alone
-     - Every frame in flight or pending (no outcome, no interrupt, no count), the
-       front and back configuration copies, a held start, the reference flag,
-       the frame number (restarts at 0), ring and AXI state, the engine-state
-       registers (STATUS, ROW_PROGRESS, LINE_CYCLES, BP_CYCLES).
+     - Every frame in flight or pending (no outcome, no interrupt, no count),
+       the front and back configuration copies, a held start and an abort not
+       yet taken, the reference flag, the frame number (restarts at 0), ring
+       and AXI state, and the engine-state registers (STATUS, ROW_PROGRESS,
+       LINE_CYCLES, BP_CYCLES).
      - Every register of the register file: configuration, CTRL, INT_STATUS,
-       INT_ENABLE, counters, error capture, LAST_FRAME and statistics.
+       INT_ENABLE, counters, error capture, LAST_FRAME and statistics. The
+       interrupt outputs keep following INT_STATUS and INT_ENABLE.
    * - ``presetn`` alone
      - Every register of the register file (CTRL returns to 0, so no new frame
        starts), interrupt status and enables, counters, error capture,
-       LAST_FRAME, statistics, and every event that occurs while it is blocked.
-     - Frames in flight, which finish on their own configuration copies. Their
-       later events are recorded in the reset registers.
+       LAST_FRAME and statistics, every event that occurs while it is asserted,
+       and in the engine a held start and an abort not yet taken.
+     - Frames in flight, which finish on their own configuration copies with
+       their AXI traffic and stream input. Their later events are recorded in
+       the reset registers.
 
-Bursts outstanding when ``rst_n`` falls are abandoned. From the second cycle
-after the rising edge that samples the pin low the master issues no address or
-write data and accepts no write response or read beat, and after the release it keeps no record of them. A write burst
+Both pins together clear everything in both rows.
+
+Transfers in flight
+~~~~~~~~~~~~~~~~~~~
+
+Bursts outstanding when ``rst_n`` falls are abandoned. From the pin's fall the
+master presents no address or write data and accepts no write response or
+read beat, and after the release it keeps no record of them. An address or
+write beat that was presented but not accepted is withdrawn, and a write burst
 whose data were only partly transferred is cut short. A write burst whose
 response was not accepted may have changed memory wholly, in part or not at
 all, and read data not accepted are lost. Because AXI cannot cancel a
@@ -1219,11 +1252,56 @@ issued before the reset reaches the master after the release. The engine does
 not filter such a response, and the behaviour after one is undefined. The
 first frame after ``rst_n`` has no usable reference.
 
+A stream beat is accepted only at an edge at which ``s_axis_tready`` is high,
+and the frame that it belongs to is lost with the engine state when
+``rst_n`` falls. The stream source may keep presenting beats while the pin is
+low. The first frame accepted after the release is frame 0.
+
+An APB access in progress when either pin falls waits with ``pready`` low and
+completes after both releases. A write to CTRL, INT_ENABLE or a configuration
+register is applied at every edge of the wait at which the register file is out
+of reset, so the engine can see it from its own release, before the access
+completes. A CMD write and a write-1-to-clear take effect, and a read samples
+the registers, only in the completing cycle, so a read returns the values after
+both resets. The APB
+master sees ``pready`` fall at the pin's fall, which is asynchronous to the
+clock. If the pin falls close to the edge at which the master samples a high
+``pready``, the master may take the access as completed, and the access then
+has the effect it would have had in the cycle before the reset.
+
 A ``presetn`` alone leaves the AXI master and the stream port running. Frames
 in flight keep their bursts, finish on their own configuration copies and
 write every flow word. Their ends are recorded in the registers that the
 reset cleared. Because CTRL returns to 0, the next ``s_axis_tuser`` starts no
-frame.
+frame, and its beats are accepted and dropped without being counted.
+
+Crossings between the two domains
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Because assertion is asynchronous, the signals that pass between the register
+file and the engine can change between two clock edges when one domain
+resets. The design handles the two directions as follows.
+
+Events and status reach the register file through one register stage of the
+register-file domain, which takes an event only while the engine is out of
+reset. Every record (INT_STATUS, the counters, LAST_FRAME, error capture and
+the statistics) changes one cycle after the engine's event, from that stage.
+An event in the cycle in which ``rst_n`` falls is either recorded or lost.
+When it is recorded, each counter and status bit takes it exactly once, but a
+frame number, error address or statistics word recorded with it may hold zeros
+in place of some of its bits. In simulation, an event presented at an edge
+before the pin's fall is recorded and one presented after the fall is lost.
+
+The engine takes START and ABORT through flops that either reset clears. It
+reads CTRL (ENABLE, SOURCE_MEMORY and CFG_HOLD) in every cycle, and the
+configuration registers only at an accepted frame start. These change at the
+fall of ``presetn``. Software must therefore clear CTRL before applying
+``presetn`` alone while the engine is running. With CTRL at 0 no frame start
+can be accepted and no command changes when the pin falls. If CTRL is not 0,
+a frame start, a change of ENABLE or SOURCE_MEMORY, or an ABORT write that
+completes in the cycle in which the pin falls can be taken in part, for example
+with a configuration that mixes programmed and reset values. In simulation the engine sees CTRL and the configuration at their
+reset values from the pin's fall.
 
 Requests that meet
 ------------------
@@ -1278,4 +1356,4 @@ Requests that meet
      - Free, within the outstanding limits.
    * - ``rst_n`` or ``presetn`` during an APB access
      - The access waits with ``pready`` low and completes after both internal
-       resets have released.
+       resets have released (see `Transfers in flight`_).
