@@ -1,136 +1,160 @@
 module tb_reset_sync #(
     parameter int unsigned STAGES = 3,
-    parameter int unsigned PULSES = 400
+    parameter int unsigned PULSES = 400,
+    parameter int unsigned STOPS  = 40
 );
 
   localparam int unsigned PERIOD = 10;
-  localparam int unsigned WATCHDOG_CYCLES = PULSES * 40 + 100;
+  localparam int unsigned WATCHDOG_CYCLES = (PULSES + STOPS) * 40 + 100;
 
   logic clk;
+  logic clock_on;
   logic rst_n_in;
   logic rst_n_out;
   logic port_enable;
-  logic reset_warning;
-  logic warning_expected;
-  logic port_expected;
 
-  logic history[$];
+  int unsigned high_edges;
   int unsigned errors;
   int unsigned cycle;
-  int unsigned edges_checked;
-  int unsigned warnings_seen;
+  int unsigned releases;
+  int unsigned releases_expected;
+  int unsigned falls;
+  int unsigned stopped_falls;
   time last_edge;
+  time last_pin_fall;
 
+  // the clock stops low
   initial begin
     clk = 1'b0;
-    forever #(PERIOD / 2) clk = ~clk;
+    forever begin
+      #(PERIOD / 2);
+      if (clock_on || clk) clk = ~clk;
+    end
   end
 
   dof_reset_sync #(
       .STAGES(STAGES)
   ) dut (
-      .clk          (clk),
-      .rst_n_in     (rst_n_in),
-      .rst_n_out    (rst_n_out),
-      .port_enable  (port_enable),
-      .reset_warning(reset_warning)
+      .clk        (clk),
+      .rst_n_in   (rst_n_in),
+      .rst_n_out  (rst_n_out),
+      .port_enable(port_enable)
   );
 
-  // the output equals the pin as sampled STAGES edges before
+  function automatic void fail(string message);
+    errors++;
+    $error("%s at %0t", message, $time);
+  endfunction
+
+  // reference: released once STAGES edges in a row have sampled the pin high
   always @(posedge clk) begin
-    cycle <= cycle + 1;
+    cycle++;
     last_edge = $time;
-    if (cycle > WATCHDOG_CYCLES) begin
-      $fatal(1, "watchdog: %0d cycles", cycle);
-    end
-    if (history.size() == STAGES) begin
-      edges_checked++;
-      if (rst_n_out !== history[0]) begin
-        errors++;
-        $error("rst_n_out %b, pin %0d edges before was %b", rst_n_out, STAGES, history[0]);
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+    if (rst_n_in === 1'b1) begin
+      if (high_edges < STAGES) begin
+        high_edges++;
+        if (high_edges == STAGES) releases_expected++;
       end
-
-      // warned while a low sample is on its way to the output, past the first stage
-      warning_expected = 1'b0;
-      for (int unsigned stage = 1; stage + 1 < STAGES; stage++) begin
-        if (!history[stage]) warning_expected = history[0];
-      end
-      if (reset_warning !== warning_expected) begin
-        errors++;
-        $error("reset_warning %b, expected %b", reset_warning, warning_expected);
-      end
-      if (reset_warning) warnings_seen++;
-      void'(history.pop_front());
+    end else begin
+      high_edges = 0;
     end
-    history.push_back(rst_n_in);
-  end
-
-  // the outputs move only on a clock edge
-  always @(rst_n_out or reset_warning) begin
-    if ($time != last_edge && $time != 0) begin
-      errors++;
-      $error("rst_n_out or reset_warning moved at %0t, off the clock edge at %0t", $time,
-             last_edge);
-    end
-  end
-
-  // Ports close at the second edge that samples the pin low, ahead of
-  // rst_n_out, and stay closed until the release is through. The newest
-  // sample sits in the first stage and must not move them.
-  always @(posedge clk) begin
     #1;
-    if (history.size() == STAGES) begin
-      port_expected = 1'b1;
-      for (int unsigned index = 0; index + 1 < STAGES; index++) begin
-        port_expected &= history[index];
-      end
-      if (port_enable !== port_expected) begin
-        errors++;
-        $error("port_enable %b, expected %b from the %0d pin samples before the last", port_enable,
-               port_expected, STAGES - 1);
-      end
-      if (!rst_n_out && port_enable) begin
-        errors++;
-        $error("port open while rst_n_out is low");
+    if (rst_n_out !== (high_edges >= STAGES)) begin
+      fail($sformatf("rst_n_out %b after %0d edges sampled the pin high", rst_n_out, high_edges));
+    end
+    if (port_enable !== rst_n_out) fail("port_enable differs from rst_n_out");
+  end
+
+  // assertion follows the pin at once, with or without the clock
+  always @(negedge rst_n_in) begin
+    high_edges = 0;
+    last_pin_fall = $time;
+    falls++;
+    if (!clock_on) stopped_falls++;
+    #1;
+    if (rst_n_out !== 1'b0 || port_enable !== 1'b0) begin
+      fail($sformatf("outputs %b%b one unit after the pin fell", rst_n_out, port_enable));
+    end
+  end
+
+  // A change of an output is either the fall of the pin or a release at a
+  // clock edge. Anything else is a glitch.
+  always @(rst_n_out or port_enable) begin
+    if ($time != 0) begin
+      if (rst_n_out === 1'b1 || port_enable === 1'b1) begin
+        if ($time != last_edge) fail("output rose off the clock edge");
+        if (rst_n_in !== 1'b1) fail("output rose with the pin low");
+        if (rst_n_out === 1'b1) releases++;
+      end else if ($time != last_pin_fall) begin
+        fail("output fell without a pin fall");
       end
     end
   end
 
-  always @(port_enable) begin
-    if ($time != last_edge && $time != 0) begin
-      errors++;
-      $error("port_enable moved at %0t, off the clock edge at %0t", $time, last_edge);
-    end
-  end
-
+  // the pin never moves on a clock edge or on the check one unit after it
   task automatic wait_off_edge(input int unsigned delay);
-    if (($time + delay) % PERIOD == PERIOD / 2) begin
-      delay++;
-    end
     #(delay);
+    while ($time % PERIOD == 0 || $time % PERIOD == PERIOD / 2 || $time % PERIOD == PERIOD / 2 + 1)
+      #1;
   endtask
 
   initial begin
     errors = 0;
     cycle = 0;
-    edges_checked = 0;
-    warnings_seen = 0;
+    releases = 0;
+    releases_expected = 0;
+    falls = 0;
+    stopped_falls = 0;
+    high_edges = 0;
     last_edge = 0;
-    rst_n_in = 1'b0;
-    #(PERIOD * (STAGES + 1) + 3);
+    last_pin_fall = 0;
+    clock_on = 1'b1;
 
-    // pin edges at any phase of the clock but on it, where the sample is a race
+    // a falling edge, because a pin that starts low clears nothing until a clock edge
+    rst_n_in = 1'b1;
+    #1;
+    rst_n_in = 1'b0;
+    #(PERIOD * 2 + 2);
+    if (rst_n_out !== 1'b0 || port_enable !== 1'b0) fail("outputs not low at power-up");
+
+    // clock running, pulses from the shortest allowed, one period, upward
     for (int unsigned pulse = 0; pulse < PULSES; pulse++) begin
       rst_n_in = 1'b1;
       wait_off_edge($urandom_range(PERIOD * 12, 1));
       rst_n_in = 1'b0;
-      wait_off_edge($urandom_range(PERIOD * 8, PERIOD * STAGES + 1));
+      wait_off_edge((pulse % 4 == 0) ? PERIOD : $urandom_range(PERIOD * 8, PERIOD));
     end
     rst_n_in = 1'b1;
     #(PERIOD * (STAGES + 2));
 
-    $display("%0d edges checked, %0d warnings, %0d errors", edges_checked, warnings_seen, errors);
-    if (errors == 0 && rst_n_out && port_enable && !reset_warning && warnings_seen != 0) begin
+    // clock stopped across the fall, and across the rise in every second run
+    for (int unsigned stop = 0; stop < STOPS; stop++) begin
+      if (rst_n_out !== 1'b1) fail("not released before a stopped-clock reset");
+      wait_off_edge($urandom_range(PERIOD * 3, 1));
+      clock_on = 1'b0;
+      #(PERIOD * 2);
+      rst_n_in = 1'b0;
+      #(PERIOD * $urandom_range(3, 1));
+      if (rst_n_out !== 1'b0) fail("reset lost while the clock is stopped");
+      if (stop % 2 == 0) begin
+        rst_n_in = 1'b1;
+        #(PERIOD * 3);
+        if (rst_n_out !== 1'b0) fail("released without a clock");
+        clock_on = 1'b1;
+      end else begin
+        clock_on = 1'b1;
+        wait_off_edge($urandom_range(PERIOD * 4, 1));
+        rst_n_in = 1'b1;
+      end
+      #(PERIOD * (STAGES + 2));
+    end
+
+    $display(
+        "%0d cycles, %0d pin falls (%0d with the clock stopped), %0d of %0d releases, %0d errors",
+        cycle, falls, stopped_falls, releases, releases_expected, errors);
+    if (errors == 0 && rst_n_out && port_enable && stopped_falls == STOPS
+        && releases == releases_expected && releases > STOPS) begin
       $display("TEST PASSED");
     end else begin
       $fatal(1, "TEST FAILED");
