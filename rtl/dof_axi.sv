@@ -206,9 +206,9 @@ module dof_axi
   logic                                           r_in_ready;
   logic                                           r_head_valid;
 
-  // Every valid and ready at the port is gated by the reset pin as well as by
-  // the synchronized reset, so no transfer is offered or accepted from the
-  // pin's edge until the release has passed the synchronizer.
+  // Every valid and ready at the port is gated by the synchronizer's flop,
+  // which the reset pin clears at once, so no transfer is offered or accepted
+  // from the pin's edge until the release has passed the synchronizer.
   assign port_open = port_enable && rst_n;
 
   // pyramid writes

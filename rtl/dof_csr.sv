@@ -9,15 +9,13 @@ module dof_csr
     input  logic                                   clk,
     // both resets are also sampled by the assertions' disable clauses
     /* verilator lint_off SYNCASYNCNET */
-    // synchronized engine reset, its port enable and its warning
+    // synchronized engine reset and its port enable
     input  logic                                   rst_n,
     input  logic                                   engine_enable,
-    input  logic                                   engine_warning,
-    // synchronized register-file reset, its port enable and its warning
+    // synchronized register-file reset and its port enable
     input  logic                                   presetn,
     /* verilator lint_on SYNCASYNCNET */
     input  logic                                   apb_enable,
-    input  logic                                   apb_warning,
     // APB
     input  logic           [           11:0]       paddr,
     input  logic                                   psel,
@@ -150,12 +148,13 @@ module dof_csr
   // APB access
   logic                    access;
   logic                    write;
+  logic                    command_write;
   logic  [     WORD_W-1:0] word;
   logic                    mapped;
   word_t                   read_data;
   word_t                   byte_mask;
-  logic                    crossing;
   logic                    ports_open;
+  logic                    link_rst_n;
 
   // register file
   word_t                   ctrl;
@@ -236,22 +235,41 @@ module dof_csr
   dof_outcome_e                     record_outcome;
   logic         [  FRAME_CNT_W-1:0] record_number;
 
-  // Transfers between the register file and the engine, APB writes included,
-  // stop one cycle before either synchronized reset asserts and resume when
-  // both have released. Only synchronous signals take part, so a pin edge
-  // near the clock never splits a copy or a write.
-  assign crossing = rst_n && presetn && !engine_warning && !apb_warning;
+  // engine events as the register file takes them
+  typedef struct packed {
+    logic                   record;
+    dof_outcome_e           outcome;
+    logic [FRAME_CNT_W-1:0] number;
+    logic                   row;
+    stream_events_t         stream;
+    logic                   accepted;
+    logic                   rejected;
+    logic                   error;
+    logic [1:0]             error_count;
+    axi_error_t             error_info;
+    logic                   stats;
+    logic [31:0]            stats_count;
+    logic [FRAME_CNT_W-1:0] stats_frame;
+  } event_t;
 
-  // The pins close pready and the interrupts at once. A write in the cycle
-  // in which a pin falls still takes effect inside while pready is low, and
-  // the master repeats it after the resets, which gives the same result.
-  assign ports_open = engine_enable && apb_enable && rst_n && presetn;
+  event_t event_live;
+  event_t event_stage;
 
-  assign access = psel && penable && crossing;
+  // Flops of one domain that capture a command of the other are cleared by
+  // either reset, because the other reset changes their inputs between edges.
+  assign link_rst_n = rst_n && presetn;
+
+  assign ports_open = engine_enable && apb_enable;
+
+  // Register writes do not wait for the engine reset, which can fall at any
+  // point of a cycle. They repeat while pready is low, which a plain register
+  // write tolerates. Commands and clears act in the completing cycle only.
+  assign access = psel && penable;
   assign write = access && pwrite;
   assign word = paddr[11:2];
   assign pready = access && ports_open;
   assign pslverr = pready && !mapped;
+  assign command_write = pready && pwrite;
 
   always_comb begin
     for (int unsigned lane = 0; lane < 4; lane++) begin
@@ -377,9 +395,9 @@ module dof_csr
     if (back_busy && !same_layout(candidate, cfg_back)) candidate_ok = 1'b0;
   end
 
-  // a start is blocked, and rejected, around either reset
-  assign start_accept = start_request && crossing && candidate_ok;
-  assign start_reject = start_request && !(crossing && candidate_ok);
+  // the reset values fail the check, so a start is rejected in a register-file reset
+  assign start_accept = start_request && candidate_ok;
+  assign start_reject = start_request && !candidate_ok;
 
   // Configuration copies. Each accepted frame also keeps its own copy, by
   // the parity of its number, because a newer start can replace the front
@@ -409,35 +427,35 @@ module dof_csr
   assign cfg_front   = start_accept ? candidate : front_copy;
 
   // commands
-  assign start_write = write && word == CMD && pstrb[0] && pwdata[0];
-  assign abort_write = write && word == CMD && pstrb[0] && pwdata[1];
+  assign start_write = command_write && word == CMD && pstrb[0] && pwdata[0];
+  assign abort_write = command_write && word == CMD && pstrb[0] && pwdata[1];
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge link_rst_n) begin
+    if (!link_rst_n) begin
       start_held <= 1'b0;
     end else if (start_write && ctrl[0] && ctrl[1]) begin
       start_held <= 1'b1;
-    end else if (abort_write || start_taken || (!front_busy && !(ctrl[0] && ctrl[1] && crossing))) begin
+    end else if (abort_write || start_taken || (!front_busy && !(ctrl[0] && ctrl[1]))) begin
       start_held <= 1'b0;
     end
   end
 
-  assign cmd.enable = ctrl[0] && crossing;
-  assign cmd.source_memory = ctrl[1] && crossing;
-  assign cmd.start = start_held && crossing;
+  assign cmd.enable = ctrl[0];
+  assign cmd.source_memory = ctrl[1];
+  assign cmd.start = start_held;
 
   // The abort leaves through a register. The stream port also sees the write
   // in its own cycle, so that a start beat accepted then is dropped as stray
   // input.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always_ff @(posedge clk or negedge link_rst_n) begin
+    if (!link_rst_n) begin
       abort_command <= 1'b0;
     end else begin
       abort_command <= abort_write;
     end
   end
 
-  assign cmd.abort_frame = abort_command && crossing;
+  assign cmd.abort_frame = abort_command;
   assign cmd.abort_write = abort_write;
 
   // row progress of the back end's frame
@@ -460,7 +478,7 @@ module dof_csr
     end
   end
 
-  assign row_event = flow_row_done && rows_to_irq == HEIGHT_W'(1) && crossing;
+  assign row_event = flow_row_done && rows_to_irq == HEIGHT_W'(1);
 
   // stream backpressure of the last frame whose front end ended
   always_ff @(posedge clk or negedge rst_n) begin
@@ -474,9 +492,9 @@ module dof_csr
   // An aborted frame is recorded once the drain has ended. Frames that end
   // during the drain wait here in the order of their numbers and are then
   // recorded one per cycle. The queue is engine state and fills even while
-  // the crossing is blocked, because the record is only made when the drain
-  // ends, so a presetn inside the drain keeps it. A replay in a blocked cycle
-  // is lost like any other event there.
+  // the register file is in reset, because the record is only made when the
+  // drain ends, so a presetn inside the drain keeps it. A replay while the
+  // register file is in reset is lost like any other event there.
   assign abort_defer = frame_end_valid && frame_end_outcome == OUTCOME_ABORTED
       && (draining || abort_count != '0);
   assign abort_replay = abort_count != '0 && !draining && !frame_end_valid;
@@ -502,29 +520,60 @@ module dof_csr
     end
   end
 
-  assign record_valid = crossing && (frame_end_valid && !abort_defer || abort_replay);
+  assign record_valid   = frame_end_valid && !abort_defer || abort_replay;
   assign record_outcome = abort_replay ? OUTCOME_ABORTED : frame_end_outcome;
-  assign record_number = abort_replay ? abort_number[0] : frame_end_number;
+  assign record_number  = abort_replay ? abort_number[0] : frame_end_number;
+
+  // Engine events enter the register file through one stage of its own
+  // domain. An engine reset changes them between edges, so only this stage
+  // samples them, and an event at the edge of the reset is taken whole or not
+  // at all by every record behind it.
+  always_comb begin
+    event_live = '0;
+    if (rst_n) begin
+      event_live.record = record_valid;
+      event_live.outcome = record_outcome;
+      event_live.number = record_number;
+      event_live.row = row_event;
+      event_live.stream = stream_events;
+      event_live.accepted = start_accept;
+      event_live.rejected = start_request && start_reject;
+      event_live.error = axi_error_valid;
+      event_live.error_count = axi_error_count;
+      event_live.error_info = axi_error;
+      event_live.stats = stats_valid;
+      event_live.stats_count = stats_count;
+      event_live.stats_frame = stats_frame;
+    end
+  end
+
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      event_stage <= '0;
+    end else begin
+      event_stage <= event_live;
+    end
+  end
 
   // interrupt status; an event in the cycle of its clear wins
-  assign outcome_valid = record_valid;
-  assign frame_event = outcome_valid && record_outcome != OUTCOME_DROPPED
-      && record_outcome != OUTCOME_NONE;
+  assign outcome_valid = event_stage.record;
+  assign frame_event = outcome_valid && event_stage.outcome != OUTCOME_DROPPED
+      && event_stage.outcome != OUTCOME_NONE;
 
   always_comb begin
     int_events = '0;
     int_events[INT_FRAME] = frame_event;
-    int_events[INT_ROW] = row_event;
-    int_events[INT_LINE] = crossing && (stream_events.short_line || stream_events.long_line);
-    int_events[INT_TRUNCATED] = crossing && stream_events.truncated;
-    int_events[INT_EXTRA_ROWS] = crossing && stream_events.extra_rows;
-    int_events[INT_STRAY] = crossing && stream_events.early_pixels;
-    int_events[INT_DROPPED] = record_valid && record_outcome == OUTCOME_DROPPED;
-    int_events[INT_INVALID_CONFIG] = start_request && start_reject && crossing;
-    int_events[INT_AXI_ERROR] = crossing && axi_error_valid;
+    int_events[INT_ROW] = event_stage.row;
+    int_events[INT_LINE] = event_stage.stream.short_line || event_stage.stream.long_line;
+    int_events[INT_TRUNCATED] = event_stage.stream.truncated;
+    int_events[INT_EXTRA_ROWS] = event_stage.stream.extra_rows;
+    int_events[INT_STRAY] = event_stage.stream.early_pixels;
+    int_events[INT_DROPPED] = outcome_valid && event_stage.outcome == OUTCOME_DROPPED;
+    int_events[INT_INVALID_CONFIG] = event_stage.rejected;
+    int_events[INT_AXI_ERROR] = event_stage.error;
   end
 
-  assign int_clear = (write && word == INT_STATUS) ? (pwdata & byte_mask & INT_MASK) : '0;
+  assign int_clear = (command_write && word == INT_STATUS) ? (pwdata & byte_mask & INT_MASK) : '0;
 
   always_ff @(posedge clk or negedge presetn) begin
     if (!presetn) begin
@@ -540,11 +589,10 @@ module dof_csr
     end
   end
 
-  // outputs fall with the reset pin, ahead of the synchronized reset, and
-  // stay low until the flops have been reset
-  assign irq_frame = irq_frame_flop && apb_enable && presetn;
-  assign irq_row   = irq_row_flop && apb_enable && presetn;
-  assign irq_error = irq_error_flop && apb_enable && presetn;
+  // the flops fall with presetn
+  assign irq_frame = irq_frame_flop;
+  assign irq_row   = irq_row_flop;
+  assign irq_error = irq_error_flop;
 
   // frame records and counters
   always_ff @(posedge clk or negedge presetn) begin
@@ -562,13 +610,13 @@ module dof_csr
       long_lines       <= '0;
       extra_rows       <= '0;
       stray_pixels     <= '0;
-    end else if (crossing) begin
-      if (start_accept) frames_started <= frames_started + 1'b1;
-      if (start_request && start_reject) frames_rejected <= frames_rejected + 1'b1;
-      if (record_valid) begin
-        last_outcome <= record_outcome;
-        last_number  <= record_number;
-        case (record_outcome)
+    end else begin
+      if (event_stage.accepted) frames_started <= frames_started + 1'b1;
+      if (event_stage.rejected) frames_rejected <= frames_rejected + 1'b1;
+      if (outcome_valid) begin
+        last_outcome <= event_stage.outcome;
+        last_number  <= event_stage.number;
+        case (event_stage.outcome)
           OUTCOME_COMPLETE: frames_complete <= frames_complete + 1'b1;
           OUTCOME_TRUNCATED: frames_truncated <= frames_truncated + 1'b1;
           OUTCOME_ABORTED: frames_aborted <= frames_aborted + 1'b1;
@@ -577,10 +625,10 @@ module dof_csr
           default: ;
         endcase
       end
-      if (stream_events.short_line) short_lines <= short_lines + 1'b1;
-      if (stream_events.long_line) long_lines <= long_lines + 1'b1;
-      if (stream_events.extra_rows) extra_rows <= extra_rows + 1'b1;
-      if (stream_events.early_pixels) stray_pixels <= stray_pixels + 1'b1;
+      if (event_stage.stream.short_line) short_lines <= short_lines + 1'b1;
+      if (event_stage.stream.long_line) long_lines <= long_lines + 1'b1;
+      if (event_stage.stream.extra_rows) extra_rows <= extra_rows + 1'b1;
+      if (event_stage.stream.early_pixels) stray_pixels <= stray_pixels + 1'b1;
     end
   end
 
@@ -593,14 +641,14 @@ module dof_csr
       error_addr   <= '0;
       error_total  <= '0;
     end else begin
-      if (crossing && axi_error_valid) begin
-        error_total <= error_total + 16'(axi_error_count);
+      if (event_stage.error) begin
+        error_total <= error_total + 16'(event_stage.error_count);
       end
-      if (crossing && axi_error_valid && (!error_held || int_clear_error())) begin
+      if (event_stage.error && (!error_held || int_clear_error())) begin
         error_held   <= 1'b1;
-        error_client <= axi_error.client;
-        error_resp   <= axi_error.resp;
-        error_addr   <= axi_error.addr;
+        error_client <= event_stage.error_info.client;
+        error_resp   <= event_stage.error_info.resp;
+        error_addr   <= event_stage.error_info.addr;
       end else if (int_clear_error()) begin
         error_held <= 1'b0;
       end
@@ -608,20 +656,22 @@ module dof_csr
   end
 
   function automatic logic int_clear_error();
-    return write && word == AXI_ERR_INFO && pstrb[0] && pwdata[0];
+    return command_write && word == AXI_ERR_INFO && pstrb[0] && pwdata[0];
   endfunction
 
-  // statistics, replaced together
+  // Statistics, replaced together. The tiles are taken straight from the
+  // engine in the cycle after its event, because they stay in place until the
+  // next frame end.
   always_ff @(posedge clk or negedge presetn) begin
     if (!presetn) begin
       stats_held   <= 1'b0;
       stats_number <= '0;
       valid_count  <= '0;
       tile_mean    <= '0;
-    end else if (crossing && stats_valid) begin
+    end else if (event_stage.stats) begin
       stats_held   <= 1'b1;
-      stats_number <= stats_frame;
-      valid_count  <= stats_count;
+      stats_number <= event_stage.stats_frame;
+      valid_count  <= event_stage.stats_count;
       tile_mean    <= stats_tiles;
     end
   end
@@ -726,7 +776,7 @@ module dof_csr
   assert property (@(posedge clk) pready |-> psel && penable && apb_enable && engine_enable);
 
   a_ready_outside_reset :
-  assert property (@(posedge clk) pready |-> rst_n && presetn && !engine_warning && !apb_warning);
+  assert property (@(posedge clk) pready |-> rst_n && presetn);
 
   a_error_with_ready :
   assert property (@(posedge clk) pslverr |-> pready);
@@ -746,34 +796,36 @@ module dof_csr
   a_irq_low_in_reset :
   assert property (@(posedge clk) !presetn || !apb_enable |-> !irq_frame && !irq_row && !irq_error);
 
-  // nothing crosses between the domains around a reset
-  a_no_copy_near_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !presetn || apb_warning || engine_warning |-> !start_accept);
+  // crossings in either reset
+  a_no_accept_in_register_reset :
+  assert property (@(posedge clk) disable iff (!rst_n) !presetn |-> !start_accept);
 
-  a_front_copy_kept_near_reset :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !presetn || apb_warning || engine_warning |=> $stable(
-      front_copy
-  ));
+  a_no_control_in_register_reset :
+  assert property (@(posedge clk) !presetn |-> !cmd.enable && !cmd.source_memory);
 
-  a_no_command_near_reset :
-  assert property (@(posedge clk) !crossing
-      |-> !cmd.enable && !cmd.source_memory && !cmd.start && !cmd.abort_frame);
+  a_commands_cleared_in_reset :
+  assert property (@(posedge clk) !link_rst_n |-> !cmd.start && !cmd.abort_frame);
 
-  a_start_not_held_near_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !crossing |=> !$rose(start_held));
+  a_no_clear_in_reset :
+  assert property (@(posedge clk) !link_rst_n |-> !command_write && int_clear == '0);
 
-  a_records_kept_near_reset :
-  assert property (@(posedge clk) disable iff (!presetn)
-      !rst_n || engine_warning || apb_warning |=> $stable(
+  a_stage_empty_in_engine_reset :
+  assert property (@(posedge clk) disable iff (!presetn) !rst_n |=> event_stage == '0);
+
+  a_records_kept_in_engine_reset :
+  assert property (@(posedge clk) disable iff (!presetn) !rst_n ##1 !rst_n |=> $stable(
       {int_status, last_outcome, last_number, frames_started, frames_complete, frames_truncated}
   ) && $stable(
       {frames_aborted, frames_dropped, frames_no_ref, frames_rejected, short_lines, long_lines}
   ) && $stable(
       {extra_rows, stray_pixels, error_held, error_addr, error_total, stats_held, stats_number}
-  ) && $stable(
-      ctrl
+  ));
+
+  // disable iff reads current values, so the release edge is excluded through the antecedent
+  a_record_one_cycle_late :
+  assert property (@(posedge clk) disable iff (!presetn || !rst_n)
+      record_valid && rst_n |=> event_stage.record && event_stage.number == $past(
+      record_number
   ));
 
   // the back end takes an accepted frame whose copy no newer start replaced
@@ -801,8 +853,8 @@ module dof_csr
       abort_replay |-> !frame_end_valid && !abort_defer);
 
   a_drop_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      record_valid && record_outcome == OUTCOME_DROPPED |-> int_events[INT_DROPPED] && !frame_event);
+  assert property (@(posedge clk) disable iff (!rst_n || !presetn)
+      rst_n && record_valid && record_outcome == OUTCOME_DROPPED |=> int_events[INT_DROPPED] && !frame_event);
 `endif
 
 endmodule

@@ -145,7 +145,7 @@ module dof_ingest
   assign in_beat.data = s_axis_tdata[PIX_W-1:0];
   assign in_beat.user = port_user;
   assign in_beat.last = s_axis_tlast;
-  // the pin closes the port before the synchronized reset reaches stream_open
+  // port_enable falls with the reset pin
   assign s_axis_tready = port_enable && stream_open && line_in_ready;
 
   // memory-source rows enter the same line buffer while the port is closed

@@ -225,39 +225,33 @@ module dof_top
   // reset synchronizers
   logic                                                     engine_rst_n;
   logic                                                     engine_enable;
-  logic                                                     engine_warning;
   logic                                                     apb_rst_n;
   logic                                                     apb_enable;
-  logic                                                     apb_warning;
 
   dof_reset_sync #(
       .STAGES(3)
   ) u_engine_reset (
-      .clk          (clk),
-      .rst_n_in     (rst_n),
-      .rst_n_out    (engine_rst_n),
-      .port_enable  (engine_enable),
-      .reset_warning(engine_warning)
+      .clk        (clk),
+      .rst_n_in   (rst_n),
+      .rst_n_out  (engine_rst_n),
+      .port_enable(engine_enable)
   );
 
   dof_reset_sync #(
       .STAGES(3)
   ) u_apb_reset (
-      .clk          (clk),
-      .rst_n_in     (presetn),
-      .rst_n_out    (apb_rst_n),
-      .port_enable  (apb_enable),
-      .reset_warning(apb_warning)
+      .clk        (clk),
+      .rst_n_in   (presetn),
+      .rst_n_out  (apb_rst_n),
+      .port_enable(apb_enable)
   );
 
   dof_csr u_csr (
       .clk              (clk),
       .rst_n            (engine_rst_n),
       .engine_enable    (engine_enable),
-      .engine_warning   (engine_warning),
       .presetn          (apb_rst_n),
       .apb_enable       (apb_enable),
-      .apb_warning      (apb_warning),
       .paddr            (paddr),
       .psel             (psel),
       .penable          (penable),

@@ -124,11 +124,10 @@ module tb;
   // closed, so the clients, the checks and the unit's assertions are held
   // off until the synchronized reset has asserted once.
   dof_reset_sync u_reset (
-      .clk          (clk),
-      .rst_n_in     (rst_pin),
-      .rst_n_out    (rst_n),
-      .port_enable  (port_enable),
-      .reset_warning()
+      .clk        (clk),
+      .rst_n_in   (rst_pin),
+      .rst_n_out  (rst_n),
+      .port_enable(port_enable)
   );
 
   dof_axi u_dut (
@@ -336,15 +335,20 @@ module tb;
     $error("tb: %s", message);
   endfunction
 
-  // Every valid and ready at the port is low from the second cycle after an
-  // edge that samples the pin low until the synchronized reset has released.
-  logic [1:0] pin_sampled_low = 2'b00;
-
+  // Every valid and ready at the port falls with the pin, without a clock
+  // edge, and stays low until the synchronized reset has released.
   always @(posedge clk) begin
-    if ((pin_sampled_low[1] || !rst_n) && (awvalid || wvalid || arvalid || bready || rready)) begin
+    if ((!rst_pin || !rst_n) && (awvalid || wvalid || arvalid || bready || rready)) begin
       fail("AXI valid or ready high in reset");
     end
-    pin_sampled_low <= {pin_sampled_low[0], !rst_pin};
+  end
+
+  always @(negedge rst_pin) begin
+    #0.01;
+    if (awvalid !== 1'b0 || wvalid !== 1'b0 || arvalid !== 1'b0 || bready !== 1'b0
+        || rready !== 1'b0) begin
+      fail("AXI valid or ready did not fall with the reset pin");
+    end
   end
 
   assign engine_rst_n = rst_n && reset_seen;
@@ -548,6 +552,9 @@ module tb;
     stop = 1'b0;
     phase = 0;
 
+    // a falling edge, because a pin that starts low clears nothing until a clock edge
+    rst_pin = 1'b1;
+    #0.1;
     rst_pin = 1'b0;
     repeat (4) @(negedge clk);
     #0.5 rst_pin = 1'b1;

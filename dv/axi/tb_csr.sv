@@ -12,8 +12,6 @@ module tb;
   logic presetn;
   logic engine_enable;
   logic apb_enable;
-  logic engine_warning;
-  logic apb_warning;
 
   logic [11:0] paddr;
   logic psel;
@@ -89,31 +87,27 @@ module tb;
   dof_reset_sync #(
       .STAGES(STAGES)
   ) u_engine_reset (
-      .clk          (clk),
-      .rst_n_in     (rst_pin),
-      .rst_n_out    (rst_n),
-      .port_enable  (engine_enable),
-      .reset_warning(engine_warning)
+      .clk        (clk),
+      .rst_n_in   (rst_pin),
+      .rst_n_out  (rst_n),
+      .port_enable(engine_enable)
   );
 
   dof_reset_sync #(
       .STAGES(STAGES)
   ) u_apb_reset (
-      .clk          (clk),
-      .rst_n_in     (presetn_pin),
-      .rst_n_out    (presetn),
-      .port_enable  (apb_enable),
-      .reset_warning(apb_warning)
+      .clk        (clk),
+      .rst_n_in   (presetn_pin),
+      .rst_n_out  (presetn),
+      .port_enable(apb_enable)
   );
 
   dof_csr u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .engine_enable    (engine_enable),
-      .engine_warning   (engine_warning),
       .presetn          (presetn),
       .apb_enable       (apb_enable),
-      .apb_warning      (apb_warning),
       .paddr            (paddr),
       .psel             (psel),
       .penable          (penable),
@@ -175,33 +169,41 @@ module tb;
     $error("tb: %s", message);
   endfunction
 
-  // Ports are closed from the second cycle after an edge that samples a pin
-  // low until the synchronized reset has released. The cycle right after the
-  // edge belongs to the first stage, which closes nothing.
-  logic [1:0] rst_sampled_low = 2'b00;
-  logic [1:0] presetn_sampled_low = 2'b00;
+  // Ports close as a pin falls, without a clock edge, and stay closed until
+  // the synchronized reset has released.
+  int unsigned monitor_edges = 0;
 
   always @(posedge clk) begin
-    if (pready && (rst_sampled_low[1] || presetn_sampled_low[1] || !rst_n || !presetn)) begin
+    if (monitor_edges != 0 && pready && (!rst_pin || !presetn_pin || !rst_n || !presetn)) begin
       fail("pready high in reset");
     end
-    if ((irq_frame || irq_row || irq_error) && (presetn_sampled_low[1] || !presetn)) begin
+    if (monitor_edges != 0 && (irq_frame || irq_row || irq_error) && (!presetn_pin || !presetn))
+    begin
       fail("interrupt high in register-file reset");
     end
-    rst_sampled_low <= {rst_sampled_low[0], !rst_pin};
-    presetn_sampled_low <= {presetn_sampled_low[0], !presetn_pin};
+    monitor_edges++;
   end
 
-  // Until the pins have been sampled low, the synchronizers keep their
-  // power-up state and may show a domain out of reset over random flop
-  // contents. The unit's assertions are
-  // held off until both synchronized resets have asserted once.
+  // flops of a pin that starts low are cleared at the first edge only
+  always @(negedge rst_pin or negedge presetn_pin) begin
+    #0.01;
+    if (cycle != 0 && pready !== 1'b0) fail("pready did not fall with a reset pin");
+    if (cycle != 0 && !presetn_pin && (irq_frame || irq_row || irq_error)) begin
+      fail("an interrupt did not fall with presetn");
+    end
+  end
+
+  // A pin that is low from the start clears its flops only at the first
+  // clock edge, so the unit's assertions are held off until both synchronized
+  // resets have asserted and an edge has passed.
   initial begin
     $assertoff(0, tb.u_dut);
     fork
       wait (rst_n === 1'b0);
       wait (presetn === 1'b0);
     join
+    @(posedge clk);
+    #0.1;
     $asserton(0, tb.u_dut);
   end
 
@@ -394,7 +396,7 @@ module tb;
   endtask
 
   task automatic wait_released();
-    while (!(rst_pin && presetn_pin && rst_n && presetn && !engine_warning && !apb_warning)) begin
+    while (!(rst_pin && presetn_pin && rst_n && presetn)) begin
       @(negedge clk);
     end
     @(negedge clk);
@@ -436,9 +438,12 @@ module tb;
     pin_high_edges <= (rst_pin && presetn_pin) ? pin_high_edges + 1 : 0;
   end
 
-  // pin level at an offset from a reference time, for a low pulse
-  function automatic logic pin_high_at(real offset, real fall, real rise);
-    return offset < fall || offset >= rise;
+  // edge at which a synchronizer releases after a pin rise, in reference time
+  function automatic real release_edge(real rise);
+    real first;
+    first = 1.0;
+    while (first < rise) first += 2.0;
+    return first + 2.0 * real'(STAGES - 1);
   endfunction
 
   task automatic test_registers();
@@ -663,10 +668,11 @@ module tb;
 
   // A five-cycle reset pulse is placed at a series of phases around a frame
   // start (presetn) or a frame-end event (rst_n) on the edge 25 time units
-  // after the reference negedge. The event is expected when the pin was high
-  // in every synchronizer stage but the first, and the copy when no edge up to
-  // the one in the second stage sampled the pin low, since a register-file
-  // reset that has passed leaves a configuration that fails the check.
+  // after the reference negedge. Assertion is asynchronous, so the copy is
+  // expected only when the pin falls after that edge, because a register-file
+  // reset that has passed leaves a configuration that fails the check. The
+  // event is expected when the pin falls after the edge, or when the engine
+  // has left reset before it, at the third edge that samples the pin high.
   task automatic test_reset_crossing();
     localparam int unsigned PHASES = 54;
     localparam real PULSE = 10.0;
@@ -686,13 +692,13 @@ module tb;
     for (int unsigned phase = 0; phase < PHASES; phase++) begin
       real   fall;
       logic  want_new;
+      logic  want_answer;
       logic  accepted;
       string outcome;
       fall = 1.75 + 0.5 * real'(phase);
-      want_new = 1'b1;
-      for (int unsigned edge_time = 1; edge_time < 23; edge_time += 2) begin
-        if (!pin_high_at(real'(edge_time), fall, fall + PULSE)) want_new = 1'b0;
-      end
+      want_new = fall > 25.0;
+      // a fall inside the request's cycle clears the registers before the edge
+      want_answer = fall > 24.5;
       write_setup(setup_old);
       accept_start("old configuration");
       if (cfg_outcome(cfg_front) != "old") fail("front copy does not hold the old configuration");
@@ -712,7 +718,7 @@ module tb;
       join
       wait_released();
       outcome = cfg_outcome(cfg_front);
-      if (outcome != (want_new ? "new" : "old") || accepted != want_new) begin
+      if (outcome != (want_new ? "new" : "old") || accepted != want_answer) begin
         fail($sformatf(
              "presetn falling %0.2f after the reference: front copy %s, start %s, expected %s",
              fall,
@@ -739,10 +745,7 @@ module tb;
       logic want_event;
       logic [15:0] number;
       fall = 1.75 + 0.5 * real'(phase);
-      want_event = 1'b1;
-      for (int unsigned stage = 1; stage < STAGES; stage++) begin
-        if (!pin_high_at(real'(23 - 2 * stage), fall, fall + PULSE)) want_event = 1'b0;
-      end
+      want_event = fall > 25.0 || release_edge(fall + PULSE) < 25.0;
       number = 16'(100 + phase);
       accept_start("before engine reset");
       write_reg(12'h070, 32'hFFFF_FFFF);
@@ -1158,8 +1161,9 @@ module tb;
     expect_reg(12'h070, 32'd0);
     if (irq_frame) fail("irq_frame during the drain");
 
+    // the records follow the engine's replay by one cycle
     draining = 1'b0;
-    @(negedge clk);
+    repeat (2) @(negedge clk);
     expect_reg(12'h03C, 32'd2);
     expect_reg(12'h020, {16'd18, 13'd0, 3'(OUTCOME_ABORTED)});
     expect_reg(12'h070, 32'd1);
@@ -1187,7 +1191,7 @@ module tb;
     frame_end_number  = 16'd5;
     @(negedge clk);
     frame_end_valid = 1'b0;
-    if (u_dut.crossing) fail("the frame end did not meet the blocked crossing");
+    if (presetn) fail("the frame end did not meet the register-file reset");
     repeat (2) @(negedge clk);
     presetn_pin = 1'b1;
     wait_released();
@@ -1256,7 +1260,9 @@ module tb;
 
   always @(posedge clk) begin
     if (cmd.abort_frame) abort_pulses <= abort_pulses + 1;
-    if (u_dut.record_valid && u_dut.abort_replay) replay_numbers.push_back(u_dut.record_number);
+    if (monitor_edges > 1 && u_dut.record_valid && u_dut.abort_replay) begin
+      replay_numbers.push_back(u_dut.record_number);
+    end
   end
 
   final begin
@@ -1305,6 +1311,10 @@ module tb;
     stats_frame = '0;
     for (int tile = 0; tile < TILES; tile++) stats_tiles[tile] = 32'h1000_0000 + 32'(tile);
 
+    // a falling edge, because a pin that starts low clears nothing until a clock edge
+    rst_pin = 1'b1;
+    presetn_pin = 1'b1;
+    #0.1;
     rst_pin = 1'b0;
     presetn_pin = 1'b0;
     repeat (4) @(negedge clk);
