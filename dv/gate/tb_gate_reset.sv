@@ -7,8 +7,12 @@ module tb_gate_reset;
   localparam int unsigned RUN_CYCLES = 64;
   localparam int unsigned CONTROL_W = 11;
 
-  // every control output but pslverr is held low while a pin is low
+  // every control output but pslverr is held low while both pins are low
   localparam logic [CONTROL_W-1:0] LOW_IN_RESET = 11'b101_1111_1111;
+  // rst_n alone closes the stream, AXI and APB handshakes
+  localparam logic [CONTROL_W-1:0] LOW_IN_ENGINE_RESET = 11'b101_1111_1000;
+  // presetn alone closes the APB handshake and the interrupts
+  localparam logic [CONTROL_W-1:0] LOW_IN_REGISTER_RESET = 11'b100_0000_0111;
 
   logic                         clk;
   logic                         rst_n;
@@ -71,9 +75,16 @@ module tb_gate_reset;
 
   logic        [ CONTROL_W-1:0] control;
   int unsigned                  errors = 0;
+  logic                         clock_on;
 
-  initial clk = 1'b0;
-  always #1 clk = ~clk;
+  // the clock stops low
+  initial begin
+    clk = 1'b0;
+    forever begin
+      #5;
+      if (clock_on || clk) clk = ~clk;
+    end
+  end
 
   dof_top u_dut (
       .clk          (clk),
@@ -179,12 +190,23 @@ module tb_gate_reset;
     end
   endtask
 
-  // from power-up, both pins low, then released
-  initial begin
-    rst_n   = 1'b0;
-    presetn = 1'b0;
+  task automatic run_and_check(input string phase, input int unsigned cycles);
+    repeat (cycles) begin
+      @(negedge clk);
+      check_control(phase, '0);
+    end
+  endtask
 
-    repeat (SYNC_CYCLES + 1) @(posedge clk);
+  // From power-up both pins are low with the clock stopped, so the outputs
+  // must be known from the asynchronous clear alone.
+  initial begin
+    clock_on = 1'b0;
+    rst_n    = 1'b0;
+    presetn  = 1'b0;
+    #3;
+    check_control("both pins low, clock stopped", LOW_IN_RESET);
+
+    clock_on = 1'b1;
     repeat (RESET_CYCLES) begin
       @(negedge clk);
       check_control("in reset", LOW_IN_RESET);
@@ -193,11 +215,41 @@ module tb_gate_reset;
     @(negedge clk);
     rst_n   = 1'b1;
     presetn = 1'b1;
+    run_and_check("after reset", RUN_CYCLES);
 
-    repeat (RUN_CYCLES) begin
+    // rst_n pulse with the clock stopped, released before the clock restarts
+    clock_on = 1'b0;
+    #20;
+    rst_n = 1'b0;
+    #1;
+    check_control("rst_n low, clock stopped", LOW_IN_ENGINE_RESET);
+    #10;
+    rst_n = 1'b1;
+    #10;
+    check_control("rst_n released, clock stopped", LOW_IN_ENGINE_RESET);
+    clock_on = 1'b1;
+    repeat (SYNC_CYCLES) begin
       @(negedge clk);
-      check_control("after reset", '0);
+      check_control("rst_n synchronizer", LOW_IN_ENGINE_RESET);
     end
+    run_and_check("after rst_n", RUN_CYCLES);
+
+    // presetn alone, falling between edges with the clock running
+    @(negedge clk);
+    #2;
+    presetn = 1'b0;
+    #1;
+    check_control("presetn low", LOW_IN_REGISTER_RESET);
+    repeat (RESET_CYCLES) begin
+      @(negedge clk);
+      check_control("presetn low", LOW_IN_REGISTER_RESET);
+    end
+    presetn = 1'b1;
+    repeat (SYNC_CYCLES) begin
+      @(negedge clk);
+      check_control("presetn synchronizer", LOW_IN_REGISTER_RESET);
+    end
+    run_and_check("after presetn", RUN_CYCLES);
 
     if (errors == 0) begin
       $display("PASS every control output known from reset");
