@@ -74,6 +74,25 @@ parameters.
        completion, error capture and abort
      - outstanding-transaction trackers
 
+Resets
+------
+
+Each reset pin has its own ``dof_reset_sync``. The pin clears the
+synchronizer's three flops at once, so the internal reset asserts as the pin
+falls, with or without the clock, and releases at the third edge that samples
+the pin high. The stream and AXI handshakes are gated by the last flop of the
+``rst_n`` synchronizer, and ``pready`` by the last flops of both, so every
+handshake output falls with its pin.
+
+Because either domain can reset between two clock edges, dof_csr keeps the
+crossing between them safe in two ways. Engine events and their data enter the
+register file through one register stage of the register-file domain, which
+takes nothing while the engine is in reset, so every record is updated from
+flops of its own domain one cycle after the event. The engine takes START and
+ABORT through flops that either reset clears. The configuration registers and
+CTRL cross into the engine without a stage, which is why software clears CTRL
+before applying ``presetn`` alone (doc/interface.rst, Resets).
+
 Data flow
 ---------
 

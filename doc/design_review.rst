@@ -214,12 +214,13 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        start copies a half-reset configuration, or a frame-end event lands in
        a register file that is leaving reset, and the two halves disagree on
        the frame count.
-     - Each internal reset asserts and releases synchronously through
-       ``dof_reset_sync``. Copies, commands, events and status between the
-       domains are blocked from one cycle before either internal reset
-       asserts. Port handshakes close from the second of three synchronizer
-       stages, one cycle ahead of the internal reset, and the first stage
-       drives no logic.
+     - Each internal reset asserts with its pin and releases through the
+       three stages of ``dof_reset_sync``, and the port handshakes fall with
+       the pin. Engine events reach the register file through one register
+       stage of the register-file domain, and START and ABORT reach the engine
+       through flops that either reset clears. Software clears CTRL before a
+       ``presetn`` alone, because CTRL and the configuration cross into the
+       engine without a stage.
      - top_engine_reset_mid_traffic, top_engine_reset_all_busy,
        top_register_reset_mid_traffic and top_stream_after_engine_reset reset
        each domain alone in mid-traffic, or present a frame start across the

@@ -373,7 +373,7 @@ only part of the row.
        (top_reset_in_drain_register_seed104 and _seed105), applies ``presetn``
        while an AXI error drains, and the aborted frame must be recorded in
        the reset registers when the drain ends. csr_abort_across_reset ends
-       the frame while the crossing is blocked (unit level)
+       the frame while the register file is in reset (unit level)
      - DR-14
    * - top_access_after_engine_reset
      - APB write of CMD.START and a read of STATUS in the first cycle after
