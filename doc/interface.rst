@@ -1165,7 +1165,8 @@ asynchronous: when the pin falls, the internal reset asserts at once and clears
 every flop of its domain, whether the clock is running or stopped. Release is
 synchronous. Let R1, R2 and R3 be the first three rising edges of ``clk`` at
 which the pin is sampled high. The internal reset releases at R3, and the
-ports behind it can complete a transfer from R4 on. If the pin rises close to
+ports behind it can complete a transfer from R4 on, apart from the stream
+port, which first takes the source select at R4 and opens at R5. If the pin rises close to
 an edge, that edge or the next one can be R1.
 
 The pin must stay low for at least one clock period (1.74 ns at the target),
@@ -1187,7 +1188,8 @@ through any other path.
      - First edge of a transfer after release
    * - ``s_axis_tready``
      - ``rst_n``
-     - R4 of ``rst_n``, when the engine is enabled in stream mode
+     - R5 of ``rst_n`` in stream mode, whatever ENABLE (beats are accepted and
+       dropped while it is 0)
    * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_arvalid``
      - ``rst_n``
      - R4 of ``rst_n``, once a frame has issued a request
