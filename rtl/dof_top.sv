@@ -687,6 +687,14 @@ module dof_top
           check_expected
       );
   end
+
+  // handshakes closed while a reset pin is low
+  a_engine_ports_closed :
+  assert property (@(posedge clk) !rst_n |-> !s_axis_tready && !m_axi_awvalid && !m_axi_wvalid
+      && !m_axi_arvalid && !m_axi_bready && !m_axi_rready && !pready);
+
+  a_register_ports_closed :
+  assert property (@(posedge clk) !presetn |-> !pready && !irq_frame && !irq_row && !irq_error);
 `endif
 
 endmodule
