@@ -282,11 +282,14 @@ module dof_axi_dram
     return oldest;
   endfunction
 
-  always @(posedge clk) begin
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // The memory and its interconnect reset with rst_n at once, also with the clock stopped, so
+  // no response to a burst from before a reset reaches the master after the release.
+  always @(posedge clk or negedge rst_n) begin
     int chosen;
     read_beat_t beat;
     completion_t completion;
-    cycle <= cycle + 1;
     if (!rst_n) begin
       clear();
       awready <= 1'b0;
