@@ -18,8 +18,10 @@ module tb;
   logic presetn;
   longint unsigned cycle = 0;
 
+  // the reset tests hold clk at its level with clock_stopped
+  bit clock_stopped = 1'b0;
   initial clk = 1'b0;
-  always #1 clk = ~clk;
+  always #1 if (!clock_stopped) clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
 
   // apb
