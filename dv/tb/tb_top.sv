@@ -389,6 +389,7 @@ module tb;
   `include "tb_hunt.svh"
   `include "tb_dp.svh"
   `include "tb_if.svh"
+  `include "tb_reset.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -482,6 +483,10 @@ module tb;
       "if_interlock": test_if_interlock();
       "if_wrap": test_if_wrap();
       "if_overlap": test_if_overlap();
+      "reset_mid_traffic": test_reset_mid_traffic();
+      "reset_clock_stopped": test_reset_clock_stopped();
+      "reset_first_access": test_reset_first_access();
+      "reset_interconnect": test_reset_interconnect();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
