@@ -405,6 +405,63 @@ only part of the row.
      - Not accepted before the internal reset releases, then starts a frame
      - top_stream_after_engine_reset
      - DR-14
+   * - top_reset_mid_traffic
+     - Each reset pin alone, falling between two clock edges while frame 1
+       is in mid-frame with pyramid or flow writes and band reads
+       outstanding and an APB read in its access phase, then two frames
+     - From one time unit after the fall, before any edge, and at every edge
+       up to R3 of the release: ``pready``, ``prdata`` and ``pslverr`` low,
+       for ``rst_n`` also ``s_axis_tready``, every AXI valid and ready, for
+       ``presetn`` every interrupt. The read completes at R4 with the value
+       after the reset. After ``rst_n`` every register of the register file
+       as before it, the engine state at 0, the interrupts following
+       INT_STATUS and INT_ENABLE, no AXI request before the next frame start
+       and frame numbers from 0. After ``presetn`` (CTRL cleared first) the
+       register file at its reset values and frame 1 complete with every
+       word, no stream backpressure, and its end recorded in the reset
+       registers. Then a frame without a reference and a valid one
+     - top_reset_engine_mid_traffic and top_reset_register_mid_traffic
+     - DR-14
+   * - top_reset_clock_stopped
+     - The sequence of top_reset_mid_traffic with the clock held low in the
+       access phase of an APB access or high in its setup phase. The pin
+       falls, and rises again either before the clock restarts or four
+       cycles after it, with a read or with a write of ROW_IRQ (``rst_n``)
+       or FRAME_SIZE (``presetn``) in progress
+     - The checks of top_reset_mid_traffic, also after ten time units with
+       the clock stopped and after a release with the clock still stopped,
+       with R1 the first edge after the restart. A write in progress is
+       applied and a read returns the value after the reset. With CTRL left
+       set at ``presetn``, frame 1 still completes
+     - top_reset_engine_clock_stopped, top_reset_engine_clock_restart,
+       top_reset_register_clock_stopped and top_reset_register_clock_restart
+     - DR-14
+   * - top_reset_first_access
+     - After ``rst_n``: a ROW_IRQ write set up in the first cycle after the
+       release with a frame start waiting at the stream port since the pin
+       was low, then a STATUS read, then a memory-source START, each in the
+       first cycle after a release. After ``presetn``: a frame start
+       presented across the reset with CTRL at 0, a FRAME_SIZE write, then
+       after a second reset a FRAME_SIZE read. Also with the pin low for one
+       clock period
+     - Each access and the waiting frame start completes at R4 exactly,
+       the write takes effect, the START and the frame start begin frame 0
+       without a reference and its words and pyramid match, the frame
+       presented across ``presetn`` is accepted and dropped without a count,
+       and the frames after the second ``presetn`` run from the reset values
+     - top_reset_engine_first_access, top_reset_register_first_access,
+       top_reset_engine_first_access_one_period and
+       top_reset_register_first_access_one_period
+     - DR-16
+   * - top_reset_interconnect
+     - ``rst_n`` falls between two edges while ``m_axi_awvalid`` is high,
+       and the memory model resets with the pin at once, without a clock
+     - ``m_axi_awvalid`` and every other AXI valid low from the fall, the
+       memory holds no request or write beat afterwards, no AXI request
+       reaches it before the next frame start, and the next two frames write
+       exactly their own words and pyramid rows
+     - top_reset_interconnect
+     - DR-14
    * - top_odd_sizes
      - Widths and heights of 17, 33 and 63 at L = 3 and 4, and frames
        truncated at an odd row
