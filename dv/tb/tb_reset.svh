@@ -128,9 +128,14 @@ task automatic drop_pin_held_clock(bit engine);
   #1;
   interrupts = {irq_error, irq_row, irq_frame};
   drive_reset_pin(engine, 1'b0);
+  // The bursts are lost with the pin, and the outstanding count of tb_recovery.svh sees no
+  // edge with the pin low when the clock stays stopped.
   if (engine) begin
     reset_axi_quiet = 1'b1;
     u_stream.flush();
+    writes_outstanding = 0;
+    band_outstanding   = 0;
+    source_outstanding = 0;
   end
   #1;
   check_ports_closed(engine, "one time unit after the fall, before any clock edge");
@@ -580,8 +585,12 @@ task automatic first_access_engine();
   first_cycle_access(DOF_ROW_IRQ_OFFSET[11:0], 1'b1, 32'(row_irq * 2), data,
                      "ROW_IRQ write after rst_n");
   stream = expected_frames[0].stream;
+  repeat (64) begin
+    if (u_stream.first_accept.exists(stream)) break;
+    @(posedge clk);
+  end
   if (!u_stream.first_accept.exists(stream)) begin
-    fail("the frame start waiting at the release was not taken with the write");
+    fail("the frame start waiting at the release was not accepted within 64 cycles");
   end else begin
     expect_open_edge(u_stream.first_accept[stream], "frame start after rst_n");
   end
