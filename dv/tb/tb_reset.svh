@@ -1,8 +1,11 @@
 // reset pins against the ports, with the clock running and stopped
 
-// rising edge, counted from the first one after the pin rises, from which every port and
-// the register file take transfers again
+// rising edge, counted from the first one after the pin rises, from which the APB and AXI
+// ports take transfers again
 localparam longint RESET_OPEN_EDGE = longint'(RESET_SYNC_STAGES) + 1;
+
+// the stream port takes the source select at the opening edge and opens one edge later
+localparam longint STREAM_OPEN_EDGE = RESET_OPEN_EDGE + 1;
 
 bit reset_checks_on = 1'b0;
 bit reset_engine_pin = 1'b1;
@@ -92,9 +95,18 @@ always @(posedge clk) begin
     if (reset_edge(cycle) < RESET_OPEN_EDGE) begin
       check_ports_closed(reset_engine_pin, $sformatf(
                          "released, at edge %0d after the release", reset_edge(cycle)));
-    end else begin
-      reset_release_watch <= 1'b0;
+    end else if (reset_engine_pin && reset_edge(
+            cycle
+        ) < STREAM_OPEN_EDGE && s_axis_tready !== 1'b0) begin
+      fail($sformatf(
+           "rst_n, released, at edge %0d after the release: expected s_axis_tready=0, actual %b",
+           reset_edge(
+               cycle
+           ),
+           s_axis_tready
+           ));
     end
+    if (reset_edge(cycle) >= STREAM_OPEN_EDGE) reset_release_watch <= 1'b0;
   end
   if (reset_axi_quiet && (m_axi_awvalid !== 1'b0 || m_axi_wvalid !== 1'b0 ||
                           m_axi_arvalid !== 1'b0)) begin
@@ -535,18 +547,12 @@ function automatic int queue_frame_at_once(int case_frame);
 endfunction
 
 // An APB access set up in the first cycle after the release, and a stream frame start
-// presented from before it, complete at the opening edge exactly.
-task automatic expect_open_edge(longint unsigned seen, string what);
+// presented from before it, complete at their opening edge exactly.
+task automatic expect_open_edge(longint unsigned seen, longint open_edge, string what);
   $display("%s at edge %0d after the release at cycle %0d", what, reset_edge(seen), reset_released);
-  if (reset_edge(seen) != RESET_OPEN_EDGE) begin
+  if (reset_edge(seen) != open_edge) begin
     fail($sformatf(
-         "%s at edge %0d after the release, expected edge %0d",
-         what,
-         reset_edge(
-             seen
-         ),
-         RESET_OPEN_EDGE
-         ));
+         "%s at edge %0d after the release, expected edge %0d", what, reset_edge(seen), open_edge));
   end
 endtask
 
@@ -556,7 +562,7 @@ task automatic first_cycle_access(logic [11:0] offset, logic write, logic [31:0]
   u_apb.access(offset, write, value, 4'hf, 1'b1, data, error);
   if (u_apb.setup_cycle != reset_released)
     fail($sformatf("%s not set up in the first cycle", what));
-  expect_open_edge(u_apb.done_cycle, what);
+  expect_open_edge(u_apb.done_cycle, RESET_OPEN_EDGE, what);
   if (error !== 1'b0) fail($sformatf("%s returned pslverr", what));
 endtask
 
@@ -592,7 +598,7 @@ task automatic first_access_engine();
   if (!u_stream.first_accept.exists(stream)) begin
     fail("the frame start waiting at the release was not accepted within 64 cycles");
   end else begin
-    expect_open_edge(u_stream.first_accept[stream], "frame start after rst_n");
+    expect_open_edge(u_stream.first_accept[stream], STREAM_OPEN_EDGE, "frame start after rst_n");
   end
   foreach (expected_frames[index]) check_frame_end(expected_frames[index]);
   wait_idle();
