@@ -411,8 +411,8 @@ only part of the row.
        outstanding and an APB read in its access phase, then two frames
      - From one time unit after the fall, before any edge, and at every edge
        up to R3 of the release: ``pready``, ``prdata`` and ``pslverr`` low,
-       for ``rst_n`` also ``s_axis_tready``, every AXI valid and ready, for
-       ``presetn`` every interrupt. The read completes at R4 with the value
+       for ``rst_n`` also every AXI valid and ready and ``s_axis_tready``
+       (up to R4), for ``presetn`` every interrupt. The read completes at R4 with the value
        after the reset. After ``rst_n`` every register of the register file
        as before it, the engine state at 0, the interrupts following
        INT_STATUS and INT_ENABLE, no AXI request before the next frame start
@@ -444,8 +444,8 @@ only part of the row.
        presented across the reset with CTRL at 0, a FRAME_SIZE write, then
        after a second reset a FRAME_SIZE read. Also with the pin low for one
        clock period
-     - Each access and the waiting frame start completes at R4 exactly,
-       the write takes effect, the START and the frame start begin frame 0
+     - Each access completes at R4 and the waiting frame start is accepted
+       at R5 exactly, the write takes effect, the START and the frame start begin frame 0
        without a reference and its words and pyramid match, the frame
        presented across ``presetn`` is accepted and dropped without a count,
        and the frames after the second ``presetn`` run from the reset values
