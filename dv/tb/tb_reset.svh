@@ -200,7 +200,7 @@ endtask
 
 // frame 1 in mid-frame with bursts outstanding on the write and the read side, and with
 // awvalid high if asked
-task automatic wait_mid_traffic(int stream, bit need_awvalid);
+task automatic wait_mid_traffic(int stream, bit need_valid);
   longint unsigned limit;
   while (!(u_stream.row_end.exists(
       stream
@@ -218,7 +218,7 @@ task automatic wait_mid_traffic(int stream, bit need_awvalid);
             DOF_AXI_ID_FLOW
         ) != 0 && bursts_waiting(
             DOF_AXI_ID_BAND
-        ) != 0 && (!need_awvalid || m_axi_awvalid === 1'b1)) begin
+        ) != 0 && (!need_valid || valid_at_fall())) begin
       break;
     end
     if (cycle >= limit) begin
@@ -310,8 +310,8 @@ endfunction
 // progress when one pin falls. With clock_mode "running" the pin falls between two edges,
 // with "stopped" it falls and rises while the clock is stopped, and with "restart" the clock
 // restarts before the release. The clock is held low in the access phase, or high in the
-// setup phase. With need_awvalid the pin falls at the edge at which awvalid is seen.
-task automatic reset_in_traffic(bit engine, string clock_mode, bit high, bit need_awvalid);
+// setup phase. With need_valid the pin falls at the edge at which valid_at_fall holds.
+task automatic reset_in_traffic(bit engine, string clock_mode, bit high, bit need_valid);
   logic [31:0] data;
   logic error;
   int stream;
@@ -331,13 +331,13 @@ task automatic reset_in_traffic(bit engine, string clock_mode, bit high, bit nee
   while (!u_stream.first_accept.exists(stream)) @(posedge clk);
   if (!engine && $test$plusargs("clear_ctrl")) reg_write(DOF_CTRL_OFFSET, 32'h0);
   take_register_snapshot();
-  wait_mid_traffic(stream, need_awvalid);
+  wait_mid_traffic(stream, need_valid);
 
   fork
     u_apb.access(reset_access_offset[11:0], reset_access_write, reset_access_value, 4'hf, 1'b1,
                  data, error);
     begin
-      if (!need_awvalid) begin
+      if (!need_valid) begin
         if (high) @(posedge clk);
         else @(negedge clk);
       end
@@ -519,9 +519,23 @@ task automatic test_reset_clock_stopped();
   else after_register_reset();
 endtask
 
-// rst_n falls while awvalid is high, and the memory drops its state at once
+// With +valid=w the pin falls with wvalid high inside a burst whose first beats the memory
+// has taken, otherwise with awvalid high.
+bit reset_fall_in_burst = 1'b0;
+
+function automatic bit valid_at_fall();
+  if (reset_fall_in_burst) return m_axi_wvalid === 1'b1 && u_dram.write_beats.size() != 0;
+  return m_axi_awvalid === 1'b1;
+endfunction
+
+// rst_n falls while awvalid or wvalid is high, and the memory drops its state at once
 task automatic test_reset_interconnect();
   int unsigned accepted;
+  string valid;
+  valid = "aw";
+  void'($value$plusargs("valid=%s", valid));
+  if (valid != "aw" && valid != "w") fail($sformatf("unknown +valid=%s", valid));
+  reset_fall_in_burst = (valid == "w");
   reset_engine_pin = 1'b1;
   reset_in_traffic(1'b1, "running", 1'b0, 1'b1);
   if (u_dram.outstanding() != 0 || u_dram.write_beats.size() != 0) begin
