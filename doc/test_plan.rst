@@ -454,13 +454,15 @@ only part of the row.
        top_reset_register_first_access_one_period
      - DR-16
    * - top_reset_interconnect
-     - ``rst_n`` falls between two edges while ``m_axi_awvalid`` is high,
-       and the memory model resets with the pin at once, without a clock
-     - ``m_axi_awvalid`` and every other AXI valid low from the fall, the
-       memory holds no request or write beat afterwards, no AXI request
-       reaches it before the next frame start, and the next two frames write
-       exactly their own words and pyramid rows
-     - top_reset_interconnect
+     - ``rst_n`` falls between two edges while ``m_axi_awvalid`` is high, or
+       while ``m_axi_wvalid`` is high inside a write burst whose first beats
+       the memory has taken, and the memory model resets with the pin at
+       once, without a clock
+     - Every AXI valid low from the fall, the memory holds no request or
+       write beat afterwards, no AXI request reaches it before the next frame
+       start, and the next two frames write exactly their own words and
+       pyramid rows
+     - top_reset_interconnect and top_reset_interconnect_in_burst
      - DR-14
    * - top_odd_sizes
      - Widths and heights of 17, 33 and 63 at L = 3 and 4, and frames
