@@ -556,6 +556,7 @@ module dof_sched
   logic          [             2:0]               half;
   logic          [SLOT_COUNT_W-1:0]               slot_count;
   logic          [LOOP_SLOTS_W-1:0]               loop_slots;
+  logic          [LOOP_SLOTS_W-1:0]               pass_slots;
   logic          [      ITER_W-1:0]               iterations;
   logic          [    HEIGHT_W-1:0]               height;
   logic          [  MAX_LEVELS-1:0][ WIDTH_W-1:0] level_widths;
@@ -571,6 +572,7 @@ module dof_sched
       half         <= 3'd2;
       slot_count   <= SLOT_COUNT_W'(2);
       loop_slots   <= '0;
+      pass_slots   <= '0;
       iterations   <= ITER_W'(1);
       level_widths <= '0;
       i_base       <= '0;
@@ -579,6 +581,7 @@ module dof_sched
       half       <= 3'(window_size(cfg.window_sel) >> 1);
       slot_count <= SLOT_LENGTHS[cfg.window_sel];
       loop_slots <= LOOP_SLOTS[cfg.window_sel];
+      pass_slots <= PASS_SLOTS[cfg.window_sel];
       iterations <= cfg.iterations;
       i_base     <= head.base;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
@@ -750,6 +753,7 @@ module dof_sched
       .flush          (flush),
       .slot_length    (slot_count),
       .loop_slots     (loop_slots),
+      .pass_slots     (pass_slots),
       .iterations     (iterations),
       .level_widths   (level_widths),
       .height         (height),
@@ -1369,7 +1373,7 @@ module dof_sched
     int unsigned count;
     int unsigned width;
     int unsigned rows_of_level;
-    pass = (int'(loop_slots) > int'(GROUP_PIX)) ? int'(loop_slots) : int'(GROUP_PIX);
+    pass = int'(pass_slots);
     slots = 0;
     rows = 0;
     groups = 0;

@@ -12,6 +12,7 @@ module dof_sched_issue
     input  logic                                            flush,
     input  logic        [SLOT_COUNT_W-1:0]                  slot_length,
     input  logic        [LOOP_SLOTS_W-1:0]                  loop_slots,
+    input  logic        [LOOP_SLOTS_W-1:0]                  pass_slots,
     input  logic        [      ITER_W-1:0]                  iterations,
     input  logic        [  MAX_LEVELS-1:0][    WIDTH_W-1:0] level_widths,
     input  logic        [    HEIGHT_W-1:0]                  height,
@@ -157,12 +158,7 @@ module dof_sched_issue
   assign last_iteration = selected_iteration == iterations;
 
   // a pass that is not the last waits out the loop latency and a full group
-  always_comb begin
-    pass_length = count;
-    if (!last_iteration) begin
-      pass_length = (loop_slots > LOOP_SLOTS_W'(GROUP_PIX)) ? PASS_W'(loop_slots) : PASS_W'(GROUP_PIX);
-    end
-  end
+  assign pass_length = last_iteration ? count : PASS_W'(pass_slots);
 
   assign pass_end = selected_pass + 1'b1 == pass_length;
   assign do_issue = selected_valid && selected_pass < count;
@@ -455,7 +451,6 @@ module dof_sched_issue
   logic [CHECK_W-1:0] check_this_offset;
   logic [CHECK_W-1:0] check_gap;
   logic [CHECK_W-1:0] check_last_offset;
-  logic [CHECK_W-1:0] check_schedule_offset;
   logic               check_waiting;
   logic [CHECK_W-1:0] check_group_age;
   logic               check_context_wait;
@@ -466,17 +461,8 @@ module dof_sched_issue
   assign check_waiting = next_valid && !current_valid && !promote && !flush &&
       context_ready[{next_entry.parity, GROUP_IDX_W'(0)}];
 
-  always_comb begin
-    logic [CHECK_W-1:0] pixels;
-    logic [CHECK_W-1:0] pass;
-    logic [CHECK_W-1:0] schedule_pass;
-    pixels = CHECK_W'(selected.group.count);
-    pass = (CHECK_W'(loop_slots) > CHECK_W'(GROUP_PIX)) ? CHECK_W'(loop_slots) : CHECK_W'(GROUP_PIX);
-    schedule_pass = (loop_slots > LOOP_SLOTS_W'(GROUP_PIX)) ? CHECK_W'(loop_slots) :
-        CHECK_W'(GROUP_PIX);
-    check_last_offset = CHECK_W'(iterations - 1'b1) * pass + pixels - 1'b1;
-    check_schedule_offset = CHECK_W'(iterations - 1'b1) * schedule_pass + pixels - 1'b1;
-  end
+  assign check_last_offset = CHECK_W'(iterations - 1'b1) * CHECK_W'(pass_slots) +
+      CHECK_W'(selected.group.count) - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -498,8 +484,7 @@ module dof_sched_issue
 
   a_group_slots :
   assert property (@(posedge clk) disable iff (!rst_n)
-      do_issue && last_iteration && pass_end |-> check_this_offset == check_last_offset &&
-      check_this_offset <= check_schedule_offset);
+      do_issue && last_iteration && pass_end |-> check_this_offset == check_last_offset);
 
   a_group_gap :
   assert property (@(posedge clk) disable iff (!rst_n) check_gap <= CHECK_W'(CHECK_GAP_CYCLES));

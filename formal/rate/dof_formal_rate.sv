@@ -153,6 +153,8 @@ module dof_formal_rate
   logic                                  fill_allowed;
   logic        [         MAX_LEVELS-1:0] coarse_row_done;
 
+  logic [COUNT_W-1:0] pass_minimum;
+
   dof_sched_issue u_issue (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -160,6 +162,7 @@ module dof_formal_rate
       .flush          (1'b0),
       .slot_length    (slot_length),
       .loop_slots     (loop_slots),
+      .pass_slots     (LOOP_SLOTS_W'(pass_minimum)),
       .iterations     (iterations),
       .level_widths   (level_widths),
       .height         (height),
@@ -253,8 +256,6 @@ module dof_formal_rate
   end
 
   // pass length of the schedule, max(n, P) with P = max(16, loop slots)
-  logic [COUNT_W-1:0] pass_minimum;
-
   assign pass_minimum = (loop_slots > LOOP_SLOTS_W'(GROUP_PIX)) ? COUNT_W'(loop_slots) :
       COUNT_W'(GROUP_PIX);
 
