@@ -124,6 +124,7 @@ module dof_ingest
   logic                          frame_done;
   logic                          blank_marker;
   logic                          cut_beat;
+  logic                          active_beat;
   logic                          line_beat;
 
   logic                          port_user;
@@ -293,8 +294,8 @@ module dof_ingest
   // first pixel of row 0, so its tlast and the line length count like those of
   // any other pixel (a one-pixel first line is short).
   assign cut_beat = head.user && (x != '0 || y != '0);
-  assign line_beat = state == ACTIVE && head_valid && stage_ready && !abort_request && !cut_beat
-      && !overrun;
+  assign active_beat = state == ACTIVE && head_valid && stage_ready && !abort_request;
+  assign line_beat = active_beat && !cut_beat && !overrun;
 
   // beat processing
   always_comb begin
@@ -527,8 +528,7 @@ module dof_ingest
       events <= '0;
       events.short_line <= line_beat && head.last && !last_column;
       events.long_line <= line_beat && last_column && !head.last;
-      events.truncated <= state == ACTIVE && head_valid && stage_ready && !abort_request
-          && cut_beat;
+      events.truncated <= active_beat && cut_beat;
       events.extra_rows <= cmd.enable && state == TAIL && head_pop && !overrun && !row_open
           && !head.user;
       events.early_pixels <= cmd.enable && !source_mode && head_pop
@@ -705,8 +705,7 @@ module dof_ingest
   else $error("short line not padded or not counted");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      state == ACTIVE && head_valid && stage_ready && !abort_request && cut_beat
-      |=> truncating && (state == PAD || state == MARK))
+      active_beat && cut_beat |=> truncating && (state == PAD || state == MARK))
   else $error("cut frame not truncated");
 
   assert property (@(posedge clk) disable iff (!rst_n)
