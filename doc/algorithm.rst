@@ -430,10 +430,10 @@ Slots and groups
 
 The back end solves one pixel-iteration per slot. A slot lasts
 ``S = max(2, ceil(W / WARP_ROWS))`` cycles (3 at W=11 and WARP_ROWS=4). Time in the back
-end is divided, from the cycle in which it starts a frame, into periods of 16 slots
-followed by one maintenance cycle, in which the warp reads no store. Slot ``n`` of the
-frame therefore starts at ``t0 + n * S + floor(n / 16)``. A slot either issues one
-pixel-iteration or is idle, and periods continue through idle slots.
+end is divided, from the first cycle ``t0`` of slot 0 of a frame (see Frames), into
+periods of 16 slots followed by one maintenance cycle, in which the warp reads no store.
+Slot ``n`` of the frame therefore starts at ``t0 + n * S + floor(n / 16)``. A slot either
+issues one pixel-iteration or is idle, and periods continue through idle slots.
 
 A row of a level is split into groups of 16 consecutive pixels starting at column 0, and
 the last group holds the remaining ``W_l mod 16`` pixels if that is not 0. A group of
@@ -441,8 +441,11 @@ the last group holds the remaining ``W_l mod 16`` pixels if that is not 0. A gro
 group, left to right. Every pass but the last occupies ``max(n, P)`` slots and the last
 pass occupies ``n`` slots, where ``P = max(16, ceil(LOOP_CYCLES / S))`` and
 ``LOOP_CYCLES`` is the number of cycles from the start of a slot to the first slot start
-at which the updated flow of that pixel-iteration can be issued. Slots of a pass beyond
-its ``n`` pixels are idle. The groups of a row follow each other in column order with no
+at which the updated flow of that pixel-iteration can be issued. ``LOOP_CYCLES`` is
+``S + 34``: the mismatch arrives 21 cycles after the last cycle of the slot, the update 12
+cycles after the mismatch, and the pixel can be issued again two cycles after its
+update. P is therefore 16 at S = 3 and 18 at S = 2. Slots of a pass beyond its ``n``
+pixels are idle. The groups of a row follow each other in column order with no
 gap, so a row of level ``l`` occupies::
 
     slots(l) = sum over its groups of (K - 1) * max(n, P) + n
@@ -452,14 +455,12 @@ With K=1 that is ``W_l`` slots (1920 slots for a 1080p level-0 row).
 Row selection
 ~~~~~~~~~~~~~
 
-Rows of one level are solved in increasing order. At the start of every slot in which no
-row is in progress, the scheduler looks at the next unsolved row of each level, takes
-the ready ones, and starts the one with the smallest key ``r << l`` (level-``l`` row
-``r`` is first needed by level-0 row ``r << l``). On equal keys the coarser level is
-taken. If no row is ready the slot is idle. Once a row has started, all its groups are
-issued as above before the next choice, so a choice is made only at the start of the
-slot that follows the last slot of a row. Readiness is evaluated on the state at the end
-of the previous cycle, and it never depends on pixel values.
+Rows of one level are solved in increasing order. The scheduler looks at the next
+unchosen row of each level, takes the ready ones, and chooses the one with the smallest
+key ``r << l`` (level-``l`` row ``r`` is first needed by level-0 row ``r << l``). On
+equal keys the coarser level is taken. Rows are chosen ahead of their slots, so that
+the tensors and the G side of a row's first pixels are prepared while earlier rows
+issue (see Issue below). Readiness never depends on pixel values.
 
 Level-``l`` row ``r`` is ready when all of the following hold:
 
@@ -470,10 +471,56 @@ Level-``l`` row ``r`` is ready when all of the following hold:
    resident in the band, with ``V_l = ceil(V_RANGE / 2^l)``.
 4. For ``l >= 1``, the coarse flow store of level ``l`` has a free row, that is ``r`` is
    less than the number of released level-``l`` rows plus ``COARSE_ROWS`` (4).
-5. For ``l = 0``, one of the ``POST_ROW_BUFFERS`` (2) flow row buffers is free.
+5. For ``l = 0``, fewer than ``POST_ROW_BUFFERS`` (2) level-0 rows are chosen and not yet
+   freed by the post unit.
 
 h is taken from the frame's own window size. For a frame without a usable reference the
 band reports every J row resident without reading it.
+
+When no row is ready, the next level-0 row is also chosen if it meets every condition
+but the fifth and fewer than ``POST_ROW_BUFFERS + 2`` (4) level-0 rows are chosen and not
+yet freed. Its tensors are then prepared while it waits for its flow row buffer (Issue,
+rule 4).
+
+Issue
+~~~~~
+
+Chosen rows are cut into groups, which wait in an issue queue of four groups until
+their first slot. The following rules fix the cycle of every choice and every issue.
+
+1. A row is chosen in cycle ``c`` when one of the rows is ready on the events reported
+   up to cycle ``c - 2``, no chosen row is waiting to be cut into groups, and at least 5
+   cycles have passed since the previous choice.
+2. A chosen row is cut into groups one row at a time. It is taken in the cycle after its
+   choice, or in the cycle after the last group of the row before it has entered the
+   queue if that is later, and its first group is offered 5 cycles after it is taken.
+   Each group enters the queue in the first cycle in which it is offered, the queue has
+   room and dof_grad accepts it, and the next group of the row is offered in the cycle
+   after.
+3. Every group takes the next ``n`` pixel contexts of a ring of 32, in the order in which
+   groups enter the queue, and pixel ``i`` of the group owns context ``(b + i) mod 32``
+   until the update of its last iteration. A context is taken again 32 pixels after it
+   was last taken, so after a short group the next group does not wait for the contexts
+   of the group two before it. An abort restarts the ring at context 0.
+4. The group at the head of the queue starts at a slot start when no group is in
+   progress, its first coarse guess has been written (at the coarsest level the zero
+   guesses are ready at once), and the context of its first pixel is free and its G side
+   solved. The first group of a level-0 row also needs one of the ``POST_ROW_BUFFERS``
+   (2) flow row buffers, which it takes as it starts. Its passes then run as in Slots
+   and groups.
+5. A later pixel of the first pass whose context is not yet free, or whose G side is not
+   yet solved, leaves its slot idle and is issued at the next slot start at which both
+   hold. The rest of the group moves back by one slot for each such idle slot.
+
+The coarse guesses of the group at the head of the queue are prepared once the group
+before it has started and the guesses of that group are built. The build reads two
+words of each of the two coarse rows and then writes one guess a cycle. dof_grad takes groups in queue order, forms one tensor every 2 cycles
+and keeps each tensor until its context is free. For the first group of level-``l`` row
+0 it first runs ``h`` preload passes over the first rows of the level, at 2 cycles per
+pixel (``2 h W_l`` cycles), before the row's own pass. The G side solves each tensor
+``SOLVE_G_LATENCY`` (23) cycles after the solver accepts it. With a fixed memory latency
+and a given input timing these rules and the offsets of the units give every issue
+cycle, and they are the same for any image content.
 
 Events
 ~~~~~~
@@ -506,6 +553,9 @@ image content.
    * - J row released
      - level-``l`` J row ``q`` is released at the start of the slot after the last slot
        of level-``l`` row ``min(q + V_l + h, H_l - 1)``
+   * - level-``l`` preload done
+     - dof_grad has run the ``h`` preload passes of level ``l``, which it starts when the
+       first group of level-``l`` row 0 reaches the head of its queue
    * - flow row buffer taken
      - the first slot of a level-0 row
    * - flow row buffer freed
@@ -514,6 +564,9 @@ image content.
 Frames
 ~~~~~~
 
-The back end starts a frame in the cycle after the last slot of the previous frame, or
-later when the frame's front end has not yet started. The slot and period count restart
-at that cycle, because the slot length follows the frame's own window size.
+The back end takes a frame once the previous frame has ended, that is once the write
+responses of its last flow row have returned and its statistics have been passed on,
+and once the frame's front end has started. It then loads the frame's configuration and
+ring offsets, and slot 0 starts ``t0`` = 21 cycles after the take. The slot and period
+count restart at slot 0 of every frame, because the slot length follows the frame's own
+window size.
