@@ -165,6 +165,8 @@ package dof_pkg;
   endfunction
   localparam int unsigned COARSE_ROWS = 4;
   localparam int unsigned POST_ROW_BUFFERS = 2;
+  // level-0 rows chosen and not yet freed by post, two more than its buffers
+  localparam int unsigned FLOW_GRANT_ROWS = POST_ROW_BUFFERS + 2;
 
   // clamps at level 0, in 1/64 px; level l uses these shifted right by l
   localparam int unsigned CLAMP_X0 = H_CLAMP_PX << FLOW_FRAC;
