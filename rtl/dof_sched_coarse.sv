@@ -125,6 +125,7 @@ module dof_sched_coarse
 
   fetch_state_e                          fetch_state;
   logic                                  fetch_parity;
+  logic         [GROUP_IDX_W:0]          fetch_count;
   addr_t                                 fetch_row0;
   addr_t                                 fetch_row1;
   word_t                                 fetch_word;
@@ -188,6 +189,7 @@ module dof_sched_coarse
     if (!rst_n) begin
       fetch_state <= FETCH_IDLE;
       fetch_parity <= 1'b0;
+      fetch_count <= '0;
       fetch_row0 <= '0;
       fetch_row1 <= '0;
       fetch_word <= '0;
@@ -212,6 +214,7 @@ module dof_sched_coarse
               row1 = row0;
             end
             fetch_parity <= prepare_parity;
+            fetch_count <= prepare_group.count;
             fetch_row0 <= row_address(coarse, row0[1:0]);
             fetch_row1 <= row_address(coarse, row1[1:0]);
             fetch_word <= word_t'(prepare_group.x >> (LANE_W + 1));
@@ -235,7 +238,7 @@ module dof_sched_coarse
           if (window_complete) begin
             build_index <= build_index + 1'b1;
           end
-          if (build_index == (GROUP_IDX_W + 1)'(GROUP_PIX + BUILD_LATENCY)) begin
+          if (build_index == fetch_count + (GROUP_IDX_W + 1)'(BUILD_LATENCY)) begin
             fetch_state <= FETCH_IDLE;
           end
         end
@@ -297,8 +300,7 @@ module dof_sched_coarse
   logic        [GROUP_IDX_W-1:0]      guess_pixel;
   dof_flow_t                          guess_flow;
 
-  assign build_valid = fetch_state == FETCH_BUILD && window_complete &&
-      build_index < (GROUP_IDX_W + 1)'(GROUP_PIX);
+  assign build_valid = fetch_state == FETCH_BUILD && window_complete && build_index < fetch_count;
   assign build_pixel = build_index[GROUP_IDX_W-1:0];
 
   // The right tap stops at the last column of the level. It is picked by
@@ -389,8 +391,9 @@ module dof_sched_coarse
       if (prepare_valid && fetch_state == FETCH_IDLE) begin
         guess_ready[prepare_parity] <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
         guess_zero[prepare_parity]  <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
-      end else if (fetch_state == FETCH_BUILD &&
-                   build_index == (GROUP_IDX_W + 1)'(GROUP_PIX + BUILD_LATENCY)) begin
+      end else if (fetch_state == FETCH_BUILD && guess_valid && guess_pixel == '0) begin
+        // The group may start at its first guess, because the build writes one
+        // guess a cycle and the issue reads at most one a slot.
         guess_ready[fetch_parity] <= 1'b1;
       end
     end
