@@ -674,6 +674,33 @@ module dof_sched
 
   assign row_done = coarse_row_done | MAX_LEVELS'(level0_row_done);
 
+  // flow row buffers, taken as the first group of a level-0 row starts
+  localparam int unsigned BUFFER_W = $clog2(POST_ROW_BUFFERS + 1);
+
+  logic [BUFFER_W-1:0] row_buffers;
+  logic [HEIGHT_W-1:0] started_rows;
+  logic                buffer_take;
+  logic                buffer_free;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_buffers  <= BUFFER_W'(POST_ROW_BUFFERS);
+      started_rows <= '0;
+    end else begin
+      logic [BUFFER_W-1:0] returned;
+      returned = (state == BACK_END && back_aborted && launched) ?
+          BUFFER_W'(started_rows - done_rows[0]) : '0;
+      row_buffers <= row_buffers + returned + BUFFER_W'(flow_credit) - BUFFER_W'(buffer_take);
+      if (frame_start) begin
+        started_rows <= '0;
+      end else if (buffer_take) begin
+        started_rows <= started_rows + 1'b1;
+      end
+    end
+  end
+
+  assign buffer_free = row_buffers != '0;
+
   dof_sched_ready u_ready (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -751,6 +778,7 @@ module dof_sched
       .rst_n          (rst_n),
       .frame_start    (frame_start),
       .flush          (flush),
+      .abort          (frame_abort),
       .slot_length    (slot_count),
       .loop_slots     (loop_slots),
       .pass_slots     (pass_slots),
@@ -771,6 +799,8 @@ module dof_sched
       .guess_index    (guess_index),
       .guess_flow     (guess_flow),
       .context_ready  (context_ready),
+      .buffer_free    (buffer_free),
+      .buffer_take    (buffer_take),
       .issue_valid    (issue_valid),
       .issue_first    (issue_first),
       .issue          (issue),
@@ -1169,6 +1199,9 @@ module dof_sched
     end
   end
 
+  a_buffers_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) row_buffers <= BUFFER_W'(POST_ROW_BUFFERS));
+
   a_row_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
       check_buffers_counted |-> check_buffers <= CHECK_BUFFERS_W'(POST_ROW_BUFFERS))
@@ -1379,7 +1412,7 @@ module dof_sched
     groups = 0;
     preload = 0;
     needed = int'(bound_row);
-    bound_inputs = u_ready.credit != '0 || u_ready.next_row[0] > bound_row;
+    bound_inputs = buffer_free || started_rows > bound_row;
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
       count = (level == 0) ? 1 : (level == 1) ? BOUND_FIRST_ROWS : BOUND_ROWS;
       width = int'(level_widths[level]);

@@ -10,6 +10,7 @@ module dof_sched_issue
     input  logic                                            rst_n,
     input  logic                                            frame_start,
     input  logic                                            flush,
+    input  logic                                            abort,
     input  logic        [SLOT_COUNT_W-1:0]                  slot_length,
     input  logic        [LOOP_SLOTS_W-1:0]                  loop_slots,
     input  logic        [LOOP_SLOTS_W-1:0]                  pass_slots,
@@ -30,6 +31,8 @@ module dof_sched_issue
     output logic        [ GROUP_IDX_W-1:0]                  guess_index,
     input  dof_flow_t                                       guess_flow,
     input  logic        [  (1<<CTX_W)-1:0]                  context_ready,
+    input  logic                                            buffer_free,
+    output logic                                            buffer_take,
     output logic                                            issue_valid,
     output logic                                            issue_first,
     output dof_issue_t                                      issue,
@@ -55,6 +58,7 @@ module dof_sched_issue
   typedef struct packed {
     dof_group_t                             group;
     logic                                   parity;
+    logic [CTX_W-1:0]                       base;
     logic [TABLE_ROWS-1:0][SLOT_W-1:0]      i_slot;
     logic [TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] grad_slot;
   } entry_t;
@@ -67,6 +71,10 @@ module dof_sched_issue
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      phase       <= '0;
+      slot_index  <= '0;
+      maintenance <= 1'b0;
+    end else if (frame_start) begin
       phase       <= '0;
       slot_index  <= '0;
       maintenance <= 1'b0;
@@ -86,12 +94,12 @@ module dof_sched_issue
 
   assign slot_start = !maintenance && phase == '0;
 
-  // Groups are announced up to three ahead of the issuing one, so that
+  // Groups are announced up to four ahead of the issuing one, so that
   // dof_grad and the G side of the solver prepare the first group of a row
   // while earlier groups issue. Only the next group has its coarse guesses
   // prepared, because the buffer of the other parity is read by the current
   // group.
-  localparam int unsigned ANNOUNCED = 3;
+  localparam int unsigned ANNOUNCED = 4;
   localparam int unsigned QUEUED_W = $clog2(ANNOUNCED + 1);
 
   entry_t    [ANNOUNCED-1:0] queue;
@@ -100,6 +108,7 @@ module dof_sched_issue
   logic                      next_valid;
   logic                      next_prepared;
   logic                      accept_parity;
+  logic      [    CTX_W-1:0] accept_base;
   entry_t                    current;
   logic                      current_valid;
   logic      [   ITER_W-1:0] iteration;
@@ -108,48 +117,36 @@ module dof_sched_issue
   logic      [ CONTEXTS-1:0] final_iteration;
   dof_flow_t [ CONTEXTS-1:0] context_flow;
 
-  // Groups of one parity alternate between two generations, each with its own
-  // descriptor, so a group can start while the group two before it still has
-  // updates in flight. Each of its pixels waits for its own context instead.
-  logic      [          1:0] generation;
-  logic      [ CONTEXTS-1:0] context_generation;
-  logic      [ CONTEXTS-1:0] generation_match;
-  logic                      generation_busy;
-
-  always_comb begin
-    for (int unsigned index = 0; index < CONTEXTS; index++) begin
-      generation_match[index] = index / GROUP_PIX == 32'(next_entry.parity) &&
-          context_generation[index] != generation[next_entry.parity];
-    end
-  end
-
-  assign generation_busy = |(pending & generation_match);
-
-  logic                promote;
-  logic                selected_valid;
-  entry_t              selected;
-  logic   [ITER_W-1:0] selected_iteration;
-  logic   [PASS_W-1:0] selected_pass;
-  logic   [PASS_W-1:0] pass_length;
-  logic                pass_end;
-  logic                do_issue;
-  logic                last_iteration;
-  logic   [ CTX_W-1:0] issue_context;
-  logic   [PASS_W-1:0] count;
-  logic                tensor_wait;
+  logic                      promote;
+  logic                      selected_valid;
+  entry_t                    selected;
+  logic      [   ITER_W-1:0] selected_iteration;
+  logic      [   PASS_W-1:0] selected_pass;
+  logic      [   PASS_W-1:0] pass_length;
+  logic                      pass_end;
+  logic                      do_issue;
+  logic                      last_iteration;
+  logic      [    CTX_W-1:0] issue_context;
+  logic      [   PASS_W-1:0] count;
+  logic                      tensor_wait;
+  logic      [    CTX_W-1:0] wait_context;
+  logic      [    CTX_W-1:0] next_context;
+  logic                      next_row_start;
 
   // A pixel waits in its first pass until its own G side is solved. Waiting
   // for the whole group at promotion would expose the tensor latency of
   // dof_grad and the G side once per group.
+  assign wait_context = current.base + CTX_W'(pass_slot);
+  assign next_context = next_entry.base;
   assign tensor_wait = current_valid && iteration == ITER_W'(1) &&
       pass_slot < PASS_W'(current.group.count) &&
-      (!context_ready[{current.parity, GROUP_IDX_W'(pass_slot)}] ||
-      pending[{current.parity, GROUP_IDX_W'(pass_slot)}]);
+      (!context_ready[wait_context] || pending[wait_context]);
 
+  assign next_row_start = next_entry.group.level == '0 && next_entry.group.row_first;
   assign promote = slot_start && !current_valid && next_valid && next_prepared && !flush &&
-      context_ready[{next_entry.parity, GROUP_IDX_W'(0)}] &&
-      !pending[{next_entry.parity, GROUP_IDX_W'(0)}] &&
-      guess_ready[next_entry.parity] && !generation_busy;
+      context_ready[next_context] && !pending[next_context] && guess_ready[next_entry.parity] &&
+      (!next_row_start || buffer_free);
+  assign buffer_take = promote && next_row_start;
   assign selected_valid = slot_start && !flush && (current_valid && !tensor_wait || promote);
   assign selected = current_valid ? current : next_entry;
   assign selected_iteration = current_valid ? iteration : ITER_W'(1);
@@ -162,7 +159,7 @@ module dof_sched_issue
 
   assign pass_end = selected_pass + 1'b1 == pass_length;
   assign do_issue = selected_valid && selected_pass < count;
-  assign issue_context = {selected.parity, GROUP_IDX_W'(selected_pass)};
+  assign issue_context = selected.base + CTX_W'(selected_pass);
   assign guess_parity = selected.parity;
   assign guess_index = GROUP_IDX_W'(selected_pass);
 
@@ -172,6 +169,7 @@ module dof_sched_issue
   always_comb begin
     accepted.group     = group_in;
     accepted.parity    = accept_parity;
+    accepted.base      = accept_base;
     accepted.i_slot    = group_i_slot;
     accepted.grad_slot = group_grad_slot;
   end
@@ -223,13 +221,23 @@ module dof_sched_issue
 
   assign next_free = queued != QUEUED_W'(ANNOUNCED);
 
-  // coarse guesses of the next group
-  assign prepare_valid = next_valid && !next_prepared && prepare_ready && !flush;
-  assign prepare_parity = next_entry.parity;
-  assign prepare_group = next_entry.group;
+  // Contexts are taken from a ring in the order in which groups are accepted.
+  // The solver numbers tensors by the same count, and both restart it at an
+  // abort, when neither dof_grad nor the solver holds a tensor.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_base <= '0;
+    end else if (abort) begin
+      accept_base <= '0;
+    end else if (group_accept) begin
+      accept_base <= accept_base + CTX_W'(group_in.count);
+    end
+  end
 
-  // group descriptors kept per parity and generation until the last update
-  dof_group_t [3:0] descriptor;
+  // coarse guesses of the next group
+  assign prepare_valid  = next_valid && !next_prepared && prepare_ready && !flush;
+  assign prepare_parity = next_entry.parity;
+  assign prepare_group  = next_entry.group;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -237,17 +245,11 @@ module dof_sched_issue
       current       <= '0;
       iteration     <= '0;
       pass_slot     <= '0;
-      descriptor    <= '0;
-      generation    <= '0;
     end else if (flush || frame_start) begin
       current_valid <= 1'b0;
     end else if (selected_valid) begin
       if (promote) begin
-        logic next_generation;
-        next_generation = !generation[next_entry.parity];
         current <= next_entry;
-        descriptor[{next_entry.parity, next_generation}] <= next_entry.group;
-        generation[next_entry.parity] <= next_generation;
       end
       if (pass_end) begin
         pass_slot     <= '0;
@@ -312,19 +314,14 @@ module dof_sched_issue
   assign fill_allowed = !issue_valid;
 
   // pixel contexts
-  logic [GROUP_IDX_W-1:0] update_index;
-  logic                   update_parity;
-  logic                   update_final;
+  logic update_final;
 
-  assign update_parity = update.ctx[CTX_W-1];
-  assign update_index  = update.ctx[GROUP_IDX_W-1:0];
-  assign update_final  = final_iteration[update.ctx];
+  assign update_final = final_iteration[update.ctx];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pending            <= '0;
-      final_iteration    <= '0;
-      context_generation <= '0;
+      pending         <= '0;
+      final_iteration <= '0;
     end else begin
       if (update_valid) begin
         pending[update.ctx] <= 1'b0;
@@ -332,28 +329,39 @@ module dof_sched_issue
       if (do_issue) begin
         pending[issue_context] <= 1'b1;
         final_iteration[issue_context] <= last_iteration;
-        context_generation[issue_context] <= promote ? !generation[selected.parity] :
-            generation[selected.parity];
       end
     end
   end
+
+  // pixel of each context, written at its first issue and read at its updates
+  typedef struct packed {
+    logic [LEVEL_W-1:0] level;
+    logic [Y_W-1:0]     row;
+    logic [X_W-1:0]     x;
+  } owner_t;
+
+  owner_t [CONTEXTS-1:0] context_owner;
 
   always_ff @(posedge clk) begin
     if (update_valid && !update_final) begin
       context_flow[update.ctx] <= update.flow;
     end
+    if (do_issue && selected_iteration == ITER_W'(1)) begin
+      context_owner[issue_context] <= '{
+          level: selected.group.level,
+          row: selected.group.row,
+          x: selected.group.x + X_W'(selected_pass)
+      };
+    end
   end
 
   // finished pixels
-  // the owner's count, frame tag and row flags are not needed for results
-  /* verilator lint_off UNUSEDSIGNAL */
-  dof_group_t           owner;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic       [X_W-1:0] update_x;
-  logic                 update_row_last;
+  owner_t           owner;
+  logic   [X_W-1:0] update_x;
+  logic             update_row_last;
 
-  assign owner           = descriptor[{update_parity, context_generation[update.ctx]}];
-  assign update_x        = owner.x + X_W'(update_index);
+  assign owner           = context_owner[update.ctx];
+  assign update_x        = owner.x;
   assign update_row_last = WIDTH_W'(update_x) == level_widths[owner.level] - 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -416,6 +424,23 @@ module dof_sched_issue
         32'(queued) > index + 1 |-> queue[index+1].parity != queue[index].parity);
   end
 
+  for (genvar index = 0; index + 1 < ANNOUNCED; index++) begin : g_queue_ring
+    a_queue_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(queued) > index + 1 |->
+        queue[index+1].base == queue[index].base + CTX_W'(queue[index].group.count));
+  end
+
+  a_accept_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid |-> accept_base == queue[queued-1'b1].base +
+      CTX_W'(queue[queued-1'b1].group.count) || flush);
+
+  a_next_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid && current_valid |->
+      next_entry.base == current.base + CTX_W'(current.group.count));
+
   a_next_parity :
   assert property (@(posedge clk) disable iff (!rst_n)
       next_valid && current_valid |-> next_entry.parity != current.parity);
@@ -455,11 +480,10 @@ module dof_sched_issue
   logic [CHECK_W-1:0] check_group_age;
   logic               check_context_wait;
 
-  assign check_context_wait = current_valid && tensor_wait &&
-      pending[{current.parity, GROUP_IDX_W'(pass_slot)}];
+  assign check_context_wait = current_valid && tensor_wait && pending[wait_context];
   assign check_this_offset = promote ? '0 : check_offset + 1'b1;
   assign check_waiting = next_valid && !current_valid && !promote && !flush &&
-      context_ready[{next_entry.parity, GROUP_IDX_W'(0)}];
+      context_ready[next_context] && (!next_row_start || buffer_free);
 
   assign check_last_offset = CHECK_W'(iterations - 1'b1) * CHECK_W'(pass_slots) +
       CHECK_W'(selected.group.count) - 1'b1;

@@ -19,7 +19,10 @@ module dof_solve
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     tensor_valid,
     output logic                     tensor_ready,
+    // the context tag of a tensor is replaced by the solver's own count
+    /* verilator lint_off UNUSEDSIGNAL */
     input  tensor_t                  tensor,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                     issue_valid,
     // the window slots and position of an issue are for the warp
     /* verilator lint_off UNUSEDSIGNAL */
@@ -49,9 +52,30 @@ module dof_solve
   logic tensor_accepted_last;
   logic divider_available;
   logic [CONTEXTS-1:0] context_loaded;
+  logic [CTX_W-1:0] tensor_context;
+  tensor_t numbered;
+
+  // The scheduler gives each group the next contexts of a ring in the order
+  // in which dof_grad accepts groups, and tensors arrive in that order, so the
+  // count of accepted tensors names the context. Both sides restart the count
+  // at an abort, in which no tensor is accepted.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tensor_context <= '0;
+    end else if (abort) begin
+      tensor_context <= '0;
+    end else if (tensor_accept) begin
+      tensor_context <= tensor_context + 1'b1;
+    end
+  end
+
+  always_comb begin
+    numbered = tensor;
+    numbered.ctx = tensor_context;
+  end
 
   assign tensor_ready = !abort && !tensor_accepted_last && divider_available
-      && !context_loaded[tensor.ctx];
+      && !context_loaded[tensor_context];
   assign tensor_accept = tensor_valid && tensor_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -82,7 +106,7 @@ module dof_solve
       .abort            (abort),
       .conf_threshold   (cfg.conf_threshold),
       .tensor_valid     (tensor_accept),
-      .tensor           (tensor),
+      .tensor           (numbered),
       .divider_available(divider_available),
       .field_write      (field_write),
       .field_ctx        (field_ctx),
@@ -191,7 +215,7 @@ module dof_solve
       for (int index = 0; index < CONTEXTS; index++) begin
         if (abort && !context_kept[index] || context_retire[index]) begin
           context_loaded[index] <= 1'b0;
-        end else if (tensor_accept && tensor.ctx == CTX_W'(index)) begin
+        end else if (tensor_accept && tensor_context == CTX_W'(index)) begin
           context_loaded[index] <= 1'b1;
         end
         if (abort && !context_kept[index] || context_retire[index]) begin
@@ -342,7 +366,7 @@ module dof_solve
         issue_serial[index]  <= 0;
       end
     end else begin
-      if (tensor_accept) owner_serial[tensor.ctx] <= owner_serial[tensor.ctx] + 1;
+      if (tensor_accept) owner_serial[tensor_context] <= owner_serial[tensor_context] + 1;
       if (field_write) fields_serial[field_ctx] <= owner_serial[field_ctx];
       if (recip_write) recip_serial[recip_ctx] <= owner_serial[recip_ctx];
       if (issue_valid && issue.iteration == ITER_W'(1)) begin
@@ -387,7 +411,7 @@ module dof_solve
 
   a_no_reload_before_retire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tensor_accept |-> !context_loaded[tensor.ctx]);
+      tensor_accept |-> !context_loaded[tensor_context]);
 `endif
 
 endmodule

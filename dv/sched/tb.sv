@@ -726,7 +726,7 @@ module tb;
   } tensor_t;
 
   tensor_t         tensor_queue[$];
-  logic            grad_parity;
+  logic [CTX_W-1:0] grad_context;
   logic            context_loaded[CONTEXTS];
   longint unsigned ready_due[CONTEXTS];
   longint unsigned last_tensor;
@@ -734,7 +734,7 @@ module tb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grad_parity <= 1'b0;
+      grad_context <= '0;
       context_ready <= '0;
       band_frames_seen <= 0;
       tensor_queue.delete();
@@ -753,12 +753,12 @@ module tb;
         end
         for (int unsigned pixel = 0; pixel < group.count; pixel++) begin
           tensor_t tensor;
-          tensor.ctx = {grad_parity, 4'(pixel)};
+          tensor.ctx = 32'(CTX_W'(grad_context + CTX_W'(pixel)));
           tensor.earliest = due;
           if (grad_latency == 0) tensor.earliest += pixel * ($urandom % (grad_delay / 16 + 1));
           tensor_queue.push_back(tensor);
         end
-        grad_parity <= !grad_parity;
+        grad_context <= grad_context + CTX_W'(group.count);
       end
       if (tensor_queue.size() != 0 && tensor_queue[0].earliest <= cycle &&
           !context_loaded[tensor_queue[0].ctx] && cycle >= last_tensor + tensor_cycles) begin
@@ -780,6 +780,7 @@ module tb;
       // an abort empties grad and the G side
       if (frame_abort) begin
         tensor_queue.delete();
+        grad_context <= '0;
         context_ready <= '0;
         for (int index = 0; index < CONTEXTS; index++) begin
           context_loaded[index] = 1'b0;
@@ -837,7 +838,7 @@ module tb;
   end
 
   always @(negedge clk) begin
-    if (rst_n && announced.size() > 3) fail("group announced more than three groups ahead");
+    if (rst_n && announced.size() > 4) fail("group announced more than four groups ahead");
   end
 
   // datapath stand-in and checks at issue

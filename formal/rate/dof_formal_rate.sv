@@ -154,12 +154,15 @@ module dof_formal_rate
   logic        [         MAX_LEVELS-1:0] coarse_row_done;
 
   logic [COUNT_W-1:0] pass_minimum;
+  // flow row buffers are outside this proof
+  logic               buffer_take;
 
   dof_sched_issue u_issue (
       .clk            (clk),
       .rst_n          (rst_n),
       .frame_start    (1'b0),
       .flush          (1'b0),
+      .abort          (1'b0),
       .slot_length    (slot_length),
       .loop_slots     (loop_slots),
       .pass_slots     (LOOP_SLOTS_W'(pass_minimum)),
@@ -180,6 +183,8 @@ module dof_formal_rate
       .guess_index    (guess_index),
       .guess_flow     (guess_flow),
       .context_ready  ('1),
+      .buffer_free    (1'b1),
+      .buffer_take    (buffer_take),
       .issue_valid    (issue_valid),
       .issue_first    (issue_first),
       .issue          (issue),
@@ -310,14 +315,14 @@ module dof_formal_rate
   p_current_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !u_issue.current_valid || current_count != '0 && current_count <= COUNT_W'(GROUP_PIX));
-  for (genvar index = 0; index < 3; index++) begin : g_queue
+  for (genvar index = 0; index < 4; index++) begin : g_queue
     p_queue_count :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(u_issue.queued) <= index || u_issue.queue[index].group.count != '0
         && 32'(u_issue.queue[index].group.count) <= GROUP_PIX);
   end
   p_queued_room :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_issue.queued) <= 3);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_issue.queued) <= 4);
 
   // The solver answers every outstanding context, and a guess in preparation
   // belongs to the head of the queue. The proof's reader cannot name the enum
@@ -339,10 +344,13 @@ module dof_formal_rate
     assert property (@(posedge clk) disable iff (!rst_n) !u_issue.pending[context_index] || answered);
   end
 
+  // a group may start at its first guess, while the rest of its build goes on
   p_fetch_for_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_coarse.fetch_state == 2'd0 || u_issue.next_valid && u_issue.next_prepared
-      && u_coarse.fetch_parity == u_issue.next_entry.parity);
+      && u_coarse.fetch_parity == u_issue.next_entry.parity || u_coarse.fetch_state == 2'd2
+      && u_coarse.guess_ready[u_coarse.fetch_parity] && !u_issue.next_prepared
+      && (!u_issue.next_valid || u_issue.next_entry.parity != u_coarse.fetch_parity));
   p_prepared_with_head :
   assert property (@(posedge clk) disable iff (!rst_n) !u_issue.next_prepared || u_issue.next_valid);
   p_guess_in_fetch :
@@ -356,7 +364,8 @@ module dof_formal_rate
       || u_coarse.read_staged && u_coarse.staged_tag == 2'd3);
   p_build_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_coarse.fetch_state != 2'd2 || 32'(u_coarse.build_index) <= GROUP_PIX + 3);
+      u_coarse.fetch_state != 2'd2 || 32'(u_coarse.build_index) <= 32'(u_coarse.fetch_count) + 3
+      && u_coarse.fetch_count != '0 && 32'(u_coarse.fetch_count) <= GROUP_PIX);
 
   // reach: a group of three passes and a long wait for a guess
   c_three_passes :
