@@ -24,7 +24,7 @@ module dof_sched_ready
 );
 
   localparam int unsigned KEY_W = Y_W + MAX_LEVELS;
-  localparam int unsigned CREDIT_W = $clog2(POST_ROW_BUFFERS + 1);
+  localparam int unsigned CREDIT_W = $clog2(FLOW_GRANT_ROWS + 1);
   localparam int unsigned HOLDOFF = 4;
   localparam int unsigned HOLDOFF_W = $clog2(HOLDOFF + 1);
   localparam int unsigned NEED_W = HEIGHT_W + 1;
@@ -93,11 +93,17 @@ module dof_sched_ready
   end
 
   // readiness of every level
+  // A level-0 row whose only missing condition is a free flow row buffer is
+  // taken ahead of its buffer when no other row is ready.
+  localparam int unsigned AHEAD_ROWS = FLOW_GRANT_ROWS - POST_ROW_BUFFERS;
+
   logic [MAX_LEVELS-1:0] ready;
+  logic                  ahead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready <= '0;
+      ahead <= 1'b0;
     end else begin
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
         logic i_ok;
@@ -115,7 +121,8 @@ module dof_sched_ready
           end
         end
         if (level == 0) begin
-          free_ok = credit != '0;
+          free_ok = credit > CREDIT_W'(AHEAD_ROWS);
+          ahead <= pending[0] && i_ok && j_ok && coarse_ok && credit != '0;
         end else begin
           free_ok = need_t'(done_rows[level-1]) >=
               min_need(free_sum[level], level_heights[level-1]);
@@ -144,13 +151,16 @@ module dof_sched_ready
         end
       end
     end
+    if (ready == '0) begin
+      wins[0] = ahead;
+    end
     pick = '0;
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
       if (wins[level]) begin
         pick = LEVEL_W'(level);
       end
     end
-    pick_valid = |ready;
+    pick_valid = |wins;
   end
 
   assign grant = pick_valid && !row_valid && holdoff == '0 && !hold && !frame_start;
@@ -204,11 +214,13 @@ module dof_sched_ready
   end
 
   // flow row buffer credits
+  // A level-0 row is chosen ahead of the buffer that its first group takes at
+  // its start, so that its tensors are solved while the rows before it issue.
   // An aborted frame gets back the credits of its unfinished level-0 rows,
   // because post drops their partial rows without a credit.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credit <= CREDIT_W'(POST_ROW_BUFFERS);
+      credit <= CREDIT_W'(FLOW_GRANT_ROWS);
     end else begin
       logic [CREDIT_W-1:0] returned;
       returned = credit_restore ? CREDIT_W'(next_row[0] - done_rows[0]) : '0;
@@ -272,11 +284,11 @@ module dof_sched_ready
   ));
 
   a_credit_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) credit <= CREDIT_W'(POST_ROW_BUFFERS));
+  assert property (@(posedge clk) disable iff (!rst_n) credit <= CREDIT_W'(FLOW_GRANT_ROWS));
 
   a_credit_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      flow_credit |-> credit < CREDIT_W'(POST_ROW_BUFFERS) || (grant && pick == '0));
+      flow_credit |-> credit < CREDIT_W'(FLOW_GRANT_ROWS) || (grant && pick == '0));
 
   a_level_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> LEVELS_W'(row_level) < levels);
