@@ -209,15 +209,23 @@ W = 11 (top_flow_l4_w11_k3 and top_checkerboard), W = 9
 is the LINE_CYCLES figure of doc/interface.rst, 7810 cycles at 1920 x 1080,
 L = 4, W = 11 and K = 1, which every sched test of the default build checks.
 
-Pixel contexts are numbered {group parity, pixel index}, 32 in all. The
-parity alternates with every group that sched accepts, and the groups of one
-parity alternate between two descriptors, so a group can start while the group
-two before it still has pixels in the loop. A group starts once its first
-context has no update outstanding and the G side of its first pixel is solved.
-Every further pixel waits in its first pass, with its slot left idle, until
-its own context has no update outstanding and its own G side is solved.
-dof_grad tags each tensor with the same context number, and dof_solve keeps
-the G-side results of each context until its last iteration.
+Pixel contexts are taken from a ring of 32. Each group takes the next n
+contexts in the order in which dof_grad accepts groups, so pixel i of a group
+whose first context is b owns context (b + i) mod 32. A context is therefore
+taken again 32 pixels after it was last taken, whatever the length of the
+groups between, and the group after a short group does not wait for the
+contexts of the group two before it. dof_grad delivers tensors in the same
+order, and dof_solve names each tensor by its own count of accepted tensors,
+which matches the ring. Both counts restart at an abort, in which neither
+dof_grad nor the solver accepts a tensor. The pixel of each context (level,
+row and column) is written at its first issue and read back at its updates.
+
+A group starts once its first context has no update outstanding, the G side
+of its first pixel is solved and its first coarse guess is written. Every
+further pixel waits in its first pass, with its slot left idle, until its own
+context has no update outstanding and its own G side is solved. The coarse
+build writes one guess a cycle and the issue reads at most one a slot, so
+the rest of the guesses stay ahead of the issue.
 
 A context is owned from the acceptance of its tensor until the update of its
 last iteration, or until an abort that finds no issue of it in flight. A tensor
@@ -230,24 +238,27 @@ G-side fields and its reciprocal were written since its last release by the
 tensor accepted into it last, and that the first issue of the pixel came after
 that tensor.
 
-Sched announces groups to dof_grad up to three ahead of the issuing group,
-so the tensors and G side of the next group are solved while the current
-group issues and a full group can start every pass. Only the next group has
-its coarse guesses prepared, because the guess buffer of the other parity is
-still read by the current group. A tensor whose context is still owned waits
-at the input of dof_solve, so the group two ahead holds dof_grad back until
-the issuing group releases contexts of its parity. The lookahead relies on
-dof_grad passing a column sum on only once its Ix/Iy word is in the store
-(see Storage). Without that hold the warp read unknown Ix/Iy words and the
-top level wrote wrong flow words of translate_160x90_l4.
+Sched announces groups to dof_grad up to four ahead of the issuing group,
+so the tensors and G side of the next groups are solved while the current
+group issues. Only the next group has its coarse guesses prepared, because the
+guess buffer of the other parity is still read by the current group. The
+lookahead relies on dof_grad passing a column sum on only once its Ix/Iy word
+is in the store (see Storage). Without that hold the warp read unknown Ix/Iy
+words and the top level wrote wrong flow words of translate_160x90_l4.
+
+A level-0 row takes its flow row buffer at its first slot. The ready unit may
+choose a level-0 row up to two rows ahead of the buffers (FLOW_GRANT_ROWS) when
+no other row is ready, so that its first tensors are solved while the rows
+before it finish. Such a row then waits at the head of the issue queue until
+post frees a buffer.
 
 The tests ``sched_line_rate_*`` and ``top_line_rate_*`` compare the cycles
 per input line with LINE_CYCLES at W = 5, 7, 9 and 11 and K = 1 to 3. The
 sched tests take each frame from its first issue to its last level-0 row and
 allow 1 % above LINE_CYCLES plus 200 cycles per frame. The top-level tests
-take the middle rows of the frame. The figures below were measured in the
-simulator by ``make test``, with one figure per frame where the test runs
-two frames that differ.
+take the middle rows of the frame and allow 1 %. The figures below were
+measured in the simulator by ``make test``, with one figure per frame where
+the test runs two frames that differ.
 
 .. list-table::
    :header-rows: 1
@@ -258,19 +269,19 @@ two frames that differ.
      - LINE_CYCLES
      - Result
    * - sched_line_rate_128x96_l3_w5_k1
-     - 348.5, 349.8
+     - 348.5, 349.1
      - 347
      - pass
    * - sched_line_rate_120x96_l4_w7_k1
-     - 345.3, 344.5
+     - 329.6, 330.3
      - 329
-     - fail
+     - pass
    * - sched_line_rate_120x96_l2_w9_k1
-     - 462.7, 462.6
+     - 459.7
      - 460
      - pass
    * - sched_line_rate_128x96_l4_w11_k1
-     - 521.4, 521.5
+     - 521.5
      - 521
      - pass
    * - sched_line_rate_120x96_l4_w5_k2
@@ -306,111 +317,76 @@ two frames that differ.
      - 1544
      - pass
    * - top_line_rate_w5_k1
-     - 266.1
+     - 259.9
      - 260
-     - fail
+     - pass
    * - top_line_rate_w5_k3
-     - 847.7
+     - 853.9
      - 854
      - pass
    * - top_line_rate_w7_k2
-     - 553.0
+     - 556.9
      - 557
      - pass
    * - top_line_rate_w9_k1
-     - 657.8
+     - 652.6
      - 651
-     - fail
+     - pass
    * - top_line_rate_w9_k2
-     - 772.5
+     - 777.9
      - 778
      - pass
    * - top_line_rate_w11_k1
-     - 384.5, 384.7, 384.6
+     - 383.6
      - 386
      - pass
    * - top_line_rate_w11_k3
-     - 1949.0
+     - 1973.8
      - 1974
      - pass
 
-The three tests that fail are listed in ``dv/known_issues.txt``. Their frames
-have rows whose last group holds fewer than 16 pixels, and the idle slots
-follow those groups. A context is taken again by the group two after the one
-that used it, so after a short group n the next group reuses the contexts of
-the group before n only 16 + n slots after their issue. The context then waits
-for its last update and for the G side of its new tensor, about 56 cycles with
-the stand-ins of the sched tests and 60 in the top-level tests, which is more
-than 16 + n slots of 2 cycles for n below 12 to 14. In
-sched_line_rate_120x96_l4_w7_k1 the first group of the row after each 8-pixel
-group waits about 5 slots for its first tensor, and these waits make up about
-1,000 of the 1,490 to 1,570 cycles per frame above LINE_CYCLES. Most of the
-rest, about 460 cycles, is the coarse guess build of the group after a short
-group, which starts with the short group and takes about 27 cycles. In the
-top-level tests two further waits come from dof_grad. The first tensor of a
-level-0 row that follows a level-1 row came 188 cycles after its group was
-accepted, behind the tensors of the level-1 groups that waited at the solver
-for their contexts (top_line_rate_w9_k1), and single tensors inside a row came
-8 to 23 cycles after the one before them while their contexts were free (pixel
-14 of a group in top_line_rate_w5_k1, pixel 12 in top_line_rate_w9_k1). The
-context numbering and these waits of dof_grad lie outside dof_sched.
+Before the ring of contexts, the first group after a short group reused the
+contexts of the group before the short one only 16 + n slots after their
+issue and waited for its last update and the G side of its new tensor, and
+the guesses of the group after a short group were ready only after a build
+of 16 pixels. Those waits made sched_line_rate_120x96_l4_w7_k1 (344.0 to
+345.3 cycles per line), top_line_rate_w5_k1 (266.1) and top_line_rate_w9_k1
+(657.8) miss their allowance.
 
-Narrow frames at four levels fall much further behind. In
-top_hunt_narrow_rate (17 x 512, L = 4, W = 11, K = 1, line period 104 cycles,
-fixed memory latency of 20 cycles) the stream sees 13,522 cycles of
-backpressure in frame 1, and the row latency of frame 0 grows from 72 to 218
-line periods, so the back end sustains about 134 cycles per input line against
-a LINE_CYCLES of 71. The schedule of doc/algorithm.rst, with the offsets of
-the units at zero, keeps pace at this size. Its model (``python3 dv/model/dof_schedule.py --size 17x512 --line-period 104
---latency 20 --frames 2``) gives a worst latency of 71.5 line periods in both
-frames, because coarse rows that are ready early fill the loop latency of the
-rows that need them. The loss lies in the offsets that the schedule leaves to
-the units. A 17-pixel row of level 0 is a group of 16 pixels and a group of 1,
-and levels 1 to 3 have single groups of 9, 5 and 3 pixels, so nearly every
-group follows a short one. Each group then waits at the head of the issue
-queue for its first pixel. It reuses the contexts of the group two before it,
-its coarse guesses are built only once the group before it has been promoted,
-and a row that becomes ready only when its coarse rows complete or its flow
-row buffer returns reaches its first issue 94 to 126 cycles after its grant
-(level 0). Of those cycles the ready and group units take about 8 (readiness,
-grant, take and group settle time), dof_grad takes about 60 to 95 for the first tensor of
-the row and the G side of dof_solve 23. Level-0 rows are also paced by the two flow
-row buffers. Row y is granted 14 cycles after row y - 2 delivers its last
-result, so with that latency two level-0 rows take about 210 cycles where their
-slots take 102.
-
-The split below comes from a trace of the scheduler's handshakes in one run of
-the test (``make test``, top_hunt_narrow_rate), over 60,000 cycles of frame 0
-in which the back end stays behind the stream. Each idle slot is charged to
-the state of the group at the head of the issue queue, so the split is
-approximate.
+Narrow frames at four levels still fall behind. In top_hunt_narrow_rate
+(17 x 512, L = 4, W = 11, K = 1, line period 104 cycles, fixed memory latency
+of 20 cycles) the stream sees no backpressure in either frame, but the row
+latency of frame 0 grows from 71.9 to 134.2 line periods over 441 rows, so the
+back end sustains about 119 cycles per input line against a LINE_CYCLES of 71.
+A trace of the issue unit in one run of that test, over cycles 20,000 to
+60,000 of frame 0, charges the slots in which the head of the issue queue
+could not start as follows.
 
 .. list-table::
    :header-rows: 1
    :widths: 70 30
 
-   * - Cycles of 8 input lines
-     - Cycles
-   * - slots that issue (185) and their maintenance cycles
-     - 567
-   * - head group waits for the G side of its first tensor
-     - 219
-   * - head group waits for its first tensor from dof_grad
-     - 148
-   * - first tensor held until the group two before releases the context
-     - 81
-   * - head group waits for its coarse guesses
-     - 60
+   * - Slot start at which the head group could not start
+     - Slots
+   * - its first tensor not yet solved by the G side (or not yet delivered by dof_grad)
+     - 3,457
+   * - its first coarse guess not yet written
+     - 706
    * - issue queue empty
-     - 12
-   * - total, 136 cycles per input line in this window
-     - 1,087
+     - 1,064
+   * - groups started in the window
+     - 977
 
-The waits lie in the context numbering of dof_sched_issue, the guess
-preparation of dof_sched_coarse and the tensor latency of dof_grad and
-dof_solve. The ready unit takes a flow row buffer at the grant of a level-0
-row, about 100 cycles ahead of the row's first slot, where the schedule takes
-it.
+A level-0 row of 17 pixels is a group of 16 and a group of 1, so four queued
+groups hold only about 34 slots (102 cycles) of work. A group starts 75 to 135
+cycles after it enters the queue (medians by level and by position in the
+row), and most of the head's waits are for its first tensor. The group after a
+one-pixel group starts its guess build only when that group starts, three
+cycles before its own slot. A copy of the design with an issue queue of six
+groups and dof_grad taking four groups ahead instead of two gave the same row
+latencies to the cycle in this test, so the depth of the queues is not the
+limit. The rate at which dof_grad forms the tensors of short rows was not
+measured.
 
 The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
 the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),
@@ -425,8 +401,9 @@ Level l row r is ready when:
   ceil(r / 2), clamped to the last row, is complete
 * J rows r - ceil(V(l)) - h to r + ceil(V(l)) + h + 1 of level l are
   resident, with V(l) = V_RANGE 2^-l and the row numbers clamped to the level
-* for l >= 1 the coarse flow store of level l has a free row, and for l = 0 a
-  flow row buffer is free
+* for l >= 1 the coarse flow store of level l has a free row, and for l = 0
+  fewer than two level-0 rows are chosen and not yet freed by post (four when
+  no other row is ready)
 
 At W = 11 and L = 4 a level-0 row y is ready once input row y + 69 has
 arrived. Among the ready rows sched takes the one whose earliest dependent

@@ -265,7 +265,7 @@ only part of the row.
        in a four-level build), slots of 2 and 3 cycles
      - Each group issues its last pixel-iteration in the schedule's slot, a
        queued group waits at most 48 cycles, and a started group waits for
-       contexts of the group two before it only in its first 16 cycles. A
+       contexts of an earlier group only in its first 16 cycles. A
        row is granted only when its inputs are present, within 3 cycles, and
        its first group is offered within 8. Each level-0 row's last result
        leaves the scheduler within its bound after its inputs are present

@@ -242,7 +242,8 @@ that synthesis leaves out. The 1080p frames hold none of those cases.
 | Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure, RTL of 80724c2 | 0 cycles (target 0) | `make measure-1080p` |
 | Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.72 line periods (target 96) | `make measure-1080p` |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
-| Cycles per input line against LINE_CYCLES, 12 scheduler and 7 top-level rate tests at W 5, 7, 9, 11 and K 1 to 3 | 16 within LINE_CYCLES, 3 at K = 1 (W 5, 7, 9) 1 % to 5 % above it | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
+| Cycles per input line against LINE_CYCLES, 12 scheduler and 7 top-level rate tests at W 5, 7, 9, 11 and K 1 to 3, reworked issue side | all 19 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`) | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
+| Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, reworked issue side | 0 cycles in both frames; latency of frame 0 from 71.9 to 134.2 line periods, about 119 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
@@ -270,15 +271,14 @@ there. Beyond the failing tests:
 - dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]). About 760 ps of the path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
-- At K = 1 with W = 5, 7 or 9, the sustained rate is 1 % to 5 % slower than LINE_CYCLES in three rate tests (`dv/known_issues.txt`), so LINE_CYCLES understates the rate there. The idle slots follow row ends whose last group holds fewer than 16 pixels, because the next group reuses the contexts of the group before the short one while they are still in the loop or in the G side. At the top level dof_grad adds waits of its own (`doc/architecture.rst`, rate tests). A frame 1920 pixels wide has no such group at up to four levels.
-- Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 134 cycles per line where LINE_CYCLES reads 71, so a stream at a line period of 104 cycles sees 13,522 cycles of backpressure in the second frame (`top_hunt_narrow_rate`). 64 and 160 pixels wide at 512 rows keep pace. LINE_CYCLES is not at fault, because the schedule's model keeps pace at this size. Nearly every group of a 17-pixel frame follows a short one, so the next group waits for contexts of the group two before it, for the G side of its first tensor, for that tensor from dof_grad and for its coarse guesses, and a row granted only when its coarse rows complete or its flow row buffer returns issues 94 to 126 cycles after its grant. These waits take about half of the back end's cycles (`doc/architecture.rst`, rate tests). They lie in the context numbering and guess preparation of the scheduler's issue side and in the tensor latency of dof_grad and dof_solve. The ready unit also takes the flow row buffer at a level-0 row's grant, about 100 cycles before the row's first slot, where `doc/algorithm.rst` takes it.
+- Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 119 cycles per line where LINE_CYCLES reads 71. At a line period of 104 cycles the stream sees no backpressure in the two frames of `top_hunt_narrow_rate`, but the row latency of frame 0 grows from 71.9 to 134.2 line periods, so a longer frame or a line period near LINE_CYCLES would see backpressure. Nearly every group of a 17-pixel frame is short, four queued groups hold about 102 cycles of work, and the head of the issue queue mostly waits for the tensor of its first pixel from dof_grad and the G side (`doc/architecture.rst`, rate tests). A copy with an issue queue of six groups and dof_grad taking four groups ahead instead of two gave the same latency to the cycle, so the limit is not the depth of either queue. It is more likely the rate at which dof_grad forms the tensors of short rows, which was not measured.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depth 41), and the band proof only the first frame (depth 36). The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI.
-- The scheduler departs from the schedule of `doc/algorithm.rst` in two ways: its slot timeline runs from reset and is not restarted at a frame start, and the first row of each level also waits for dof_grad's preload passes, which the schedule's event table does not list. Both are measured by the rate tests but compared with no table.
+- `doc/algorithm.rst` states the rules by which the scheduler chooses rows and issues them, but no test on this branch compares the issue cycles of the RTL with a model of those rules.
 - Some properties still have no concurrent form in their unit: the frame count of the band's request order, the pyramid's frame, word and job slots of the ring proof, and four progress properties of frames without a reference (`formal/README.rst`, Concurrent forms). `a_row_buffer` counts only up to the first abort of a run, `a_request_order` allows one early restart of a level for every frame cut short or dropped, and `a_grad_held`, `a_release_at_end` and `a_no_read` largely restate the RTL's own formula. The AXI and line store checkers of the proofs run whole only in their unit testbenches (`make formal-sva`); binding them into the top-level testbench passed in the tests that were run but took about 60 % more simulator time, so it is not part of this release.
 - The sched unit testbench and the scheduler proof fix the front end's outcome of every frame at complete, so the outcome of a frame cut in its last pixel is checked only by the top-level tests. A line longer than WIDTH = 1 that starts with the frame's start beat has no test.
 - Assertions that look back several cycles (`$past` with a depth above 1) must wait out a full latency after reset, as the store latency checks of dof_line_store and dof_warp do. The other assertions of `rtl/` were read for this only where they look back one cycle.
-- The schedule model (`dv/model/dof_schedule.py`) counts 32 cycles of loop beyond the slot where the RTL counts 34, so at W = 5 and 7 its P is 17 where the RTL's is 18. The rate tests compare with the RTL's LINE_CYCLES and with the formula of `doc/interface.rst`, not with the model's P.
+- The schedule model (`dv/model/dof_schedule.py`) counts 32 cycles of loop beyond the slot, where `doc/algorithm.rst` and the RTL count 34, so at W = 5 and 7 its P is 17 where theirs is 18. The rate tests compare with the RTL's LINE_CYCLES and with the formula of `doc/interface.rst`, not with the model's P.
 - These statements of `doc/interface.rst` have no test: BP_CYCLES saturating, the wrap of the 16-bit counters other than EXTRA_ROWS, of STRAY_PIXELS and of AXI_ERR_INFO.COUNT, frame numbers wrapping at 2^16, the old value of a register read in the cycle of its hardware update (checked only for INT_STATUS), the earliest cycle of a memory-source START, and the order of records when a dropped frame and a back-end end, or several aborted frames, fall in one cycle.
 - cp_ring_wrap needs 2^16 rows from reset, so only the scheduler's cover task reaches it (`dv/coverage_exclusions.txt`).
 - Ports close from the second stage of the three-stage reset synchronizer, so the AXI master's valids can still be high at the first two edges that sample `rst_n` low. The interconnect must be reset together with `rst_n`, as `doc/interface.rst` states.
