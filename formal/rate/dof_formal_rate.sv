@@ -344,6 +344,37 @@ module dof_formal_rate
     assert property (@(posedge clk) disable iff (!rst_n) !u_issue.pending[context_index] || answered);
   end
 
+  // Contexts follow the ring in queue order, and in a first pass every issue
+  // since the group started took a context below the next pixel's, so a pending
+  // context of the next pixel was issued before the group started.
+  p_next_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_issue.current_valid || !u_issue.next_valid
+      || u_issue.next_entry.base == u_issue.current.base + CTX_W'(u_issue.current.group.count));
+  for (genvar index = 0; index + 1 < 4; index++) begin : g_queue_ring
+    p_queue_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(u_issue.queued) <= index + 1 || u_issue.queue[index+1].base ==
+        u_issue.queue[index].base + CTX_W'(u_issue.queue[index].group.count));
+  end
+  p_accept_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_issue.queued == '0 && (!u_issue.current_valid || u_issue.accept_base ==
+      u_issue.current.base + CTX_W'(u_issue.current.group.count)) || u_issue.queued != '0
+      && u_issue.accept_base == u_issue.queue[u_issue.queued-1'b1].base
+      + CTX_W'(u_issue.queue[u_issue.queued-1'b1].group.count));
+  p_issue_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_issue.current_valid || u_issue.iteration != ITER_W'(1) || !(issue_valid && issue_first)
+      || COUNT_W'(CTX_W'(issue.ctx - u_issue.current.base)) < COUNT_W'(u_issue.pass_slot));
+  for (genvar delay = 0; delay < HISTORY; delay++) begin : g_history_in_pass
+    p_history_in_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !u_issue.current_valid || u_issue.iteration != ITER_W'(1) || !issued[delay]
+        || COUNT_W'(delay) >= group_age
+        || COUNT_W'(CTX_W'(issued_ctx[delay] - u_issue.current.base)) < COUNT_W'(u_issue.pass_slot));
+  end
+
   // a group may start at its first guess, while the rest of its build goes on
   p_fetch_for_head :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,7 +10,7 @@ slots: depth 4
 gap: mode prove
 gap: depth 50
 wait: mode prove
-wait: depth 20
+wait: depth 4
 cover_task: mode cover
 cover_task: depth 90
 
@@ -29,8 +29,8 @@ read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal
   dof_formal_rate.sv
 prep -top dof_formal_rate
 prove_task: chformal -remove -cover
-slots: chformal -remove c:p_context_wait c:p_group_gap c:*p_pending_answered c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range
-gap: chformal -remove c:p_context_wait c:p_group_slots c:p_offset_held c:p_pass_in_range c:p_current_count c:*p_queue_count c:p_queued_room
+slots: chformal -remove c:p_next_ring c:*p_queue_ring c:p_accept_ring c:p_issue_in_pass c:*p_history_in_pass c:p_context_wait c:p_group_gap c:*p_pending_answered c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range
+gap: chformal -remove c:p_next_ring c:*p_queue_ring c:p_accept_ring c:p_issue_in_pass c:*p_history_in_pass c:p_context_wait c:p_group_slots c:p_offset_held c:p_pass_in_range c:p_current_count c:*p_queue_count
 wait: chformal -remove c:p_group_gap c:p_group_slots c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range
 flatten
 opt -full
