@@ -567,6 +567,7 @@ Frames
 The back end takes a frame once the previous frame has ended, that is once the write
 responses of its last flow row have returned and its statistics have been passed on,
 and once the frame's front end has started. It then loads the frame's configuration and
-ring offsets, and slot 0 starts ``t0`` = 21 cycles after the take. The slot and period
-count restart at slot 0 of every frame, because the slot length follows the frame's own
-window size.
+ring offsets. Slot 0 starts ``t0`` = 22 cycles after the take (the cycle in which the
+scheduler's ``back_start`` is high), and a slot starts in the first cycle in which its
+pixel-iteration is on the scheduler's issue port. The slot and period count restart at
+slot 0 of every frame, because the slot length follows the frame's own window size.
