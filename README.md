@@ -235,9 +235,10 @@ waits while its frame is cut and partial groups at K > 1, and adds assertions
 that synthesis leaves out. The 1080p frames hold none of those cases. The
 reworked issue side of the scheduler (contexts from a ring of 32, four groups
 announced, a start on the first guess, level-0 rows chosen ahead of their
-flow row buffers) changes the issue cycles of those frames, and `make
-measure-1080p` has not completed on it, so the 1080p latency, backpressure and
-fixed-latency rows are not measured on the present RTL.
+flow row buffers) changes the issue cycles of those frames. Of `make measure-1080p` only the
+single-frame run with random DRAM latency has completed on it (RTL of 7b9584f, the present logic,
+row below), so the three-frame latency, backpressure and fixed-latency rows
+are not measured on the present RTL.
 
 | Figure | Value | Target |
 |---|---|---|
@@ -246,6 +247,7 @@ fixed-latency rows are not measured on the present RTL.
 | Same at 320x180, every sequence | differences at most 0.06 degrees, at least 99.97 % | `make test` (`model_accuracy_320x180`) |
 | Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure, RTL of 80724c2 | 0 cycles (target 0) | `make measure-1080p` |
 | Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.72 line periods (target 96) | `make measure-1080p` |
+| Single 1920x1080 frame without a reference, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles, RTL of 7b9584f | 0 backpressure cycles, worst row latency 71.69 line periods, every flow word equal to the model | `make measure-1080p` (`measure_1080p_first_random`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
 | Cycles per input line against LINE_CYCLES, 12 scheduler and 7 top-level rate tests at W 5, 7, 9, 11 and K 1 to 3, reworked issue side | all 19 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`) | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
 | Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, reworked issue side | 0 cycles in both frames; latency of frame 0 from 71.9 to 134.2 line periods, about 119 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
