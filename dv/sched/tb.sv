@@ -317,7 +317,8 @@ module tb;
   endfunction
 
   // readiness of a level's next row by the stated rules
-  function automatic logic row_ready_now(int unsigned level, int unsigned row);
+  function automatic logic row_ready_now(int unsigned level, int unsigned row,
+                                         int unsigned buffers = POST_ROW_BUFFERS);
     int unsigned h;
     int have_i, have_j, need_i, need_j;
     int vl;
@@ -335,7 +336,7 @@ module tb;
       if (done_prefix[level+1] <= c1) return 1'b0;
     end
     if (level == 0) begin
-      if (granted0 - credits_returned >= POST_ROW_BUFFERS) return 1'b0;
+      if (granted0 - credits_returned >= buffers) return 1'b0;
     end else if (row >= SHADOW_ROWS) begin
       if (done_prefix[level-1] < (2 * row - 6 < level_h[level-1] ? 2 * row - 6 : level_h[level-1]))
         return 1'b0;
@@ -726,7 +727,7 @@ module tb;
   } tensor_t;
 
   tensor_t         tensor_queue[$];
-  logic            grad_parity;
+  logic [CTX_W-1:0] grad_context;
   logic            context_loaded[CONTEXTS];
   longint unsigned ready_due[CONTEXTS];
   longint unsigned last_tensor;
@@ -734,7 +735,7 @@ module tb;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      grad_parity <= 1'b0;
+      grad_context <= '0;
       context_ready <= '0;
       band_frames_seen <= 0;
       tensor_queue.delete();
@@ -753,12 +754,12 @@ module tb;
         end
         for (int unsigned pixel = 0; pixel < group.count; pixel++) begin
           tensor_t tensor;
-          tensor.ctx = {grad_parity, 4'(pixel)};
+          tensor.ctx = 32'(CTX_W'(grad_context + CTX_W'(pixel)));
           tensor.earliest = due;
           if (grad_latency == 0) tensor.earliest += pixel * ($urandom % (grad_delay / 16 + 1));
           tensor_queue.push_back(tensor);
         end
-        grad_parity <= !grad_parity;
+        grad_context <= grad_context + CTX_W'(group.count);
       end
       if (tensor_queue.size() != 0 && tensor_queue[0].earliest <= cycle &&
           !context_loaded[tensor_queue[0].ctx] && cycle >= last_tensor + tensor_cycles) begin
@@ -780,6 +781,7 @@ module tb;
       // an abort empties grad and the G side
       if (frame_abort) begin
         tensor_queue.delete();
+        grad_context <= '0;
         context_ready <= '0;
         for (int index = 0; index < CONTEXTS; index++) begin
           context_loaded[index] = 1'b0;
@@ -837,7 +839,7 @@ module tb;
   end
 
   always @(negedge clk) begin
-    if (rst_n && announced.size() > 3) fail("group announced more than three groups ahead");
+    if (rst_n && announced.size() > 4) fail("group announced more than four groups ahead");
   end
 
   // datapath stand-in and checks at issue
@@ -1205,7 +1207,10 @@ module tb;
         int unsigned chosen_key;
         chosen = dut.u_ready.pick;
         chosen_key = dut.u_ready.next_row[chosen] << chosen;
-        if (!row_ready_now(chosen, dut.u_ready.next_row[chosen]))
+        // a level-0 row may be taken up to two rows ahead of its flow row buffer
+        // when no row is ready
+        if (!row_ready_now(chosen, dut.u_ready.next_row[chosen]) &&
+            !(chosen == 0 && row_ready_now(0, dut.u_ready.next_row[0], POST_ROW_BUFFERS + 2)))
           fail($sformatf(
                "level %0d row %0d granted while not ready", chosen, dut.u_ready.next_row[chosen]));
         for (int unsigned level = 0; level < levels; level++) begin

@@ -153,13 +153,19 @@ module dof_formal_rate
   logic                                  fill_allowed;
   logic        [         MAX_LEVELS-1:0] coarse_row_done;
 
+  logic [COUNT_W-1:0] pass_minimum;
+  // flow row buffers are outside this proof
+  logic               buffer_take;
+
   dof_sched_issue u_issue (
       .clk            (clk),
       .rst_n          (rst_n),
       .frame_start    (1'b0),
       .flush          (1'b0),
+      .abort          (1'b0),
       .slot_length    (slot_length),
       .loop_slots     (loop_slots),
+      .pass_slots     (LOOP_SLOTS_W'(pass_minimum)),
       .iterations     (iterations),
       .level_widths   (level_widths),
       .height         (height),
@@ -177,6 +183,8 @@ module dof_formal_rate
       .guess_index    (guess_index),
       .guess_flow     (guess_flow),
       .context_ready  ('1),
+      .buffer_free    (1'b1),
+      .buffer_take    (buffer_take),
       .issue_valid    (issue_valid),
       .issue_first    (issue_first),
       .issue          (issue),
@@ -253,8 +261,6 @@ module dof_formal_rate
   end
 
   // pass length of the schedule, max(n, P) with P = max(16, loop slots)
-  logic [COUNT_W-1:0] pass_minimum;
-
   assign pass_minimum = (loop_slots > LOOP_SLOTS_W'(GROUP_PIX)) ? COUNT_W'(loop_slots) :
       COUNT_W'(GROUP_PIX);
 
@@ -309,14 +315,14 @@ module dof_formal_rate
   p_current_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !u_issue.current_valid || current_count != '0 && current_count <= COUNT_W'(GROUP_PIX));
-  for (genvar index = 0; index < 3; index++) begin : g_queue
+  for (genvar index = 0; index < 4; index++) begin : g_queue
     p_queue_count :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(u_issue.queued) <= index || u_issue.queue[index].group.count != '0
         && 32'(u_issue.queue[index].group.count) <= GROUP_PIX);
   end
   p_queued_room :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_issue.queued) <= 3);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_issue.queued) <= 4);
 
   // The solver answers every outstanding context, and a guess in preparation
   // belongs to the head of the queue. The proof's reader cannot name the enum
@@ -338,10 +344,44 @@ module dof_formal_rate
     assert property (@(posedge clk) disable iff (!rst_n) !u_issue.pending[context_index] || answered);
   end
 
+  // Contexts follow the ring in queue order, and in a first pass every issue
+  // since the group started took a context below the next pixel's, so a pending
+  // context of the next pixel was issued before the group started.
+  p_next_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_issue.current_valid || !u_issue.next_valid
+      || u_issue.next_entry.base == u_issue.current.base + CTX_W'(u_issue.current.group.count));
+  for (genvar index = 0; index + 1 < 4; index++) begin : g_queue_ring
+    p_queue_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        32'(u_issue.queued) <= index + 1 || u_issue.queue[index+1].base ==
+        u_issue.queue[index].base + CTX_W'(u_issue.queue[index].group.count));
+  end
+  p_accept_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_issue.queued == '0 && (!u_issue.current_valid || u_issue.accept_base ==
+      u_issue.current.base + CTX_W'(u_issue.current.group.count)) || u_issue.queued != '0
+      && u_issue.accept_base == u_issue.queue[u_issue.queued-1'b1].base
+      + CTX_W'(u_issue.queue[u_issue.queued-1'b1].group.count));
+  p_issue_in_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_issue.current_valid || u_issue.iteration != ITER_W'(1) || !(issue_valid && issue_first)
+      || COUNT_W'(CTX_W'(issue.ctx - u_issue.current.base)) < COUNT_W'(u_issue.pass_slot));
+  for (genvar delay = 0; delay < HISTORY; delay++) begin : g_history_in_pass
+    p_history_in_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !u_issue.current_valid || u_issue.iteration != ITER_W'(1) || !issued[delay]
+        || COUNT_W'(delay) >= group_age
+        || COUNT_W'(CTX_W'(issued_ctx[delay] - u_issue.current.base)) < COUNT_W'(u_issue.pass_slot));
+  end
+
+  // a group may start at its first guess, while the rest of its build goes on
   p_fetch_for_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_coarse.fetch_state == 2'd0 || u_issue.next_valid && u_issue.next_prepared
-      && u_coarse.fetch_parity == u_issue.next_entry.parity);
+      && u_coarse.fetch_parity == u_issue.next_entry.parity || u_coarse.fetch_state == 2'd2
+      && u_coarse.guess_ready[u_coarse.fetch_parity] && !u_issue.next_prepared
+      && (!u_issue.next_valid || u_issue.next_entry.parity != u_coarse.fetch_parity));
   p_prepared_with_head :
   assert property (@(posedge clk) disable iff (!rst_n) !u_issue.next_prepared || u_issue.next_valid);
   p_guess_in_fetch :
@@ -355,7 +395,8 @@ module dof_formal_rate
       || u_coarse.read_staged && u_coarse.staged_tag == 2'd3);
   p_build_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_coarse.fetch_state != 2'd2 || 32'(u_coarse.build_index) <= GROUP_PIX + 3);
+      u_coarse.fetch_state != 2'd2 || 32'(u_coarse.build_index) <= 32'(u_coarse.fetch_count) + 3
+      && u_coarse.fetch_count != '0 && 32'(u_coarse.fetch_count) <= GROUP_PIX);
 
   // reach: a group of three passes and a long wait for a guess
   c_three_passes :
