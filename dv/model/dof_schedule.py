@@ -11,7 +11,7 @@ GROUP_PIXELS = 16
 PERIOD_SLOTS = 16
 COARSE_ROWS = 4
 POST_ROW_BUFFERS = 2
-LOOP_EXTRA = 32
+LOOP_EXTRA = 34
 NEVER = math.inf
 
 
@@ -29,6 +29,10 @@ class Timing:
     post: int = 0
     # last write response of a flow row after its buffer is freed
     write: int = 0
+    # scheduler's own delay from an event at its ports to the readiness it evaluates
+    ready: int = 0
+    # cycles from a frame start at the scheduler's ports to the start of slot 0
+    origin: int = 0
 
 
 @dataclass
@@ -157,9 +161,11 @@ def j_depths(cfg):
 
 class Schedule:
 
-    def __init__(self, cfg):
+    def __init__(self, cfg, trace=None):
         self.cfg = cfg
+        self.trace = trace
         self.frames = []
+        self.rows0_taken = 0
         # ring counters per level, continuing across frames
         self.i_next = [0] * cfg.levels
         self.j_next = [0] * cfg.levels
@@ -188,6 +194,8 @@ class Schedule:
         return sizes, line_end, present
 
     def run(self):
+        if self.trace is not None:
+            return self.run_trace()
         cfg = self.cfg
         frame_cycles = (cfg.height + cfg.vblank) * cfg.line_period
         previous_end = -1
@@ -201,6 +209,29 @@ class Schedule:
             self.run_frame(frame)
             self.frames.append(frame)
             previous_end = frame.end
+        return self
+
+    def run_trace(self):
+        """Frames of a testbench trace, with the port events of the trace as their inputs."""
+        cfg = self.cfg
+        trace = self.trace
+        sizes = level_sizes(cfg.width, cfg.height, cfg.levels)
+        ready = cfg.timing.ready
+        for record in trace.frames:
+            base = trace.bases[record.number]
+            present = [[time + ready for time in trace.rows_at(trace.i_events[level], base[level],
+                                                                 height)]
+                       for level, (_, height) in enumerate(sizes)]
+            frame = Frame(record.number, record.start, [], record.start + cfg.timing.origin,
+                          sizes, present)
+            frame.j_present = [[time + ready for time in
+                                trace.rows_at(trace.j_events[level], base[level], height)]
+                               for level, (_, height) in enumerate(sizes)]
+            frame.by_level = [dict() for _ in range(cfg.levels)]
+            frame.i_base = list(base[:cfg.levels])
+            frame.j_base = list(base[:cfg.levels])
+            self.run_frame(frame)
+            self.frames.append(frame)
         return self
 
     def frame_rings(self, frame):
@@ -220,6 +251,8 @@ class Schedule:
     def j_time(self, frame, level, row):
         """Residency of a J row: its ring slot free, then the fill time of its level."""
         timing = self.cfg.timing
+        if getattr(frame, "j_present", None) is not None:
+            return frame.j_present[level][row]
         if timing.j_fill is None:
             return -NEVER
         earlier = frame.j_base[level] + row - self.j_depth[level]
@@ -244,7 +277,14 @@ class Schedule:
             events.append(self.j_time(frame, level, j_row))
         if level >= 1 and row >= COARSE_ROWS:
             events.append(self.coarse_release(frame, level, row - COARSE_ROWS))
-        if level == 0 and row >= POST_ROW_BUFFERS:
+        if level == 0 and self.trace is not None:
+            # credits count over the whole run, one per level-0 row
+            taken = self.rows0_taken
+            if taken >= POST_ROW_BUFFERS:
+                credits = self.trace.credits
+                index = taken - POST_ROW_BUFFERS
+                events.append(credits[index] + cfg.timing.ready if index < len(credits) else NEVER)
+        elif level == 0 and row >= POST_ROW_BUFFERS:
             earlier = frame.by_level[0].get(row - POST_ROW_BUFFERS)
             events.append(earlier.complete + cfg.timing.post if earlier else NEVER)
         return max(events)
@@ -286,6 +326,8 @@ class Schedule:
             frame.by_level[level][row] = record
             frame.choices.append((slot, level, row, sorted(chosen)))
             self.releases(frame, record)
+            if level == 0:
+                self.rows0_taken += 1
             next_row[level] += 1
             slot = last + 1
         frame.end = self.slot_time(frame, slot) - 1
@@ -316,6 +358,22 @@ class Schedule:
                     waits[level] = max(waits[level], free - time)
         return waits
 
+    def issue_times(self, frame):
+        """Cycle of every pixel-iteration issue of a frame, keyed by (level, row, x, iteration)."""
+        cfg = self.cfg
+        times = {}
+        for record in frame.rows:
+            width = frame.sizes[record.level][0]
+            slot = record.first_slot
+            for first in range(0, width, GROUP_PIXELS):
+                count = min(GROUP_PIXELS, width - first)
+                for iteration in range(1, cfg.iterations + 1):
+                    for pixel in range(count):
+                        key = (record.level, record.row, first + pixel, iteration)
+                        times[key] = self.slot_time(frame, slot + pixel)
+                    slot += count if iteration == cfg.iterations else max(count, cfg.pass_slots)
+        return times
+
     def latencies(self, frame):
         """Level-0 rows: cycles from the input line end to the final update and to completion."""
         timing = self.cfg.timing
@@ -334,6 +392,128 @@ class Schedule:
             arrived = [y for y, time in enumerate(frame.present[0]) if time <= start - 1]
             needed.append(arrived[-1] if arrived else -1)
         return needed
+
+
+@dataclass
+class TraceFrame:
+    number: int
+    start: int
+
+
+class Trace:
+    """Events at the scheduler's ports and its issues, as the testbench probe writes them."""
+
+    def __init__(self, path):
+        self.settings = {}
+        self.frames = []
+        self.bases = {}
+        self.credits = []
+        self.issues = []
+        self.i_events = None
+        self.j_events = None
+        with open(path) as lines:
+            for number, line in enumerate(lines, 1):
+                words = line.split()
+                if not words:
+                    continue
+                self.parse(words, f"{path}:{number}")
+        if not self.settings:
+            raise ValueError(f"{path}: no config line")
+
+    def parse(self, words, where):
+        kind, values = words[0], words[1:]
+        try:
+            if kind == "config":
+                self.settings = {name: int(value) for name, value in zip(values[::2], values[1::2])}
+                levels = self.settings["max_levels"]
+                self.i_events = [[] for _ in range(levels)]
+                self.j_events = [[] for _ in range(levels)]
+            elif kind == "front":
+                self.bases[int(values[1])] = [int(value) for value in values[2:]]
+            elif kind == "start":
+                self.frames.append(TraceFrame(int(values[1]), int(values[0])))
+            elif kind in ("i", "j"):
+                events = self.i_events if kind == "i" else self.j_events
+                events[int(values[1])].append((int(values[0]), int(values[2])))
+            elif kind == "credit":
+                self.credits.append(int(values[0]))
+            elif kind == "issue":
+                self.issues.append(tuple(int(value) for value in values[:5]))
+            else:
+                raise ValueError(kind)
+        except (ValueError, IndexError, KeyError, TypeError) as error:
+            raise ValueError(f"{where}: unreadable line ({error})") from None
+
+    def distance(self, pointer, base):
+        bits = self.settings["ring_bits"]
+        difference = (pointer - base) % (1 << bits)
+        return difference - (1 << bits) if difference >= 1 << (bits - 1) else difference
+
+    def rows_at(self, events, base, height):
+        """First cycle at which each row of a frame shows as present behind a ring pointer."""
+        times = [NEVER] * height
+        reached = 0
+        for cycle, pointer in events:
+            rows = min(height, self.distance(pointer, base))
+            while reached < rows:
+                times[reached] = cycle
+                reached += 1
+        return times
+
+    def config(self):
+        settings = self.settings
+        return Config(settings["width"], settings["height"], settings["levels"], settings["window"],
+                      settings["iterations"], settings["warp_rows"], settings["v_range"],
+                      settings["max_levels"], frames=len(self.frames))
+
+
+def compare_issues(path, timing, limit=10):
+    """Issue cycles of a trace against the model's, both from each frame start; 0 if equal."""
+    trace = Trace(path)
+    cfg = trace.config()
+    cfg.timing = timing
+    print(f"{path}: {cfg.width}x{cfg.height}, L={cfg.levels}, W={cfg.window}, "
+          f"K={cfg.iterations}, WARP_ROWS={cfg.warp_rows}, slot {cfg.slot} cycles, "
+          f"loop {cfg.loop} cycles, P {cfg.pass_slots}, {len(trace.frames)} frames, "
+          f"{len(trace.issues)} issues")
+    if not trace.frames or not trace.issues:
+        print("the trace holds no frame start or no issue")
+        return 1
+    schedule = Schedule(cfg, trace)
+    try:
+        schedule.run()
+    except RuntimeError as error:
+        print(f"model: {error}")
+    status = 0
+    starts = [frame.start for frame in trace.frames] + [NEVER]
+    for index, record in enumerate(trace.frames):
+        actual = {}
+        for cycle, level, row, x, iteration in trace.issues:
+            if starts[index] <= cycle < starts[index + 1]:
+                key = (level, row, x, iteration)
+                if key in actual:
+                    print(f"frame {record.number}: level {level} pixel ({x}, {row}) iteration "
+                          f"{iteration} issued twice")
+                    status = 1
+                actual[key] = cycle - record.start
+        expected = {}
+        if index < len(schedule.frames):
+            frame = schedule.frames[index]
+            expected = {key: time - record.start
+                        for key, time in schedule.issue_times(frame).items()}
+        order = sorted(set(expected) | set(actual),
+                       key=lambda key: (min(expected.get(key, NEVER), actual.get(key, NEVER)), key))
+        mismatches = [key for key in order if expected.get(key) != actual.get(key)]
+        print(f"frame {record.number}: {len(actual)} issues, {len(expected)} in the model, "
+              f"{len(mismatches)} differ")
+        for key in mismatches[:limit]:
+            level, row, x, iteration = key
+            print(f"  level {level} pixel ({x}, {row}) iteration {iteration}: model "
+                  f"{expected.get(key, 'none')}, design {actual.get(key, 'none')} "
+                  "cycles after the frame start")
+        if mismatches:
+            status = 1
+    return status
 
 
 def compare(schedule, path, period):
@@ -377,7 +557,15 @@ def main():
                         help="fixed DRAM latency for the J fill estimate, cycles")
     parser.add_argument("--target", type=float, default=96.0)
     parser.add_argument("--compare", help="testbench log whose row latencies are compared")
+    parser.add_argument("--issues", help="probe trace whose issue cycles are compared")
     arguments = parser.parse_args()
+
+    if arguments.issues:
+        try:
+            return compare_issues(arguments.issues, Timing())
+        except (OSError, ValueError) as error:
+            print(f"{arguments.issues}: {error}")
+            return 1
 
     width, height = parse_size(arguments.size)
     cfg = Config(width, height, arguments.levels, arguments.window, arguments.iterations,

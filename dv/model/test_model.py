@@ -341,7 +341,9 @@ class RowSchedule(unittest.TestCase):
 
     def test_pass_slots(self):
         self.assertEqual(schedule.Config(64, 16, window=11).pass_slots, 16)
-        self.assertEqual(schedule.Config(64, 16, window=5).pass_slots, 17)
+        self.assertEqual(schedule.Config(64, 16, window=5).pass_slots, 18)
+        self.assertEqual(schedule.Config(64, 16, window=7).pass_slots, 18)
+        self.assertEqual(schedule.Config(64, 16, window=9).pass_slots, 16)
         self.assertEqual(schedule.row_slots(16, 2, 17), 33)
         self.assertEqual(schedule.row_slots(20, 3, 16), 2 * 16 + 16 + 2 * 16 + 4)
 
@@ -410,6 +412,98 @@ class RowSchedule(unittest.TestCase):
         worst = max(solved for solved, _ in result.latencies(frame)) / cfg.line_period
         self.assertTrue(69 < worst < 96, worst)
         self.assertTrue(max(result.ring_check()) < 0)
+
+
+class IssueSchedule(unittest.TestCase):
+    def run_small(self, frames=2, **options):
+        settings = dict(width=40, height=12, levels=2, window=5, iterations=2, line_period=300,
+                        vblank=4, frames=frames)
+        settings.update(options)
+        return schedule.Schedule(schedule.Config(**settings)).run()
+
+    def test_loop_count(self):
+        for window, slot in ((5, 2), (7, 2), (9, 3), (11, 3)):
+            cfg = schedule.Config(64, 16, window=window)
+            self.assertEqual(cfg.slot, slot)
+            self.assertEqual(cfg.loop, slot + 34)
+
+    def test_every_pixel_in_pass_order(self):
+        result = self.run_small(iterations=3, width=37)
+        cfg = result.cfg
+        for frame in result.frames:
+            times = result.issue_times(frame)
+            self.assertEqual(len(times), sum(w * h for w, h in frame.sizes) * 3)
+            self.assertEqual(len(set(times.values())), len(times))
+            for (level, row, x, iteration), time in times.items():
+                if iteration > 1:
+                    # the update of the previous iteration is back in time
+                    self.assertGreaterEqual(time - times[(level, row, x, iteration - 1)], cfg.loop)
+                if x % 16:
+                    self.assertLess(times[(level, row, x - 1, iteration)], time)
+            for record in frame.rows:
+                self.assertEqual(times[(record.level, record.row, 0, 1)], record.start)
+
+    def test_slot_origin_is_frame_start(self):
+        # blanking longer than a frame's tail, so that every frame starts with its input
+        result = self.run_small(frames=3, vblank=40)
+        first = result.frames[0]
+        for frame in result.frames:
+            self.assertEqual(result.slot_time(frame, 0), frame.backend_start)
+            self.assertEqual(result.slot_time(frame, 17) - frame.backend_start, 17 * 2 + 1)
+        relative = [{key: time - frame.backend_start
+                     for key, time in result.issue_times(frame).items()}
+                    for frame in result.frames]
+        self.assertTrue(relative[0] == relative[1] == relative[2])
+        self.assertGreater(result.frames[1].backend_start, first.end)
+
+    def write_trace(self, result, path, shift=None):
+        cfg = result.cfg
+        frame = result.frames[0]
+        with open(path, "w") as out:
+            out.write(f"config width {cfg.width} height {cfg.height} levels {cfg.levels} "
+                      f"window {cfg.window} iterations {cfg.iterations} "
+                      f"warp_rows {cfg.warp_rows} v_range {cfg.v_range} "
+                      f"max_levels {cfg.max_levels} ring_bits 16\n")
+            out.write(f"front 0 0 {' '.join(str(base) for base in frame.i_base)}\n")
+            for level, (_, height) in enumerate(frame.sizes):
+                out.write(f"j 1 {level} {frame.j_base[level] + height}\n")
+            out.write(f"start {frame.backend_start} 0\n")
+            events = []
+            for level, times in enumerate(frame.present):
+                events += [(time, f"i {time} {level} {frame.i_base[level] + row + 1}")
+                           for row, time in enumerate(times)]
+            events += [(record.complete, f"credit {record.complete}")
+                       for record in frame.rows if record.level == 0]
+            for key, time in result.issue_times(frame).items():
+                if key == shift:
+                    time += 1
+                events.append((time, f"issue {time} {' '.join(str(part) for part in key)}"))
+            for _, line in sorted(events):
+                out.write(line + "\n")
+
+    def test_trace_against_itself(self):
+        import tempfile
+        result = self.run_small(frames=1, levels=3, width=48, height=20, window=7)
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "trace.txt")
+            self.write_trace(result, path)
+            self.assertEqual(schedule.compare_issues(path, schedule.Timing()), 0)
+            self.write_trace(result, path, shift=(1, 3, 17, 2))
+            self.assertEqual(schedule.compare_issues(path, schedule.Timing()), 1)
+
+    def test_trace_rejects_bad_lines(self):
+        import tempfile
+        with tempfile.TemporaryDirectory() as folder:
+            path = os.path.join(folder, "trace.txt")
+            with open(path, "w") as out:
+                out.write("issue 10 0 0 0 1\n")
+            with self.assertRaises(ValueError):
+                schedule.Trace(path)
+            with open(path, "w") as out:
+                out.write("config width 16 height 8 levels 1 window 5 iterations 1 warp_rows 4 "
+                          "v_range 31 max_levels 4 ring_bits 16\nissue ten\n")
+            with self.assertRaises(ValueError):
+                schedule.Trace(path)
 
 
 if __name__ == "__main__":
