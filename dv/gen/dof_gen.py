@@ -80,6 +80,10 @@ CASES = {
     "switch_64x32_l3": ("translate", 64, 32, 12, 3, 1, 1, False, 0, 101),
     "alternate_16x8_l2": ("translate", 16, 8, 8, 2, 0, 1, False, 0, 102),
     "narrow_17x512_l4": ("translate", 17, 512, 12, 4, 3, 1, False, 0, 201),
+    "narrow_17x96_l4": ("translate", 17, 96, 12, 4, 3, 1, False, 0, 202),
+    "narrow_32x96_l4": ("translate", 32, 96, 12, 4, 3, 1, False, 0, 203),
+    "narrow_64x96_l4": ("translate", 64, 96, 12, 4, 3, 1, False, 0, 204),
+    "narrow_17x96_l4_k2": ("translate", 17, 96, 12, 4, 3, 2, False, 0, 205),
     "blocks12_32x24_l4": ("blocks", 32, 24, 12, 4, 3, 3, False, 0, 301),
     "blocks8_48x24_l3": ("blocks", 48, 24, 8, 3, 2, 2, True, 0, 302),
     "spots_64x16_l2": ("spots", 64, 16, 12, 2, 0, 2, True, 0, 303),
@@ -142,6 +146,8 @@ OPTIONS = {
     # frame 2 repeats frame 0, so that the frames 0, 1, 2, 1, 2 ... each have expected words
     "alternate_16x8_l2": {"velocity": (2.0, 1.0), "repeat_first": True},
     "narrow_17x512_l4": {"frames": 2, "velocity": (1.0, -1.0)},
+    **{name: {"velocity": (1.0, -1.0)} for name in
+       ("narrow_17x96_l4", "narrow_32x96_l4", "narrow_64x96_l4", "narrow_17x96_l4_k2")},
     "switch_64x32_l3": {"frames": 5, "velocity": (6.0, -2.0), "frame_configs": [
         {}, {},
         {"window_sel": 3, "iterations": 3, "median_en": True, "conf_threshold": 221},
