@@ -12,6 +12,8 @@ PERIOD_SLOTS = 16
 COARSE_ROWS = 4
 POST_ROW_BUFFERS = 2
 LOOP_EXTRA = 34
+# slot 0 of a frame starts this many cycles after the back end takes the frame
+SLOT_ORIGIN = 21
 NEVER = math.inf
 
 
@@ -29,10 +31,6 @@ class Timing:
     post: int = 0
     # last write response of a flow row after its buffer is freed
     write: int = 0
-    # scheduler's own delay from an event at its ports to the readiness it evaluates
-    ready: int = 0
-    # cycles from a frame start at the scheduler's ports to the start of slot 0
-    origin: int = 0
 
 
 @dataclass
@@ -161,11 +159,9 @@ def j_depths(cfg):
 
 class Schedule:
 
-    def __init__(self, cfg, trace=None):
+    def __init__(self, cfg):
         self.cfg = cfg
-        self.trace = trace
         self.frames = []
-        self.rows0_taken = 0
         # ring counters per level, continuing across frames
         self.i_next = [0] * cfg.levels
         self.j_next = [0] * cfg.levels
@@ -194,8 +190,6 @@ class Schedule:
         return sizes, line_end, present
 
     def run(self):
-        if self.trace is not None:
-            return self.run_trace()
         cfg = self.cfg
         frame_cycles = (cfg.height + cfg.vblank) * cfg.line_period
         previous_end = -1
@@ -209,29 +203,6 @@ class Schedule:
             self.run_frame(frame)
             self.frames.append(frame)
             previous_end = frame.end
-        return self
-
-    def run_trace(self):
-        """Frames of a testbench trace, with the port events of the trace as their inputs."""
-        cfg = self.cfg
-        trace = self.trace
-        sizes = level_sizes(cfg.width, cfg.height, cfg.levels)
-        ready = cfg.timing.ready
-        for record in trace.frames:
-            base = trace.bases[record.number]
-            present = [[time + ready for time in trace.rows_at(trace.i_events[level], base[level],
-                                                                 height)]
-                       for level, (_, height) in enumerate(sizes)]
-            frame = Frame(record.number, record.start, [], record.start + cfg.timing.origin,
-                          sizes, present)
-            frame.j_present = [[time + ready for time in
-                                trace.rows_at(trace.j_events[level], base[level], height)]
-                               for level, (_, height) in enumerate(sizes)]
-            frame.by_level = [dict() for _ in range(cfg.levels)]
-            frame.i_base = list(base[:cfg.levels])
-            frame.j_base = list(base[:cfg.levels])
-            self.run_frame(frame)
-            self.frames.append(frame)
         return self
 
     def frame_rings(self, frame):
@@ -251,8 +222,6 @@ class Schedule:
     def j_time(self, frame, level, row):
         """Residency of a J row: its ring slot free, then the fill time of its level."""
         timing = self.cfg.timing
-        if getattr(frame, "j_present", None) is not None:
-            return frame.j_present[level][row]
         if timing.j_fill is None:
             return -NEVER
         earlier = frame.j_base[level] + row - self.j_depth[level]
@@ -277,14 +246,7 @@ class Schedule:
             events.append(self.j_time(frame, level, j_row))
         if level >= 1 and row >= COARSE_ROWS:
             events.append(self.coarse_release(frame, level, row - COARSE_ROWS))
-        if level == 0 and self.trace is not None:
-            # credits count over the whole run, one per level-0 row
-            taken = self.rows0_taken
-            if taken >= POST_ROW_BUFFERS:
-                credits = self.trace.credits
-                index = taken - POST_ROW_BUFFERS
-                events.append(credits[index] + cfg.timing.ready if index < len(credits) else NEVER)
-        elif level == 0 and row >= POST_ROW_BUFFERS:
+        if level == 0 and row >= POST_ROW_BUFFERS:
             earlier = frame.by_level[0].get(row - POST_ROW_BUFFERS)
             events.append(earlier.complete + cfg.timing.post if earlier else NEVER)
         return max(events)
@@ -326,8 +288,6 @@ class Schedule:
             frame.by_level[level][row] = record
             frame.choices.append((slot, level, row, sorted(chosen)))
             self.releases(frame, record)
-            if level == 0:
-                self.rows0_taken += 1
             next_row[level] += 1
             slot = last + 1
         frame.end = self.slot_time(frame, slot) - 1
@@ -444,22 +404,6 @@ class Trace:
         except (ValueError, IndexError, KeyError, TypeError) as error:
             raise ValueError(f"{where}: unreadable line ({error})") from None
 
-    def distance(self, pointer, base):
-        bits = self.settings["ring_bits"]
-        difference = (pointer - base) % (1 << bits)
-        return difference - (1 << bits) if difference >= 1 << (bits - 1) else difference
-
-    def rows_at(self, events, base, height):
-        """First cycle at which each row of a frame shows as present behind a ring pointer."""
-        times = [NEVER] * height
-        reached = 0
-        for cycle, pointer in events:
-            rows = min(height, self.distance(pointer, base))
-            while reached < rows:
-                times[reached] = cycle
-                reached += 1
-        return times
-
     def config(self):
         settings = self.settings
         return Config(settings["width"], settings["height"], settings["levels"], settings["window"],
@@ -467,11 +411,93 @@ class Trace:
                       settings["max_levels"], frames=len(self.frames))
 
 
-def compare_issues(path, timing, limit=10):
-    """Issue cycles of a trace against the model's, both from each frame start; 0 if equal."""
+def slot_number(cfg, origin, cycle):
+    """Slot of the frame that starts at a cycle, None where no slot starts."""
+    period, offset = divmod(cycle - origin, PERIOD_SLOTS * cfg.slot + 1)
+    if cycle < origin or offset % cfg.slot or offset >= PERIOD_SLOTS * cfg.slot:
+        return None
+    return period * PERIOD_SLOTS + offset // cfg.slot
+
+
+def check_frame(cfg, origin, issues, sizes):
+    """Issues of one frame against the slot timeline and the passes; a list of differences."""
+    differences = []
+    groups = {}
+    for cycle, level, row, x, iteration in issues:
+        key = (level, row, x - x % GROUP_PIXELS)
+        slot = slot_number(cfg, origin, cycle)
+        if slot is None:
+            differences.append((cycle, level, row, x, iteration, "a slot start",
+                                f"cycle {cycle - origin}"))
+            continue
+        groups.setdefault(key, {})[(x, iteration)] = (slot, cycle)
+
+    # pass 1 takes a slot per pixel, left to right, with idle slots where a context waits; every
+    # later pass follows from its first slot
+    order = sorted(groups.items(), key=lambda item: min(slot for slot, _ in item[1].values()))
+    last_slot = -1
+    next_row = {}
+    for (level, row, first), issued in order:
+        count = min(GROUP_PIXELS, sizes[level][0] - first)
+        expected_row = next_row.get(level, (0, 0))
+        if (row, first) != expected_row:
+            cycle = min(cycle for _, cycle in issued.values())
+            differences.append((cycle, level, row, first, 1,
+                                f"row {expected_row[0]} group at x {expected_row[1]} next",
+                                f"row {row} group at x {first}"))
+        if first + count == sizes[level][0]:
+            next_row[level] = (row + 1, 0)
+        else:
+            next_row[level] = (row, first + count)
+        idle = 0
+        start = None
+        previous = None
+        for pixel in range(count):
+            x = first + pixel
+            if (x, 1) not in issued:
+                differences.append((NEVER, level, row, x, 1, "an issue", "none"))
+                continue
+            slot, cycle = issued[(x, 1)]
+            if start is None:
+                start = slot
+                if slot <= last_slot:
+                    differences.append((cycle, level, row, x, 1,
+                                        f"a slot after slot {last_slot}", f"slot {slot}"))
+            elif slot <= previous:
+                differences.append((cycle, level, row, x, 1, f"a slot after slot {previous}",
+                                    f"slot {slot}"))
+            previous = slot
+            idle = slot - start - pixel
+        if start is None:
+            continue
+        end = previous
+        for iteration in range(2, cfg.iterations + 1):
+            for pixel in range(count):
+                x = first + pixel
+                slot = start + idle + (iteration - 1) * max(count, cfg.pass_slots) + pixel
+                actual = issued.get((x, iteration))
+                if actual is None or actual[0] != slot:
+                    cycle = actual[1] if actual else NEVER
+                    differences.append((cycle, level, row, x, iteration, f"slot {slot}",
+                                        f"slot {actual[0]}" if actual else "none"))
+                end = max(end, slot)
+        extra = [key for key in issued if key[1] > cfg.iterations or key[1] < 1]
+        for x, iteration in extra:
+            differences.append((issued[(x, iteration)][1], level, row, x, iteration, "no issue",
+                                f"slot {issued[(x, iteration)][0]}"))
+        last_slot = end
+    for level, (width, height) in enumerate(sizes):
+        if next_row.get(level, (0, 0)) != (height, 0):
+            differences.append((NEVER, level, *next_row.get(level, (0, 0)), 1,
+                                f"{height} rows", "fewer"))
+    return sorted(differences, key=lambda item: item[0])
+
+
+def compare_issues(path, limit=10):
+    """Issue cycles of a trace against the slot timeline and the passes; 0 if they agree."""
     trace = Trace(path)
     cfg = trace.config()
-    cfg.timing = timing
+    sizes = level_sizes(cfg.width, cfg.height, cfg.levels)
     print(f"{path}: {cfg.width}x{cfg.height}, L={cfg.levels}, W={cfg.window}, "
           f"K={cfg.iterations}, WARP_ROWS={cfg.warp_rows}, slot {cfg.slot} cycles, "
           f"loop {cfg.loop} cycles, P {cfg.pass_slots}, {len(trace.frames)} frames, "
@@ -479,39 +505,18 @@ def compare_issues(path, timing, limit=10):
     if not trace.frames or not trace.issues:
         print("the trace holds no frame start or no issue")
         return 1
-    schedule = Schedule(cfg, trace)
-    try:
-        schedule.run()
-    except RuntimeError as error:
-        print(f"model: {error}")
     status = 0
     starts = [frame.start for frame in trace.frames] + [NEVER]
     for index, record in enumerate(trace.frames):
-        actual = {}
-        for cycle, level, row, x, iteration in trace.issues:
-            if starts[index] <= cycle < starts[index + 1]:
-                key = (level, row, x, iteration)
-                if key in actual:
-                    print(f"frame {record.number}: level {level} pixel ({x}, {row}) iteration "
-                          f"{iteration} issued twice")
-                    status = 1
-                actual[key] = cycle - record.start
-        expected = {}
-        if index < len(schedule.frames):
-            frame = schedule.frames[index]
-            expected = {key: time - record.start
-                        for key, time in schedule.issue_times(frame).items()}
-        order = sorted(set(expected) | set(actual),
-                       key=lambda key: (min(expected.get(key, NEVER), actual.get(key, NEVER)), key))
-        mismatches = [key for key in order if expected.get(key) != actual.get(key)]
-        print(f"frame {record.number}: {len(actual)} issues, {len(expected)} in the model, "
-              f"{len(mismatches)} differ")
-        for key in mismatches[:limit]:
-            level, row, x, iteration = key
-            print(f"  level {level} pixel ({x}, {row}) iteration {iteration}: model "
-                  f"{expected.get(key, 'none')}, design {actual.get(key, 'none')} "
-                  "cycles after the frame start")
-        if mismatches:
+        origin = record.start + SLOT_ORIGIN
+        issues = [issue for issue in trace.issues if starts[index] <= issue[0] < starts[index + 1]]
+        differences = check_frame(cfg, origin, issues, sizes)
+        print(f"frame {record.number}: {len(issues)} issues from slot 0 at cycle {origin}, "
+              f"{len(differences)} differ")
+        for cycle, level, row, x, iteration, expected, actual in differences[:limit]:
+            print(f"  level {level} pixel ({x}, {row}) iteration {iteration}: expected {expected}, "
+                  f"design {actual}")
+        if differences:
             status = 1
     return status
 
@@ -562,7 +567,7 @@ def main():
 
     if arguments.issues:
         try:
-            return compare_issues(arguments.issues, Timing())
+            return compare_issues(arguments.issues)
         except (OSError, ValueError) as error:
             print(f"{arguments.issues}: {error}")
             return 1

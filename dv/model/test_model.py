@@ -456,7 +456,7 @@ class IssueSchedule(unittest.TestCase):
         self.assertTrue(relative[0] == relative[1] == relative[2])
         self.assertGreater(result.frames[1].backend_start, first.end)
 
-    def write_trace(self, result, path, shift=None):
+    def write_trace(self, result, path, shift=None, cycles=1):
         cfg = result.cfg
         frame = result.frames[0]
         with open(path, "w") as out:
@@ -465,18 +465,11 @@ class IssueSchedule(unittest.TestCase):
                       f"warp_rows {cfg.warp_rows} v_range {cfg.v_range} "
                       f"max_levels {cfg.max_levels} ring_bits 16\n")
             out.write(f"front 0 0 {' '.join(str(base) for base in frame.i_base)}\n")
-            for level, (_, height) in enumerate(frame.sizes):
-                out.write(f"j 1 {level} {frame.j_base[level] + height}\n")
-            out.write(f"start {frame.backend_start} 0\n")
+            out.write(f"start {frame.backend_start - schedule.SLOT_ORIGIN} 0\n")
             events = []
-            for level, times in enumerate(frame.present):
-                events += [(time, f"i {time} {level} {frame.i_base[level] + row + 1}")
-                           for row, time in enumerate(times)]
-            events += [(record.complete, f"credit {record.complete}")
-                       for record in frame.rows if record.level == 0]
             for key, time in result.issue_times(frame).items():
                 if key == shift:
-                    time += 1
+                    time += cycles
                 events.append((time, f"issue {time} {' '.join(str(part) for part in key)}"))
             for _, line in sorted(events):
                 out.write(line + "\n")
@@ -487,9 +480,21 @@ class IssueSchedule(unittest.TestCase):
         with tempfile.TemporaryDirectory() as folder:
             path = os.path.join(folder, "trace.txt")
             self.write_trace(result, path)
-            self.assertEqual(schedule.compare_issues(path, schedule.Timing()), 0)
-            self.write_trace(result, path, shift=(1, 3, 17, 2))
-            self.assertEqual(schedule.compare_issues(path, schedule.Timing()), 1)
+            self.assertEqual(schedule.compare_issues(path), 0)
+            # off the slot grid, a later pass out of step, and an idle slot in pass 1 that the
+            # later passes do not follow
+            for shift, cycles in (((1, 3, 17, 2), 1), ((1, 3, 17, 2), 2), ((0, 5, 47, 1), 2)):
+                self.write_trace(result, path, shift=shift, cycles=cycles)
+                self.assertEqual(schedule.compare_issues(path), 1, (shift, cycles))
+
+    def test_slot_numbers(self):
+        cfg = schedule.Config(64, 16, window=11)
+        self.assertEqual(schedule.slot_number(cfg, 100, 100), 0)
+        self.assertEqual(schedule.slot_number(cfg, 100, 100 + 15 * 3), 15)
+        self.assertIsNone(schedule.slot_number(cfg, 100, 100 + 16 * 3))
+        self.assertEqual(schedule.slot_number(cfg, 100, 100 + 16 * 3 + 1), 16)
+        self.assertIsNone(schedule.slot_number(cfg, 100, 101))
+        self.assertIsNone(schedule.slot_number(cfg, 100, 99))
 
     def test_trace_rejects_bad_lines(self):
         import tempfile
