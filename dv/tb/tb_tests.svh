@@ -616,3 +616,4 @@ task automatic test_stream_after_engine_reset();
   check_pyramids_and_log();
   check_counters(test_case.frames, test_case.frames - 1, 1);
 endtask
+`include "tb_schedule.svh"

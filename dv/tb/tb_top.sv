@@ -480,6 +480,8 @@ module tb;
       "if_interlock": test_if_interlock();
       "if_wrap": test_if_wrap();
       "if_overlap": test_if_overlap();
+      "issue_times": test_issue_times();
+      "stream_rate": test_stream_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
