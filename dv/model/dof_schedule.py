@@ -174,7 +174,7 @@ class Schedule:
         self.j_depth = j_depths(cfg)
 
     def slot_time(self, frame, slot):
-        return frame.backend_start + slot * self.cfg.slot + slot // PERIOD_SLOTS
+        return frame.backend_start + SLOT_ORIGIN + slot * self.cfg.slot + slot // PERIOD_SLOTS
 
     def input_timing(self, input_start):
         cfg = self.cfg
@@ -202,7 +202,9 @@ class Schedule:
             self.frame_rings(frame)
             self.run_frame(frame)
             self.frames.append(frame)
-            previous_end = frame.end
+            # the next frame is taken once the last flow row has its write responses
+            last_row = frame.by_level[0][frame.sizes[0][1] - 1]
+            previous_end = max(frame.end, last_row.complete + cfg.timing.post + cfg.timing.write)
         return self
 
     def frame_rings(self, frame):
@@ -281,12 +283,19 @@ class Schedule:
                 continue
             level = min(chosen, key=lambda l: (next_row[l] << l, -l))
             row = next_row[level]
+            choice = slot
+            if row == 0:
+                # dof_grad runs h preload passes of two cycles per pixel before row 0
+                target = now + 2 * cfg.half * frame.sizes[level][0]
+                while self.slot_time(frame, slot) < target:
+                    slot += 1
+                now = self.slot_time(frame, slot)
             last = slot + slots[level] - 1
             record = Row(level, row, slot, last, now, self.slot_time(frame, last),
                          self.slot_time(frame, last) + cfg.loop, self.slot_time(frame, last + 1))
             frame.rows.append(record)
             frame.by_level[level][row] = record
-            frame.choices.append((slot, level, row, sorted(chosen)))
+            frame.choices.append((choice, level, row, sorted(chosen)))
             self.releases(frame, record)
             next_row[level] += 1
             slot = last + 1

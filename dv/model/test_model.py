@@ -448,13 +448,26 @@ class IssueSchedule(unittest.TestCase):
         result = self.run_small(frames=3, vblank=40)
         first = result.frames[0]
         for frame in result.frames:
-            self.assertEqual(result.slot_time(frame, 0), frame.backend_start)
-            self.assertEqual(result.slot_time(frame, 17) - frame.backend_start, 17 * 2 + 1)
+            origin = frame.backend_start + schedule.SLOT_ORIGIN
+            self.assertEqual(result.slot_time(frame, 0), origin)
+            self.assertEqual(result.slot_time(frame, 17) - origin, 17 * 2 + 1)
         relative = [{key: time - frame.backend_start
                      for key, time in result.issue_times(frame).items()}
                     for frame in result.frames]
         self.assertTrue(relative[0] == relative[1] == relative[2])
         self.assertGreater(result.frames[1].backend_start, first.end)
+
+    def test_preload_before_first_rows(self):
+        result = self.run_small(frames=1, levels=3, width=48, height=20, window=7)
+        frame = result.frames[0]
+        for level, (width, _) in enumerate(frame.sizes):
+            record = frame.by_level[level][0]
+            choice = next(slot for slot, chosen_level, row, _ in frame.choices
+                          if chosen_level == level and row == 0)
+            self.assertGreaterEqual(record.start - result.slot_time(frame, choice),
+                                    2 * result.cfg.half * width)
+            self.assertLess(record.start - result.slot_time(frame, choice),
+                            2 * result.cfg.half * width + 2 * result.cfg.slot + 1)
 
     def write_trace(self, result, path, shift=None, cycles=1):
         cfg = result.cfg
@@ -465,7 +478,7 @@ class IssueSchedule(unittest.TestCase):
                       f"warp_rows {cfg.warp_rows} v_range {cfg.v_range} "
                       f"max_levels {cfg.max_levels} ring_bits 16\n")
             out.write(f"front 0 0 {' '.join(str(base) for base in frame.i_base)}\n")
-            out.write(f"start {frame.backend_start - schedule.SLOT_ORIGIN} 0\n")
+            out.write(f"start {frame.backend_start} 0\n")
             events = []
             for key, time in result.issue_times(frame).items():
                 if key == shift:
