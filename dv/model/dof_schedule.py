@@ -1,5 +1,11 @@
 #!/usr/bin/env python3
-"""Row schedule of the back end (doc/algorithm.rst, Back-end schedule), cycle by cycle per row."""
+"""Row schedule of the back end and the check of an issue trace (doc/algorithm.rst, Back-end schedule).
+
+The row schedule chooses a row at the first slot start at which it is ready and leaves out the
+issue queue of the Issue section, so its issue cycles are those of an issue side without
+offsets of its own, not the design's. An issue trace is checked against the slot timeline and the
+passes.
+"""
 
 import argparse
 import math
