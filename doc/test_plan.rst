@@ -741,6 +741,33 @@ only part of the row.
      - top_hunt_narrow_rate, which fails with stream backpressure in frame 1 and a row
        latency that grows through frame 0 (dv/known_issues.txt)
      -
+   * - top_stream_rate
+     - Three frames of 17 x 96, 32 x 96 and 64 x 96 at L = 4, W = 11, K = 1, and 17 x 96 at
+       K = 2, memory latency fixed at 20 cycles without backpressure. Frame 0 runs at the
+       default line period, and frames 1 and 2 at LINE_CYCLES plus 1 %, with LINE_CYCLES
+       read from its register once the back end has taken frame 0
+     - No stream backpressure in any frame, and the worst row latency of frame 2 no more
+       than half a line period above that of frame 1, because the front end can run a
+       frame ahead while the back end falls behind. Every word, pyramid row and counter
+     - top_stream_rate_17x96_l4_w11_k1, top_stream_rate_32x96_l4_w11_k1,
+       top_stream_rate_64x96_l4_w11_k1 and top_stream_rate_17x96_l4_w11_k2
+     -
+   * - top_issue_times
+     - Three frames each of 64 x 16 at L = 2, W = 5, K = 1, of 96 x 64 at L = 3, W = 7,
+       K = 2 and of 160 x 90 at L = 4, W = 9, K = 1, memory latency fixed at 20 cycles. A
+       probe writes the scheduler's frame starts, ring pointers, flow row credits and
+       every pixel-iteration issue to a trace, which the schedule model reads at the end
+       of the run
+     - Every issue at a slot start of its frame's timeline, slot 0 being 21 cycles after
+       the back end takes the frame. In every group the first pass in increasing slots,
+       every later pass at exactly the slots that Slots and groups of doc/algorithm.rst
+       gives from the group's first slot and the idle slots of its first pass, groups in
+       raster order per level without overlap, and every pixel issued K times. The slot
+       of each group's first issue is checked only for these rules, because the model
+       does not compute the issue queue of doc/algorithm.rst (Issue)
+     - top_issue_times_64x16_l2_w5_k1, top_issue_times_96x64_l3_w7_k2 and
+       top_issue_times_160x90_l4_w9_k1
+     -
    * - top_hunt_irq_back_to_back
      - Three 96 x 64 frames with no blanking between them, ROW_IRQ of 64 (HEIGHT) and of
        1, ROW cleared only together with FRAME
@@ -1194,10 +1221,12 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        their range (2^14 and 2^15), tensors at the full rate with no wait for
        a divider, and aborts
    * - dof_sched
-     - sched_* (55 tests)
+     - sched_* (101 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
+       the cycles per input line against LINE_CYCLES at every W of 5 to 11, K of
+       1 to 3 and L of 1 to 4 (sched_line_rate_*, L = 5 in its own build),
        truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
        and MAX_WIDTH builds
    * - dof_post
@@ -1205,5 +1234,6 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
      - flow words and row writes, an abort in mid-frame
    * - reference model
      - model_selftest, model_cases_match, model_accuracy_320x180
-     - the model's own checks, every stored case regenerated and compared,
+     - the model's own checks (the row schedule and the issue trace check among
+       them), every stored case regenerated and compared,
        and the fixed-point model against a float64 model on 320 x 180 scenes
