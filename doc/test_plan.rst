@@ -750,7 +750,9 @@ only part of the row.
        than half a line period above that of frame 1, because the front end can run a
        frame ahead while the back end falls behind. Every word, pyramid row and counter
      - top_stream_rate_17x96_l4_w11_k1, top_stream_rate_32x96_l4_w11_k1,
-       top_stream_rate_64x96_l4_w11_k1 and top_stream_rate_17x96_l4_w11_k2
+       top_stream_rate_64x96_l4_w11_k1 and top_stream_rate_17x96_l4_w11_k2. The 17 and
+       32 pixel frames at K = 1 fail with a growing row latency and no backpressure
+       (dv/known_issues.txt)
      -
    * - top_issue_times
      - Three frames each of 64 x 16 at L = 2, W = 5, K = 1, of 96 x 64 at L = 3, W = 7,
@@ -766,7 +768,8 @@ only part of the row.
        of each group's first issue is checked only for these rules, because the model
        does not compute the issue queue of doc/algorithm.rst (Issue)
      - top_issue_times_64x16_l2_w5_k1, top_issue_times_96x64_l3_w7_k2 and
-       top_issue_times_160x90_l4_w9_k1
+       top_issue_times_160x90_l4_w9_k1, which fail because every issue lies one cycle
+       off the slot timeline (dv/known_issues.txt)
      -
    * - top_hunt_irq_back_to_back
      - Three 96 x 64 frames with no blanking between them, ROW_IRQ of 64 (HEIGHT) and of
@@ -1226,7 +1229,8 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
        the cycles per input line against LINE_CYCLES at every W of 5 to 11, K of
-       1 to 3 and L of 1 to 4 (sched_line_rate_*, L = 5 in its own build),
+       1 to 3 and L of 1 to 4 (sched_line_rate_*, L = 5 in its own build, of which
+       the two at L = 1, K = 1 with 2-cycle slots fail),
        truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
        and MAX_WIDTH builds
    * - dof_post
