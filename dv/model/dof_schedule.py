@@ -419,6 +419,22 @@ class Trace:
         except (ValueError, IndexError, KeyError, TypeError) as error:
             raise ValueError(f"{where}: unreadable line ({error})") from None
 
+    def distance(self, pointer, base):
+        bits = self.settings["ring_bits"]
+        difference = (pointer - base) % (1 << bits)
+        return difference - (1 << bits) if difference >= 1 << (bits - 1) else difference
+
+    def rows_at(self, events, base, height):
+        """First cycle at which each row of a frame shows as present behind a ring pointer."""
+        times = [NEVER] * height
+        reached = 0
+        for cycle, pointer in events:
+            rows = min(height, self.distance(pointer, base))
+            while reached < rows:
+                times[reached] = cycle
+                reached += 1
+        return times
+
     def config(self):
         settings = self.settings
         return Config(settings["width"], settings["height"], settings["levels"], settings["window"],
@@ -508,6 +524,61 @@ def check_frame(cfg, origin, issues, sizes):
     return sorted(differences, key=lambda item: item[0])
 
 
+def check_ready(cfg, trace, record, origin, issues, sizes):
+    """Conditions 1 to 3 of a row's readiness at its first issue, from the trace's port events."""
+    differences = []
+    base = trace.bases.get(record.number)
+    if base is None:
+        return [(NEVER, 0, 0, 0, 1, "a front record of the frame", "none")]
+    first = {}
+    last = {}
+    for cycle, level, row, _, _ in issues:
+        first[(level, row)] = min(first.get((level, row), NEVER), cycle)
+        last[(level, row)] = max(last.get((level, row), -NEVER), cycle)
+    present = [trace.rows_at(trace.i_events[level], base[level], height)
+               for level, (_, height) in enumerate(sizes)]
+    resident = [trace.rows_at(trace.j_events[level], base[level], height)
+                for level, (_, height) in enumerate(sizes)]
+    for (level, row), start in sorted(first.items(), key=lambda item: item[1]):
+        height = sizes[level][1]
+        needed = min(row + cfg.half + 1, height - 1)
+        if present[level][needed] >= start:
+            differences.append((start, level, row, 0, 1, f"I row {needed} present before",
+                                f"at {present[level][needed] - origin}"))
+        v_l = v_rows(cfg.v_range, level)
+        rows = range(max(0, row - v_l - cfg.half), min(height - 1, row + v_l + cfg.half + 1) + 1)
+        latest = max(resident[level][j_row] for j_row in rows)
+        if latest >= start:
+            differences.append((start, level, row, 0, 1, "J rows resident before",
+                                f"at {latest - origin}"))
+        if level + 1 < cfg.levels:
+            coarse_last = sizes[level + 1][1] - 1
+            for coarse in (row // 2, min((row + 1) // 2, coarse_last)):
+                done = last.get((level + 1, coarse), NEVER) + cfg.loop
+                if done > start:
+                    differences.append((start, level, row, 0, 1,
+                                        f"coarse row {coarse} complete before",
+                                        f"at {done - origin}"))
+    return differences
+
+
+def check_buffers(trace):
+    """Level-0 rows start only with one of the flow row buffers free; a list of differences."""
+    differences = []
+    starts = sorted(cycle for cycle, level, _, x, iteration in trace.issues
+                    if level == 0 and x == 0 and iteration == 1)
+    credits = sorted(trace.credits)
+    returned = 0
+    for taken, cycle in enumerate(starts):
+        while returned < len(credits) and credits[returned] <= cycle:
+            returned += 1
+        if taken - returned >= POST_ROW_BUFFERS:
+            differences.append((cycle, 0, taken, 0, 1,
+                                f"at most {POST_ROW_BUFFERS} rows without a credit",
+                                f"{taken - returned + 1}"))
+    return differences
+
+
 def compare_issues(path, limit=10):
     """Issue cycles of a trace against the slot timeline and the passes; 0 if they agree."""
     trace = Trace(path)
@@ -525,7 +596,9 @@ def compare_issues(path, limit=10):
     for index, record in enumerate(trace.frames):
         origin = record.start + SLOT_ORIGIN
         issues = [issue for issue in trace.issues if starts[index] <= issue[0] < starts[index + 1]]
-        differences = check_frame(cfg, origin, issues, sizes)
+        differences = sorted(check_frame(cfg, origin, issues, sizes) +
+                             check_ready(cfg, trace, record, origin, issues, sizes),
+                             key=lambda item: item[0])
         print(f"frame {record.number}: {len(issues)} issues from slot 0 at cycle {origin}, "
               f"{len(differences)} differ")
         for cycle, level, row, x, iteration, expected, actual in differences[:limit]:
@@ -533,6 +606,13 @@ def compare_issues(path, limit=10):
                   f"design {actual}")
         if differences:
             status = 1
+    buffers = check_buffers(trace)
+    print(f"level-0 rows started without a flow row buffer: {len(buffers)}")
+    for cycle, _, taken, _, _, expected, actual in buffers[:limit]:
+        print(f"  level-0 row start {taken} of the run at cycle {cycle}: expected {expected}, "
+              f"design {actual}")
+    if buffers:
+        status = 1
     return status
 
 

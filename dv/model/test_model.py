@@ -469,7 +469,7 @@ class IssueSchedule(unittest.TestCase):
             self.assertLess(record.start - result.slot_time(frame, choice),
                             2 * result.cfg.half * width + 2 * result.cfg.slot + 1)
 
-    def write_trace(self, result, path, shift=None, cycles=1):
+    def write_trace(self, result, path, shift=None, cycles=1, late_row=None, credits=True):
         cfg = result.cfg
         frame = result.frames[0]
         with open(path, "w") as out:
@@ -478,8 +478,18 @@ class IssueSchedule(unittest.TestCase):
                       f"warp_rows {cfg.warp_rows} v_range {cfg.v_range} "
                       f"max_levels {cfg.max_levels} ring_bits 16\n")
             out.write(f"front 0 0 {' '.join(str(base) for base in frame.i_base)}\n")
+            for level, (_, height) in enumerate(frame.sizes):
+                out.write(f"j 1 {level} {frame.j_base[level] + height}\n")
             out.write(f"start {frame.backend_start} 0\n")
             events = []
+            for level, times in enumerate(frame.present):
+                for row, time in enumerate(times):
+                    if late_row and level == late_row[0] and row >= late_row[1]:
+                        time = max(time, frame.by_level[0][0].start + 1)
+                    events.append((time, f"i {time} {level} {frame.i_base[level] + row + 1}"))
+            if credits:
+                events += [(record.complete, f"credit {record.complete}")
+                           for record in frame.rows if record.level == 0]
             for key, time in result.issue_times(frame).items():
                 if key == shift:
                     time += cycles
@@ -499,6 +509,11 @@ class IssueSchedule(unittest.TestCase):
             for shift, cycles in (((1, 3, 17, 2), 1), ((1, 3, 17, 2), 2), ((0, 5, 47, 1), 2)):
                 self.write_trace(result, path, shift=shift, cycles=cycles)
                 self.assertEqual(schedule.compare_issues(path), 1, (shift, cycles))
+            # an I row that arrives after the first issue of level-0 row 0, and no credits
+            self.write_trace(result, path, late_row=(0, 4))
+            self.assertEqual(schedule.compare_issues(path), 1)
+            self.write_trace(result, path, credits=False)
+            self.assertEqual(schedule.compare_issues(path), 1)
 
     def test_slot_numbers(self):
         cfg = schedule.Config(64, 16, window=11)
