@@ -764,7 +764,10 @@ only part of the row.
        the back end takes the frame. In every group the first pass in increasing slots,
        every later pass at exactly the slots that Slots and groups of doc/algorithm.rst
        gives from the group's first slot and the idle slots of its first pass, groups in
-       raster order per level without overlap, and every pixel issued K times. The slot
+       raster order per level without overlap, and every pixel issued K times. At the
+       first issue of every row, its I rows present and its J rows resident by the ring
+       pointers of the trace and its coarse rows complete, and every level-0 row started
+       with one of the two flow row buffers free by the credits of the trace. The slot
        of each group's first issue is checked only for these rules, because the model
        does not compute the issue queue of doc/algorithm.rst (Issue)
      - top_issue_times_64x16_l2_w5_k1, top_issue_times_96x64_l3_w7_k2 and
