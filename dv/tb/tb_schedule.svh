@@ -1,7 +1,7 @@
 // The issue trace records, at the scheduler's ports, the frame starts, the ring pointers of the
 // I and J rows, the flow row credits and every pixel-iteration issue. The schedule model reads
-// it back and computes the issue cycles that the schedule of doc/algorithm.rst gives for the
-// same port events.
+// it back and checks the issues against the slot timeline, the passes and the readiness rules
+// of doc/algorithm.rst for the same port events.
 int issue_trace = 0;
 bit issue_trace_primed = 1'b0;
 dof_pkg::dof_ring_ptr_t issue_trace_i;
@@ -74,7 +74,7 @@ task automatic test_issue_times();
   $fclose(issue_trace);
   issue_trace = 0;
   status = $system($sformatf("python3 dv/model/dof_schedule.py --issues %s", path));
-  if (status != 0) fail($sformatf("issue cycles differ from the schedule model (%s)", path));
+  if (status != 0) fail($sformatf("issues of %s break the schedule, see the model's report", path));
 endtask
 
 // Frame 0 runs at the default line period. Once the back end has taken it, LINE_CYCLES is read
