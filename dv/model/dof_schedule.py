@@ -1,5 +1,11 @@
 #!/usr/bin/env python3
-"""Row schedule of the back end (doc/algorithm.rst, Back-end schedule), cycle by cycle per row."""
+"""Row schedule of the back end and the check of an issue trace (doc/algorithm.rst, Back-end schedule).
+
+The row schedule chooses a row at the first slot start at which it is ready and leaves out the
+issue queue of the Issue section, so its issue cycles are those of an issue side without
+offsets of its own, not the design's. An issue trace is checked against the slot timeline and the
+passes.
+"""
 
 import argparse
 import math
@@ -11,7 +17,9 @@ GROUP_PIXELS = 16
 PERIOD_SLOTS = 16
 COARSE_ROWS = 4
 POST_ROW_BUFFERS = 2
-LOOP_EXTRA = 32
+LOOP_EXTRA = 34
+# slot 0 of a frame starts this many cycles after the back end takes the frame
+SLOT_ORIGIN = 21
 NEVER = math.inf
 
 
@@ -172,7 +180,7 @@ class Schedule:
         self.j_depth = j_depths(cfg)
 
     def slot_time(self, frame, slot):
-        return frame.backend_start + slot * self.cfg.slot + slot // PERIOD_SLOTS
+        return frame.backend_start + SLOT_ORIGIN + slot * self.cfg.slot + slot // PERIOD_SLOTS
 
     def input_timing(self, input_start):
         cfg = self.cfg
@@ -200,7 +208,9 @@ class Schedule:
             self.frame_rings(frame)
             self.run_frame(frame)
             self.frames.append(frame)
-            previous_end = frame.end
+            # the next frame is taken once the last flow row has its write responses
+            last_row = frame.by_level[0][frame.sizes[0][1] - 1]
+            previous_end = max(frame.end, last_row.complete + cfg.timing.post + cfg.timing.write)
         return self
 
     def frame_rings(self, frame):
@@ -279,12 +289,19 @@ class Schedule:
                 continue
             level = min(chosen, key=lambda l: (next_row[l] << l, -l))
             row = next_row[level]
+            choice = slot
+            if row == 0:
+                # dof_grad runs h preload passes of two cycles per pixel before row 0
+                target = now + 2 * cfg.half * frame.sizes[level][0]
+                while self.slot_time(frame, slot) < target:
+                    slot += 1
+                now = self.slot_time(frame, slot)
             last = slot + slots[level] - 1
             record = Row(level, row, slot, last, now, self.slot_time(frame, last),
                          self.slot_time(frame, last) + cfg.loop, self.slot_time(frame, last + 1))
             frame.rows.append(record)
             frame.by_level[level][row] = record
-            frame.choices.append((slot, level, row, sorted(chosen)))
+            frame.choices.append((choice, level, row, sorted(chosen)))
             self.releases(frame, record)
             next_row[level] += 1
             slot = last + 1
@@ -316,6 +333,22 @@ class Schedule:
                     waits[level] = max(waits[level], free - time)
         return waits
 
+    def issue_times(self, frame):
+        """Cycle of every pixel-iteration issue of a frame, keyed by (level, row, x, iteration)."""
+        cfg = self.cfg
+        times = {}
+        for record in frame.rows:
+            width = frame.sizes[record.level][0]
+            slot = record.first_slot
+            for first in range(0, width, GROUP_PIXELS):
+                count = min(GROUP_PIXELS, width - first)
+                for iteration in range(1, cfg.iterations + 1):
+                    for pixel in range(count):
+                        key = (record.level, record.row, first + pixel, iteration)
+                        times[key] = self.slot_time(frame, slot + pixel)
+                    slot += count if iteration == cfg.iterations else max(count, cfg.pass_slots)
+        return times
+
     def latencies(self, frame):
         """Level-0 rows: cycles from the input line end to the final update and to completion."""
         timing = self.cfg.timing
@@ -334,6 +367,253 @@ class Schedule:
             arrived = [y for y, time in enumerate(frame.present[0]) if time <= start - 1]
             needed.append(arrived[-1] if arrived else -1)
         return needed
+
+
+@dataclass
+class TraceFrame:
+    number: int
+    start: int
+
+
+class Trace:
+    """Events at the scheduler's ports and its issues, as the testbench probe writes them."""
+
+    def __init__(self, path):
+        self.settings = {}
+        self.frames = []
+        self.bases = {}
+        self.credits = []
+        self.issues = []
+        self.i_events = None
+        self.j_events = None
+        with open(path) as lines:
+            for number, line in enumerate(lines, 1):
+                words = line.split()
+                if not words:
+                    continue
+                self.parse(words, f"{path}:{number}")
+        if not self.settings:
+            raise ValueError(f"{path}: no config line")
+
+    def parse(self, words, where):
+        kind, values = words[0], words[1:]
+        try:
+            if kind == "config":
+                self.settings = {name: int(value) for name, value in zip(values[::2], values[1::2])}
+                levels = self.settings["max_levels"]
+                self.i_events = [[] for _ in range(levels)]
+                self.j_events = [[] for _ in range(levels)]
+            elif kind == "front":
+                self.bases[int(values[1])] = [int(value) for value in values[2:]]
+            elif kind == "start":
+                self.frames.append(TraceFrame(int(values[1]), int(values[0])))
+            elif kind in ("i", "j"):
+                events = self.i_events if kind == "i" else self.j_events
+                events[int(values[1])].append((int(values[0]), int(values[2])))
+            elif kind == "credit":
+                self.credits.append(int(values[0]))
+            elif kind == "issue":
+                self.issues.append(tuple(int(value) for value in values[:5]))
+            else:
+                raise ValueError(kind)
+        except (ValueError, IndexError, KeyError, TypeError) as error:
+            raise ValueError(f"{where}: unreadable line ({error})") from None
+
+    def distance(self, pointer, base):
+        bits = self.settings["ring_bits"]
+        difference = (pointer - base) % (1 << bits)
+        return difference - (1 << bits) if difference >= 1 << (bits - 1) else difference
+
+    def rows_at(self, events, base, height):
+        """First cycle at which each row of a frame shows as present behind a ring pointer."""
+        times = [NEVER] * height
+        reached = 0
+        for cycle, pointer in events:
+            rows = min(height, self.distance(pointer, base))
+            while reached < rows:
+                times[reached] = cycle
+                reached += 1
+        return times
+
+    def config(self):
+        settings = self.settings
+        return Config(settings["width"], settings["height"], settings["levels"], settings["window"],
+                      settings["iterations"], settings["warp_rows"], settings["v_range"],
+                      settings["max_levels"], frames=len(self.frames))
+
+
+def slot_number(cfg, origin, cycle):
+    """Slot of the frame that starts at a cycle, None where no slot starts."""
+    period, offset = divmod(cycle - origin, PERIOD_SLOTS * cfg.slot + 1)
+    if cycle < origin or offset % cfg.slot or offset >= PERIOD_SLOTS * cfg.slot:
+        return None
+    return period * PERIOD_SLOTS + offset // cfg.slot
+
+
+def check_frame(cfg, origin, issues, sizes):
+    """Issues of one frame against the slot timeline and the passes; a list of differences."""
+    differences = []
+    groups = {}
+    for cycle, level, row, x, iteration in issues:
+        key = (level, row, x - x % GROUP_PIXELS)
+        slot = slot_number(cfg, origin, cycle)
+        if slot is None:
+            differences.append((cycle, level, row, x, iteration, "a slot start",
+                                f"cycle {cycle - origin}"))
+            continue
+        groups.setdefault(key, {})[(x, iteration)] = (slot, cycle)
+
+    # pass 1 takes a slot per pixel, left to right, with idle slots where a context waits; every
+    # later pass follows from its first slot
+    order = sorted(groups.items(), key=lambda item: min(slot for slot, _ in item[1].values()))
+    last_slot = -1
+    next_row = {}
+    for (level, row, first), issued in order:
+        count = min(GROUP_PIXELS, sizes[level][0] - first)
+        expected_row = next_row.get(level, (0, 0))
+        if (row, first) != expected_row:
+            cycle = min(cycle for _, cycle in issued.values())
+            differences.append((cycle, level, row, first, 1,
+                                f"row {expected_row[0]} group at x {expected_row[1]} next",
+                                f"row {row} group at x {first}"))
+        if first + count == sizes[level][0]:
+            next_row[level] = (row + 1, 0)
+        else:
+            next_row[level] = (row, first + count)
+        idle = 0
+        start = None
+        previous = None
+        for pixel in range(count):
+            x = first + pixel
+            if (x, 1) not in issued:
+                differences.append((NEVER, level, row, x, 1, "an issue", "none"))
+                continue
+            slot, cycle = issued[(x, 1)]
+            if start is None:
+                start = slot
+                if slot <= last_slot:
+                    differences.append((cycle, level, row, x, 1,
+                                        f"a slot after slot {last_slot}", f"slot {slot}"))
+            elif slot <= previous:
+                differences.append((cycle, level, row, x, 1, f"a slot after slot {previous}",
+                                    f"slot {slot}"))
+            previous = slot
+            idle = slot - start - pixel
+        if start is None:
+            continue
+        end = previous
+        for iteration in range(2, cfg.iterations + 1):
+            for pixel in range(count):
+                x = first + pixel
+                slot = start + idle + (iteration - 1) * max(count, cfg.pass_slots) + pixel
+                actual = issued.get((x, iteration))
+                if actual is None or actual[0] != slot:
+                    cycle = actual[1] if actual else NEVER
+                    differences.append((cycle, level, row, x, iteration, f"slot {slot}",
+                                        f"slot {actual[0]}" if actual else "none"))
+                end = max(end, slot)
+        extra = [key for key in issued if key[1] > cfg.iterations or key[1] < 1]
+        for x, iteration in extra:
+            differences.append((issued[(x, iteration)][1], level, row, x, iteration, "no issue",
+                                f"slot {issued[(x, iteration)][0]}"))
+        last_slot = end
+    for level, (width, height) in enumerate(sizes):
+        if next_row.get(level, (0, 0)) != (height, 0):
+            differences.append((NEVER, level, *next_row.get(level, (0, 0)), 1,
+                                f"{height} rows", "fewer"))
+    return sorted(differences, key=lambda item: item[0])
+
+
+def check_ready(cfg, trace, record, origin, issues, sizes):
+    """Conditions 1 to 3 of a row's readiness at its first issue, from the trace's port events."""
+    differences = []
+    base = trace.bases.get(record.number)
+    if base is None:
+        return [(NEVER, 0, 0, 0, 1, "a front record of the frame", "none")]
+    first = {}
+    last = {}
+    for cycle, level, row, _, _ in issues:
+        first[(level, row)] = min(first.get((level, row), NEVER), cycle)
+        last[(level, row)] = max(last.get((level, row), -NEVER), cycle)
+    present = [trace.rows_at(trace.i_events[level], base[level], height)
+               for level, (_, height) in enumerate(sizes)]
+    resident = [trace.rows_at(trace.j_events[level], base[level], height)
+                for level, (_, height) in enumerate(sizes)]
+    for (level, row), start in sorted(first.items(), key=lambda item: item[1]):
+        height = sizes[level][1]
+        needed = min(row + cfg.half + 1, height - 1)
+        if present[level][needed] >= start:
+            differences.append((start, level, row, 0, 1, f"I row {needed} present before",
+                                f"at {present[level][needed] - origin}"))
+        v_l = v_rows(cfg.v_range, level)
+        rows = range(max(0, row - v_l - cfg.half), min(height - 1, row + v_l + cfg.half + 1) + 1)
+        latest = max(resident[level][j_row] for j_row in rows)
+        if latest >= start:
+            differences.append((start, level, row, 0, 1, "J rows resident before",
+                                f"at {latest - origin}"))
+        if level + 1 < cfg.levels:
+            coarse_last = sizes[level + 1][1] - 1
+            for coarse in (row // 2, min((row + 1) // 2, coarse_last)):
+                done = last.get((level + 1, coarse), NEVER) + cfg.loop
+                if done > start:
+                    differences.append((start, level, row, 0, 1,
+                                        f"coarse row {coarse} complete before",
+                                        f"at {done - origin}"))
+    return differences
+
+
+def check_buffers(trace):
+    """Level-0 rows start only with one of the flow row buffers free; a list of differences."""
+    differences = []
+    starts = sorted(cycle for cycle, level, _, x, iteration in trace.issues
+                    if level == 0 and x == 0 and iteration == 1)
+    credits = sorted(trace.credits)
+    returned = 0
+    for taken, cycle in enumerate(starts):
+        while returned < len(credits) and credits[returned] <= cycle:
+            returned += 1
+        if taken - returned >= POST_ROW_BUFFERS:
+            differences.append((cycle, 0, taken, 0, 1,
+                                f"at most {POST_ROW_BUFFERS} rows without a credit",
+                                f"{taken - returned + 1}"))
+    return differences
+
+
+def compare_issues(path, limit=10):
+    """Issue cycles of a trace against the slot timeline and the passes; 0 if they agree."""
+    trace = Trace(path)
+    cfg = trace.config()
+    sizes = level_sizes(cfg.width, cfg.height, cfg.levels)
+    print(f"{path}: {cfg.width}x{cfg.height}, L={cfg.levels}, W={cfg.window}, "
+          f"K={cfg.iterations}, WARP_ROWS={cfg.warp_rows}, slot {cfg.slot} cycles, "
+          f"loop {cfg.loop} cycles, P {cfg.pass_slots}, {len(trace.frames)} frames, "
+          f"{len(trace.issues)} issues")
+    if not trace.frames or not trace.issues:
+        print("the trace holds no frame start or no issue")
+        return 1
+    status = 0
+    starts = [frame.start for frame in trace.frames] + [NEVER]
+    for index, record in enumerate(trace.frames):
+        origin = record.start + SLOT_ORIGIN
+        issues = [issue for issue in trace.issues if starts[index] <= issue[0] < starts[index + 1]]
+        differences = sorted(check_frame(cfg, origin, issues, sizes) +
+                             check_ready(cfg, trace, record, origin, issues, sizes),
+                             key=lambda item: item[0])
+        print(f"frame {record.number}: {len(issues)} issues from slot 0 at cycle {origin}, "
+              f"{len(differences)} differ")
+        for cycle, level, row, x, iteration, expected, actual in differences[:limit]:
+            print(f"  level {level} pixel ({x}, {row}) iteration {iteration}: expected {expected}, "
+                  f"design {actual}")
+        if differences:
+            status = 1
+    buffers = check_buffers(trace)
+    print(f"level-0 rows started without a flow row buffer: {len(buffers)}")
+    for cycle, _, taken, _, _, expected, actual in buffers[:limit]:
+        print(f"  level-0 row start {taken} of the run at cycle {cycle}: expected {expected}, "
+              f"design {actual}")
+    if buffers:
+        status = 1
+    return status
 
 
 def compare(schedule, path, period):
@@ -377,7 +657,15 @@ def main():
                         help="fixed DRAM latency for the J fill estimate, cycles")
     parser.add_argument("--target", type=float, default=96.0)
     parser.add_argument("--compare", help="testbench log whose row latencies are compared")
+    parser.add_argument("--issues", help="probe trace whose issue cycles are compared")
     arguments = parser.parse_args()
+
+    if arguments.issues:
+        try:
+            return compare_issues(arguments.issues)
+        except (OSError, ValueError) as error:
+            print(f"{arguments.issues}: {error}")
+            return 1
 
     width, height = parse_size(arguments.size)
     cfg = Config(width, height, arguments.levels, arguments.window, arguments.iterations,

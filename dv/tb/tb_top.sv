@@ -487,6 +487,8 @@ module tb;
       "reset_clock_stopped": test_reset_clock_stopped();
       "reset_first_access": test_reset_first_access();
       "reset_interconnect": test_reset_interconnect();
+      "issue_times": test_issue_times();
+      "stream_rate": test_stream_rate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
