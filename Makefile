@@ -53,28 +53,33 @@ include syn/pnr.mk
 
 .PHONY: ci lint test elab synth coverage coverage-build formal-ci check-tools clean FORCE
 
-# The proofs and the top-level coverage build are the longest single steps, so
-# they start in the background and run beside the others. Coverage then reuses
-# the unit runs of make test and runs the top-level tests under Verilator.
+# The proofs run in the background beside the other steps, on a quarter of the
+# processors, so that a 2-processor machine is never loaded past three jobs.
+# make test builds and runs the top-level tests under Verilator with coverage,
+# and make coverage takes their data from it. The wall-clock time of every step
+# goes to $(BUILD)/ci_times.txt and closes the log.
+CI_FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
+CI_TIMES := $(BUILD)/ci_times.txt
+
 ci: check-tools
 	@mkdir -p $(BUILD); \
 	status=0; \
-	$(MAKE) --no-print-directory coverage-build > $(BUILD)/coverage_build.log 2>&1 & build=$$!; \
-	$(MAKE) --no-print-directory formal-ci > $(BUILD)/formal_ci.log 2>&1 & formal=$$!; \
-	$(MAKE) --no-print-directory lint || status=1; \
-	$(MAKE) --no-print-directory elab || status=1; \
-	$(MAKE) --no-print-directory mutants-ci || status=1; \
-	$(MAKE) --no-print-directory test || status=1; \
-	built=0; \
-	wait $$build || built=$$?; \
-	cat $(BUILD)/coverage_build.log; \
-	if [ $$built -eq 0 ]; then \
-	  $(MAKE) --no-print-directory coverage || status=1; \
-	else \
-	  echo "coverage: FAILED, the top-level build failed"; status=1; \
-	fi; \
+	: > $(CI_TIMES); \
+	ci_start=$$(date +%s); \
+	timed() { local name=$$1 start=$$(date +%s) code=0; shift; "$$@" || code=1; \
+	  echo "$$name $$(( $$(date +%s) - start )) $$code" >> $(CI_TIMES); return $$code; }; \
+	( timed formal $(MAKE) --no-print-directory formal-ci FORMAL_JOBS=$(CI_FORMAL_JOBS) \
+	  > $(BUILD)/formal_ci.log 2>&1 ) & formal=$$!; \
+	timed lint $(MAKE) --no-print-directory lint || status=1; \
+	timed elab $(MAKE) --no-print-directory elab || status=1; \
+	timed mutants $(MAKE) --no-print-directory mutants-ci || status=1; \
+	timed test $(MAKE) --no-print-directory test || status=1; \
+	timed coverage $(MAKE) --no-print-directory coverage || status=1; \
 	wait $$formal || status=1; \
 	cat $(BUILD)/formal_ci.log; \
+	echo "ci $$(( $$(date +%s) - ci_start )) $$status" >> $(CI_TIMES); \
+	echo "wall-clock time of each step"; \
+	awk '{ printf "  %-9s %3d min %02d s%s\n", $$1, $$2 / 60, $$2 % 60, $$3 != 0 ? "  failed" : "" }' $(CI_TIMES); \
 	exit $$status
 
 check-tools:
@@ -102,10 +107,12 @@ lint-%: FORCE
 
 TEST_LISTS = $(wildcard dv/*/tests.list formal/tests.list)
 
-# Verilator builds carry line coverage, so that make coverage reuses them
+# Verilator builds carry line coverage, so that make coverage reuses them. The
+# top-level tests registered for Verilator run on the outlined coverage build.
 test:
 	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --build-timeout 3600 \
 	  --build $(BUILD)/tests --coverage --sim-command '$(SIM_TEST_COMMAND)' \
+	  --top-build --top-options '$(COVERAGE_TOP_OPTIONS)' --top-build-jobs $(COVERAGE_TOP_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') $(TEST_LISTS)
 
 elab:

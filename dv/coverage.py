@@ -83,63 +83,6 @@ def cover_report(runs, points, waived):
     return passed
 
 
-def write_if_changed(path, text):
-    # an unchanged copy keeps its date, so that Verilator and make skip the build
-    path.parent.mkdir(parents=True, exist_ok=True)
-    if not path.exists() or path.read_text() != text:
-        path.write_text(text)
-
-
-def outline_tasks(text):
-    """The source with every task marked not to be inlined, on the line of its header's end."""
-    result = []
-    position = 0
-    for match in re.finditer(r"^\s*task\s+(automatic\s+)?\w+", text, re.MULTILINE):
-        if match.start() < position:
-            continue
-        depth = 0
-        index = match.end()
-        while index < len(text):
-            character = text[index]
-            if character == "(":
-                depth += 1
-            elif character == ")":
-                depth -= 1
-            elif character == ";" and depth == 0:
-                break
-            index += 1
-        result.append(text[position:index + 1])
-        result.append(" /*verilator no_inline_task*/")
-        position = index + 1
-    result.append(text[position:])
-    return "".join(result)
-
-
-def outline_testbench(top_files, folder):
-    """A copy of the top-level testbench whose tasks stay out of line, and its file list.
-
-    Verilator inlines every task into its caller. With every test dispatched from one
-    initial block, that made one function of about 650,000 lines, which the compiler did
-    not finish. The copy keeps each task a function of its own, so that a helper called
-    from many tests is compiled once.
-    """
-    lines = []
-    for line in (ROOT / top_files).read_text().splitlines():
-        words = line.split("//", 1)[0].split()
-        if words and words[0].startswith("+incdir+dv/"):
-            line = "+incdir+" + str(folder / words[0][len("+incdir+"):])
-        elif words and words[0].startswith("dv/"):
-            line = str(folder / words[0])
-        lines.append(line)
-    for source in sorted((ROOT / "dv").rglob("*.sv*")):
-        relative = source.relative_to(ROOT)
-        if relative.suffix in (".sv", ".svh"):
-            write_if_changed(folder / relative, outline_tasks(source.read_text()))
-    listing = folder / "tb.f"
-    write_if_changed(listing, "\n".join(lines) + "\n")
-    return str(listing.relative_to(ROOT)) if listing.is_relative_to(ROOT) else str(listing)
-
-
 def source_exclusions():
     """Regions between coverage_off and coverage_on in rtl/, each with the reason on its first line."""
     regions = []
@@ -230,7 +173,11 @@ def report(sources, exclusions, regions):
 
 
 def select(tests, top_files, known):
-    """Every Verilator test, and every top-level test of the default build, known issues left out."""
+    """Every Verilator test, and every top-level test of the default build, known issues left out.
+
+    Each entry also tells whether make test ran the test under Verilator, so that its data
+    can be taken from that run.
+    """
     chosen, left_out = [], []
     for test in tests:
         top_level = test.files == top_files and not test.compile_options
@@ -241,8 +188,9 @@ def select(tests, top_files, known):
         if f"{test.name}:verilator" in known or test.name in known:
             left_out.append(test.name)
             continue
+        in_test = "verilator" in test.tools
         test.tools = ["verilator"]
-        chosen.append((test, top_level))
+        chosen.append((test, top_level, in_test))
     return chosen, left_out
 
 
@@ -258,7 +206,7 @@ def main():
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_issues.txt")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage_exclusions.txt")
     parser.add_argument("--build", default="build/tests")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=run_tests.processors())
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--top-build-jobs", type=int, default=2)
     parser.add_argument("--build-timeout", type=int, default=3600)
@@ -284,7 +232,7 @@ def main():
         print(f"FAIL  no cover point found in {arguments.plan}")
         return 1
     chosen, left_out = select(tests, arguments.top_files, known)
-    top_count = sum(1 for _, top_level in chosen if top_level)
+    top_count = sum(1 for _, top_level, _ in chosen if top_level)
     print(f"{len(chosen)} tests ({top_count} top-level), {len(left_out)} left out as known issues")
     if top_count == 0 or top_count == len(chosen):
         print("FAIL  the unit or the top-level tests are missing")
@@ -296,18 +244,18 @@ def main():
                                   build_timeout=arguments.build_timeout)
     runner = run_tests.Runner(settings)
     top_options = shlex.split(arguments.top_options)
-    top_files = outline_testbench(arguments.top_files, runner.build / "outlined")
-    for test, top_level in chosen:
-        test.timeout *= arguments.timeout_scale
+    top_files = run_tests.outline_testbench(arguments.top_files, runner.build / "outlined")
+    for test, top_level, _ in chosen:
         if top_level:
-            test.files = top_files
-            test.compile_options += top_options
-            test.build_jobs = arguments.top_build_jobs
+            run_tests.move_to_top_build(test, arguments.top_files, top_files, top_options,
+                                        arguments.top_build_jobs, arguments.timeout_scale)
+        else:
+            test.timeout *= arguments.timeout_scale
     needed = {}
-    for test, top_level in sorted(chosen, key=lambda item: not item[1]):
+    for test, top_level, _ in sorted(chosen, key=lambda item: not item[1]):
         if top_level or not arguments.top_build_only:
             needed.setdefault(runner.build_key(test), test)
-    top_keys = {runner.build_key(test) for test, top_level in chosen if top_level}
+    top_keys = {runner.build_key(test) for test, top_level, _ in chosen if top_level}
 
     def timed_build(test):
         start = time.monotonic()
@@ -327,20 +275,27 @@ def main():
         print(f"coverage build {next(iter(runner.builds))}: {error or 'built'}")
         return 1 if error else 0
 
-    # a unit run of make test whose data is newer than its build has passed
+    # A run of make test whose data is newer than its build has passed, because a failed
+    # run leaves no data. A top-level run also needs the cover counts of its log.
     failed = 0
     data = []
     cover_runs = {}
     to_run = []
-    for test, top_level in chosen:
+    for test, top_level, in_test in chosen:
         path = runner.coverage_data(test)
         binary = runner.build / "verilator" / runner.build_key(test) / "simulation"
-        if (not top_level and not runner.builds.get(runner.build_key(test)) and path.exists()
-                and binary.exists() and path.stat().st_mtime > binary.stat().st_mtime):
+        log = runner.build / "logs" / f"{test.name}.verilator.log"
+        counts = read_cover(log) if top_level and in_test and log.exists() else None
+        if (in_test and not runner.builds.get(runner.build_key(test)) and path.exists()
+                and binary.exists() and path.stat().st_mtime > binary.stat().st_mtime
+                and (counts is not None or not top_level)):
             data.append(path)
+            if top_level:
+                cover_runs[test.name] = counts
         else:
             to_run.append(test)
-    print(f"{len(data)} unit runs taken from make test")
+    print(f"{len(data)} runs taken from make test "
+          f"({len(cover_runs)} top-level), {len(to_run)} to run")
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [pool.submit(runner.run_one, test, "verilator") for test in to_run]
         for future in concurrent.futures.as_completed(futures):

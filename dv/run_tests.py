@@ -46,6 +46,7 @@ class Test:
     opt_fast: str = ""
     opt_large: str = ""
     build_jobs: int = 0
+    sim_files: str = ""
 
 
 @dataclass
@@ -92,6 +93,87 @@ def parse_list(path):
                 raise ValueError(f"{origin}: unknown option '{word}'")
         tests.append(test)
     return tests
+
+
+def write_if_changed(path, text):
+    # an unchanged copy keeps its date, so that Verilator and make skip the build
+    path.parent.mkdir(parents=True, exist_ok=True)
+    if not path.exists() or path.read_text() != text:
+        path.write_text(text)
+
+
+def outline_tasks(text):
+    """The source with every task marked not to be inlined, on the line of its header's end."""
+    result = []
+    position = 0
+    for match in re.finditer(r"^\s*task\s+(automatic\s+)?\w+", text, re.MULTILINE):
+        if match.start() < position:
+            continue
+        depth = 0
+        index = match.end()
+        while index < len(text):
+            character = text[index]
+            if character == "(":
+                depth += 1
+            elif character == ")":
+                depth -= 1
+            elif character == ";" and depth == 0:
+                break
+            index += 1
+        result.append(text[position:index + 1])
+        result.append(" /*verilator no_inline_task*/")
+        position = index + 1
+    result.append(text[position:])
+    return "".join(result)
+
+
+def outline_testbench(top_files, folder):
+    """A copy of the top-level testbench whose tasks stay out of line, and its file list.
+
+    Verilator inlines every task into its caller. With every test dispatched from one
+    initial block, that made one function of about 650,000 lines, which the compiler did
+    not finish. The copy keeps each task a function of its own, so that a helper called
+    from many tests is compiled once.
+    """
+    lines = []
+    for line in (ROOT / top_files).read_text().splitlines():
+        words = line.split("//", 1)[0].split()
+        if words and words[0].startswith("+incdir+dv/"):
+            line = "+incdir+" + str(folder / words[0][len("+incdir+"):])
+        elif words and words[0].startswith("dv/"):
+            line = str(folder / words[0])
+        lines.append(line)
+    for source in sorted((ROOT / "dv").rglob("*.sv*")):
+        relative = source.relative_to(ROOT)
+        if relative.suffix in (".sv", ".svh"):
+            write_if_changed(folder / relative, outline_tasks(source.read_text()))
+    listing = folder / "tb.f"
+    write_if_changed(listing, "\n".join(lines) + "\n")
+    return str(listing.relative_to(ROOT)) if listing.is_relative_to(ROOT) else str(listing)
+
+
+def processors():
+    """Processors this process may run on, which honours taskset and cgroup masks."""
+    try:
+        return len(os.sched_getaffinity(0)) or 1
+    except (AttributeError, OSError):
+        return os.cpu_count() or 1
+
+
+def move_to_top_build(test, top_files, outlined_files, top_options, build_jobs, timeout_scale):
+    """Point a top-level test of the default build at the outlined Verilator build.
+
+    Only a test of the top-level file list without compile options moves, so the
+    parameter corners keep their own builds.
+    """
+    if test.files != top_files or test.compile_options:
+        return False
+    test.sim_files = test.files
+    test.files = outlined_files
+    test.compile_options = list(top_options)
+    test.build_jobs = build_jobs
+    test.timeout *= timeout_scale
+    return True
 
 
 def parse_known(path):
@@ -265,7 +347,8 @@ class Runner:
             elif word == "{plusargs}":
                 words += test.plusargs
             else:
-                words.append(word.format(files=test.files, top=test.top, seed=test.seed))
+                words.append(word.format(files=test.sim_files or test.files, top=test.top,
+                                         seed=test.seed))
         log = self.build / "logs" / f"{test.name}.sim.log"
         code, output, seconds = run_command(words, test.timeout, log)
         passed, reason = judge(code, output, test.timeout)
@@ -299,7 +382,7 @@ class Runner:
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("lists", nargs="*", type=Path, help="tests.list files")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--jobs", type=int, default=processors())
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--build", default="build/tests")
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_issues.txt")
@@ -313,6 +396,16 @@ def main():
                         help="build for line and branch coverage and keep each run's data")
     parser.add_argument("--plusarg", action="append", default=[],
                         help="plusarg added to every simulation run, such as +cases=DIR")
+    parser.add_argument("--top-build", action="store_true",
+                        help="run the top-level Verilator tests of the default build on the "
+                             "outlined build that make coverage uses")
+    parser.add_argument("--top-files", default="dv/tb/tb.f",
+                        help="file list of the top-level testbench")
+    parser.add_argument("--top-options", default="",
+                        help="Verilator options of the outlined top-level build")
+    parser.add_argument("--top-build-jobs", type=int, default=2)
+    parser.add_argument("--top-timeout-scale", type=int, default=2,
+                        help="factor on the time-out of a top-level test under Verilator")
     arguments = parser.parse_args()
 
     tests = []
@@ -335,14 +428,35 @@ def main():
     known = parse_known(arguments.known)
     runner = Runner(arguments)
 
-    # builds, one per file list, top and compile options
+    # top-level tests of the default build, outlined as for make coverage
+    top_keys = set()
+    movable = [test for test in tests if "verilator" in test.tools
+               and test.files == arguments.top_files and not test.compile_options]
+    if arguments.top_build and movable:
+        outlined = outline_testbench(arguments.top_files, runner.build / "outlined")
+        for test in movable:
+            move_to_top_build(test, arguments.top_files, outlined,
+                              shlex.split(arguments.top_options), arguments.top_build_jobs,
+                              arguments.top_timeout_scale)
+            top_keys.add(runner.build_key(test))
+
+    # builds, one per file list, top and compile options, the top level first
     needed = {}
-    for test in tests:
+    for test in sorted(tests, key=lambda test: runner.build_key(test) not in top_keys):
         if "verilator" in test.tools and (ROOT / test.files).exists():
             needed.setdefault(runner.build_key(test), test)
+
+    def timed_build(test):
+        start = time.monotonic()
+        key, error = runner.verilator_build(test)
+        return key, error, time.monotonic() - start
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        for key, error in pool.map(runner.verilator_build, needed.values()):
+        for key, error, seconds in pool.map(timed_build, needed.values()):
             runner.builds[key] = error
+            if not error:
+                print(f"built {key} in {seconds:.0f} s")
+                sys.stdout.flush()
 
     # runs
     passed = failed = known_failures = 0
