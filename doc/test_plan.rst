@@ -23,10 +23,10 @@ memory-source test top_memory_source_class_rates give every AXI ID its own
 ready and response gap rate instead. Every run prints the
 backpressure cycles of each frame and the latency of each flow row in line
 periods (from the acceptance of its input line end to its last write
-response). The simulator runs every
-top-level test, and Verilator runs every passing one again for ``make
-coverage`` (dv/tb/README.rst). The random and directed tests of
-dv/random/tests.list are registered for the simulator (dv/random/README.rst).
+response). Top-level tests of the default build run once, under Verilator on
+the build of ``make coverage`` (dv/README.rst). The tests that reset a
+domain and the listed known failures run in the simulator, and Verilator runs
+the passing ones again for coverage.
 
 Unless a row says otherwise, a top-level test compares every flow word, every
 pyramid row written to DRAM, LAST_FRAME, the counters and the statistics of
