@@ -53,12 +53,13 @@ include syn/pnr.mk
 
 .PHONY: ci lint test elab synth coverage coverage-build formal-ci check-tools clean FORCE
 
-# The proofs run in the background beside the other steps, on a quarter of the
-# processors, so that a 2-processor machine is never loaded past three jobs.
+# The proofs run in the background at a lower priority, so that they take the
+# processors that the other steps leave idle and all of them once those end.
 # make test builds and runs the top-level tests under Verilator with coverage,
 # and make coverage takes their data from it. The wall-clock time of every step
 # goes to $(BUILD)/ci_times.txt and closes the log.
-CI_FORMAL_JOBS ?= $(shell echo $$(( ($(JOBS) + 3) / 4 )))
+CI_FORMAL_JOBS ?= $(JOBS)
+CI_FORMAL_NICE ?= 10
 CI_TIMES := $(BUILD)/ci_times.txt
 
 ci: check-tools
@@ -68,7 +69,7 @@ ci: check-tools
 	ci_start=$$(date +%s); \
 	timed() { local name=$$1 start=$$(date +%s) code=0; shift; "$$@" || code=1; \
 	  echo "$$name $$(( $$(date +%s) - start )) $$code" >> $(CI_TIMES); return $$code; }; \
-	( timed formal $(MAKE) --no-print-directory formal-ci FORMAL_JOBS=$(CI_FORMAL_JOBS) \
+	( timed formal nice -n $(CI_FORMAL_NICE) $(MAKE) --no-print-directory formal-ci FORMAL_JOBS=$(CI_FORMAL_JOBS) \
 	  > $(BUILD)/formal_ci.log 2>&1 ) & formal=$$!; \
 	timed lint $(MAKE) --no-print-directory lint || status=1; \
 	timed elab $(MAKE) --no-print-directory elab || status=1; \
