@@ -82,33 +82,41 @@ calls `make ci`.
 | `make measure-1080p` | Three 1920x1080 frames at L=4, W=11, K=1 with the figures of the latency and throughput targets, in the simulator, outside CI |
 | `make pnr`, `make equivalence`, `make gate-sim` | Layout of the MAX_WIDTH 640, V_RANGE 15 build (or of one unit with `PNR_TOP=`), equivalence of its netlist with the RTL, and the synthesized netlist in the simulator from unknown values, outside CI |
 
-`make test TESTS=regex` runs the tests whose names match. The top-level tests
-and the parameter corners run in the simulator, where each build is a compile
-of a few seconds. Verilator builds the top-level testbench once, at the default
-parameters, for `make coverage`, and runs every passing top-level test on it.
-That build compiles a copy of the testbench in which every task is kept out of
-line (`dv/coverage.py`), because the inlined tasks made one coroutine too
-large to compile.
-`JOBS` (the number of processors by default) sets how many runs and builds go
-at once. `dv/README.rst` describes how a test is registered and when it
+`make test TESTS=regex` runs the tests whose names match. Verilator builds the
+top-level testbench once, at the default parameters and with coverage, and
+`make test` runs every top-level test of the default build on it, so that
+`make coverage` takes their data rather than running them again. That build
+compiles a copy of the testbench in which every task is kept out of line
+(`dv/run_tests.py`), because the inlined tasks made one coroutine too large to
+compile. The tests that reset a domain, the known failures and the parameter
+corners run in the simulator, where each build is a compile of a few seconds
+(`dv/README.rst` gives the reasons).
+`JOBS` (the processors that the process may use by default, so `taskset`
+lowers it) sets how many runs and builds go at once. `dv/README.rst` describes how a test is registered and when it
 passes. The lint waivers, each with its reason, are in `rtl/lint_waivers.vlt`.
 
 ### CI run time and memory
 
-`make ci` starts the proofs and the top-level Verilator build for coverage in
-the background, runs lint, elaboration, the deliberate test bugs and the tests
-beside them, and then runs coverage on the unit data of `make test` and on
-every passing top-level test under Verilator.
+`make ci` starts the proofs in the background at a lower priority (`nice`
+10) with one job per processor, and runs lint, elaboration, the deliberate
+test bugs, the tests and coverage one after another beside them at normal
+priority. The proofs then take the processors that the other steps leave idle,
+and all of them once those steps end. The tests start with the
+top-level Verilator build, which takes the longest, and each top-level test of
+the default build runs once, on that build. Coverage then merges the data of
+`make test` and runs only the 23 top-level tests that `make test` ran in the
+simulator. Each deliberate test bug is one build of its own unit testbench on a
+copy of the RTL and one run of its test, with one compiler job per copy. The
+log closes with the wall-clock time of every step (`build/ci_times.txt`), and
+`.ci/run` adds its own total and the number of processors it was given.
 
-One `.ci/run` on a clean clone of the release RTL with an empty HOME took 58
-minutes of wall clock on this machine (8 processors, 23 GB) while a gate-level
-simulation and a unit layout ran beside it. It used 409 minutes of CPU time,
-so on 2 processors it would take about 3.4 hours, over the two hours that CI
-allows; it has not been run on such a machine. The largest process
-(`/usr/bin/time -v`, maximum resident set) held 0.94 GB. Every Verilator build of `make test` is a unit testbench, the
-top-level tests compile in the simulator in seconds, and the one top-level
-Verilator build, for coverage, compiles its tasks out of line in a few CPU
-minutes.
+The last measured `.ci/run` is that of the release RTL, before this structure.
+On a clean clone with an empty HOME it took 58 minutes of wall clock on this
+machine (8 processors, 23 GB) while a gate-level simulation and a unit layout
+ran beside it, and 409 minutes of CPU time. The largest process
+(`/usr/bin/time -v`, maximum resident set) held 0.94 GB. It ran every
+top-level test twice, once in the simulator and once under Verilator for
+coverage.
 
 | Step | Result |
 |---|---|
