@@ -20,10 +20,15 @@ FORMAL_LONG_TASKS := \
   axi.full axi.limits axi.limits_cover \
   line_store.image_data line_store.search_data line_store.gradient_data
 
+# the longest tasks start first, so that make -j does not leave one of them to
+# run alone at the end
+FORMAL_FIRST := rate.gap row.lemmas
+FORMAL_ORDER = $(filter $(FORMAL_FIRST),$(FORMAL_TASKS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
+
 .PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-noref formal-ring formal-sva
 
 formal:
-	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_TASKS))
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_ORDER))
 
 formal-long:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_LONG_TASKS))
