@@ -71,7 +71,7 @@ ci: check-tools
 	  echo "$$name $$(( $$(date +%s) - start )) $$code" >> $(CI_TIMES); return $$code; }; \
 	( timed formal nice -n $(CI_FORMAL_NICE) $(MAKE) --no-print-directory formal-ci FORMAL_JOBS=$(CI_FORMAL_JOBS) \
 	  > $(BUILD)/formal_ci.log 2>&1 ) & formal=$$!; \
-	timed lint $(MAKE) --no-print-directory lint || status=1; \
+	timed lint $(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint || status=1; \
 	timed elab $(MAKE) --no-print-directory elab || status=1; \
 	timed mutants $(MAKE) --no-print-directory mutants-ci || status=1; \
 	timed test $(MAKE) --no-print-directory test || status=1; \
