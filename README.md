@@ -98,17 +98,21 @@ passes. The lint waivers, each with its reason, are in `rtl/lint_waivers.vlt`.
 ### CI run time and memory
 
 `make ci` starts the proofs in the background at a lower priority (`nice`
-10) with one job per processor, and runs lint, elaboration, the deliberate
-test bugs, the tests and coverage one after another beside them at normal
-priority. The proofs then take the processors that the other steps leave idle,
-and all of them once those steps end. The tests start with the
-top-level Verilator build, which takes the longest, and each top-level test of
-the default build runs once, on that build. Coverage then merges the data of
-`make test` and runs only the 23 top-level tests that `make test` ran in the
-simulator. Each deliberate test bug is one build of its own unit testbench on a
-copy of the RTL and one run of its test, with one compiler job per copy. The
-log closes with the wall-clock time of every step (`build/ci_times.txt`), and
-`.ci/run` adds its own total and the number of processors it was given.
+10) with one job per processor. Beside them, at normal priority, it runs lint
+(the eight builds in parallel), elaboration, the deliberate test bugs, the
+tests and coverage one after another. The proofs then take the processors that
+the other steps leave idle, and all of them once those steps end. The job
+count of every step is the number of processors that `.ci/run` is given.
+
+The tests start with the top-level Verilator build, which takes the longest,
+and each top-level test of the default build runs once, on that build, with
+coverage. Coverage merges the data of `make test` and runs only the top-level
+tests that `make test` ran in the simulator and that are not known failures
+(the 20 tests that reset a domain). Each deliberate test bug is one build of
+its own unit testbench on a copy of the RTL and one run of its test, with one
+compiler job per copy. The log closes with the wall-clock time of every step
+(`build/ci_times.txt`), and `.ci/run` adds its own total and the number of
+processors it was given.
 
 The last measured `.ci/run` is that of the release RTL, before this structure.
 On a clean clone with an empty HOME it took 58 minutes of wall clock on this
