@@ -1,8 +1,11 @@
 # team tools that the flow calls
 TEAM_TOOLS := gatesyn poppy
 
-# simulator run of one registered test, with braces filled by dv/run_tests.py
-SIM_TEST_COMMAND := poppy sim -f {files} --top {top} --seed {seed} -initreg random:{seed} {options} {plusargs}
+# simulator run of one registered test, with braces filled by dv/run_tests.py;
+# runs of one file list and option set share one compiled image in the cache,
+# which poppy rebuilds when a source or include changes
+SIM_CACHE = $(abspath $(BUILD))/sim-cache
+SIM_TEST_COMMAND = poppy sim -f {files} --top {top} --seed {seed} -initreg random:{seed} --cache $(SIM_CACHE) {options} {plusargs}
 
 # elaboration check of the module named in $$top, which refuses latches, loops
 # and undriven or multiply driven nets, with the macro models as black boxes
