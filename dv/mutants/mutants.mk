@@ -9,14 +9,8 @@ MUTANT_CI_UNITS := dof_axi dof_band dof_csr dof_grad dof_ingest dof_post dof_pyr
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_BUILD_JOBS ?= 1
 
-# A copy's build takes far longer than its run, so its C++ is compiled without
-# optimization: this takes about a third off the build and adds a few seconds to
-# the run.
-MUTANT_VERILATOR ?= verilator -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-
 MUTANT_RUN = $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
-  --build-jobs $(MUTANT_BUILD_JOBS) --verilator '$(MUTANT_VERILATOR)' \
-  --sim-command '$(SIM_TEST_COMMAND)'
+  --build-jobs $(MUTANT_BUILD_JOBS) --sim-command '$(SIM_TEST_COMMAND)'
 
 .PHONY: mutants mutants-ci mutants-draw
 

@@ -122,7 +122,6 @@ def run_test(label, tests, name, arguments):
                "--build-jobs", str(arguments.build_jobs),
                "--build", str((folder / "run").relative_to(ROOT)),
                "--known", str(folder / "no_known_issues"),
-               "--verilator", arguments.verilator,
                "--sim-command", arguments.sim_command]
     completed = subprocess.run(command, cwd=ROOT, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True, errors="replace")
@@ -230,8 +229,6 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=2)
     parser.add_argument("--tool", choices=("verilator", "sim"), default="verilator")
     parser.add_argument("--sim-command", default="")
-    parser.add_argument("--verilator", default="verilator",
-                        help="Verilator command with its build options")
     parser.add_argument("--proof-timeout", type=int, default=1200)
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_issues.txt")
     parser.add_argument("--plant", action="store_true",
