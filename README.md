@@ -110,8 +110,7 @@ coverage. Coverage merges the data of `make test` and runs only the top-level
 tests that `make test` ran in the simulator and that are not known failures
 (the 20 tests that reset a domain). Each deliberate test bug is one build of
 its own unit testbench on a copy of the RTL and one run of its test, with one
-compiler job per copy and without C++ optimization, because the build takes
-far longer than the run. The simulator compiles each testbench and option set
+compiler job per copy. The simulator compiles each testbench and option set
 once and keeps the image in `build/sim-cache` for the other runs of it. The log closes with the wall-clock time of every step
 (`build/ci_times.txt`), and `.ci/run` adds its own total and the number of
 processors it was given.
