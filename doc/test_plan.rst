@@ -834,7 +834,7 @@ only part of the row.
        probe writes the scheduler's frame starts, ring pointers, flow row credits and
        every pixel-iteration issue to a trace, which the schedule model reads at the end
        of the run
-     - Every issue at a slot start of its frame's timeline, slot 0 being 21 cycles after
+     - Every issue at a slot start of its frame's timeline, slot 0 being 22 cycles after
        the back end takes the frame. In every group the first pass in increasing slots,
        every later pass at exactly the slots that Slots and groups of doc/algorithm.rst
        gives from the group's first slot and the idle slots of its first pass, groups in
@@ -845,8 +845,7 @@ only part of the row.
        of each group's first issue is checked only for these rules, because the model
        does not compute the issue queue of doc/algorithm.rst (Issue)
      - top_issue_times_64x16_l2_w5_k1, top_issue_times_96x64_l3_w7_k2 and
-       top_issue_times_160x90_l4_w9_k1, which fail because every issue lies one cycle
-       off the slot timeline (dv/known_issues.txt)
+       top_issue_times_160x90_l4_w9_k1
      -
    * - top_hunt_irq_back_to_back
      - Three 96 x 64 frames with no blanking between them, ROW_IRQ of 64 (HEIGHT) and of

@@ -19,7 +19,7 @@ COARSE_ROWS = 4
 POST_ROW_BUFFERS = 2
 LOOP_EXTRA = 34
 # slot 0 of a frame starts this many cycles after the back end takes the frame
-SLOT_ORIGIN = 21
+SLOT_ORIGIN = 22
 NEVER = math.inf
 
 
