@@ -405,13 +405,14 @@ only part of the row.
      - top_access_after_register_reset, top_reset_release
      - DR-16
    * - top_register_reset_in_access
-     - ``presetn`` falling in the first cycle of the access phase of a CTRL
-       read and of the setup phase of an INT_ENABLE write, with one frame in
-       the back end and the next in the front end
-     - the read completes at the edge that first samples ``presetn`` low with
-       the value from before the reset, the write waits with ``pready`` low
-       until both internal resets release and takes effect, both frames
-       complete, the next frame has no reference and the one after is valid
+     - ``presetn`` falling between the edges of the first access cycle of a
+       CTRL read, and later of an INT_ENABLE write, with one frame in the back
+       end and the next in the front end
+     - ``pready``, ``prdata``, ``pslverr`` and the interrupts are low from the
+       fall and at every edge before R4. Each access completes at R4, the read
+       returning 0 and the write taking effect. The register file is then at
+       its reset values apart from INT_ENABLE, both frames complete, the next
+       frame has no reference and the one after is valid
      - top_register_reset_in_access
      - DR-25
    * - top_stream_after_engine_reset

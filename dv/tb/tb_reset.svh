@@ -419,17 +419,11 @@ task automatic after_engine_reset();
   check_counters(4, 1, 2);
 endtask
 
-// after presetn: register file at its reset values, frame 1 completes on its own copy, with
-// its stream input, and is recorded in the reset registers, then a frame without a reference
-// and a valid one
-task automatic after_register_reset();
-  logic [31:0] last_frame;
-  logic [31:0] status;
+// Register file at its reset values, apart from a write completed after the reset and the
+// records that frames still in flight may set meanwhile
+task automatic expect_register_file_reset(bit write, logic [31:0] offset, logic [31:0] value,
+                                          string when);
   logic [31:0] expected;
-  longint unsigned start;
-  int stream;
-  expected_frame_t frame;
-  stream = reset_frame_stream;
   foreach (registers[index]) begin
     if (registers[index].engine || registers[index].access == ACCESS_WO) continue;
     if (registers[index].offset inside {DOF_LAST_FRAME_OFFSET, DOF_VALID_COUNT_OFFSET,
@@ -444,10 +438,23 @@ task automatic after_register_reset();
         )) begin
       continue;
     end
-    expected = (reset_access_write && registers[index].offset == reset_access_offset) ?
-        reset_access_value : registers[index].reset;
-    reg_expect(registers[index].offset, expected, {registers[index].name, " after presetn alone"});
+    expected = (write && registers[index].offset == offset) ? value : registers[index].reset;
+    reg_expect(registers[index].offset, expected, {registers[index].name, " ", when});
   end
+endtask
+
+// after presetn: register file at its reset values, frame 1 completes on its own copy, with
+// its stream input, and is recorded in the reset registers, then a frame without a reference
+// and a valid one
+task automatic after_register_reset();
+  logic [31:0] last_frame;
+  logic [31:0] status;
+  longint unsigned start;
+  int stream;
+  expected_frame_t frame;
+  stream = reset_frame_stream;
+  expect_register_file_reset(reset_access_write, reset_access_offset, reset_access_value,
+                             "after presetn alone");
   reg_expect(DOF_STATUS_OFFSET, field(2, DOF_STATUS_NEXT_FRAME_SHIFT),
              "STATUS.NEXT_FRAME kept by presetn", DOF_STATUS_NEXT_FRAME_MASK);
 
@@ -687,4 +694,31 @@ task automatic test_reset_first_access();
   read_reset_pin();
   if (reset_engine_pin) first_access_engine();
   else first_access_register();
+endtask
+
+// The access is set up at the next falling edge and presetn falls between the edges of its
+// first access cycle, with the clock held for two time units.
+task automatic register_reset_in_access(logic [31:0] offset, logic write, logic [31:0] value,
+                                        output logic [31:0] data, output logic error);
+  string what;
+  what = $sformatf("%s %s", reg_name(offset), write ? "write" : "read");
+  reset_engine_pin = 1'b0;
+  @(negedge clk);
+  fork
+    u_apb.access(offset[11:0], write, value, 4'hf, 1'b1, data, error);
+    begin
+      @(negedge clk);
+      drop_pin_held_clock(1'b0);
+      if (!(psel && penable)) begin
+        fail($sformatf("presetn fell outside the access phase of the %s", what));
+      end
+      clock_stopped = 1'b0;
+      repeat (reset_low_cycles) @(negedge clk);
+      drive_reset_pin(1'b0, 1'b1);
+    end
+  join
+  $display("%s set up at cycle %0d, presetn low from cycle %0d to %0d, completed at cycle %0d",
+           what, u_apb.setup_cycle, u_apb.setup_cycle + 1, reset_released, u_apb.done_cycle);
+  expect_open_edge(u_apb.done_cycle, RESET_OPEN_EDGE, {what, " across presetn"});
+  if (error !== 1'b0) fail($sformatf("%s across presetn returned pslverr", what));
 endtask

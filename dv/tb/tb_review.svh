@@ -262,14 +262,14 @@ task automatic test_source_reference();
   check_error_bits(32'h0, "at the end");
 endtask
 
-// presetn falls in the first cycle of an access phase (CTRL read) and of a setup phase
-// (INT_ENABLE write) while frame 1 is in the back end and frame 2 in the front end
+// presetn falls in the access phase of a CTRL read and then of an INT_ENABLE write while
+// frame 1 is in the back end and frame 2 in the front end
 task automatic test_register_reset_in_access();
   dof_tb_expect frames[$];
   logic [31:0] data;
   logic error;
-  longint unsigned released;
   int stream;
+  build_register_map();
   setup_recovery(1'b0);
 
   stream = queue_stream(test_case, 0, first_vblank_lines, clean());
@@ -281,73 +281,15 @@ task automatic test_register_reset_in_access();
   check_end(frames[0]);
   wait_row_accepted(stream, 0);
 
-  // access phase
-  @(negedge clk);
-  fork
-    u_apb.access(DOF_CTRL_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, data, error);
-    begin
-      @(negedge clk);
-      presetn = 1'b0;
-      repeat (reset_low_cycles) @(negedge clk);
-      presetn  = 1'b1;
-      released = cycle;
-    end
-  join
-  // The first edge that samples presetn low still completes the access, on
-  // the register values from before the reset, and the ports close after it.
-  $display("CTRL read set up at cycle %0d, presetn low from the next, completed at %0d",
-           u_apb.setup_cycle, u_apb.done_cycle);
-  if (u_apb.done_cycle != u_apb.setup_cycle + 1) begin
-    fail("CTRL read with presetn falling in its access phase did not complete at once");
-  end
-  if (data !== DOF_CTRL_ENABLE_MASK || error !== 1'b0) begin
-    fail($sformatf("CTRL read as presetn fell returned 0x%08h pslverr %0b", data, error));
-  end
+  // the read samples the registers after the reset
+  register_reset_in_access(DOF_CTRL_OFFSET, 1'b0, '0, data, error);
+  if (data !== 32'h0) fail($sformatf("CTRL read across presetn returned 0x%08h, expected 0", data));
 
-  // Setup phase with the pin falling, once the last reset has released. The
-  // second edge that samples presetn low still completes the write, which the
-  // internal reset then clears.
-  repeat (RESET_SYNC_STAGES) @(negedge clk);
-  @(negedge clk);
-  fork
-    u_apb.access(DOF_INT_ENABLE_OFFSET[11:0], 1'b1, DOF_INT_FRAME_MASK, 4'hf, 1'b1, data, error);
-    begin
-      presetn = 1'b0;
-      repeat (reset_low_cycles) @(negedge clk);
-      presetn = 1'b1;
-    end
-  join
-  $display("INT_ENABLE write set up at cycle %0d as presetn fell, completed at %0d",
-           u_apb.setup_cycle, u_apb.done_cycle);
-  if (u_apb.done_cycle != u_apb.setup_cycle + 1) begin
-    fail("INT_ENABLE write set up as presetn fell did not complete at once");
-  end
-  if (error !== 1'b0) fail("INT_ENABLE write as presetn fell returned pslverr");
-  reg_expect(DOF_INT_ENABLE_OFFSET, 32'h0, "INT_ENABLE written as presetn fell");
+  register_reset_in_access(DOF_INT_ENABLE_OFFSET, 1'b1, DOF_INT_FRAME_MASK, data, error);
+  expect_register_file_reset(1'b1, DOF_INT_ENABLE_OFFSET, DOF_INT_FRAME_MASK,
+                             "after presetn in an access");
 
-  // Setup phase. presetn falls one cycle ahead of the setup, so that its
-  // second sample closes the port before the access phase.
-  @(negedge clk);
-  presetn = 1'b0;
-  @(negedge clk);
-  fork
-    u_apb.access(DOF_INT_ENABLE_OFFSET[11:0], 1'b1, DOF_INT_FRAME_MASK, 4'hf, 1'b1, data, error);
-    begin
-      repeat (reset_low_cycles - 1) @(negedge clk);
-      presetn  = 1'b1;
-      released = cycle;
-    end
-  join
-  $display("INT_ENABLE write set up at cycle %0d with presetn low, completed at %0d",
-           u_apb.setup_cycle, u_apb.done_cycle);
-  if (u_apb.done_cycle < released + RESET_SYNC_STAGES) begin
-    fail("INT_ENABLE write completed inside the register reset");
-  end
-  if (error !== 1'b0) fail("INT_ENABLE write across presetn returned pslverr");
-  reg_expect(DOF_INT_ENABLE_OFFSET, DOF_INT_FRAME_MASK, "INT_ENABLE written across presetn");
-  reg_expect(DOF_CTRL_OFFSET, 32'h0, "CTRL after presetn");
-
-  // frames in flight finish on their own copies
+  // frames in flight finish on their own copies, and irq_frame follows the new enable
   check_end(frames[1]);
   check_end(frames[2]);
   wait_stream_done();
