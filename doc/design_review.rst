@@ -348,14 +348,14 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        completes into a register file that is in reset and is lost, or
        completes before the reset and is cleared by it, so software cannot
        tell whether it took effect.
-     - The ports close after the second edge that samples the pin low. An
-       access that completes at either of these edges is taken before the
-       internal reset and is then cleared by it, as a write one cycle earlier
-       would be. Any later access waits with ``pready`` low and completes after both internal
-       resets have released, so a write completed after the pin fell takes
-       effect.
-     - Covered: top_register_reset_in_access, top_access_after_register_reset
-       and top_reset_release
+     - ``pready`` falls with the pin, because assertion is asynchronous. An
+       access in progress waits and completes at the fourth edge after the
+       later release, on the register file after the reset, so a write that
+       completes after the pin fell takes effect and a read returns the values
+       after the reset.
+     - Covered: top_register_reset_in_access, top_if_min_reset_in_access,
+       top_reset_register_first_access, top_access_after_register_reset and
+       top_reset_release
    * - DR-26
      - medium
      - A memory-source START written while the front end still reads the
