@@ -17,18 +17,22 @@ for every pixel. Registers are reached over APB4.
  APB ◄──► csr ──► configuration to every unit; events and counters from every unit
 ```
 
-## Release 1.0
+## Release
 
-This is release 1.0. It contains the RTL of the ten units behind `dof_top`
-with their unit testbenches, the top-level testbench with its reference model,
-the proofs of `formal/`, the deliberate test bugs of `dv/mutants/`, and the
-synthesis, layout, equivalence and gate-level flows. The CI figures, the test,
-coverage, proof and mutant counts and the rate figures were measured on the RTL
-of this release. The accuracy rows come from an earlier run of the reference
-model, which this release leaves unchanged. The rows of `make measure-1080p`
-and `make synth` and the layout, equivalence and gate-level rows say which RTL
-they were measured on where it is older than the release. The known issues at
-the end are part of the release.
+Release 1.0 contains the RTL of the ten units behind `dof_top` with their unit
+testbenches, the top-level testbench with its reference model, the proofs of
+`formal/`, the deliberate test bugs of `dv/mutants/`, and the synthesis,
+layout, equivalence and gate-level flows. Since release 1.0 both reset pins
+assert asynchronously, dof_grad and dof_pyr register their inputs, the
+scheduler's issue side keeps the documented schedule (contexts from a ring of
+32, four groups announced, slots counted from each frame start), and CI runs
+each top-level test once. The CI figures, the test, coverage and mutant counts
+and the rate figures were measured on the present RTL. The accuracy rows come
+from an earlier run of the reference model, which is unchanged. The rows of
+`make measure-1080p` and `make synth` and the layout, equivalence and
+gate-level rows say which RTL they were measured on. Temporal seeding, the
+first item of the later work, is not built. The known issues at the end are
+part of the state of the block.
 
 ## Features
 
@@ -189,9 +193,9 @@ violation. TNS is zero where it is not given.
 | dof_band | b9b40e6 | 93,567 | 32 | +65.3 / +520.7 | +65.0 / +2.5 | passed | 13 min | 2.4 GB |
 | dof_warp | da7f6a2 | 138,714 | 0 | +10.4 / +688.7 | +56.0 / +3.7 | passed | 4 min | 1.9 GB |
 | dof_pyr | b9b40e6 | 131,697 | 80 | +33.3 / +419.4 | +61.0 / +4.3 | passed | 14 min | 3.5 GB |
-| dof_grad | da7f6a2 | 252,724 | 122 | -15.6 (TNS -18.8) / +468.6 | +41.9 / +2.8 | failed setup at WC | 8 min | 4.3 GB |
+| dof_grad | 6915f0d | 243,419 | 122 | +73.4 / +581.8 | +37.9 / -0.4 (TNS -0.4) | failed hold at BC | 90 min | 4.3 GB |
 
-dof_grad misses setup on an input path, which is described under Known issues.
+dof_grad was laid out again on 6915f0d, whose inputs are registered at the unit boundary, while the machine was heavily loaded (a load average of 56 to 87). It meets setup at both corners and misses hold at BC by 0.4 ps on one register-to-register path, which is described under Known issues. The dof_grad RTL of main is that of 6915f0d.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -262,7 +266,8 @@ are not measured on the present RTL.
 | Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.72 line periods (target 96) | `make measure-1080p` |
 | Single 1920x1080 frame without a reference, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles, RTL of 7b9584f | 0 backpressure cycles, worst row latency 71.69 line periods, every flow word equal to the model | `make measure-1080p` (`measure_1080p_first_random`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
-| Cycles per input line against LINE_CYCLES, 12 scheduler and 7 top-level rate tests at W 5, 7, 9, 11 and K 1 to 3, reworked issue side | all 19 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`) | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
+| Cycles per input line against LINE_CYCLES, 46 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, reworked issue side | 51 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248) | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
+| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 118.7 to 148.0 and from 80.6 to 83.3 line periods between frames 1 and 2) | `make test` (`top_stream_rate_*`) |
 | Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, reworked issue side | 0 cycles in both frames; latency of frame 0 from 71.9 to 134.2 line periods, about 119 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
@@ -272,9 +277,9 @@ are not measured on the present RTL.
 | Worst setup slack by the synthesis tool's layout estimate | +3.3 ps at 1,739 ps (warp bilinear product) | `make synth` |
 | Worst setup slack before buffering | -292.6 ps (penable to the scheduler's frame tag), 4,319 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners, dof_grad misses setup at WC by 15.6 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
-| Synthesized layout build from unknown values | every control output known from reset | `make gate-sim` (`gate-reset`) |
+| Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners on the RTL of their rows; dof_grad on 6915f0d meets setup (+73.4 ps at WC) and misses hold at BC by 0.4 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence); the dof_grad layout of 6915f0d not checked | `make equivalence PNR_TOP=<unit>` |
+| Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the registered inputs of dof_grad and dof_pyr and the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs | 36 tasks: 17 unbounded, 9 bounded at depths 10 to 41, 10 covers; the 21 tasks of the sched, row, noref and ring proofs passed again after the watched-pixel task was added and the front end's environment moved into one file, the others were not run again; depths and reach in `formal/README.rst` | `make formal` |
 | Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
@@ -288,21 +293,24 @@ Tests that are known to fail are listed, with a reason each, in
 there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]). About 760 ps of the path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC.
+- dof_grad meets setup at WC (+73.4 ps) since its window request, abort, released rows and geometry are registered at the unit input, but it misses hold at BC by 0.4 ps on one register-to-register path into the Ix/Iy store's write data (`u_column.u_writes` entry 1 bit 207 to bank 13's write data, `make pnr PNR_TOP=dof_grad` on 6915f0d). One attempt was made on the new RTL. Its routed netlist has not been proved equal to the RTL (the check did not finish in this round).
+- dof_pyr and dof_warp changed since their layout rows (registered inputs and a skid buffer on the stream in dof_pyr, template requests one cycle earlier in dof_warp), and dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work, so their rows describe older RTL. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic (+20.7 ps at synthesis), which needs a request register and a change of protocol with dof_grad_fetch.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 119 cycles per line where LINE_CYCLES reads 71. At a line period of 104 cycles the stream sees no backpressure in the two frames of `top_hunt_narrow_rate`, but the row latency of frame 0 grows from 71.9 to 134.2 line periods, so a longer frame or a line period near LINE_CYCLES would see backpressure. Nearly every group of a 17-pixel frame is short, four queued groups hold about 102 cycles of work, and the head of the issue queue mostly waits for the tensor of its first pixel from dof_grad and the G side (`doc/architecture.rst`, rate tests). A copy with an issue queue of six groups and dof_grad taking four groups ahead instead of two gave the same latency to the cycle, so the limit is not the depth of either queue. It is more likely the rate at which dof_grad forms the tensors of short rows, which was not measured.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depth 41), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) fails the induction step on the row buffer count from a state that reset cannot reach, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI. The burst counts and outstanding limits were also tried without a bound (`axi` `counts` by PDR, stopped undecided after 20 minutes, and `counts_induct` by k-induction at depth 16, whose induction step fails on `p_b_matched` from a state that reset cannot reach), and both moved to `make formal-long`. No watched-burst form was written, and the limits are still reached only in `limits_cover` of `make formal-long`.
 - The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) fails on the reworked issue side: after 37 minutes its induction step found a state that breaks the invariant `p_build_in_range`, which bounds the build of a guess fetch by the group's pixel count but says nothing of that count, or of the build index, while the fetch still reads. The base case had passed. The release closed this task. The `slots` and `wait` tasks pass (`wait` now at depth 4, in about 7 minutes on a loaded machine). The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run.
-- `doc/algorithm.rst` states the rules by which the scheduler chooses rows and issues them, but no test on this branch compares the issue cycles of the RTL with a model of those rules.
+- `doc/algorithm.rst` states the rules by which the scheduler chooses rows and issues them. The issue trace tests (`top_issue_times_*`) check every issue of three configurations against the slot timeline, the passes of each group, raster order, K issues per pixel and each row's readiness at its first issue, but the schedule model does not compute the issue queue, so the slot of each group's first issue is not predicted.
+- At one level with K = 1 and 2-cycle slots (W = 5 and 7), `sched_line_rate_120x64_l1_w5_k1` and `sched_line_rate_120x64_l1_w7_k1` run about 2 % above LINE_CYCLES (258.2 and 257.9 cycles per line against 248, limit 253.6). At 17 and 32 pixels wide and four levels the back end falls behind a stream at LINE_CYCLES plus 1 % (`top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`). One attempt was made at these figures on the reworked issue side (`dv/known_issues.txt`).
+- The scheduler and dof_solve each count the ring of pixel contexts, and both rely on dof_grad delivering every tensor of an accepted group in order and none from before an abort. No assertion ties the two counts together, and dof_grad's context tag is no longer read.
 - Some properties still have no concurrent form in their unit: the frame count of the band's request order, the pyramid's frame, word and job slots of the ring proof, and four progress properties of frames without a reference (`formal/README.rst`, Concurrent forms). `a_row_buffer` counts only up to the first abort of a run, `a_request_order` allows one early restart of a level for every frame cut short or dropped, and `a_grad_held`, `a_release_at_end` and `a_no_read` largely restate the RTL's own formula. The AXI and line store checkers of the proofs run whole only in their unit testbenches (`make formal-sva`); binding them into the top-level testbench passed in the tests that were run but took about 60 % more simulator time, so it is not part of this release.
 - The sched unit testbench and the scheduler proof fix the front end's outcome of every frame at complete, so the outcome of a frame cut in its last pixel is checked only by the top-level tests. A line longer than WIDTH = 1 that starts with the frame's start beat has no test.
 - Assertions that look back several cycles (`$past` with a depth above 1) must wait out a full latency after reset, as the store latency checks of dof_line_store and dof_warp do. The other assertions of `rtl/` were read for this only where they look back one cycle.
-- The schedule model (`dv/model/dof_schedule.py`) counts 32 cycles of loop beyond the slot, where `doc/algorithm.rst` and the RTL count 34, so at W = 5 and 7 its P is 17 where theirs is 18. The rate tests compare with the RTL's LINE_CYCLES and with the formula of `doc/interface.rst`, not with the model's P.
 - These statements of `doc/interface.rst` have no test: BP_CYCLES saturating, the wrap of the 16-bit counters other than EXTRA_ROWS, of STRAY_PIXELS and of AXI_ERR_INFO.COUNT, frame numbers wrapping at 2^16, the old value of a register read in the cycle of its hardware update (checked only for INT_STATUS), the earliest cycle of a memory-source START, and the order of records when a dropped frame and a back-end end, or several aborted frames, fall in one cycle.
 - cp_ring_wrap needs 2^16 rows from reset, so only the scheduler's cover task reaches it (`dv/coverage_exclusions.txt`).
-- Ports close from the second stage of the three-stage reset synchronizer, so the AXI master's valids can still be high at the first two edges that sample `rst_n` low. The interconnect must be reset together with `rst_n`, as `doc/interface.rst` states.
+- CTRL and the configuration registers cross from the register file into the engine without a register stage, so a `presetn` alone that falls while CTRL is not 0 can let a frame start, an ENABLE or SOURCE_MEMORY change, or an ABORT write in that cycle be taken in part. Software clears CTRL first (`doc/interface.rst`, Resets). An engine event in the cycle in which `rst_n` falls may be recorded with part of its frame number, error address or statistics as zeros, because the register file takes it through a single register stage. The reset that either pin asserts is an AND of the two internal resets. The interconnect must be reset together with `rst_n`, as `doc/interface.rst` states.
+- Both pins asserted together or overlapping, a pin edge close to a clock edge, and an event in the cycle in which `rst_n` falls have no top-level test. Tests that move to Verilator lose the `$isunknown` checks of the four-state simulator, which the tests that reset a domain, the unit tests in the simulator and the gate-level check keep.
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
