@@ -398,8 +398,8 @@
   p_credit_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       rows_t'(u_ready.credit) + (restored ? '0 : next_row[0] - rows_t'(done_rows[0])) + post_rows
-      == rows_t'(POST_ROW_BUFFERS) && rows_t'(done_rows[0]) <= next_row[0]
-      && u_ready.credit <= POST_ROW_BUFFERS && post_rows <= rows_t'(POST_ROW_BUFFERS)
+      == rows_t'(FLOW_GRANT_ROWS) && rows_t'(done_rows[0]) <= next_row[0]
+      && u_ready.credit <= FLOW_GRANT_ROWS && post_rows <= rows_t'(FLOW_GRANT_ROWS)
       && (FRAMES != 0 || post_rows <= rows_t'(done_rows[0])) && (!restored || !running));
   p_active_age :
   assert property (@(posedge clk) disable iff (!rst_n)
