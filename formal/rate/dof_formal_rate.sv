@@ -397,6 +397,11 @@ module dof_formal_rate
   assert property (@(posedge clk) disable iff (!rst_n)
       u_coarse.fetch_state != 2'd2 || 32'(u_coarse.build_index) <= 32'(u_coarse.fetch_count) + 3
       && u_coarse.fetch_count != '0 && 32'(u_coarse.fetch_count) <= GROUP_PIX);
+  p_fetch_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_coarse.fetch_state != 2'd3 && (u_coarse.fetch_state == 2'd0 || u_coarse.fetch_count != '0
+      && 32'(u_coarse.fetch_count) <= GROUP_PIX) && (u_coarse.fetch_state != 2'd1
+      || u_coarse.build_index == '0));
 
   // reach: a group of three passes and a long wait for a guess
   c_three_passes :

@@ -1,7 +1,8 @@
 [tasks]
 slots prove_task
 wait prove_task
-gap prove_task
+gap prove_task gap_props
+gap_bmc bmc_task gap_props
 reach cover_task
 
 [options]
@@ -9,6 +10,8 @@ slots: mode prove
 slots: depth 4
 gap: mode prove
 gap: depth 50
+gap_bmc: mode bmc
+gap_bmc: depth 24
 wait: mode prove
 wait: depth 4
 cover_task: mode cover
@@ -17,6 +20,7 @@ cover_task: depth 90
 [engines]
 slots: smtbmc yices
 gap: smtbmc yices
+gap_bmc: smtbmc yices
 wait: smtbmc yices
 cover_task: smtbmc yices
 
@@ -29,9 +33,10 @@ read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal
   dof_formal_rate.sv
 prep -top dof_formal_rate
 prove_task: chformal -remove -cover
-slots: chformal -remove c:p_next_ring c:*p_queue_ring c:p_accept_ring c:p_issue_in_pass c:*p_history_in_pass c:p_context_wait c:p_group_gap c:*p_pending_answered c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range
-gap: chformal -remove c:p_next_ring c:*p_queue_ring c:p_accept_ring c:p_issue_in_pass c:*p_history_in_pass c:p_context_wait c:p_group_slots c:p_offset_held c:p_pass_in_range c:p_current_count c:*p_queue_count
-wait: chformal -remove c:p_group_gap c:p_group_slots c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range
+bmc_task: chformal -remove -cover
+slots: chformal -remove c:p_next_ring c:*p_queue_ring c:p_accept_ring c:p_issue_in_pass c:*p_history_in_pass c:p_context_wait c:p_group_gap c:*p_pending_answered c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range c:p_fetch_in_range
+gap_props: chformal -remove c:p_next_ring c:*p_queue_ring c:p_accept_ring c:p_issue_in_pass c:*p_history_in_pass c:p_context_wait c:p_group_slots c:p_offset_held c:p_pass_in_range
+wait: chformal -remove c:p_group_gap c:p_group_slots c:p_fetch_for_head c:p_prepared_with_head c:p_guess_in_fetch c:p_window_returning c:p_build_in_range c:p_fetch_in_range
 flatten
 opt -full
 memory_map

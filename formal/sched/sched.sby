@@ -9,7 +9,8 @@ watch_bmc watch_unit
 
 [options]
 prove_task: mode bmc
-prove_task: depth 41
+ready: depth 41
+order: depth 42
 cover_task: mode cover
 cover_task: depth 44
 cover_task: vcd off
