@@ -280,8 +280,8 @@ there. Beyond the failing tests:
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 119 cycles per line where LINE_CYCLES reads 71. At a line period of 104 cycles the stream sees no backpressure in the two frames of `top_hunt_narrow_rate`, but the row latency of frame 0 grows from 71.9 to 134.2 line periods, so a longer frame or a line period near LINE_CYCLES would see backpressure. Nearly every group of a 17-pixel frame is short, four queued groups hold about 102 cycles of work, and the head of the issue queue mostly waits for the tensor of its first pixel from dof_grad and the G side (`doc/architecture.rst`, rate tests). A copy with an issue queue of six groups and dof_grad taking four groups ahead instead of two gave the same latency to the cycle, so the limit is not the depth of either queue. It is more likely the rate at which dof_grad forms the tensors of short rows, which was not measured.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
-- The scheduler's bounded proofs reach only the first issues and the first result of a frame (depth 41), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) fails the induction step on the row buffer count from a state that reset cannot reach, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI. The burst counts and outstanding limits were also tried without a bound (`axi` `counts` by PDR, stopped undecided after 20 minutes, and `counts_induct` by k-induction at depth 16, whose induction step fails on `p_b_matched` from a state that reset cannot reach), and both moved to `make formal-long`. No watched-burst form was written, and the limits are still reached only in `limits_cover` of `make formal-long`.
-- The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) fails on the reworked issue side: after 37 minutes its induction step found a state that breaks the invariant `p_build_in_range`, which bounds the build of a guess fetch by the group's pixel count but says nothing of that count, or of the build index, while the fetch still reads. The base case had passed. The release closed this task. The `slots` and `wait` tasks pass (`wait` now at depth 4, in about 7 minutes on a loaded machine). The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run.
+- The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) fails the induction step on the row buffer count from a state that reset cannot reach, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI. The burst counts and outstanding limits were also tried without a bound (`axi` `counts` by PDR, stopped undecided after 20 minutes, and `counts_induct` by k-induction at depth 16, whose induction step fails on `p_b_matched` from a state that reset cannot reach), and both moved to `make formal-long`. No watched-burst form was written, and the limits are still reached only in `limits_cover` of `make formal-long`.
+- The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) is undecided on the reworked issue side and runs only in `make formal-long`. A first strengthening (`p_fetch_in_range`, a fetch holds a count of 1 to 16 and builds nothing while it reads) failed its induction step on a queued group count outside 1 to 16, and with the queue and current count invariants kept in the task the induction step had not answered its last query after 7 minutes, when it was stopped. `make formal` runs the same properties bounded at depth 24 (`gap_bmc`), which checks the invariants but is too short for a wait of 48 cycles, so `p_group_gap` itself is not checked by any task of `make formal`. The `slots` and `wait` tasks pass. The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run.
 - `doc/algorithm.rst` states the rules by which the scheduler chooses rows and issues them, but no test on this branch compares the issue cycles of the RTL with a model of those rules.
 - Some properties still have no concurrent form in their unit: the frame count of the band's request order, the pyramid's frame, word and job slots of the ring proof, and four progress properties of frames without a reference (`formal/README.rst`, Concurrent forms). `a_row_buffer` counts only up to the first abort of a run, `a_request_order` allows one early restart of a level for every frame cut short or dropped, and `a_grad_held`, `a_release_at_end` and `a_no_read` largely restate the RTL's own formula. The AXI and line store checkers of the proofs run whole only in their unit testbenches (`make formal-sva`); binding them into the top-level testbench passed in the tests that were run but took about 60 % more simulator time, so it is not part of this release.
 - The sched unit testbench and the scheduler proof fix the front end's outcome of every frame at complete, so the outcome of a frame cut in its last pixel is checked only by the top-level tests. A line longer than WIDTH = 1 that starts with the frame's start beat has no test.
