@@ -223,8 +223,8 @@ which they were laid out from. Every check read the inner
 stages of synthesis and ran under the job above. Output and macro pin bits
 count the bits that were compared. Run time, processor time and peak memory
 are those of the check alone, as its report gives them. The three checks
-against 0d081d6 and the two against c92e7df ran on the heavily loaded machine,
-the others on a nearly idle one.
+against 0d081d6, the two against c92e7df and the one against 6915f0d ran on the
+heavily loaded machine, the others on a nearly idle one.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
@@ -241,6 +241,7 @@ the others on a nearly idle one.
 | dof_solve | 0d081d6 | 73 | 0 | proved | 97 s | 27 s | 1.2 GB |
 | dof_post | 0d081d6 | 2,280 | 511 | proved | 132 s | 47 s | 1.6 GB |
 | dof_axi | 0d081d6 | 651 | 888 | proved | 127 s | 34 s | 1.5 GB |
+| dof_grad | 6915f0d | 1,753 | 8,878 | proved | 629 s | 425 s | 4.8 GB |
 
 ## Measured results
 
@@ -278,7 +279,7 @@ are not measured on the present RTL.
 | Worst setup slack before buffering | -292.6 ps (penable to the scheduler's frame tag), 4,319 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
 | Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners on the RTL of their rows; dof_grad on 6915f0d meets setup (+73.4 ps at WC) and misses hold at BC by 0.4 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence); the dof_grad layout of 6915f0d not checked | `make equivalence PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence); the dof_grad layout of 6915f0d proved equal to its RTL | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the registered inputs of dof_grad and dof_pyr and the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs | 36 tasks: 17 unbounded, 9 bounded at depths 10 to 41, 10 covers; the 21 tasks of the sched, row, noref and ring proofs passed again after the watched-pixel task was added and the front end's environment moved into one file, the others were not run again; depths and reach in `formal/README.rst` | `make formal` |
@@ -293,7 +294,7 @@ Tests that are known to fail are listed, with a reason each, in
 there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- dof_grad meets setup at WC (+73.4 ps) since its window request, abort, released rows and geometry are registered at the unit input, but it misses hold at BC by 0.4 ps on one register-to-register path into the Ix/Iy store's write data (`u_column.u_writes` entry 1 bit 207 to bank 13's write data, `make pnr PNR_TOP=dof_grad` on 6915f0d). One attempt was made on the new RTL. Its routed netlist has not been proved equal to the RTL (the check did not finish in this round).
+- dof_grad meets setup at WC (+73.4 ps) since its window request, abort, released rows and geometry are registered at the unit input, but it misses hold at BC by 0.4 ps on one register-to-register path into the Ix/Iy store's write data (`u_column.u_writes` entry 1 bit 207 to bank 13's write data, `make pnr PNR_TOP=dof_grad` on 6915f0d). One attempt was made on the new RTL. Its routed netlist is proved equal to that RTL.
 - dof_pyr and dof_warp changed since their layout rows (registered inputs and a skid buffer on the stream in dof_pyr, template requests one cycle earlier in dof_warp), and dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work, so their rows describe older RTL. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic (+20.7 ps at synthesis), which needs a request register and a change of protocol with dof_grad_fetch.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
