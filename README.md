@@ -23,7 +23,7 @@ Release 1.0 contains the RTL of the ten units behind `dof_top` with their unit
 testbenches, the top-level testbench with its reference model, the proofs of
 `formal/`, the deliberate test bugs of `dv/mutants/`, and the synthesis,
 layout, equivalence and gate-level flows. Since release 1.0 both reset pins
-assert asynchronously, dof_grad and dof_pyr register their inputs, the
+assert asynchronously, the
 scheduler's issue side keeps the documented schedule (contexts from a ring of
 32, four groups announced, slots counted from each frame start), and CI runs
 each top-level test once. The CI figures, the test, coverage and mutant counts
@@ -193,9 +193,9 @@ violation. TNS is zero where it is not given.
 | dof_band | b9b40e6 | 93,567 | 32 | +65.3 / +520.7 | +65.0 / +2.5 | passed | 13 min | 2.4 GB |
 | dof_warp | da7f6a2 | 138,714 | 0 | +10.4 / +688.7 | +56.0 / +3.7 | passed | 4 min | 1.9 GB |
 | dof_pyr | b9b40e6 | 131,697 | 80 | +33.3 / +419.4 | +61.0 / +4.3 | passed | 14 min | 3.5 GB |
-| dof_grad | 6915f0d | 243,419 | 122 | +73.4 / +581.8 | +37.9 / -0.4 (TNS -0.4) | failed hold at BC | 90 min | 4.3 GB |
+| dof_grad | da7f6a2 | 252,724 | 122 | -15.6 (TNS -18.8) / +468.6 | +41.9 / +2.8 | failed setup at WC | 8 min | 4.3 GB |
 
-dof_grad was laid out again on 6915f0d, whose inputs are registered at the unit boundary, while the machine was heavily loaded (a load average of 56 to 87). It meets setup at both corners and misses hold at BC by 0.4 ps on one register-to-register path, which is described under Known issues. The dof_grad RTL of main is that of 6915f0d.
+dof_grad misses setup on an input path, which is described under Known issues.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -223,8 +223,8 @@ which they were laid out from. Every check read the inner
 stages of synthesis and ran under the job above. Output and macro pin bits
 count the bits that were compared. Run time, processor time and peak memory
 are those of the check alone, as its report gives them. The three checks
-against 0d081d6, the two against c92e7df and the one against 6915f0d ran on the
-heavily loaded machine, the others on a nearly idle one.
+against 0d081d6 and the two against c92e7df ran on the heavily loaded machine,
+the others on a nearly idle one.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
@@ -241,7 +241,6 @@ heavily loaded machine, the others on a nearly idle one.
 | dof_solve | 0d081d6 | 73 | 0 | proved | 97 s | 27 s | 1.2 GB |
 | dof_post | 0d081d6 | 2,280 | 511 | proved | 132 s | 47 s | 1.6 GB |
 | dof_axi | 0d081d6 | 651 | 888 | proved | 127 s | 34 s | 1.5 GB |
-| dof_grad | 6915f0d | 1,753 | 8,878 | proved | 629 s | 425 s | 4.8 GB |
 
 ## Measured results
 
@@ -278,9 +277,9 @@ are not measured on the present RTL.
 | Worst setup slack by the synthesis tool's layout estimate | +3.3 ps at 1,739 ps (warp bilinear product) | `make synth` |
 | Worst setup slack before buffering | -292.6 ps (penable to the scheduler's frame tag), 4,319 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners on the RTL of their rows; dof_grad on 6915f0d meets setup (+73.4 ps at WC) and misses hold at BC by 0.4 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence); the dof_grad layout of 6915f0d proved equal to its RTL | `make equivalence PNR_TOP=<unit>` |
-| Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the registered inputs of dof_grad and dof_pyr and the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
+| Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners on the RTL of their rows, dof_grad misses setup at WC by 15.6 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs | 36 tasks: 17 unbounded, 9 bounded at depths 10 to 41, 10 covers; the 21 tasks of the sched, row, noref and ring proofs passed again after the watched-pixel task was added and the front end's environment moved into one file, the others were not run again; depths and reach in `formal/README.rst` | `make formal` |
 | Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
@@ -294,8 +293,8 @@ Tests that are known to fail are listed, with a reason each, in
 there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- dof_grad meets setup at WC (+73.4 ps) since its window request, abort, released rows and geometry are registered at the unit input, but it misses hold at BC by 0.4 ps on one register-to-register path into the Ix/Iy store's write data (`u_column.u_writes` entry 1 bit 207 to bank 13's write data, `make pnr PNR_TOP=dof_grad` on 6915f0d). One attempt was made on the new RTL. Its routed netlist is proved equal to that RTL.
-- dof_pyr and dof_warp changed since their layout rows (registered inputs and a skid buffer on the stream in dof_pyr, template requests one cycle earlier in dof_warp), and dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work, so their rows describe older RTL. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic (+20.7 ps at synthesis), which needs a request register and a change of protocol with dof_grad_fetch.
+- dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]). About 760 ps of the path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC. A version that registered the window request, abort, released rows and geometry at the inputs of dof_grad and dof_pyr (with dof_warp sending its template requests one cycle earlier, so the warp latency stayed 21, 20 and 19 cycles) met setup in a dof_grad layout (+73.4 ps at WC, hold -0.4 ps at BC on one register-to-register path, routed netlist proved equal to its RTL). It is not part of main, because with the input skid buffer of dof_pyr an abort while only the front end is busy was not counted in FRAMES_ABORTED (`top_abort_states`), and marking the entries of first pixels held in that buffer as aborted did not mend it. In dof_pyr the input `grad_word_req` also feeds the store's arbitration and address logic.
+- dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work since their layout rows, so those rows describe older RTL.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 119 cycles per line where LINE_CYCLES reads 71. At a line period of 104 cycles the stream sees no backpressure in the two frames of `top_hunt_narrow_rate`, but the row latency of frame 0 grows from 71.9 to 134.2 line periods, so a longer frame or a line period near LINE_CYCLES would see backpressure. Nearly every group of a 17-pixel frame is short, four queued groups hold about 102 cycles of work, and the head of the issue queue mostly waits for the tensor of its first pixel from dof_grad and the G side (`doc/architecture.rst`, rate tests). A copy with an issue queue of six groups and dof_grad taking four groups ahead instead of two gave the same latency to the cycle, so the limit is not the depth of either queue. It is more likely the rate at which dof_grad forms the tensors of short rows, which was not measured.
