@@ -26,8 +26,9 @@ layout, equivalence and gate-level flows. Since release 1.0 both reset pins
 assert asynchronously, the
 scheduler's issue side keeps the documented schedule (contexts from a ring of
 32, four groups announced, slots counted from each frame start), and CI runs
-each top-level test once. The CI figures, the test, coverage and mutant counts
-and the rate figures were measured on the present RTL. The accuracy rows come
+each top-level test once. The rate figures were measured on the present RTL,
+and the CI, test, coverage, proof and mutant rows say which run they come
+from. The accuracy rows come
 from an earlier run of the reference model, which is unchanged. The rows of
 `make measure-1080p` and `make synth` and the layout, equivalence and
 gate-level rows say which RTL they were measured on. Temporal seeding, the
@@ -119,13 +120,28 @@ once and keeps the image in `build/sim-cache` for the other runs of it. The log 
 (`build/ci_times.txt`), and `.ci/run` adds its own total and the number of
 processors it was given.
 
-The last measured `.ci/run` is that of the release RTL, before this structure.
-On a clean clone with an empty HOME it took 58 minutes of wall clock on this
-machine (8 processors, 23 GB) while a gate-level simulation and a unit layout
-ran beside it, and 409 minutes of CPU time. The largest process
-(`/usr/bin/time -v`, maximum resident set) held 0.94 GB. It ran every
-top-level test twice, once in the simulator and once under Verilator for
-coverage.
+Two runs of `.ci/run` on clean clones of the same commit (2965e6d, the RTL of
+main but for dof_grad and dof_pyr, whose registered inputs were later taken
+out) with an empty HOME started together on this machine (8 processors, 23
+GB). One was held to processors 0 and 1 (`taskset -c 0,1`, every other process
+kept off them), the other to the remaining six, beside which proof runs and
+test builds also ran. Neither is a measurement on an idle machine.
+
+| Run | lint | elab | mutants | test | coverage | formal | Whole run |
+|---|---|---|---|---|---|---|---|
+| 6 processors | 62 s | 1 s | 13 min 7 s | 41 min 50 s | 1 min 38 s | still running at 75 min | over 75 min |
+| 2 processors | about 31 min for lint, elaboration and mutants together | | | 196 runs passed at 75 min | | | not finished at 90 min |
+
+The 2-processor run is over the 90 minutes that one run may take on such a
+machine, so the run time on 2 processors is a known issue. The release's run,
+before this structure, took 58 minutes and 409 CPU minutes on this machine
+while other jobs ran beside it, and its largest process held 0.94 GB.
+
+The last complete run of the release RTL gave these results. The 6-processor
+run above gave the same for lint, elaboration and the mutants, and its tests and
+coverage differed only in the two failures that the later commit mended by
+taking the registered inputs out (coverage 537 runs, 99.0 % of lines, 98.9 %
+of branches).
 
 | Step | Result |
 |---|---|
@@ -282,9 +298,9 @@ are not measured on the present RTL.
 | Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs | 36 tasks: 17 unbounded, 9 bounded at depths 10 to 41, 10 covers; the 21 tasks of the sched, row, noref and ring proofs passed again after the watched-pixel task was added and the front end's environment moved into one file, the others were not run again; depths and reach in `formal/README.rst` | `make formal` |
-| Deliberate test bugs | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
-| Registered tests | 681 runs passed, 0 failed, 5 runs of 4 tests known to fail | `make test` |
-| Line and branch coverage of `rtl/`, 488 unit and top-level runs under Verilator | 99.0 % of lines (4,935 of 4,984), 99.0 % of branches (5,897 of 5,959); lowest unit grad at 96.4 % and 96.6 %; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+| Deliberate test bugs, `.ci/run` on 2965e6d | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
+| Registered tests, `.ci/run` on 2965e6d (6 processors) | 763 runs passed, 2 failed (`top_abort_states`, `top_hunt_abort_states_302`, which fail only with the registered inputs of dof_grad and dof_pyr that main no longer has), 8 runs of 6 tests known to fail, of which 2 tests were rewritten and pass on main | `make test` |
+| Line and branch coverage of `rtl/`, `.ci/run` on 2965e6d, 537 unit and top-level runs under Verilator | 99.0 % of lines, 98.9 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
 
 ## Known issues
 
@@ -314,7 +330,7 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
-- `.ci/run` used 409 minutes of CPU time in its last run, so on a machine with 2 processors it would take about 3.4 hours, over the two hours that CI allows. Most of it is the simulator's runs of the top-level tests and their second run under Verilator for coverage. By its CPU time alone it needs about 4 processors to finish within two hours.
+- One `.ci/run` does not finish within 90 minutes on 2 processors. Each top-level test of the default build now runs once, under Verilator with coverage, but a run held to 2 processors on a clean clone had finished lint, elaboration and the mutants after about 31 minutes and 196 test runs after 75 minutes, and had not finished at 90 minutes (CI run time, above). The mutants build a unit testbench under Verilator for each of the 30 rows, the unit tests still run in both simulators, and the scheduler's cover task takes about 10 CPU minutes on the reworked issue side. The 8-processor figure of the present structure has not been measured on an idle machine.
 
 ## Tools
 
