@@ -7,7 +7,7 @@ SBY ?= sby
 # proof folder and task, one entry each; the long tasks run outside make formal
 FORMAL_TASKS := \
   sched.ready sched.order sched.reach sched.watch_bmc \
-  rate.slots rate.wait rate.gap_bmc rate.reach \
+  rate.slots rate.wait rate.gap_bmc \
   row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
   coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
   band.own \
@@ -17,7 +17,7 @@ FORMAL_TASKS := \
   line_store.image line_store.search line_store.gradient
 FORMAL_LONG_TASKS := \
   sched.watch sched.watch_pdr \
-  rate.gap band.wrap noref.pace_deep ring.slots ring.pyr \
+  rate.gap rate.reach band.wrap noref.pace_deep ring.slots ring.pyr \
   axi.full axi.limits axi.limits_cover axi.counts axi.counts_induct \
   line_store.image_data line_store.search_data line_store.gradient_data
 
