@@ -130,7 +130,7 @@ test builds also ran. Neither is a measurement on an idle machine.
 | Run | lint | elab | mutants | test | coverage | formal | Whole run |
 |---|---|---|---|---|---|---|---|
 | 6 processors | 62 s | 1 s | 13 min 7 s | 41 min 50 s | 1 min 38 s | still running at 75 min | over 75 min |
-| 2 processors | about 31 min for lint, elaboration and mutants together | | | 196 runs passed at 75 min | | | not finished at 90 min |
+| 2 processors | 66 s | 1 s | 24 min 53 s | 521 runs passed at 90 min | | | not finished at 90 min |
 
 The 2-processor run is over the 90 minutes that one run may take on such a
 machine, so the run time on 2 processors is a known issue. The release's run,
@@ -335,7 +335,7 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
-- One `.ci/run` does not finish within 90 minutes on 2 processors. Each top-level test of the default build now runs once, under Verilator with coverage, but a run held to 2 processors on a clean clone had finished lint, elaboration and the mutants after about 31 minutes and 196 test runs after 75 minutes, and had not finished at 90 minutes (CI run time, above). The mutants build a unit testbench under Verilator for each of the 30 rows, the unit tests still run in both simulators, and the scheduler's cover task takes about 10 CPU minutes on the reworked issue side. The 8-processor figure of the present structure has not been measured on an idle machine.
+- One `.ci/run` does not finish within 90 minutes on 2 processors. Each top-level test of the default build now runs once, under Verilator with coverage, but a run held to 2 processors on a clean clone took 26 minutes for lint, elaboration and the mutants, had passed 521 test runs at 90 minutes and had not finished (CI run time, above). The mutants build a unit testbench under Verilator for each of the 30 rows, the unit tests still run in both simulators, and the scheduler's cover task takes about 10 CPU minutes on the reworked issue side. The 8-processor figure of the present structure has not been measured on an idle machine.
 
 ## Tools
 
