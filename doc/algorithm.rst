@@ -266,8 +266,9 @@ reserves for invalid vectors.
 Coarse-to-fine guess
 ~~~~~~~~~~~~~~~~~~~~
 
-The coarsest level ``L - 1`` starts from a zero guess. Level ``l < L - 1`` starts from the
-final flow F of level ``l + 1``, upsampled 2x bilinearly, per component::
+The coarsest level ``L - 1`` starts from a zero guess, or from the prior map of the frame
+before (see Prior flow). Level ``l < L - 1`` starts from the final flow F of level
+``l + 1``, upsampled 2x bilinearly, per component::
 
     X0 = x >> 1      X1 = min((x + 1) >> 1, W_(l+1) - 1)
     Y0 = y >> 1      Y1 = min((y + 1) >> 1, H_(l+1) - 1)
@@ -338,6 +339,60 @@ A frame without a usable reference runs on the normal schedule with every pixel 
 level invalid. Every flow is 0, every output word is ``0x00000000``, the valid count is 0
 and every tile mean is 0.
 
+Prior flow
+----------
+
+With ``prior_enable`` (FLOW_CFG.PRIOR_ENABLE) set, the final flow of the coarsest level
+of a frame is kept as its prior map, and the next frame can start its coarsest level from
+that map instead of zero. The finer levels are unchanged.
+
+Prior map
+~~~~~~~~~
+
+Every frame with ``prior_enable`` set writes one prior word per pixel of level ``L - 1``::
+
+    M(x, y) = (F.x(x, y), F.y(x, y))     if the pixel is valid at level L - 1
+    M(x, y) = (0, 0)                     otherwise
+
+F is the final flow of level ``L - 1`` after its K iterations, in 1/64 px of that level,
+with the sign of ``d``. An invalid pixel writes zero even where it kept a nonzero guess,
+so a vector never outlives the texture that produced it. A frame without a usable
+reference therefore writes an all-zero map. The map is not filtered by the median. The
+word layout and the DRAM address are in doc/interface.rst (Prior word, Regions).
+
+When a frame uses the prior map
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Frame N+1 uses the map of frame N when all of the following hold:
+
+1. ``prior_enable`` is set in the configuration of frame N+1 and of frame N.
+2. Frame N+1 has a usable reference, so frame N is the accepted frame just before it,
+   its front end ended with all its rows, and its geometry and pyramid layout (the
+   prior map's offset and pitch included) equal those of frame N+1.
+3. Frame N had a usable reference itself.
+
+Otherwise the coarsest level starts from zero as before. The third condition keeps a
+frame from reading the all-zero map of a frame without a reference, which would give the
+same flow. A frame therefore starts unseeded after reset, after ENABLE was cleared,
+after an abort or AXI error, after a truncated, dropped or rejected frame, and after a
+change of geometry or layout. The first frame after any of these has no usable
+reference and writes every word as zero, the second runs unseeded, and the third is the
+first to use a map. A change of WINDOW, ITERATIONS, INPUT_12BIT, MEDIAN_EN or
+CONF_THRESHOLD between frames keeps the prior map in use.
+
+Coarsest-level guess
+~~~~~~~~~~~~~~~~~~~~
+
+A frame that uses the prior map starts pixel ``(x, y)`` of level ``L - 1`` from prior word
+``M(x, y)`` of frame N, with no upsampling and no rounding::
+
+    guess(x, y) = M_N(x, y)      0 <= x < W_(L-1),  0 <= y < H_(L-1)
+
+Level ``L`` and V_RANGE are the same in both frames, so the guess already lies within
+``CX_(L-1)`` and ``CY_(L-1)``. A truncated frame N+1 reads only the rows of its own
+``H_(L-1)``. The guess is then solved, clamped and marked valid or invalid as any other
+guess, and an invalid pixel keeps it as its final flow, which the finer levels upsample.
+
 Widths and ranges
 -----------------
 
@@ -404,6 +459,9 @@ Widths and ranges
    * - out.x, out.y
      - 13-bit, 11-bit signed, 1/32 px
      - ``±4064``, ``±32 * V_RANGE``
+   * - prior word M.x, M.y
+     - 16-bit signed, 1/64 px of level ``L - 1``
+     - ``±CX_(L-1)``, ``±CY_(L-1)``
    * - tile mean
      - 16-bit signed, 1/32 px
      - as out.x, out.y
@@ -473,9 +531,16 @@ Level-``l`` row ``r`` is ready when all of the following hold:
    less than the number of released level-``l`` rows plus ``COARSE_ROWS`` (4).
 5. For ``l = 0``, fewer than ``POST_ROW_BUFFERS`` (2) level-0 rows are chosen and not yet
    freed by the post unit.
+6. For ``l = L - 1`` in a frame that uses the prior map, prior row ``r`` is present in
+   the scheduler.
+7. For ``l = L - 1`` in a frame with ``prior_enable`` set, fewer than
+   ``PRIOR_ROW_BUFFERS`` (2) level-``(L - 1)`` rows are chosen and not yet freed by the
+   post unit.
 
 h is taken from the frame's own window size. For a frame without a usable reference the
-band reports every J row resident without reading it.
+band reports every J row resident without reading it. Terms 6 and 7 hold at once where
+they do not apply, so a frame that does not use the prior map waits on no prior row. At
+one level (``L = 1``) both the fifth and the seventh term apply to level 0.
 
 When no row is ready, the next level-0 row is also chosen if it meets every condition
 but the fifth and fewer than ``POST_ROW_BUFFERS + 2`` (4) level-0 rows are chosen and not
@@ -560,13 +625,21 @@ image content.
      - the first slot of a level-0 row
    * - flow row buffer freed
      - the post unit has passed the row's last word on toward the memory writes
+   * - prior row present
+     - the last read beat of the prior row has been received and its words are held
+       by the scheduler, which is never earlier than the write response of the same
+       row of the map being read
+   * - prior row buffer taken
+     - the first slot of a level-``(L - 1)`` row in a frame with ``prior_enable`` set
+   * - prior row buffer freed
+     - the memory writes have accepted the last write data of the prior row
 
 Frames
 ~~~~~~
 
 The back end takes a frame once the previous frame has ended, that is once the write
-responses of its last flow row have returned and its statistics have been passed on,
-and once the frame's front end has started. It then loads the frame's configuration and
+responses of its last flow row and of every prior row have returned and its statistics
+have been passed on, and once the frame's front end has started. It then loads the frame's configuration and
 ring offsets. Slot 0 starts ``t0`` = 22 cycles after the take (the cycle in which the
 scheduler's ``back_start`` is high), and a slot starts in the first cycle in which its
 pixel-iteration is on the scheduler's issue port. The slot and period count restart at

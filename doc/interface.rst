@@ -314,6 +314,10 @@ register is marked as engine state, in which case they are after ``rst_n``.
      - FRAMES_REJECTED
      - RO
      - Frame starts rejected for an invalid configuration.
+   * - 0x04C
+     - FRAMES_PRIOR
+     - RO
+     - Frames ended complete or truncated that started from the prior map.
    * - 0x050
      - SHORT_LINES
      - RO
@@ -357,8 +361,8 @@ register is marked as engine state, in which case they are after ``rst_n``.
    * - 0x084
      - FLOW_CFG
      - RW
-     - LEVELS, WINDOW, ITERATIONS, INPUT_12BIT, MEDIAN_EN, CONF_THRESHOLD
-       (shadowed).
+     - LEVELS, WINDOW, ITERATIONS, INPUT_12BIT, MEDIAN_EN, PRIOR_ENABLE,
+       CONF_THRESHOLD (shadowed).
    * - 0x088
      - ROW_IRQ
      - RW
@@ -399,6 +403,14 @@ register is marked as engine state, in which case they are after ``rst_n``.
      - TILE_MEAN(n)
      - RO
      - Mean flow of tile n, n = 8 x tile row + tile column, n < 64.
+   * - 0x200
+     - PRIOR_OFFSET
+     - RW
+     - Prior map offset in a pyramid buffer (shadowed).
+   * - 0x204
+     - PRIOR_PITCH
+     - RW
+     - Prior map row pitch (shadowed).
 
 Every other offset in the window is unmapped.
 
@@ -520,6 +532,10 @@ by ``presetn``.
        example between lines and once the input has stopped. Stray beats
        before the first frame after ``rst_n`` do not set it.
    * - STATUS
+     - 8
+     - PRIOR_VALID
+     - The prior flag (see `Prior map`_).
+   * - STATUS
      - 31:16
      - NEXT_FRAME
      - Number that the next accepted frame start will receive.
@@ -570,6 +586,11 @@ reset has intervened.
      - 0 none, 1 complete, 2 truncated, 3 aborted, 4 dropped,
        5 no reference.
    * - LAST_FRAME
+     - 4
+     - PRIOR
+     - The frame was started to take its coarsest-level guesses from the
+       prior map. Set for any outcome, as decided at the frame start.
+   * - LAST_FRAME
      - 31:16
      - FRAME
      - Number of that frame.
@@ -589,6 +610,12 @@ reset has intervened.
      - 15:0
      - COUNT
      - One count per outcome, as named.
+   * - FRAMES_PRIOR
+     - 15:0
+     - COUNT
+     - Frames ended complete or truncated with LAST_FRAME.PRIOR set. It
+       counts in the same cycle as the outcome counter and is not one of
+       the five outcome counters.
    * - SHORT_LINES
      - 15:0
      - COUNT
@@ -746,6 +773,11 @@ so addresses and pitches are always multiples of 64 bytes.
      - MEDIAN_EN
      - Enables the 3x3 component median.
    * - FLOW_CFG
+     - 14
+     - PRIOR_ENABLE
+     - Writes the prior map of the frame and lets the frame start from the
+       prior map of the frame before it (see `Prior map`_).
+   * - FLOW_CFG
      - 23:16
      - CONF_THRESHOLD
      - Smallest confidence of a valid vector.
@@ -785,6 +817,14 @@ so addresses and pitches are always multiples of 64 bytes.
      - 15:6
      - PITCH
      - Bytes between level-l rows.
+   * - PRIOR_OFFSET
+     - 31:6
+     - OFFSET
+     - Offset of the prior map from the buffer base.
+   * - PRIOR_PITCH
+     - 15:6
+     - PITCH
+     - Bytes between prior map rows.
 
 The configuration check at a frame start rejects the frame when any of these
 holds:
@@ -794,9 +834,19 @@ holds:
 * FLOW_PITCH is below 4 x WIDTH, or PYR_PITCH(l) is below 2 x W(l) for a
   level l below LEVELS.
 * SOURCE_MEMORY is 1 and SRC_PITCH is below 2 x WIDTH.
+* PRIOR_ENABLE is 1 and W(L-1) is above PRIOR_MAX_WIDTH, or PRIOR_PITCH is
+  below 4 x W(L-1).
 * Its geometry (WIDTH, HEIGHT, LEVELS) or pyramid layout (both pyramid bases,
-  and PYR_OFFSET and PYR_PITCH of the levels below LEVELS) differs from that of
-  a frame in flight or pending.
+  PYR_OFFSET and PYR_PITCH of the levels below LEVELS, PRIOR_OFFSET and
+  PRIOR_PITCH) differs from that of a frame in flight or pending.
+
+PRIOR_MAX_WIDTH is ceil(MAX_WIDTH / 2^(MAX_LEVELS-1)), the coarsest-level
+width that the prior stores hold (240 in the default build). With
+PRIOR_ENABLE set at 1920 pixels wide in the default build, LEVELS 4 is
+accepted and LEVELS 1 to 3 are rejected. The limit also keeps the prior reads
+within the band's read bandwidth at 2 us of memory latency. PRIOR_OFFSET and
+PRIOR_PITCH belong to the layout whatever PRIOR_ENABLE is, so software that
+does not use the prior map leaves them unchanged.
 
 Overlap of DRAM regions and address wrap past 2^40 are not checked. They can
 corrupt data but never stop the engine.
@@ -849,6 +899,28 @@ holds the rounded guess in X and Y. Every word of a frame without a usable
 reference is 0x00000000. The word is defined bit-exactly in
 doc/algorithm.rst.
 
+Prior word
+~~~~~~~~~~
+
+A frame with PRIOR_ENABLE set writes one prior word for every pixel of its
+coarsest level L-1. The word holds the final flow d of that pixel at level
+L-1 as doc/algorithm.rst defines it, in 1/64 px of level L-1. This is the
+displacement from the current frame to the previous one, so its sign is
+opposite to that of the flow word, and it is not rounded. A pixel that is
+invalid at level L-1 writes 0x00000000, whatever its guess was.
+
+=====  =====  ==============================================================
+Bits   Field  Meaning
+=====  =====  ==============================================================
+15:0   X      d.x, signed, 1/64 px of level L-1, within +-CX(L-1)
+31:16  Y      d.y, signed, 1/64 px of level L-1, within +-CY(L-1)
+=====  =====  ==============================================================
+
+CX(l) = (127 x 64) >> l and CY(l) = (V_RANGE x 64) >> l are the clamps of
+doc/algorithm.rst, so both fields fit in 16 bits at every level count. A
+frame without a usable reference writes an all-zero map, because every pixel
+is invalid.
+
 Regions
 ~~~~~~~
 
@@ -870,10 +942,14 @@ All values are little endian. Buffer b of a frame is its frame number mod 2.
    * - source frame
      - SRC_BASE + y SRC_PITCH + 2 x
      - 16 bits, as on ``s_axis_tdata``
+   * - prior map, buffer b, pixel (x, y) of level L-1
+     - PYR_BASEb + PRIOR_OFFSET + y PRIOR_PITCH + 4 x
+     - prior word
 
 Level l of a buffer occupies PYR_PITCH(l) x H(l) bytes from its offset, with
-H(l) from the configured HEIGHT. Software places the levels and the two
-buffers so that they do not overlap. The flow region is written by every frame
+H(l) from the configured HEIGHT, and the prior map PRIOR_PITCH x H(L-1)
+bytes from PRIOR_OFFSET. Software places the levels, the prior map and the
+two buffers so that they do not overlap. The flow region is written by every frame
 and is not double buffered, so software that needs a whole frame longer than
 about the frame's own latency changes FLOW_BASE between frames.
 
@@ -898,12 +974,12 @@ AXI master
      - 1
      - up to 256 B
      - shared, as above
-     - one DRAM row per output row
+     - one DRAM row per output row and per prior map row
    * - band reads
      - 2
      - 64 B (4 beats), 64-byte aligned
      - 16
-     - J rows of the previous frame's pyramid
+     - J rows and prior map rows of the previous frame
    * - source reads
      - 3
      - up to 256 B
@@ -929,8 +1005,9 @@ complete when every write response of the row has returned, and flow rows
 complete in raster order. ROW_PROGRESS counts completed rows.
 
 Two orderings are kept between pyramid writes and band reads of the same
-DRAM row (see `Pyramid buffers`_). No other ordering between clients is kept,
-so source frames must not overlap any region that the engine writes.
+DRAM row (see `Pyramid buffers`_), and one between prior map writes and
+reads (see `Prior map`_). No other ordering between clients is kept, so
+source frames must not overlap any region that the engine writes.
 
 Frame lifecycle
 ---------------
@@ -980,7 +1057,8 @@ configuration. Software sets CFG_HOLD before changing several registers (for
 example both halves of a 40-bit base) and clears it afterwards, so that a
 frame start between two writes reuses the previous configuration.
 
-A frame ends when its last flow row is complete, or when it is dropped or
+A frame ends when its last flow row is complete and, with PRIOR_ENABLE set,
+every write response of its prior map has returned, or when it is dropped or
 aborted. Its outcome is recorded in LAST_FRAME and in one outcome counter. For
 complete, truncated and no-reference frames the statistics are then replaced
 and INT_STATUS.FRAME is set, in the same cycle, no later than 8,192 cycles
@@ -1020,6 +1098,45 @@ it. A frame without one issues no band reads, runs on the normal schedule,
 writes every flow word as zero, and ends with outcome no reference (unless it
 is truncated or aborted). The next frame after it has a usable reference
 again if nothing else intervenes.
+
+Prior map
+~~~~~~~~~
+
+With PRIOR_ENABLE set, a frame writes the final flow of its coarsest level
+as its prior map into its own pyramid buffer, and the next frame can take
+its coarsest-level guesses from that map instead of zero. Under steady
+motion the coarsest level then starts each frame near the answer, so motion
+beyond the capture range of the pyramid is tracked after the first frames.
+doc/algorithm.rst (Prior flow) defines which frames use the map and how.
+
+The engine keeps a prior flag beside the reference flag. An accepted frame
+start sets it when the frame has PRIOR_ENABLE set and a usable reference, and
+clears it otherwise. It is also cleared wherever the reference flag is
+cleared. A frame uses the prior map exactly when the prior flag is set at its
+start (before the start updates it), the frame has a usable reference, and
+its own PRIOR_ENABLE is set. The decision is recorded in LAST_FRAME.PRIOR when
+the frame ends.
+
+Every frame with PRIOR_ENABLE set writes its map, H(L-1) rows of W(L-1)
+words, whether or not it uses the map of the frame before. A frame without a
+usable reference writes zeros, and a truncated frame writes the rows of its
+own H(L-1). Prior rows go through the flow writes (AXI ID 1), are cut into
+bursts like flow rows and may be written in any order. A frame that uses the
+map reads the rows of the map of the frame before it, from that frame's
+buffer, through the band reads (AXI ID 2, 64-byte bursts within the same 16
+outstanding reads). It reads rows 0 to H(L-1) - 1 of its own level size, in
+row order. A frame that does not use the map issues no prior reads.
+
+Two rules order the map in DRAM:
+
+* A prior read of row r is issued only after the write response of row r of
+  the map being read has returned.
+* Prior words are used only by the frame that they were read for. Words
+  read for a frame that is dropped or aborted are discarded.
+
+Prior writes never wait for a read of another frame. Frame N+2 writes its map
+into the buffer that frame N+1 read, but its back end starts only after frame
+N+1 has ended, and frame N+1 took every prior word before it ended.
 
 Pyramid buffers
 ~~~~~~~~~~~~~~~
@@ -1066,7 +1183,8 @@ The figure is twice that estimate, to cover the uneven release under the
 scheduling policy and the DRAM latency. The band prefill of frame N+1 follows
 frame N's releases and completes before frame N+1's level-0 row 0 is ready, so
 it adds nothing. Below the figure the stream may see backpressure, but every
-word stays correct.
+word stays correct. The figure and both targets hold with PRIOR_ENABLE set,
+whose reads and writes add under 8 MB/s each way at 1920 x 1080 and L = 4.
 
 Commands
 ~~~~~~~~
@@ -1139,10 +1257,12 @@ Errors and recovery
      - Dropped
      - STRAY_PIXELS, INT STRAY
      - The next ``s_axis_tuser`` starts a frame.
-   * - SLVERR or DECERR on any response
+   * - SLVERR or DECERR on any response, prior map reads and writes
+       included
      - Abort
      - AXI_ERR_*, INT AXI_ERROR, outcomes aborted
-     - Drain, then the next ``s_axis_tuser`` or START.
+     - Drain, then the next ``s_axis_tuser`` or START. The next frame has no
+       usable reference and starts from zero.
    * - ABORT command
      - Abort
      - outcomes aborted
@@ -1221,7 +1341,7 @@ What each reset clears
    * - ``rst_n`` alone
      - Every frame in flight or pending (no outcome, no interrupt, no count),
        the front and back configuration copies, a held start and an abort not
-       yet taken, the reference flag, the frame number (restarts at 0), ring
+       yet taken, the reference and prior flags, the frame number (restarts at 0), ring
        and AXI state, and the engine-state registers (STATUS, ROW_PROGRESS,
        LINE_CYCLES, BP_CYCLES).
      - Every register of the register file: configuration, CTRL, INT_STATUS,
@@ -1354,6 +1474,11 @@ Requests that meet
      - FRAME follows the last ROW event of the frame.
    * - Pyramid write and band read of the same DRAM row
      - Ordered by the interlocks.
+   * - Prior write of frame N and prior read of frame N+1 of the same row
+     - The read is issued after the write response has returned.
+   * - Prior write of frame N+2 into the buffer that frame N+1 read
+     - Ordered by the back end, which takes frame N+2 after frame N+1 has
+       ended.
    * - Requests of different AXI clients
      - Free, within the outstanding limits.
    * - ``rst_n`` or ``presetn`` during an APB access
