@@ -54,6 +54,8 @@
 #define DOF_STATUS_DRAINING_MASK         0x00000040u
 #define DOF_STATUS_DROPPING_SHIFT        7u
 #define DOF_STATUS_DROPPING_MASK         0x00000080u
+#define DOF_STATUS_PRIOR_VALID_SHIFT     8u
+#define DOF_STATUS_PRIOR_VALID_MASK      0x00000100u
 #define DOF_STATUS_NEXT_FRAME_SHIFT      16u
 #define DOF_STATUS_NEXT_FRAME_MASK       0xffff0000u
 
@@ -75,6 +77,8 @@
 #define DOF_LAST_FRAME_OFFSET            0x020u
 #define DOF_LAST_FRAME_OUTCOME_SHIFT     0u
 #define DOF_LAST_FRAME_OUTCOME_MASK      0x00000007u
+#define DOF_LAST_FRAME_PRIOR_SHIFT       4u
+#define DOF_LAST_FRAME_PRIOR_MASK        0x00000010u
 #define DOF_LAST_FRAME_FRAME_SHIFT       16u
 #define DOF_LAST_FRAME_FRAME_MASK        0xffff0000u
 
@@ -103,6 +107,7 @@
 #define DOF_FRAMES_DROPPED_OFFSET        0x040u
 #define DOF_FRAMES_NO_REF_OFFSET         0x044u
 #define DOF_FRAMES_REJECTED_OFFSET       0x048u
+#define DOF_FRAMES_PRIOR_OFFSET          0x04cu
 #define DOF_FRAMES_COUNT_SHIFT           0u
 #define DOF_FRAMES_COUNT_MASK            0x0000ffffu
 
@@ -178,6 +183,8 @@
 #define DOF_FLOW_CFG_INPUT_12BIT_MASK    0x00001000u
 #define DOF_FLOW_CFG_MEDIAN_EN_SHIFT     13u
 #define DOF_FLOW_CFG_MEDIAN_EN_MASK      0x00002000u
+#define DOF_FLOW_CFG_PRIOR_ENABLE_SHIFT  14u
+#define DOF_FLOW_CFG_PRIOR_ENABLE_MASK   0x00004000u
 #define DOF_FLOW_CFG_CONF_THRESHOLD_SHIFT 16u
 #define DOF_FLOW_CFG_CONF_THRESHOLD_MASK 0x00ff0000u
 
@@ -212,6 +219,11 @@
 #define DOF_PYR_OFFSET_MASK              0xffffffc0u
 #define DOF_PYR_PITCH_OFFSET(level)      (0x0e0u + 4u * (level))
 
+/* prior map, at the same offset in both pyramid buffers */
+#define DOF_PRIOR_OFFSET_OFFSET          0x200u
+#define DOF_PRIOR_OFFSET_MASK            0xffffffc0u
+#define DOF_PRIOR_PITCH_OFFSET           0x204u
+
 /* statistics, tile = 8 * tile_row + tile_column */
 #define DOF_TILE_MEAN_OFFSET(tile)       (0x100u + 4u * (tile))
 #define DOF_TILE_MEAN_X_SHIFT            0u
@@ -227,5 +239,11 @@
 #define DOF_FLOW_Y_MASK                  0x00ffe000u
 #define DOF_FLOW_CONF_SHIFT              24u
 #define DOF_FLOW_CONF_MASK               0xff000000u
+
+/* prior word in DRAM, 1/64 px of the coarsest level */
+#define DOF_PRIOR_X_SHIFT                0u
+#define DOF_PRIOR_X_MASK                 0x0000ffffu
+#define DOF_PRIOR_Y_SHIFT                16u
+#define DOF_PRIOR_Y_MASK                 0xffff0000u
 
 #endif

@@ -49,6 +49,8 @@ package dof_regs_pkg;
   localparam logic [31:0] DOF_STATUS_DRAINING_MASK = 32'h00000040;
   localparam logic [31:0] DOF_STATUS_DROPPING_SHIFT = 32'h00000007;
   localparam logic [31:0] DOF_STATUS_DROPPING_MASK = 32'h00000080;
+  localparam logic [31:0] DOF_STATUS_PRIOR_VALID_SHIFT = 32'h00000008;
+  localparam logic [31:0] DOF_STATUS_PRIOR_VALID_MASK = 32'h00000100;
   localparam logic [31:0] DOF_STATUS_NEXT_FRAME_SHIFT = 32'h00000010;
   localparam logic [31:0] DOF_STATUS_NEXT_FRAME_MASK = 32'hffff0000;
   localparam logic [31:0] DOF_ROW_PROGRESS_OFFSET = 32'h00000014;
@@ -65,6 +67,8 @@ package dof_regs_pkg;
   localparam logic [31:0] DOF_LAST_FRAME_OFFSET = 32'h00000020;
   localparam logic [31:0] DOF_LAST_FRAME_OUTCOME_SHIFT = 32'h00000000;
   localparam logic [31:0] DOF_LAST_FRAME_OUTCOME_MASK = 32'h00000007;
+  localparam logic [31:0] DOF_LAST_FRAME_PRIOR_SHIFT = 32'h00000004;
+  localparam logic [31:0] DOF_LAST_FRAME_PRIOR_MASK = 32'h00000010;
   localparam logic [31:0] DOF_LAST_FRAME_FRAME_SHIFT = 32'h00000010;
   localparam logic [31:0] DOF_LAST_FRAME_FRAME_MASK = 32'hffff0000;
   localparam logic [31:0] DOF_OUTCOME_NONE = 32'h00000000;
@@ -88,6 +92,7 @@ package dof_regs_pkg;
   localparam logic [31:0] DOF_FRAMES_DROPPED_OFFSET = 32'h00000040;
   localparam logic [31:0] DOF_FRAMES_NO_REF_OFFSET = 32'h00000044;
   localparam logic [31:0] DOF_FRAMES_REJECTED_OFFSET = 32'h00000048;
+  localparam logic [31:0] DOF_FRAMES_PRIOR_OFFSET = 32'h0000004c;
   localparam logic [31:0] DOF_FRAMES_COUNT_SHIFT = 32'h00000000;
   localparam logic [31:0] DOF_FRAMES_COUNT_MASK = 32'h0000ffff;
   localparam logic [31:0] DOF_SHORT_LINES_OFFSET = 32'h00000050;
@@ -152,6 +157,8 @@ package dof_regs_pkg;
   localparam logic [31:0] DOF_FLOW_CFG_INPUT_12BIT_MASK = 32'h00001000;
   localparam logic [31:0] DOF_FLOW_CFG_MEDIAN_EN_SHIFT = 32'h0000000d;
   localparam logic [31:0] DOF_FLOW_CFG_MEDIAN_EN_MASK = 32'h00002000;
+  localparam logic [31:0] DOF_FLOW_CFG_PRIOR_ENABLE_SHIFT = 32'h0000000e;
+  localparam logic [31:0] DOF_FLOW_CFG_PRIOR_ENABLE_MASK = 32'h00004000;
   localparam logic [31:0] DOF_FLOW_CFG_CONF_THRESHOLD_SHIFT = 32'h00000010;
   localparam logic [31:0] DOF_FLOW_CFG_CONF_THRESHOLD_MASK = 32'h00ff0000;
   localparam logic [31:0] DOF_WINDOW_5 = 32'h00000000;
@@ -187,6 +194,9 @@ package dof_regs_pkg;
   function automatic logic [31:0] DOF_PYR_PITCH_OFFSET(int unsigned level);
     return 32'((32'h000000e0 + 32'h00000004 * (level)));
   endfunction
+  localparam logic [31:0] DOF_PRIOR_OFFSET_OFFSET = 32'h00000200;
+  localparam logic [31:0] DOF_PRIOR_OFFSET_MASK = 32'hffffffc0;
+  localparam logic [31:0] DOF_PRIOR_PITCH_OFFSET = 32'h00000204;
   function automatic logic [31:0] DOF_TILE_MEAN_OFFSET(int unsigned tile);
     return 32'((32'h00000100 + 32'h00000004 * (tile)));
   endfunction
@@ -201,6 +211,10 @@ package dof_regs_pkg;
   localparam logic [31:0] DOF_FLOW_Y_MASK = 32'h00ffe000;
   localparam logic [31:0] DOF_FLOW_CONF_SHIFT = 32'h00000018;
   localparam logic [31:0] DOF_FLOW_CONF_MASK = 32'hff000000;
+  localparam logic [31:0] DOF_PRIOR_X_SHIFT = 32'h00000000;
+  localparam logic [31:0] DOF_PRIOR_X_MASK = 32'h0000ffff;
+  localparam logic [31:0] DOF_PRIOR_Y_SHIFT = 32'h00000010;
+  localparam logic [31:0] DOF_PRIOR_Y_MASK = 32'hffff0000;
   /* verilator lint_on UNUSEDPARAM */
 
 endpackage
