@@ -12,6 +12,7 @@ RECIP_BITS = 45
 OUT_X_BITS = 13
 OUT_Y_BITS = 11
 TILE_GRID = 8
+PRIOR_BITS = 16
 
 # round-half-up of 16*log2(1 + f/16)
 LOG_TABLE = (0, 1, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15, 15)
@@ -30,6 +31,7 @@ class Config:
     v_range: int = 31
     max_width: int = 1920
     max_levels: int = 4
+    prior_enable: bool = False
 
     @property
     def window(self):
@@ -51,6 +53,11 @@ class Config:
         for name, value, low, high in limits:
             if not low <= value <= high:
                 raise ValueError(f"{name} {value} outside [{low}, {high}]")
+        if self.prior_enable:
+            coarsest = level_sizes(self.width, self.height, self.levels)[-1][0]
+            if coarsest > prior_max_width(self.max_width, self.max_levels):
+                raise ValueError(f"prior map of {coarsest} words per row over "
+                                 f"{prior_max_width(self.max_width, self.max_levels)}")
 
 
 @dataclass
@@ -72,6 +79,17 @@ class FrameResult:
     valid_count: int = 0
     tile_x: np.ndarray = None
     tile_y: np.ndarray = None
+    reference_ok: bool = False
+    prior_used: bool = False
+    prior_x: np.ndarray = None
+    prior_y: np.ndarray = None
+
+    @property
+    def prior_words(self):
+        """The prior map that the frame writes, or None without prior_enable."""
+        if self.prior_x is None:
+            return None
+        return pack_prior(self.prior_x, self.prior_y)
 
 
 def check_range(name, value, low, high):
@@ -94,6 +112,10 @@ def level_sizes(width, height, levels):
 
 def flow_clamps(level, v_range):
     return (H_CLAMP_PX << FLOW_FRAC) >> level, (v_range << FLOW_FRAC) >> level
+
+
+def prior_max_width(max_width, max_levels):
+    return -(-int(max_width) // (1 << (int(max_levels) - 1)))
 
 
 def normalize(tdata, bits):
@@ -491,25 +513,71 @@ def stats(words, grid_height=None):
     return int(valid.sum()), means[0], means[1]
 
 
+# prior map
+
+def pack_prior(prior_x, prior_y):
+    prior_x = np.asarray(prior_x, dtype=np.int64)
+    prior_y = np.asarray(prior_y, dtype=np.int64)
+    limit = 1 << (PRIOR_BITS - 1)
+    check_range("prior x", prior_x, -limit, limit - 1)
+    check_range("prior y", prior_y, -limit, limit - 1)
+    mask = (1 << PRIOR_BITS) - 1
+    return ((prior_y & mask) << PRIOR_BITS | (prior_x & mask)).astype(np.uint32)
+
+
+def unpack_prior(words):
+    words = np.asarray(words, dtype=np.int64)
+    mask = (1 << PRIOR_BITS) - 1
+    prior_x = words & mask
+    prior_y = (words >> PRIOR_BITS) & mask
+    sign = 1 << (PRIOR_BITS - 1)
+    return (prior_x ^ sign) - sign, (prior_y ^ sign) - sign
+
+
+def prior_map(level_result):
+    """Final coarsest-level flow of the valid pixels, zero elsewhere."""
+    return (np.where(level_result.valid, level_result.flow_x, 0),
+            np.where(level_result.valid, level_result.flow_y, 0))
+
+
+def uses_prior(cfg, reference_ok, previous):
+    """Whether a frame starts its coarsest level from the map of the frame before.
+
+    previous is the result of the frame before, which the caller sets to None wherever the
+    reference is lost. Geometry and layout equality are part of reference_ok.
+    """
+    return bool(cfg.prior_enable and reference_ok and previous is not None
+                and previous.prior_x is not None and previous.reference_ok)
+
+
 # frames
 
-def flow_frame(frame, search_pyramid, cfg):
-    """Run one frame; search_pyramid is the previous frame's pyramid or None."""
+def flow_frame(frame, search_pyramid, cfg, prior=None):
+    """Run one frame; search_pyramid is the previous frame's pyramid or None, and prior is
+    the result of the frame before when this frame uses its prior map."""
     cfg.check()
     bits = 12 if cfg.input_12bit else 8
     images = pyramid(frame, cfg.levels, bits)
     sizes = level_sizes(cfg.width, cfg.height, cfg.levels)
     reference_ok = search_pyramid is not None
-    result = FrameResult(pyramid=images, levels=[None] * cfg.levels)
+    if prior is not None and not uses_prior(cfg, reference_ok, prior):
+        raise ValueError("the frame does not qualify for the prior map")
+    result = FrameResult(pyramid=images, levels=[None] * cfg.levels, reference_ok=reference_ok,
+                         prior_used=prior is not None)
     guess = None
     for level in reversed(range(cfg.levels)):
         width, height = sizes[level]
-        if guess is None:
+        if guess is None and prior is not None:
+            # a truncated frame reads only the rows of the map that it has itself
+            guess = (prior.prior_x[:height, :width], prior.prior_y[:height, :width])
+        elif guess is None:
             guess = (np.zeros((height, width), dtype=np.int64),) * 2
         # a truncated frame reads only the rows of the reference that it has itself
         search = search_pyramid[level][:height, :width] if reference_ok else images[level]
         level_result = flow_level(images[level], search, guess, cfg, level, reference_ok)
         result.levels[level] = level_result
+        if level == cfg.levels - 1 and cfg.prior_enable:
+            result.prior_x, result.prior_y = prior_map(level_result)
         if level > 0:
             guess = upsample_guess(level_result.flow_x, level_result.flow_y, *sizes[level - 1])
     finest = result.levels[0]
@@ -520,11 +588,14 @@ def flow_frame(frame, search_pyramid, cfg):
     return result
 
 
-def flow_sequence(frames, cfg, reference=None):
-    """Run frames in order; the first one uses reference (a pyramid) or has none."""
+def flow_sequence(frames, cfg, reference=None, previous=None):
+    """Run frames in order; the first one uses reference (a pyramid) or has none, and
+    previous (a frame result) for its prior map."""
     results = []
     for frame in frames:
-        result = flow_frame(frame, reference, cfg)
+        prior = previous if uses_prior(cfg, reference is not None, previous) else None
+        result = flow_frame(frame, reference, cfg, prior)
         results.append(result)
         reference = result.pyramid
+        previous = result
     return results

@@ -1,4 +1,5 @@
 #!/usr/bin/env python3
+import dataclasses
 import math
 import os
 import sys
@@ -283,6 +284,112 @@ class FloatModel(unittest.TestCase):
         distance = np.hypot(fixed_x / 32 - float_x, fixed_y / 32 - float_y)[both]
         self.assertTrue((distance <= 1 / 8).mean() > 0.99)
         self.assertTrue(abs(np.median(float_x[both]) - motion[0]) < 0.05)
+
+
+class PriorFlow(unittest.TestCase):
+    def sequence(self, count, motion=(3.0, -1.5), width=96, height=64):
+        return [sine_texture(width, height, motion[0] * index, motion[1] * index)
+                for index in range(count)]
+
+    def test_off_by_default(self):
+        cfg = model.Config(width=96, height=64, levels=3)
+        self.assertFalse(cfg.prior_enable)
+        results = model.flow_sequence(self.sequence(3), cfg)
+        self.assertTrue(all(result.prior_words is None for result in results))
+        self.assertFalse(any(result.prior_used for result in results))
+
+    def test_word_round_trip(self):
+        clamp_x, clamp_y = model.flow_clamps(0, 31)
+        prior_x = np.array([[-clamp_x, clamp_x, 0, -1, 1]])
+        prior_y = np.array([[clamp_y, -clamp_y, -1, 0, 1]])
+        words = model.pack_prior(prior_x, prior_y)
+        self.assertEqual(int(words[0, 2]), 0xFFFF0000)
+        self.assertEqual(int(words[0, 3]), 0x0000FFFF)
+        back_x, back_y = model.unpack_prior(words)
+        self.assertTrue(np.array_equal(back_x, prior_x) and np.array_equal(back_y, prior_y))
+        with self.assertRaises(OverflowError):
+            model.pack_prior(np.array([1 << 15]), np.array([0]))
+
+    def test_when_used(self):
+        cfg = model.Config(width=96, height=64, levels=3, window_sel=1, prior_enable=True)
+        results = model.flow_sequence(self.sequence(4), cfg)
+        self.assertEqual([result.prior_used for result in results], [False, False, True, True])
+        self.assertTrue((results[0].prior_words == 0).all())
+        self.assertTrue((results[1].prior_words != 0).any())
+
+        # the frame before without prior_enable writes no map, so the frame after it runs unseeded
+        off = dataclasses.replace(cfg, prior_enable=False)
+        first = model.flow_sequence(self.sequence(2), cfg)
+        middle = model.flow_frame(self.sequence(3)[2], first[1].pyramid, off)
+        self.assertFalse(model.uses_prior(cfg, True, middle))
+        self.assertTrue(model.uses_prior(cfg, True, first[1]))
+        self.assertFalse(model.uses_prior(off, True, first[1]))
+        self.assertFalse(model.uses_prior(cfg, False, first[1]))
+        with self.assertRaises(ValueError):
+            model.flow_frame(self.sequence(3)[2], first[1].pyramid, off, first[1])
+
+    def test_unused_map_leaves_flow(self):
+        frames = self.sequence(3)
+        cfg = model.Config(width=96, height=64, levels=3, window_sel=2, iterations=2)
+        plain = model.flow_sequence(frames[:2], cfg)
+        seeded = model.flow_sequence(frames[:2], dataclasses.replace(cfg, prior_enable=True))
+        for left, right in zip(plain, seeded):
+            self.assertTrue(np.array_equal(left.words, right.words))
+
+    def test_guess_and_map(self):
+        frames = self.sequence(3)
+        cfg = model.Config(width=96, height=64, levels=3, window_sel=1, prior_enable=True)
+        results = model.flow_sequence(frames, cfg)
+        coarsest = results[2].levels[cfg.levels - 1]
+        self.assertTrue(np.array_equal(coarsest.guess_x, results[1].prior_x))
+        self.assertTrue(np.array_equal(coarsest.guess_y, results[1].prior_y))
+        written_x, written_y = model.unpack_prior(results[2].prior_words)
+        self.assertTrue(np.array_equal(written_x, np.where(coarsest.valid, coarsest.flow_x, 0)))
+        self.assertTrue(np.array_equal(written_y, np.where(coarsest.valid, coarsest.flow_y, 0)))
+
+    def test_invalid_pixel_writes_zero(self):
+        frames = self.sequence(3)
+        cfg = model.Config(width=96, height=64, levels=2, window_sel=0, prior_enable=True,
+                           conf_threshold=255)
+        results = model.flow_sequence(frames, cfg)
+        self.assertTrue(results[2].prior_used)
+        self.assertTrue((results[2].prior_words == 0).all())
+
+    def test_truncated_frame_reads_its_rows(self):
+        frames = self.sequence(3, width=64, height=32)
+        cfg = model.Config(width=64, height=32, levels=3, window_sel=1, prior_enable=True)
+        results = model.flow_sequence(frames[:2], cfg)
+        cut = model.flow_frame(frames[2][:13], results[1].pyramid,
+                               dataclasses.replace(cfg, height=13), results[1])
+        self.assertEqual(cut.prior_x.shape, (4, 16))
+        self.assertTrue(np.array_equal(cut.levels[2].guess_x, results[1].prior_x[:4]))
+
+    def test_coarsest_width_limit(self):
+        for levels, accepted in ((1, False), (2, False), (3, False), (4, True)):
+            cfg = model.Config(width=1920, height=1080, levels=levels, prior_enable=True)
+            if accepted:
+                cfg.check()
+            else:
+                with self.assertRaises(ValueError):
+                    cfg.check()
+        model.Config(width=1920, height=1080, levels=2).check()
+        model.Config(width=960, height=540, levels=3, prior_enable=True).check()
+        self.assertEqual(model.prior_max_width(3840, 5), 240)
+        self.assertEqual(model.prior_max_width(320, 2), 160)
+
+    def test_tracks_beyond_capture_range(self):
+        motion = (7.0, 0.0)
+        frames = self.sequence(7, motion, width=128, height=64)
+        cfg = model.Config(width=128, height=64, levels=2, window_sel=0, iterations=2)
+        inner = (slice(16, -16), slice(16, -16))
+        errors = []
+        for prior_enable in (False, True):
+            results = model.flow_sequence(frames, dataclasses.replace(cfg, prior_enable=prior_enable))
+            out_x, _, conf = model.unpack_words(results[-1].words)
+            valid = conf[inner] > 0
+            errors.append(np.median(np.abs(out_x[inner][valid] / 32 - motion[0])))
+        self.assertTrue(errors[0] > 1.0, errors)
+        self.assertTrue(errors[1] < 0.25, errors)
 
 
 class Output(unittest.TestCase):
