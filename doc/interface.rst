@@ -1120,8 +1120,8 @@ the frame ends.
 Every frame with PRIOR_ENABLE set writes its map, H(L-1) rows of W(L-1)
 words, whether or not it uses the map of the frame before. A frame without a
 usable reference writes zeros, and a truncated frame writes the rows of its
-own H(L-1). Prior rows go through the flow writes (AXI ID 1), are cut into
-bursts like flow rows and may be written in any order. A frame that uses the
+own H(L-1). Prior rows go through the flow writes (AXI ID 1), in row order,
+and are cut into bursts like flow rows. A frame that uses the
 map reads the rows of the map of the frame before it, from that frame's
 buffer, through the band reads (AXI ID 2, 64-byte bursts within the same 16
 outstanding reads). It reads rows 0 to H(L-1) - 1 of its own level size, in
