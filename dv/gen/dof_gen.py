@@ -114,6 +114,14 @@ CASES = {
     "sweep_17x9_l4": ("translate", 17, 9, 12, 4, 0, 1, False, 0, 327),
     "levels_48x16": ("translate", 48, 16, 12, 1, 0, 1, False, 0, 330),
     "thresholds_32x16": ("blocks", 32, 16, 12, 2, 3, 1, False, 0, 331),
+    "prior_translate60_160x96_l3_w7": ("translate", 160, 96, 12, 3, 1, 3, False, 0, 401),
+    "prior_translate8_128x64_l2_w5": ("translate", 128, 64, 8, 2, 0, 2, False, 0, 402),
+    "prior_rotate_160x96_l4_w11": ("rotate", 160, 96, 12, 4, 3, 1, True, 0, 403),
+    "prior_two_object_160x96_l3_w9": ("two_object", 160, 96, 12, 3, 2, 2, False, 0, 404),
+    "prior_switch_128x64_l3": ("translate", 128, 64, 12, 3, 1, 1, False, 0, 405),
+    "prior_limit_480x16_l2": ("translate", 480, 16, 12, 2, 1, 1, False, 0, 406),
+    "prior_l1_64x16": ("translate", 64, 16, 12, 1, 0, 2, False, 0, 407),
+    "prior_cut_96x64_l3": ("translate", 96, 64, 12, 3, 2, 1, False, 0, 408),
 }
 
 # full-size cases, written only when named and never committed
@@ -211,6 +219,29 @@ OPTIONS = {
         {"conf_threshold": 240, "input_12bit": False, "median_en": True}]},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
+    # prior flow: every frame writes its prior map, and from frame 2 on each frame starts its
+    # coarsest level from the map of the frame before. The texture of the 60 px case has the
+    # octaves of a 1920-wide frame, whose coarse structure lets the map close in on the motion
+    # over the frames.
+    "prior_translate60_160x96_l3_w7": {"prior_enable": True, "frames": 6, "velocity": (60.0, 0.0),
+                                       "scene_options": {"texture_scale": 1.0}},
+    "prior_translate8_128x64_l2_w5": {"prior_enable": True, "frames": 5, "velocity": (9.0, -4.0)},
+    "prior_rotate_160x96_l4_w11": {"prior_enable": True, "frames": 5,
+                                   "scene_options": {"degrees": 4.0}},
+    # object speeds in pixels of a 1920-wide frame, -8 by 3 and 20 by -6 px at 160 wide
+    "prior_two_object_160x96_l3_w9": {"prior_enable": True, "frames": 5, "scene_options": {
+        "background": (-96.0, 36.0), "foreground": (240.0, -72.0)}},
+    # PRIOR_ENABLE cleared in frame 3, so frame 4 runs unseeded and frame 5 uses the map again,
+    # with WINDOW and ITERATIONS changed under the map in frames 2 and 5
+    "prior_switch_128x64_l3": {"prior_enable": True, "frames": 6, "velocity": (12.0, -5.0),
+                               "frame_configs": [
+                                   {}, {}, {"window_sel": 3, "iterations": 2},
+                                   {"prior_enable": False}, {}, {"window_sel": 0}]},
+    # a coarsest level of 240 words, the limit of the default build, and one level, whose
+    # flow rows and prior rows are both level 0
+    "prior_limit_480x16_l2": {"prior_enable": True, "frames": 4, "velocity": (6.0, 2.0)},
+    "prior_l1_64x16": {"prior_enable": True, "frames": 4, "velocity": (2.0, 1.0)},
+    "prior_cut_96x64_l3": {"prior_enable": True, "frames": 4, "velocity": (10.0, 3.0)},
 }
 
 # stream faults of a case. A short line is padded with its last pixel before the model runs,
@@ -224,6 +255,7 @@ FAULTS = {
                        "cut_frame": 1, "cut_rows": 11},
     "cut2_64x16": {"cut_frame": 1, "cut_rows": 2},
     "cut7_63x33_l4": {"cut_frame": 1, "cut_rows": 7},
+    "prior_cut_96x64_l3": {"cut_frame": 3, "cut_rows": 21},
 }
 
 
@@ -368,7 +400,8 @@ def config(entry, v_range, options=None):
                         iterations=iterations, input_12bit=(bits == 12), median_en=median,
                         conf_threshold=threshold, v_range=v_range,
                         max_width=options.get("max_width", 1920),
-                        max_levels=options.get("max_levels", 4))
+                        max_levels=options.get("max_levels", 4),
+                        prior_enable=options.get("prior_enable", False))
 
 
 def header():
@@ -409,14 +442,19 @@ def generate(name, entry, out_dir, v_range):
                      for overrides in options.get("frame_configs", [{}] * count)]
     results = []
     reference = None
+    previous = None
     previous_levels = None
     for frame, frame_cfg in zip(tdata, frame_configs):
         # a frame whose level count differs from the frame before has no usable reference
         if frame_cfg.levels != previous_levels:
             reference = None
-        results.append(model.flow_frame(frame, reference, frame_cfg))
+            previous = None
+        prior = previous if model.uses_prior(frame_cfg, reference is not None, previous) else None
+        results.append(model.flow_frame(frame, reference, frame_cfg, prior))
         reference = results[-1].pyramid
+        previous = results[-1]
         previous_levels = frame_cfg.levels
+    with_prior = any(frame_cfg.prior_enable for frame_cfg in frame_configs)
 
     case_dir = os.path.join(out_dir, name)
     os.makedirs(case_dir, exist_ok=True)
@@ -446,6 +484,12 @@ def generate(name, entry, out_dir, v_range):
                              f"input_12bit{index}": int(frame_cfg.input_12bit),
                              f"median_en{index}": int(frame_cfg.median_en),
                              f"conf_threshold{index}": frame_cfg.conf_threshold})
+            if with_prior:
+                settings[f"prior_enable{index}"] = int(frame_cfg.prior_enable)
+    if with_prior:
+        settings["prior_enable"] = int(cfg.prior_enable)
+        settings.update({f"prior_used{index}": int(result.prior_used)
+                         for index, result in enumerate(results)})
     with open(os.path.join(case_dir, "cfg"), "w") as handle:
         handle.write(header())
         handle.write("".join(f"{key}={value}\n" for key, value in settings.items()))
@@ -453,12 +497,18 @@ def generate(name, entry, out_dir, v_range):
         write_hex(os.path.join(case_dir, f"frame{index}.hex"), frame, 4)
         write_hex(os.path.join(case_dir, f"words{index}.hex"), result.words, 8)
         write_hex(os.path.join(case_dir, f"stats{index}.hex"), stats_words(result), 8)
+        if result.prior_words is not None:
+            write_hex(os.path.join(case_dir, f"prior{index}.hex"), result.prior_words, 8)
     if "cut_frame" in faults:
         index, rows = faults["cut_frame"], faults["cut_rows"]
         reference = results[index - 1].pyramid if index > 0 else None
-        cut = model.flow_frame(tdata[index][:rows], reference,
-                               dataclasses.replace(cfg, height=rows))
+        cut_cfg = dataclasses.replace(frame_configs[index], height=rows)
+        previous = results[index - 1] if index > 0 else None
+        prior = previous if model.uses_prior(cut_cfg, reference is not None, previous) else None
+        cut = model.flow_frame(tdata[index][:rows], reference, cut_cfg, prior)
         write_hex(os.path.join(case_dir, "cut_words.hex"), cut.words, 8)
+        if cut.prior_words is not None:
+            write_hex(os.path.join(case_dir, "cut_prior.hex"), cut.prior_words, 8)
         cut.valid_count, cut.tile_x, cut.tile_y = model.stats(cut.words, cfg.height)
         write_hex(os.path.join(case_dir, "cut_stats.hex"), stats_words(cut), 8)
         print(f"{name}: frame {index} cut after {rows} rows, valid words {cut.valid_count}")
@@ -466,6 +516,9 @@ def generate(name, entry, out_dir, v_range):
     clamped = [int((np.abs(model.unpack_words(result.words)[1]) == 32 * v_range).sum())
                for result in results]
     print(f"{name}: valid words per frame {valid}, words at the vertical clamp {clamped}")
+    if with_prior:
+        used = [int(result.prior_used) for result in results]
+        print(f"{name}: prior map used per frame {used}")
 
 
 def main():

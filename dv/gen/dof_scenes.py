@@ -23,13 +23,14 @@ class Scene:
 
     margin = 160
 
-    def __init__(self, width, height, seed):
+    def __init__(self, width, height, seed, texture_scale=None):
         self.width = width
         self.height = height
         self.scale = width / FULL_WIDTH
+        self.texture_scale = self.scale if texture_scale is None else texture_scale
         self.rng = np.random.default_rng(seed)
         self.texture = texture(height + 2 * self.margin, width + 2 * self.margin, self.rng,
-                               self.scale)
+                               self.texture_scale)
 
     def grid(self):
         y, x = np.mgrid[0:self.height, 0:self.width].astype(np.float64)
@@ -51,8 +52,8 @@ class Scene:
 
 
 class Translate(Scene):
-    def __init__(self, width, height, seed, velocity=(37.3, -12.6)):
-        super().__init__(width, height, seed)
+    def __init__(self, width, height, seed, velocity=(37.3, -12.6), texture_scale=None):
+        super().__init__(width, height, seed, texture_scale)
         self.velocity = (velocity[0] * self.scale, velocity[1] * self.scale)
 
     def source(self, t, x, y):
@@ -63,8 +64,8 @@ class Translate(Scene):
 
 
 class Rotate(Scene):
-    def __init__(self, width, height, seed, degrees=1.0):
-        super().__init__(width, height, seed)
+    def __init__(self, width, height, seed, degrees=1.0, texture_scale=None):
+        super().__init__(width, height, seed, texture_scale)
         self.angle = math.radians(degrees)
         self.centre = ((width - 1) / 2, (height - 1) / 2)
 
@@ -97,11 +98,12 @@ class Zoom(Scene):
 class TwoObject(Scene):
     """A textured ellipse moving over a background that moves differently."""
 
-    def __init__(self, width, height, seed, background=(-18.0, 6.0), foreground=(52.0, -17.0)):
-        super().__init__(width, height, seed)
+    def __init__(self, width, height, seed, background=(-18.0, 6.0), foreground=(52.0, -17.0),
+                 texture_scale=None):
+        super().__init__(width, height, seed, texture_scale)
         self.background = (background[0] * self.scale, background[1] * self.scale)
         self.foreground = (foreground[0] * self.scale, foreground[1] * self.scale)
-        self.object_texture = texture(*self.texture.shape, self.rng, self.scale)
+        self.object_texture = texture(*self.texture.shape, self.rng, self.texture_scale)
         self.centre = (0.4 * width, 0.55 * height)
         self.radii = (0.22 * width, 0.3 * height)
 
