@@ -124,24 +124,36 @@ def median3x3(motion_x, motion_y, valid):
 
 def flow_frame(frame, search_pyramid, cfg):
     """Motion (px, previous to current frame), validity and confidence at level 0."""
+    return flow_frame_prior(frame, search_pyramid, cfg)[:5]
+
+
+def flow_frame_prior(frame, search_pyramid, cfg, prior=None):
+    """flow_frame with the prior map: prior is the map (x, y) in px of the coarsest level that
+    this frame starts from, or None. The map that the frame writes comes last, or None
+    without prior_enable."""
     bits = 12 if cfg.input_12bit else 8
     images = pyramid(frame, cfg.levels, bits)
     sizes = fixed.level_sizes(cfg.width, cfg.height, cfg.levels)
     reference_ok = search_pyramid is not None
     guess = None
+    written = None
     for level in reversed(range(cfg.levels)):
         width, height = sizes[level]
-        if guess is None:
+        if guess is None and prior is not None:
+            guess = (prior[0][:height, :width], prior[1][:height, :width])
+        elif guess is None:
             guess = (np.zeros((height, width)), np.zeros((height, width)))
         search = search_pyramid[level][:height, :width] if reference_ok else images[level]
         flow_x, flow_y, valid, conf = flow_level(images[level], search, guess, cfg, level,
                                                  reference_ok)
+        if level == cfg.levels - 1 and cfg.prior_enable:
+            written = (np.where(valid, flow_x, 0.0), np.where(valid, flow_y, 0.0))
         if level > 0:
             guess = tuple(upsample_guess(f, *sizes[level - 1]) for f in (flow_x, flow_y))
     motion_x, motion_y = -flow_x, -flow_y
     if cfg.median_en:
         motion_x, motion_y = median3x3(motion_x, motion_y, valid)
-    return images, motion_x, motion_y, valid, conf
+    return images, motion_x, motion_y, valid, conf, written
 
 
 def angular_error(motion_x, motion_y, true_x, true_y):

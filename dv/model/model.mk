@@ -1,7 +1,8 @@
 MODEL_BUILD ?= $(BUILD)/model
 PYTHON ?= python3
 
-.PHONY: model model-test model-cases model-cases-check model-schedule accuracy accuracy-small
+.PHONY: model model-test model-cases model-cases-check model-schedule accuracy accuracy-small \
+  accuracy-prior
 
 # the model's own checks, the committed cases and the row schedule
 model: model-test model-cases-check model-schedule
@@ -33,3 +34,10 @@ accuracy:
 	mkdir -p $(MODEL_BUILD)
 	$(PYTHON) dv/model/dof_accuracy.py --size 1920x1080 > $(MODEL_BUILD)/accuracy.txt; \
 	  status=$$?; cat $(MODEL_BUILD)/accuracy.txt; exit $$status
+
+# prior flow at 960x540, L=3, W=7, K=1, 60 px per frame, with and without the map, about
+# 15 minutes
+accuracy-prior:
+	mkdir -p $(MODEL_BUILD)
+	$(PYTHON) dv/model/dof_prior_accuracy.py --size 960x540 --frames 20 > $(MODEL_BUILD)/accuracy_prior.txt; \
+	  status=$$?; cat $(MODEL_BUILD)/accuracy_prior.txt; exit $$status
