@@ -6,7 +6,10 @@ through as a concrete failing case, and the change that removed it. DR-1 to
 DR-11 come from the review of the first plan. DR-12 to DR-16 come from a
 second pass over the revised plan and are settled in doc/interface.rst.
 DR-17 to DR-26 are the cases of error recovery, commands and resets that the
-top-level recovery tests exercise, also settled in doc/interface.rst. The
+top-level recovery tests exercise, also settled in doc/interface.rst. DR-27 to
+DR-30 come from the review of the prior flow, which is specified in
+doc/interface.rst and doc/algorithm.rst and implemented in the reference
+model but not yet in the RTL, so their testbench tests are not written. The
 last column names the registered tests that check each fix and what they
 check, and doc/test_plan.rst gives the full test list. A test named there
 passes unless the row says that it fails, in which case it is listed in
@@ -369,3 +372,53 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
      - Covered: top_memory_source_back_to_back,
        top_source_reference_stream_first and
        top_source_reference_memory_first
+   * - DR-27
+     - high
+     - Prior writes of frame N+2 wait until frame N+1 has read the same row.
+       An AXI error aborts frames 10 and 11, or frame 11 is dropped while
+       pending. Frame 12 writes its map into the buffer that frame 11 was
+       reading, waits on row 3 for a frame that no longer exists and never
+       completes, and frame 13 waits on frame 12.
+     - No write interlock. The back end takes frame N+2 only after frame N+1
+       has ended, and every coarsest row of frame N+1 had its prior words
+       before it issued, so the order holds by construction.
+     - Not written. The model side is in the reference model tests
+       (``PriorFlow``); the testbench test, a prior run with an abort and
+       with a dropped pending frame followed by frames that use the map, and
+       a proof that prior writes never wait on another frame, are to come.
+   * - DR-28
+     - high
+     - Memory-source mode with AWREADY held low for 40 us at a frame end.
+       Level-0 rows block, the coarse rows of the next frame run ahead, and
+       four 960-byte prior rows reach the post unit while it can hold fewer,
+       so words are lost or the fixed-latency pipeline backs up.
+     - A coarsest-level row is ready only when the post unit has a free prior
+       row buffer, whose credit returns when the row's write data are
+       accepted (readiness term 7).
+     - Not written. The test will hold write backpressure at a frame end
+       with coarsest rows ready and compare every prior word of
+       prior_translate8_128x64_l2_w5.
+   * - DR-29
+     - high
+     - Frame 6 is pending in a prior run and its band forwards rows 0 and 1
+       of the map of frame 5. Frame 7 drops frame 6 and has no reference, and
+       frame 8, which uses the map of frame 7, takes the stale rows of frame
+       5 as its first two rows.
+     - Prior words are used only by the frame that they were read for, and
+       words read for a dropped or aborted frame are discarded.
+     - Not written. The test will drop a pending frame and abort in a prior
+       run at small frames with short blanking and compare every word over
+       the next three frames, of which the third is the first to use a map.
+   * - DR-30
+     - medium
+     - PRIOR_ENABLE at LEVELS 1 and 1920 pixels wide. 120 prior reads and 60
+       J reads per line exceed the about 118 that 16 outstanding 64-byte reads
+       sustain at 2 us, so the stream sees backpressure while LINE_CYCLES
+       reads 5,880, and a prior row needs 8 KB of store.
+     - A frame start with PRIOR_ENABLE whose coarsest level is wider than
+       PRIOR_MAX_WIDTH (240 in the default build) is rejected as an invalid
+       configuration.
+     - Not written for the RTL. The reference model refuses such a
+       configuration (``test_coarsest_width_limit``: LEVELS 1 to 3 at 1920
+       wide refused, LEVELS 4 accepted), and prior_limit_480x16_l2 holds a
+       coarsest level of exactly 240 pixels.
