@@ -129,8 +129,9 @@ def main():
     print(f"size {width}x{height}, L={args.levels}, W={cfg.window}, K={args.iterations}, "
           f"texture scale {args.texture_scale or width / dof_scenes.FULL_WIDTH:.3f}")
     print("MAE in degrees against the known motion over the confident pixels, without and "
-          "with the prior map; <=1/8px is the share of the fixed-point vectors with the map "
-          "within 1/8 px of the float64 ones")
+          "with the prior map (+m); diff is the difference between the MAE of fixed point with "
+          "the map and that of float64, and <=1/8px the share of its vectors within 1/8 px "
+          "of float64")
     failed = 0
     for name in args.sequences:
         if name not in SEQUENCES:
@@ -139,14 +140,15 @@ def main():
         table = measure(name, cfg, args.frames, args.texture_scale)
         print(f"\n{name} ({time.time() - start:.0f} s)")
         print(f"{'frame':>5} {'prior':>5} {'confident':>9} {'fixed':>7} {'float':>7} "
-              f"{'fixed+m':>7} {'float+m':>7} {'<=1/8px':>8}  result")
+              f"{'fixed+m':>7} {'float+m':>7} {'diff':>6} {'<=1/8px':>8}  result")
         for row in table:
             # the target applies to the frames that start from the map
             verdict = ("pass" if row["pass"] else "FAIL") if row["prior"] else "-"
             failed += bool(row["prior"]) and not row["pass"]
             print(f"{row['frame']:5d} {row['prior']:5d} {row['confident']:9.3f} "
                   f"{row['fixed_plain']:7.2f} {row['float_plain']:7.2f} "
-                  f"{row['fixed_prior']:7.2f} {row['float_prior']:7.2f} {row['close']:8.4f}  "
+                  f"{row['fixed_prior']:7.2f} {row['float_prior']:7.2f} "
+                  f"{abs(row['fixed_prior'] - row['float_prior']):6.3f} {row['close']:8.4f}  "
                   f"{verdict}", flush=True)
     print(f"\n{failed} frames with the prior map outside the accuracy target")
     return 1 if failed else 0
