@@ -1138,6 +1138,11 @@ Prior writes never wait for a read of another frame. Frame N+2 writes its map
 into the buffer that frame N+1 read, but its back end starts only after frame
 N+1 has ended, and frame N+1 took every prior word before it ended.
 
+An error response on a prior read or write aborts like any other AXI error,
+with AXI_ERR_INFO.CLIENT 2 for a read and 1 for a write. The frames after it
+start without a usable reference, so the third frame after the drain is the
+first that can use a map again. The prior flow adds no interrupt.
+
 Pyramid buffers
 ~~~~~~~~~~~~~~~
 
