@@ -373,10 +373,10 @@ Frame N+1 uses the map of frame N when all of the following hold:
 
 Otherwise the coarsest level starts from zero as before. The third condition keeps a
 frame from reading the all-zero map of a frame without a reference, which would give the
-same flow. A frame therefore starts unseeded after reset, after ENABLE was cleared,
+same flow. A frame therefore starts from zero after reset, after ENABLE was cleared,
 after an abort or AXI error, after a truncated, dropped or rejected frame, and after a
 change of geometry or layout. The first frame after any of these has no usable
-reference and writes every word as zero, the second runs unseeded, and the third is the
+reference and writes every word as zero, the second runs without the map, and the third is the
 first to use a map. A change of WINDOW, ITERATIONS, INPUT_12BIT, MEDIAN_EN or
 CONF_THRESHOLD between frames keeps the prior map in use.
 
