@@ -231,7 +231,7 @@ OPTIONS = {
     # object speeds in pixels of a 1920-wide frame, -8 by 3 and 20 by -6 px at 160 wide
     "prior_two_object_160x96_l3_w9": {"prior_enable": True, "frames": 5, "scene_options": {
         "background": (-96.0, 36.0), "foreground": (240.0, -72.0)}},
-    # PRIOR_ENABLE cleared in frame 3, so frame 4 runs unseeded and frame 5 uses the map again,
+    # PRIOR_ENABLE cleared in frame 3, so frame 4 runs without the map and frame 5 uses it again,
     # with WINDOW and ITERATIONS changed under the map in frames 2 and 5
     "prior_switch_128x64_l3": {"prior_enable": True, "frames": 6, "velocity": (12.0, -5.0),
                                "frame_configs": [

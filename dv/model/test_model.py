@@ -317,7 +317,7 @@ class PriorFlow(unittest.TestCase):
         self.assertTrue((results[0].prior_words == 0).all())
         self.assertTrue((results[1].prior_words != 0).any())
 
-        # the frame before without prior_enable writes no map, so the frame after it runs unseeded
+        # a frame before without prior_enable writes no map, so the frame after it starts from zero
         off = dataclasses.replace(cfg, prior_enable=False)
         first = model.flow_sequence(self.sequence(2), cfg)
         middle = model.flow_frame(self.sequence(3)[2], first[1].pyramid, off)
@@ -332,8 +332,8 @@ class PriorFlow(unittest.TestCase):
         frames = self.sequence(3)
         cfg = model.Config(width=96, height=64, levels=3, window_sel=2, iterations=2)
         plain = model.flow_sequence(frames[:2], cfg)
-        seeded = model.flow_sequence(frames[:2], dataclasses.replace(cfg, prior_enable=True))
-        for left, right in zip(plain, seeded):
+        with_map = model.flow_sequence(frames[:2], dataclasses.replace(cfg, prior_enable=True))
+        for left, right in zip(plain, with_map):
             self.assertTrue(np.array_equal(left.words, right.words))
 
     def test_guess_and_map(self):
