@@ -31,9 +31,12 @@ and the CI, test, coverage, proof and mutant rows say which run they come
 from. The accuracy rows come
 from an earlier run of the reference model, which is unchanged. The rows of
 `make measure-1080p` and `make synth` and the layout, equivalence and
-gate-level rows say which RTL they were measured on. Temporal seeding, the
-first item of the later work, is not built. The known issues at the end are
-part of the state of the block.
+gate-level rows say which RTL they were measured on. The prior flow (the first
+item of the later work, which starts the coarsest level from the flow of the
+previous frame) is specified in `doc/interface.rst`
+and `doc/algorithm.rst` and implemented in the reference model with its
+generated cases, but it is not built in the RTL. The known issues at the end
+are part of the state of the block.
 
 ## Features
 
@@ -83,6 +86,7 @@ calls `make ci`.
 | `make ci` | `make lint`, `make elab`, `make mutants-ci`, `make test`, `make coverage` and `make formal-ci` |
 | `make formal-long`, `make formal-axi-full` | The deeper bounded tasks and the unbounded attempts on the scheduler's watched pixel and on the AXI master, outside CI because they do not finish in its time or do not close |
 | `make model`, `make accuracy` | Model tests and the check that every generated case is current; the fixed-point model against the float64 model at 1920x1080 |
+| `make accuracy-prior` | The fixed-point and float64 models with and without the prior map, frame by frame, on 60 px per frame of translation at 960x540, outside CI |
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, with the capacity and fill of every store, outside CI |
 | `make measure-1080p` | Three 1920x1080 frames at L=4, W=11, K=1 with the figures of the latency and throughput targets, in the simulator, outside CI |
 | `make pnr`, `make equivalence`, `make gate-sim` | Layout of the MAX_WIDTH 640, V_RANGE 15 build (or of one unit with `PNR_TOP=`), equivalence of its netlist with the RTL, and the synthesized netlist in the simulator from unknown values, outside CI |
@@ -306,12 +310,69 @@ reference is measured only on the RTL of 80724c2.
 | Deliberate test bugs, `.ci/run` on 2965e6d | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
 | Registered tests, `.ci/run` on 2965e6d (6 processors) | 763 runs passed, 2 failed (`top_abort_states`, `top_hunt_abort_states_302`, which fail only with the registered inputs of dof_grad and dof_pyr that main no longer has), 8 runs of 6 tests known to fail, of which 2 tests were rewritten and pass on main | `make test` |
 | Line and branch coverage of `rtl/`, `.ci/run` on 2965e6d, 537 unit and top-level runs under Verilator | 99.0 % of lines, 98.9 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+| Prior flow in the models, 320x180, L=4, W=11, K=1, translation, rotation and two objects, frames 2 to 4 with the map | mean angular error within 0.05 degrees of float64 (limit 0.5), at least 99.91 % of confident pixels within 1/8 px (limit 95 %) | `python3 dv/model/dof_prior_accuracy.py --size 320x180 --levels 4 --window-sel 3 --frames 5 translate rotate two_object` |
+| Prior flow in the models, 60 px per frame at 960x540, L=3, W=7, K=1, frames 2 to 19 with the map | within 0.03 degrees of float64 in every frame; 98.8 % to 96.1 % within 1/8 px in frames 2 to 4, 94.4 % falling to 80.6 % in frames 5 to 19 (limit 95 %) | `make accuracy-prior` |
+
+### Prior flow accuracy
+
+The prior flow is built only in the reference models so far. `make
+accuracy-prior` runs the bit-exact and the float64 model over 20 frames of
+textured noise moving 60 px per frame to the right at 960x540, L=3, W=7 and
+K=1, once with PRIOR_ENABLE clear and once with it set. 960 pixels is the
+widest frame whose coarsest level at L=3 fits the prior map of the default
+build. At level 2 the motion is 15 px, beyond the capture range of a 7-pixel
+window. Frame 0 has no reference and frame 1 runs without the map in both
+runs, so frames 2 to 19 are the ones that start from a map. The errors are
+mean angular errors in degrees against the known motion, over the confident
+pixels, which are every pixel of these frames.
+
+| Frame | Without the map | With the map, fixed point | With the map, float64 | Within 1/8 px of float64 |
+|---|---|---|---|---|
+| 1 | 80.58 | 80.58 | 80.60 | 99.58 % |
+| 2 | 81.88 | 75.34 | 75.36 | 98.84 % |
+| 3 | 82.17 | 70.95 | 70.96 | 97.62 % |
+| 4 | 81.65 | 66.96 | 66.98 | 96.06 % |
+| 5 | 81.58 | 63.41 | 63.43 | 94.43 % |
+| 6 | 81.80 | 59.71 | 59.72 | 92.39 % |
+| 7 | 82.12 | 56.36 | 56.37 | 90.98 % |
+| 8 | 82.75 | 53.50 | 53.51 | 89.23 % |
+| 9 | 82.22 | 50.63 | 50.64 | 87.59 % |
+| 10 | 82.29 | 48.09 | 48.10 | 86.09 % |
+| 11 | 82.47 | 45.63 | 45.64 | 84.57 % |
+| 12 | 82.65 | 43.45 | 43.46 | 83.84 % |
+| 13 | 82.33 | 40.64 | 40.65 | 82.57 % |
+| 14 | 82.22 | 38.10 | 38.10 | 81.44 % |
+| 15 | 82.72 | 35.87 | 35.88 | 81.05 % |
+| 16 | 82.63 | 33.69 | 33.69 | 80.70 % |
+| 17 | 83.05 | 31.75 | 31.76 | 80.60 % |
+| 18 | 82.44 | 29.96 | 29.97 | 80.80 % |
+| 19 | 81.39 | 28.61 | 28.62 | 80.75 % |
+
+Without the map the error stays near 82 degrees in every frame. With it the
+error falls by 1.3 to 5.3 degrees per frame, to 28.6 degrees in frame 19, so on
+this texture at K=1 the motion is approached over many frames rather than
+tracked after the first few. The fixed-point model stays within 0.03 degrees
+of the float64 model in every frame, but from frame 5 on fewer than 95 % of
+its vectors lie within 1/8 px of the float64 ones. Each model carries its own
+unconverged coarsest-level flow into the next frame through its map, so the
+two drift apart while the flow is still far from the motion. A run of 32
+frames (`python3 dv/model/dof_prior_accuracy.py --frames 32`) repeats frames 1
+to 19 exactly and continues the trend, to 17.43 degrees with the map against
+81.57 without it in frame 31, with 85.4 % within 1/8 px. The 60 columns at
+the left edge of every frame have no counterpart in the frame before, which
+bounds how low the mean can fall. The target of the
+requirements is stated for L=4, W=11 and K=1 at 1920x1080, where the prior map
+has not been measured, because at 1920 pixels wide the default build accepts
+PRIOR_ENABLE only at L=4 and the full-size float64 run takes far longer.
 
 ## Known issues
 
 Tests that are known to fail are listed, with a reason each, in
 `dv/known_issues.txt`. They still run in every `make test` and are reported
 there. Beyond the failing tests:
+
+- The prior flow is specified and built in the reference models only. The RTL, the shared definitions in `dof_pkg`, the testbench tests of the review findings DR-27 to DR-30 and the flow tests of the `prior_` cases are not written, and no proof includes readiness terms 6 and 7.
+- On 60 px per frame at 960x540, L=3, W=7, K=1, the fixed-point model with the prior map keeps fewer than 95 % of its vectors within 1/8 px of the float64 model from frame 5 on (80.6 % at the lowest), while its mean angular error stays within 0.03 degrees of it, and the motion is still not tracked after 19 frames (Prior flow accuracy).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
 - dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]). About 760 ps of the path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC. A version that registered the window request, abort, released rows and geometry at the inputs of dof_grad and dof_pyr (with dof_warp sending its template requests one cycle earlier, so the warp latency stayed 21, 20 and 19 cycles) met setup in a dof_grad layout (+73.4 ps at WC, hold -0.4 ps at BC on one register-to-register path, routed netlist proved equal to its RTL). It is not part of main, because with the input skid buffer of dof_pyr an abort while only the front end is busy was not counted in FRAMES_ABORTED (`top_abort_states`), and marking the entries of first pixels held in that buffer as aborted did not mend it. In dof_pyr the input `grad_word_req` also feeds the store's arbitration and address logic.
