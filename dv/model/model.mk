@@ -36,7 +36,7 @@ accuracy:
 	  status=$$?; cat $(MODEL_BUILD)/accuracy.txt; exit $$status
 
 # prior flow at 960x540, L=3, W=7, K=1, 60 px per frame, with and without the map, about
-# 15 minutes
+# 16 minutes
 accuracy-prior:
 	mkdir -p $(MODEL_BUILD)
 	$(PYTHON) dv/model/dof_prior_accuracy.py --size 960x540 --frames 20 > $(MODEL_BUILD)/accuracy_prior.txt; \
