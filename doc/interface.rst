@@ -1135,13 +1135,13 @@ Two rules order the map in DRAM:
   read for a frame that is dropped or aborted are discarded.
 
 Prior writes never wait for a read of another frame. Frame N+2 writes its map
-into the buffer that frame N+1 read, but its back end starts only after frame
-N+1 has ended, and frame N+1 took every prior word before it ended.
+into the buffer that frame N+1 read, and its back end starts only after frame
+N+1 has ended, by which time frame N+1 has taken every prior word.
 
 An error response on a prior read or write aborts like any other AXI error,
-with AXI_ERR_INFO.CLIENT 2 for a read and 1 for a write. The frames after it
-start without a usable reference, so the third frame after the drain is the
-first that can use a map again. The prior flow adds no interrupt.
+with AXI_ERR_INFO.CLIENT 2 for a read and 1 for a write. The first frame
+after the drain has no usable reference and the second runs without the map,
+so the third is the first that can use a map again. The prior flow adds no interrupt.
 
 Pyramid buffers
 ~~~~~~~~~~~~~~~
