@@ -4,13 +4,13 @@ BUILD ?= build
 
 # units whose own tests pass; a unit joins in the landing where they first do
 MUTANT_CI_UNITS := dof_axi dof_band dof_csr dof_grad dof_ingest dof_post dof_pyr dof_sched dof_solve dof_warp
-# every copy is one small build and one run, so one compiler job each keeps the
-# processors busy without oversubscribing them
+# each copy compiles in seconds in the simulator, against minutes of C++ under Verilator
 MUTANT_JOBS ?= $(JOBS)
 MUTANT_BUILD_JOBS ?= 1
+MUTANT_TOOL ?= sim
 
 MUTANT_RUN = $(PYTHON) dv/mutants/run.py --build $(BUILD)/mutants --jobs $(MUTANT_JOBS) \
-  --build-jobs $(MUTANT_BUILD_JOBS) --sim-command '$(SIM_TEST_COMMAND)'
+  --build-jobs $(MUTANT_BUILD_JOBS) --tool $(MUTANT_TOOL) --sim-command '$(SIM_TEST_COMMAND)'
 
 .PHONY: mutants mutants-ci mutants-draw
 
