@@ -30,6 +30,8 @@ VERILATOR_OPTIONS = [
     "-Wno-style",
 ]
 COVERAGE_OPTIONS = ["--coverage-line"]
+# every build compiles the same runtime library, which takes most of a small build
+OBJECT_CACHE = ROOT / "dv" / "objcache.py"
 
 
 @dataclass
@@ -243,6 +245,8 @@ class Runner:
     def __init__(self, arguments):
         self.arguments = arguments
         self.build = (ROOT / arguments.build).resolve()
+        cache = ROOT / arguments.object_cache if arguments.object_cache else self.build / "objects"
+        os.environ["DOF_OBJECT_CACHE"] = str(cache.resolve())
         self.builds = {}
         # top-level builds take 6 to 9 GB each in the C++ compiler
         self.large_builds = threading.BoundedSemaphore(arguments.large_builds)
@@ -272,6 +276,7 @@ class Runner:
         if self.arguments.coverage:
             options = COVERAGE_OPTIONS + options
         command = (shlex.split(self.arguments.verilator) + VERILATOR_OPTIONS + [
+            "-MAKEFLAGS", "OBJCACHE=" + str(OBJECT_CACHE),
             "-j", str(test.build_jobs or self.arguments.build_jobs),
             "-Mdir", str(folder),
             "--top-module", test.top,
@@ -392,6 +397,8 @@ def main():
     parser.add_argument("--large-builds", type=int, default=2,
                         help="builds with opt_fast (the top-level testbench) at once")
     parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--object-cache", default="",
+                        help="folder of the runtime library's objects, shared by the builds")
     parser.add_argument("--coverage", action="store_true",
                         help="build for line and branch coverage and keep each run's data")
     parser.add_argument("--plusarg", action="append", default=[],
