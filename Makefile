@@ -112,7 +112,7 @@ TEST_LISTS = $(wildcard dv/*/tests.list formal/tests.list)
 # top-level tests registered for Verilator run on the outlined coverage build.
 test:
 	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --build-timeout 3600 \
-	  --build $(BUILD)/tests --coverage --sim-command '$(SIM_TEST_COMMAND)' \
+	  --build $(BUILD)/tests --coverage --sim-command '$(SIM_TEST_COMMAND)' --single-simulator \
 	  --top-build --top-options '$(COVERAGE_TOP_OPTIONS)' --top-build-jobs $(COVERAGE_TOP_JOBS) \
 	  $(if $(TESTS),--only '$(TESTS)') $(TEST_LISTS)
 

@@ -178,6 +178,24 @@ def move_to_top_build(test, top_files, outlined_files, top_options, build_jobs, 
     return True
 
 
+def keep_sim_run(tests):
+    """Run a test registered for both simulators under Verilator alone, but for a few.
+
+    A reset test keeps its simulator run, and so does the first test of every testbench
+    build, because an unknown value after reset or in a RAM enable fails only in the
+    four-state simulator.
+    """
+    builds = set()
+    for test in tests:
+        if not {"verilator", "sim"} <= set(test.tools):
+            continue
+        build = (test.files, test.top, tuple(test.compile_options))
+        if "reset" in test.name or build not in builds:
+            builds.add(build)
+            continue
+        test.tools = [tool for tool in test.tools if tool != "sim"]
+
+
 def parse_known(path):
     known = {}
     if path is None or not path.exists():
@@ -406,6 +424,9 @@ def main():
     parser.add_argument("--top-build", action="store_true",
                         help="run the top-level Verilator tests of the default build on the "
                              "outlined build that make coverage uses")
+    parser.add_argument("--single-simulator", action="store_true",
+                        help="run a test registered for both simulators under Verilator, "
+                             "but for reset tests and the first test of each build")
     parser.add_argument("--top-files", default="dv/tb/tb.f",
                         help="file list of the top-level testbench")
     parser.add_argument("--top-options", default="",
@@ -432,6 +453,8 @@ def main():
     for test in tests:
         if "python" not in test.tools:
             test.plusargs += arguments.plusarg
+    if arguments.single_simulator:
+        keep_sim_run(tests)
     known = parse_known(arguments.known)
     runner = Runner(arguments)
 
