@@ -490,7 +490,10 @@ def main():
 
     # runs
     passed = failed = known_failures = 0
+    # the longest time-outs mark the longest runs, which start first so that none of them
+    # is left to run alone at the end
     jobs = [(test, tool) for test in tests for tool in test.tools]
+    jobs.sort(key=lambda job: -job[0].timeout)
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [pool.submit(runner.run_one, test, tool) for test, tool in jobs]
         for future in concurrent.futures.as_completed(futures):
