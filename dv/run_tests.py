@@ -263,7 +263,8 @@ class Runner:
     def __init__(self, arguments):
         self.arguments = arguments
         self.build = (ROOT / arguments.build).resolve()
-        cache = ROOT / arguments.object_cache if arguments.object_cache else self.build / "objects"
+        folder = getattr(arguments, "object_cache", "")
+        cache = ROOT / folder if folder else self.build / "objects"
         os.environ["DOF_OBJECT_CACHE"] = str(cache.resolve())
         self.builds = {}
         # top-level builds take 6 to 9 GB each in the C++ compiler

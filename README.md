@@ -113,14 +113,24 @@ The tests start with the top-level Verilator build, which takes the longest,
 and each top-level test of the default build runs once, on that build, with
 coverage. Coverage merges the data of `make test` and runs only the top-level
 tests that `make test` ran in the simulator and that are not known failures
-(the 20 tests that reset a domain). Each deliberate test bug is one build of
-its own unit testbench on a copy of the RTL and one run of its test, with one
-compiler job per copy. The simulator compiles each testbench and option set
-once and keeps the image in `build/sim-cache` for the other runs of it. The log closes with the wall-clock time of every step
-(`build/ci_times.txt`), and `.ci/run` adds its own total and the number of
-processors it was given.
+(the 20 tests that reset a domain). A unit test registered for both simulators
+runs under Verilator alone, but for the tests that reset a domain and the first
+test of each testbench build, which keep their simulator run for the checks on
+unknown values (`dv/README.rst`). This leaves 102 simulator runs of the 258 that
+the lists register. Every Verilator build takes the runtime library's objects from
+a cache in the build folder (`dv/objcache.py`), because compiling that library
+was about 23 of the 28 CPU seconds of a small unit testbench. The runs then start
+in the order of their time-outs, longest first, so that the parameter corners and
+the longest top-level tests do not end the step alone.
 
-Two runs of `.ci/run` on clean clones of the same commit (2965e6d, the RTL of
+Each deliberate test bug is compiled and run in the simulator, which takes
+seconds per copy, and the unmutated test runs first in the same way. The
+simulator compiles each testbench and option set once and keeps the image in
+`build/sim-cache` for the other runs of it. The log closes with the wall-clock
+time of every step (`build/ci_times.txt`), and `.ci/run` adds its own total and
+the number of processors it was given.
+
+The runs below predate these changes. Two runs of `.ci/run` on clean clones of the same commit (2965e6d, the RTL of
 main but for dof_grad and dof_pyr, whose registered inputs were later taken
 out) with an empty HOME started together on this machine (8 processors, 23
 GB). One was held to processors 0 and 1 (`taskset -c 0,1`, every other process
