@@ -56,19 +56,27 @@ include syn/pnr.mk
 # The proofs run in the background at a lower priority, so that they take the
 # processors that the other steps leave idle and all of them once those end.
 # make test builds and runs the top-level tests under Verilator with coverage,
-# and make coverage takes their data from it. The wall-clock time of every step
-# goes to $(BUILD)/ci_times.txt and closes the log.
+# and make coverage takes their data from it. The wall-clock and processor time
+# of every step go to $(BUILD)/ci_times.txt and close the log.
 CI_FORMAL_JOBS ?= $(JOBS)
 CI_FORMAL_NICE ?= 10
 CI_TIMES := $(BUILD)/ci_times.txt
+# user and system seconds of the children that the shell has waited for, from the second
+# line of the times builtin, which runs in the shell itself so that it sees them
+CI_CPU_SECONDS := NR == 2 { split($$1, user, "m"); split($$2, kernel, "m"); \
+  printf "%d\n", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }
 
 ci: check-tools
 	@mkdir -p $(BUILD); \
 	status=0; \
 	: > $(CI_TIMES); \
 	ci_start=$$(date +%s); \
-	timed() { local name=$$1 start=$$(date +%s) code=0; shift; "$$@" || code=1; \
-	  echo "$$name $$(( $$(date +%s) - start )) $$code" >> $(CI_TIMES); return $$code; }; \
+	snapshot() { times > $(CI_TIMES).$$1; }; \
+	seconds() { awk '$(CI_CPU_SECONDS)' $(CI_TIMES).$$1; }; \
+	timed() { local name=$$1 start=$$(date +%s) code=0 before; shift; \
+	  snapshot $$name; before=$$(seconds $$name); "$$@" || code=1; snapshot $$name; \
+	  echo "$$name $$(( $$(date +%s) - start )) $$code $$(( $$(seconds $$name) - before ))" >> $(CI_TIMES); \
+	  rm -f $(CI_TIMES).$$name; return $$code; }; \
 	( timed formal nice -n $(CI_FORMAL_NICE) $(MAKE) --no-print-directory formal-ci FORMAL_JOBS=$(CI_FORMAL_JOBS) \
 	  > $(BUILD)/formal_ci.log 2>&1 ) & formal=$$!; \
 	timed lint $(MAKE) --no-print-directory -j$(JOBS) --output-sync=target lint || status=1; \
@@ -78,9 +86,11 @@ ci: check-tools
 	timed coverage $(MAKE) --no-print-directory coverage || status=1; \
 	wait $$formal || status=1; \
 	cat $(BUILD)/formal_ci.log; \
-	echo "ci $$(( $$(date +%s) - ci_start )) $$status" >> $(CI_TIMES); \
-	echo "wall-clock time of each step"; \
-	awk '{ printf "  %-9s %3d min %02d s%s\n", $$1, $$2 / 60, $$2 % 60, $$3 != 0 ? "  failed" : "" }' $(CI_TIMES); \
+	snapshot ci; \
+	echo "ci $$(( $$(date +%s) - ci_start )) $$status $$(seconds ci)" >> $(CI_TIMES); \
+	rm -f $(CI_TIMES).ci; \
+	echo "wall-clock and processor time of each step"; \
+	awk '{ printf "  %-9s %3d min %02d s  %5.1f CPU min%s\n", $$1, $$2 / 60, $$2 % 60, $$4 / 60, $$3 != 0 ? "  failed" : "" }' $(CI_TIMES); \
 	exit $$status
 
 check-tools:
