@@ -113,10 +113,10 @@ The tests start with the top-level Verilator build, which takes the longest,
 and each top-level test of the default build runs once, on that build, with
 coverage. Coverage merges the data of `make test` and runs only the top-level
 tests that `make test` ran in the simulator and that are not known failures
-(the 20 tests that reset a domain). A unit test registered for both simulators
+(the 32 tests that reset a domain). A unit test registered for both simulators
 runs under Verilator alone, but for the tests that reset a domain and the first
 test of each testbench build, which keep their simulator run for the checks on
-unknown values (`dv/README.rst`). This leaves 102 simulator runs of the 258 that
+unknown values (`dv/README.rst`). This leaves 99 simulator runs of the 255 that
 the lists register. Every Verilator build takes the runtime library's objects from
 a cache in the build folder (`dv/objcache.py`), because compiling that library
 was about 23 of the 28 CPU seconds of a small unit testbench. The runs then start
@@ -127,8 +127,10 @@ Each deliberate test bug is compiled and run in the simulator, which takes
 seconds per copy, and the unmutated test runs first in the same way. The
 simulator compiles each testbench and option set once and keeps the image in
 `build/sim-cache` for the other runs of it. The log closes with the wall-clock
-time of every step (`build/ci_times.txt`), and `.ci/run` adds its own total and
-the number of processors it was given.
+and processor time of every step (`build/ci_times.txt`), and `.ci/run` adds its
+own total and the number of processors it was given. The processor time of a
+step counts every process that the step waited for, the proofs included in
+their own step and in the total.
 
 The runs below predate these changes. Two runs of `.ci/run` on clean clones of the same commit (2965e6d, the RTL of
 main but for dof_grad and dof_pyr, whose registered inputs were later taken
@@ -345,7 +347,7 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
-- One `.ci/run` does not finish within 90 minutes on 2 processors. Each top-level test of the default build now runs once, under Verilator with coverage, but a run held to 2 processors on a clean clone took 26 minutes for lint, elaboration and the mutants, had passed 521 test runs at 90 minutes and had not finished (CI run time, above). The mutants build a unit testbench under Verilator for each of the 30 rows, the unit tests still run in both simulators, and the scheduler's cover task takes about 10 CPU minutes on the reworked issue side. The 8-processor figure of the present structure has not been measured on an idle machine.
+- One `.ci/run` did not finish within 90 minutes on 2 processors on 2965e6d, and the present structure has not yet been measured on 2 processors. The mutants now run in the simulator, the unit tests of both simulators run once but for their reset tests and one test per testbench build, and the Verilator builds share the runtime library. The top-level tests under Verilator remain the largest part, at about 70 of an estimated 160 to 170 CPU minutes, and none of their stimulus has been shortened. The scheduler's cover task takes about 10 CPU minutes on the reworked issue side.
 
 ## Tools
 
