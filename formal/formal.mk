@@ -23,8 +23,9 @@ FORMAL_LONG_TASKS := \
 
 # the longest tasks start first, so that make -j does not leave one of them to
 # run alone at the end
-FORMAL_FIRST := rate.gap row.lemmas
-FORMAL_ORDER = $(filter $(FORMAL_FIRST),$(FORMAL_TASKS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
+FORMAL_FIRST := sched.reach band.own sched.watch_bmc sched.ready row.lemmas
+FORMAL_ORDER = $(foreach task,$(FORMAL_FIRST),$(filter $(task),$(FORMAL_TASKS))) \
+  $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-noref formal-ring formal-sva
 
