@@ -281,7 +281,9 @@ def main():
     counts = {}
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
-        futures = [pool.submit(run_row, row, arguments) for row in rows
+        # the equivalence proofs take the longest, so they start first
+        ordered = sorted(rows, key=lambda row: row["test"] != "equivalent")
+        futures = [pool.submit(run_row, row, arguments) for row in ordered
                    if row["test"] not in broken]
         for future in concurrent.futures.as_completed(futures):
             row, result, reason, seconds = future.result()
