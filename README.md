@@ -106,7 +106,8 @@ passes. The lint waivers, each with its reason, are in `rtl/lint_waivers.vlt`.
 10) with one job per processor. Beside them, at normal priority, it runs lint
 (the eight builds in parallel), elaboration, the deliberate test bugs, the
 tests and coverage one after another. The proofs then take the processors that
-the other steps leave idle, and all of them once those steps end. The job
+the other steps leave idle, and all of them once those steps end. The
+scheduler's reach task and the band proof, the longest, start first. The job
 count of every step is the number of processors that `.ci/run` is given.
 
 The tests start with the top-level Verilator build, which takes the longest,
@@ -124,7 +125,8 @@ in the order of their time-outs, longest first, so that the parameter corners an
 the longest top-level tests do not end the step alone.
 
 Each deliberate test bug is compiled and run in the simulator, which takes
-seconds per copy, and the unmutated test runs first in the same way. The
+seconds per copy, and the unmutated test runs first in the same way. The two
+equivalence proofs of the table start first, because M22 takes the longest. The
 simulator compiles each testbench and option set once and keeps the image in
 `build/sim-cache` for the other runs of it. The log closes with the wall-clock
 and processor time of every step (`build/ci_times.txt`), and `.ci/run` adds its
