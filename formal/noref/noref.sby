@@ -20,7 +20,7 @@ pace_reach: mode cover
 pace_reach: depth 30
 
 rows: mode prove
-rows: depth 16
+rows: depth 8
 rows_reach: mode cover
 rows_reach: depth 40
 

@@ -20,7 +20,7 @@ cover_task: depth 90
 [engines]
 slots: smtbmc yices
 gap: smtbmc yices
-gap_bmc: smtbmc yices
+gap_bmc: abc bmc3
 wait: smtbmc yices
 cover_task: smtbmc yices
 
