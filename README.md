@@ -349,7 +349,7 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
-- One `.ci/run` did not finish within 90 minutes on 2 processors on 2965e6d, and the present structure has not yet been measured on 2 processors. The mutants now run in the simulator, the unit tests of both simulators run once but for their reset tests and one test per testbench build, and the Verilator builds share the runtime library. The top-level tests under Verilator remain the largest part, at about 70 of an estimated 160 to 170 CPU minutes, and none of their stimulus has been shortened. The scheduler's cover task takes about 10 CPU minutes on the reworked issue side.
+- One `.ci/run` did not finish within 90 minutes on 2 processors on 2965e6d, and the present structure has not been measured on 2 processors. The top-level tests under Verilator are the largest part of a run (in the 6-processor run of 2965e6d, 4,147 s for 211 tests and 1,255 s for the 33 `top_hunt_*` tests, at a load beside them), and none of their stimulus has been shortened. The scheduler's cover task takes about 10 CPU minutes on the reworked issue side.
 
 ## Tools
 
