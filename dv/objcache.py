@@ -22,12 +22,14 @@ def cached_object(arguments):
             and source.suffix == ".cpp" and source.parent.name == "include"):
         return None, None
 
-    # every flag counts, and the source by its content, so a changed install misses
+    # every flag counts, and the source and the headers beside it by their content, so
+    # that another Verilator install misses
     key = hashlib.sha1()
     for index, word in enumerate(arguments):
         if index != output_index:
             key.update(word.encode() + b"\0")
-    key.update(source.read_bytes())
+    for path in [source] + sorted(source.parent.glob("*.h")):
+        key.update(path.name.encode() + b"\0" + path.read_bytes())
     return Path(folder) / f"{source.stem}-{key.hexdigest()[:16]}.o", Path(arguments[output_index])
 
 
