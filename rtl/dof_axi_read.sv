@@ -203,7 +203,9 @@ module dof_axi_read
   end
 
   assign error_first = beat_fire && beat_error && !burst_errored;
-  assign idle = !tracker_valid && response_count == '0;
+  // Requests that the halt pops one a cycle keep the client busy, so a drain
+  // never ends with a request taken before it still queued.
+  assign idle = !tracker_valid && response_count == '0 && !queue_valid;
 
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -245,6 +247,11 @@ module dof_axi_read
   a_credits :
   assert property (@(posedge clk) disable iff (!rst_n)
       32'(room) <= RESPONSE_DEPTH && 32'(response_count) + 32'(room) <= RESPONSE_DEPTH);
+
+  a_drain_leaves_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt && idle |=> !queue_valid && !split_valid)
+  else $error("read request taken before the halt left after the drain");
 `endif
 
 endmodule

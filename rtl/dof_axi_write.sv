@@ -209,7 +209,8 @@ module dof_axi_write
   );
 
   assign response_addr = burst_head.addr;
-  assign idle = !tracker_valid && !data_valid;
+  // as for reads, a drain waits for the request and row queues to empty
+  assign idle = !tracker_valid && !data_valid && !queue_valid && !row_valid;
 
   // row events
   always_ff @(posedge clk or negedge rst_n) begin
@@ -279,6 +280,11 @@ module dof_axi_write
 
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) response_valid |-> tracker_valid);
+
+  a_drain_leaves_no_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      halt && idle |=> !queue_valid && !row_valid && !split_valid)
+  else $error("write request taken before the halt left after the drain");
 `endif
 
 endmodule
