@@ -246,6 +246,8 @@ module dof_band
   logic [LEVEL_W-1:0] chosen;
   logic flight_full;
   logic [$clog2(BAND_OUTSTANDING+1)-1:0] flight_count;
+  logic request_valid;
+  logic request_waiting;
 
   assign flight_full = 32'(flight_count) >= BAND_OUTSTANDING;
 
@@ -263,7 +265,7 @@ module dof_band
         chosen = LEVEL_W'(level);
       end
     end
-    load_request = load_request && !flight_full && (!band_req_valid || band_req_ready);
+    load_request = load_request && !flight_full && (!request_valid || band_req_ready);
   end
 
   always_comb begin
@@ -284,19 +286,33 @@ module dof_band
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      band_req_valid <= 1'b0;
+      request_valid <= 1'b0;
       rotate <= '0;
     end else if (frame_abort) begin
-      band_req_valid <= 1'b0;
+      request_valid <= 1'b0;
     end else begin
       if (load_request) begin
-        band_req_valid <= 1'b1;
+        request_valid <= 1'b1;
         rotate <= (32'(chosen) + 1 == MAX_LEVELS) ? '0 : chosen + 1'b1;
       end else if (band_req_ready) begin
-        band_req_valid <= 1'b0;
+        request_valid <= 1'b0;
       end
     end
   end
+
+  // A row taken in the cycle of the abort command reaches the port in the
+  // first cycle of the halt, which can also be the last cycle of the drain,
+  // so it is withdrawn at once. A request that was already waiting stays for
+  // that cycle to keep the hold rule, and the master drops it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      request_waiting <= 1'b0;
+    end else begin
+      request_waiting <= band_req_valid && !band_req_ready;
+    end
+  end
+
+  assign band_req_valid = request_valid && (!frame_abort || request_waiting);
 
   // Row length of every level, from the static configuration. A read covers
   // whole 64-byte blocks, so a row of an odd number of words is followed by
