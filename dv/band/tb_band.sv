@@ -133,10 +133,14 @@ module tb;
   // rows, once the next frame has started, and ends both. With abort_error it
   // comes from a failed beat in the middle of the read of level-0 row
   // abort_rows or a later one, taken after the next frame has started, and
-  // the master drops the later beats.
+  // the master drops the later beats. With abort_at_read it lands in the
+  // first cycle in which a fresh read is presented after that point, and the
+  // drain ends in that same cycle, as the master's does when nothing is
+  // outstanding.
   int abort_frame;
   int unsigned abort_rows;
   bit abort_error;
+  bit abort_at_read;
   bit abort_armed;
   dof_read_req_t armed_request;
   bit abort_seen;
@@ -314,11 +318,13 @@ module tb;
   // read client: in order, random latency and gaps
   int unsigned beat_index;
   bit request_taken;
+  bit request_held;
   bit beat_taken;
   dof_read_req_t taken_request;
 
   always @(posedge clk) begin
     request_taken = band_req_valid && band_req_ready;
+    request_held = band_req_valid && !band_req_ready;
     taken_request = band_req;
     beat_taken = band_rsp_valid && band_rsp_ready;
   end
@@ -335,6 +341,18 @@ module tb;
       band_rsp_valid <= 1'b0;
       beat_index = 0;
       if (read_queue.size() != 0 && $urandom_range(3) == 0) void'(read_queue.pop_front());
+      if (abort_at_read && axi_drained) begin
+        read_queue.delete();
+        frame_abort <= 1'b0;
+        axi_drained <= 1'b0;
+        abort_over = 1'b1;
+      end
+    end else if (abort_at_read && abort_armed && band_req_valid && !request_held) begin
+      abort_armed = 1'b0;
+      abort_seen  = 1'b1;
+      frame_abort <= 1'b1;
+      axi_drained <= 1'b1;
+      band_rsp_valid <= 1'b0;
     end else begin
       if (request_taken) begin
         int unsigned buffer;
@@ -550,20 +568,23 @@ module tb;
     abort_over  = 1'b0;
     @(posedge rst_n);
     while (!abort_armed && !abort_seen) @(negedge clk);
-    if (!abort_error) begin
-      abort_armed = 1'b0;
-      abort_seen  = 1'b1;
-      frame_abort = 1'b1;
+    // the read model raises and ends an abort at a read itself
+    if (!abort_at_read) begin
+      if (!abort_error) begin
+        abort_armed = 1'b0;
+        abort_seen  = 1'b1;
+        frame_abort = 1'b1;
+      end
+      while (!frame_abort) @(negedge clk);
+      @(negedge clk);
+      while (read_queue.size() != 0) @(negedge clk);
+      repeat ($urandom_range(4)) @(negedge clk);
+      axi_drained = 1'b1;
+      @(negedge clk);
+      axi_drained = 1'b0;
+      frame_abort = 1'b0;
+      abort_over  = 1'b1;
     end
-    while (!frame_abort) @(negedge clk);
-    @(negedge clk);
-    while (read_queue.size() != 0) @(negedge clk);
-    repeat ($urandom_range(4)) @(negedge clk);
-    axi_drained = 1'b1;
-    @(negedge clk);
-    axi_drained = 1'b0;
-    frame_abort = 1'b0;
-    abort_over  = 1'b1;
   end
 
   // frame descriptors as the front end starts each frame, so that a final row
@@ -603,6 +624,7 @@ module tb;
     if (!$value$plusargs("abort_rows=%d", abort_rows)) abort_rows = 8;
     if (!$value$plusargs("drop_frame=%d", drop_frame)) drop_frame = -1;
     abort_error   = $test$plusargs("abort_error");
+    abort_at_read = $test$plusargs("abort_at_read");
     abort_armed   = 1'b0;
     aborted_reads = 0;
 
