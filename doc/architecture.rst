@@ -170,6 +170,10 @@ issue the pixel again. With the figures below the loop is S + 34 cycles.
      - 3
      - from an accepted window or word request to its data
      - line_store_random
+   * - TEMPLATE_READ_LATENCY (``dof_pkg``)
+     - 4
+     - from a window request at dof_pyr or dof_grad to its data
+     - assertions of dof_warp, dof_pyr and dof_grad
    * - WARP_LATENCY (``dof_warp``)
      - 21, 20, 19 at WARP_ROWS 4, 2, 1
      - from the last cycle of a slot to the mismatch
@@ -470,6 +474,19 @@ accepted only in a cycle in which its bank is used neither by the window port
 nor by a lower-numbered word port, so the port number is its priority. Both
 the window port and the word ports return read data STORE_READ_LATENCY (3)
 cycles after acceptance.
+
+dof_pyr and dof_grad register the window request from the warp at their
+input, so their window ports answer TEMPLATE_READ_LATENCY (4) cycles after
+the request. The warp sends its I and Ix/Iy requests one cycle earlier to
+match, so the banks are read in the same cycle after issue as before and the
+warp latency is unchanged. The register is needed because hold repair puts
+most of a cycle of buffers on the unit's input ports, which left too little
+time for the column clamp and the bank decode. For the same reason dof_pyr
+takes the stream through a skid buffer and registers the released rows and
+the interlock positions, and dof_grad registers the abort, the released rows
+and the level widths and window half size from the configuration. The
+registered released rows and interlock positions lag by one cycle, which can
+only delay a write.
 
 .. list-table::
    :header-rows: 1

@@ -77,9 +77,44 @@ module dof_grad
 
   localparam depth_table_t I_DEPTH = i_depth_table();
 
+  // Every input that feeds more than a gate or two is registered here, because
+  // hold repair on the ports adds most of a cycle ahead of the first register.
+  // A window request therefore reaches the store one cycle after the warp
+  // sends it, and the geometry and the released rows follow cfg and
+  // release_ptr one cycle late.
+  logic abort_q;
+  logic window_valid_q;
+  window_req_t window_req_q;
+  dof_ring_ptr_t release_q;
+  logic [2:0] half;
+  logic [MAX_LEVELS-1:0][WIDTH_W-1:0] width_of_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+      window_valid_q <= 1'b0;
+      release_q <= '0;
+      half <= 3'd2;
+      width_of_level <= '0;
+    end else begin
+      abort_q <= abort;
+      window_valid_q <= window_valid;
+      release_q <= release_ptr;
+      half <= 3'd2 + 3'(cfg.window_sel);
+      for (int level = 0; level < MAX_LEVELS; level++) begin
+        width_of_level[level] <= WIDTH_W'(level_size(32'(cfg.width), level));
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    window_req_q <= window_req;
+  end
+
   // An abort empties every queue and pipeline. The flush lasts long enough
   // for the deepest queue and the confidence pipeline to drain, and it is
   // extended while a store request from before the abort is still waiting.
+  // The ports close in the cycle of the abort itself.
   logic [FLUSH_W-1:0] flush_count;
   logic flushing;
   logic holding;
@@ -87,14 +122,14 @@ module dof_grad
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flush_count <= '0;
-    end else if (abort) begin
+    end else if (abort_q) begin
       flush_count <= FLUSH_W'(FLUSH_CYCLES);
     end else if (flush_count != '0 && !(flush_count == FLUSH_W'(1) && holding)) begin
       flush_count <= flush_count - 1'b1;
     end
   end
 
-  assign flushing = abort || flush_count != '0;
+  assign flushing = abort_q || flush_count != '0;
 
   // groups in, numbered by parity
   logic parity;
@@ -141,15 +176,13 @@ module dof_grad
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign group_ready = groups_room && !flushing;
+  assign group_ready = groups_room && !flushing && !abort;
 
   // level geometry
-  logic [2:0] half;
   logic [WIDTH_W-1:0] level_width_now;
-  logic [ROW_W-1:0] last_row;
+  logic [  ROW_W-1:0] last_row;
 
-  assign half = 3'd2 + 3'(cfg.window_sel);
-  assign level_width_now = WIDTH_W'((32'(cfg.width) + (32'd1 << intake.level) - 1) >> intake.level);
+  assign level_width_now = width_of_level[intake.level];
   assign last_row = ROW_W'(intake.height) - 1'b1;
 
   function automatic logic [SLOT_W-1:0] i_slot_at(
@@ -471,7 +504,7 @@ module dof_grad
       .job_valid       (engine_job_valid),
       .job_ready       (engine_job_ready),
       .job             (engine_job),
-      .release_ptr     (release_ptr),
+      .release_ptr     (release_q),
       .write_ptr       (write_ptr),
       .mid_pop         (mid_pop),
       .mid_head        (mid_head),
@@ -506,8 +539,8 @@ module dof_grad
   ) u_store (
       .clk             (clk),
       .rst_n           (rst_n),
-      .window_valid    (window_valid),
-      .window_req      (window_req),
+      .window_valid    (window_valid_q),
+      .window_req      (window_req_q),
       .window_rsp_valid(window_rsp_valid),
       .window_rsp      (window_rsp),
       .word_valid      (store_word_valid),
@@ -570,13 +603,13 @@ module dof_grad
       .in_ready (),
       .in_data  (conf_tensor),
       .out_valid(output_valid),
-      .out_ready(tensor_ready || flushing),
+      .out_ready(tensor_accept || flushing),
       .out_data (output_head),
       .count    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign tensor_valid = output_valid && !flushing;
+  assign tensor_valid = output_valid && !flushing && !abort;
   assign tensor = output_head;
   assign tensor_accept = tensor_valid && tensor_ready;
 
@@ -650,6 +683,19 @@ module dof_grad
 
   a_flush_covers_abort :
   assert property (@(posedge clk) disable iff (!rst_n) abort |=> flushing);
+
+  a_closed_at_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !group_ready && !tensor_valid);
+
+  // the window check starts once a whole read latency has been sampled out of reset
+  sequence s_template_out_of_reset; rst_n [* TEMPLATE_READ_LATENCY] ##1 1'b1; endsequence
+
+  a_window_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_template_out_of_reset |-> window_rsp_valid == $past(
+      window_valid, TEMPLATE_READ_LATENCY
+  ))
+  else $error("Ix/Iy window response off its latency");
 
   // a frame's rows start at its announced base, past every row written before
   logic [MAX_LEVELS-1:0][RING_W-1:0] written_next;

@@ -242,6 +242,11 @@ package dof_pkg;
   localparam int unsigned STORE_ROW_BANKS = 8;
   localparam int unsigned STORE_READ_LATENCY = 3;
 
+  // The I and Ix/Iy stores register the warp's window request at the input of
+  // their unit, because hold repair on that port leaves too little of the
+  // cycle for the clamp and bank decode behind it.
+  localparam int unsigned TEMPLATE_READ_LATENCY = STORE_READ_LATENCY + 1;
+
   // window read: one ring slot per window row, already clamped to the frame
   function automatic int unsigned max_rows(int unsigned which);
     int unsigned rows;

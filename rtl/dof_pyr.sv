@@ -182,31 +182,79 @@ module dof_pyr
   logic                                                          queue_pop;
 
   assign alloc_entry = ENTRY_W'(alloc_seq);
-  assign marker = pixel.frame_end && !pixel.line_end;
+
+  // Stream pixels pass a skid buffer, and the window requests, released rows
+  // and interlock positions a register, before any logic. Hold repair on the
+  // ports adds most of a cycle ahead of the first register. The released rows
+  // and the interlock are then seen one cycle late, which only delays writes.
+  logic                                              stream_valid;
+  logic                                              stream_ready;
+  // a frame ends on frame_end alone, so the truncation flag is not read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  dof_pixel_t                                        stream;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                              window_valid_q;
+  dof_window_req_t                                   window_req_q;
+  dof_ring_ptr_t                                     release_q;
+  logic            [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] interlock_frame_q;
+  dof_ring_ptr_t                                     interlock_rows_q;
+
+  dof_skid #(
+      .payload_t(dof_pixel_t)
+  ) u_input (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (pixel_valid),
+      .in_ready (pixel_ready),
+      .in_data  (pixel),
+      .out_valid(stream_valid),
+      .out_ready(stream_ready),
+      .out_data (stream)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_valid_q    <= 1'b0;
+      release_q         <= '0;
+      interlock_frame_q <= '0;
+      interlock_rows_q  <= '0;
+    end else begin
+      window_valid_q    <= window_valid;
+      release_q         <= release_ptr;
+      interlock_frame_q <= interlock_frame;
+      interlock_rows_q  <= interlock_rows;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    window_req_q <= window_req;
+  end
+
+  assign marker = stream.frame_end && !stream.line_end;
   assign alloc_ok = !entry_valid[alloc_entry] && !level_active[0] && !assembly_active
       && !base_update;
 
   // A frame-end marker with no frame open, such as the end of a frame aborted
   // before its first pixel, is taken and dropped, so it allocates no entry.
-  assign stray_marker = marker && (pixel.first || !assembly_active);
-  assign pixel_ready = stray_marker || queue_in_ready && (pixel.first ? alloc_ok : assembly_active);
-  assign pixel_fire = pixel_valid && pixel_ready && !stray_marker;
+  assign stray_marker = marker && (stream.first || !assembly_active);
+  assign stream_ready = stray_marker || queue_in_ready && (stream.first ? alloc_ok : assembly_active);
+  assign pixel_fire = stream_valid && stream_ready && !stray_marker;
 
-  assign pixel_x = pixel.first ? '0 : assembly_x;
-  assign pixel_count = pixel.first ? next_base[0] : assembly_count;
-  assign pixel_slot = pixel.first ? round_slot(assembly_slot, 0) : assembly_slot;
-  assign pixel_entry = pixel.first ? alloc_entry : assembly_entry;
+  assign pixel_x = stream.first ? '0 : assembly_x;
+  assign pixel_count = stream.first ? next_base[0] : assembly_count;
+  assign pixel_slot = stream.first ? round_slot(assembly_slot, 0) : assembly_slot;
+  assign pixel_entry = stream.first ? alloc_entry : assembly_entry;
 
   always_comb begin
     pixel_lanes = assembly_lanes;
-    pixel_lanes[pixel_x[LANE_W-1:0]] = pixel.pixel;
+    pixel_lanes[pixel_x[LANE_W-1:0]] = stream.pixel;
   end
 
-  assign push = pixel_fire && !marker && (pixel.line_end || pixel_x[LANE_W-1:0] == '1);
+  assign push = pixel_fire && !marker && (stream.line_end || pixel_x[LANE_W-1:0] == '1);
   assign push_word.slot = pixel_slot;
   assign push_word.count = pixel_count;
   assign push_word.word = WORD_IDX_W'(pixel_x >> LANE_W);
-  assign push_word.last = pixel.line_end;
+  assign push_word.last = stream.line_end;
   assign push_word.data = pixel_lanes;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -219,7 +267,7 @@ module dof_pyr
       assembly_row    <= '0;
       assembly_entry  <= '0;
     end else if (pixel_fire) begin
-      if (pixel.first) begin
+      if (stream.first) begin
         assembly_active <= 1'b1;
         assembly_entry  <= alloc_entry;
       end
@@ -227,19 +275,19 @@ module dof_pyr
         assembly_active <= 1'b0;
       end else begin
         assembly_lanes <= push ? '0 : pixel_lanes;
-        if (pixel.line_end) begin
+        if (stream.line_end) begin
           assembly_x     <= '0;
           assembly_count <= pixel_count + count_t'(1);
           assembly_slot  <= next_slot(pixel_slot, 0);
-          assembly_row   <= (pixel.first ? '0 : assembly_row) + HEIGHT_W'(1);
-          if (pixel.frame_end) begin
+          assembly_row   <= (stream.first ? '0 : assembly_row) + HEIGHT_W'(1);
+          if (stream.frame_end) begin
             assembly_active <= 1'b0;
           end
         end else begin
           assembly_x     <= pixel_x + WIDTH_W'(1);
           assembly_count <= pixel_count;
           assembly_slot  <= pixel_slot;
-          if (pixel.first) begin
+          if (stream.first) begin
             assembly_row <= '0;
           end
         end
@@ -305,7 +353,7 @@ module dof_pyr
         end
       end
 
-      if (pixel_fire && pixel.first) begin
+      if (pixel_fire && stream.first) begin
         entry_valid[alloc_entry]        <= 1'b1;
         entry_seq[alloc_entry]          <= alloc_seq;
         entry_base[alloc_entry]         <= next_base;
@@ -335,9 +383,9 @@ module dof_pyr
         end
       end
 
-      if (pixel_fire && pixel.frame_end) begin
-        entry_height[pixel_entry] <= pixel.first ? HEIGHT_W'(1) :
-            assembly_row + HEIGHT_W'(pixel.line_end);
+      if (pixel_fire && stream.frame_end) begin
+        entry_height[pixel_entry] <= stream.first ? HEIGHT_W'(1) :
+            assembly_row + HEIGHT_W'(stream.line_end);
         entry_height_known[pixel_entry] <= 1'b1;
         base_update <= 1'b1;
         base_entry <= pixel_entry;
@@ -420,7 +468,7 @@ module dof_pyr
       assign job_ok[level] = level_active[level] && !level_finish[level]
           && (source_done || (Y_W + 2)'(level_row[level-1]) >= needed)
           && ring_free(
-          level_count[level], release_ptr[level], level
+          level_count[level], release_q[level], level
       );
 
       for (genvar tap = 0; tap < TAPS; tap++) begin : g_tap
@@ -496,7 +544,7 @@ module dof_pyr
       end
 
       // level 0 follows the input words
-      if (pixel_fire && pixel.first) begin
+      if (pixel_fire && stream.first) begin
         level_active[0] <= 1'b1;
         level_row[0]    <= '0;
         level_count[0]  <= next_base[0];
@@ -581,7 +629,7 @@ module dof_pyr
     if (!rst_n) begin
       queue_free <= 1'b0;
     end else begin
-      queue_free <= queue_valid && !queue_pop && ring_free(queue_head.count, release_ptr[0], 0);
+      queue_free <= queue_valid && !queue_pop && ring_free(queue_head.count, release_q[0], 0);
     end
   end
 
@@ -631,8 +679,8 @@ module dof_pyr
       .level_seq         (level_seq),
       .level_active      (level_active),
       .level_row         (level_row),
-      .interlock_frame   (interlock_frame),
-      .interlock_rows    (interlock_rows),
+      .interlock_frame   (interlock_frame_q),
+      .interlock_rows    (interlock_rows_q),
       .read_valid        (word_valid[PORT_PYRAMID]),
       .read_ready        (word_ready[PORT_PYRAMID]),
       .read_req          (word_req[PORT_PYRAMID]),
@@ -659,8 +707,8 @@ module dof_pyr
   ) u_store (
       .clk             (clk),
       .rst_n           (rst_n),
-      .window_valid    (window_valid),
-      .window_req      (window_req),
+      .window_valid    (window_valid_q),
+      .window_req      (window_req_q),
       .window_rsp_valid(window_rsp_valid),
       .window_rsp      (window_rsp),
       .word_valid      (word_valid),
@@ -710,14 +758,14 @@ module dof_pyr
   else $error("pixel dropped before ready");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pixel_valid && !pixel.first && !marker |-> assembly_active)
+      stream_valid && !stream.first && !marker |-> assembly_active)
   else $error("pixel outside a frame");
 
   assert property (@(posedge clk) disable iff (!rst_n) marker |-> assembly_x == '0)
   else $error("end marker inside a line");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pixel_fire && pixel.first |-> level_seq[0] == alloc_seq)
+      pixel_fire && stream.first |-> level_seq[0] == alloc_seq)
   else $error("level 0 out of step with the frame table");
 
   assert property (@(posedge clk) disable iff (!rst_n) push |-> queue_in_ready)
@@ -736,6 +784,15 @@ module dof_pyr
       grad_word_req
   ))
   else $error("grad read dropped before ready");
+
+  // the window check starts once a whole read latency has been sampled out of reset
+  sequence s_template_out_of_reset; rst_n [* TEMPLATE_READ_LATENCY] ##1 1'b1; endsequence
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      s_template_out_of_reset |-> window_rsp_valid == $past(
+      window_valid, TEMPLATE_READ_LATENCY
+  ))
+  else $error("I window response off its latency");
 
   assert property (@(posedge clk) disable iff (!rst_n) row_done_valid |-> 32'(row_done.level) < MAX_LEVELS)
   else $error("row completion for a level beyond the build");

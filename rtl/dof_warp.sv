@@ -47,10 +47,10 @@ module dof_warp
   localparam int unsigned J_DATA_CYCLE = J_REQUEST_CYCLE + STORE_READ_LATENCY;
   localparam int unsigned VERTICAL_CYCLE = J_DATA_CYCLE + 2;
   localparam int unsigned TEMPORAL_CYCLE = J_DATA_CYCLE + 4;
-  localparam int unsigned I_REQUEST_CYCLE = TEMPORAL_CYCLE - STORE_READ_LATENCY;
+  localparam int unsigned I_REQUEST_CYCLE = TEMPORAL_CYCLE - TEMPLATE_READ_LATENCY;
   localparam int unsigned PARTIAL_CYCLE = TEMPORAL_CYCLE + 1;
   localparam int unsigned PRODUCT_CYCLE = PARTIAL_CYCLE + 1;
-  localparam int unsigned GRAD_REQUEST_CYCLE = PARTIAL_CYCLE - STORE_READ_LATENCY;
+  localparam int unsigned GRAD_REQUEST_CYCLE = PARTIAL_CYCLE - TEMPLATE_READ_LATENCY;
   localparam int unsigned TREE_CYCLE = PRODUCT_CYCLE + 1;
   localparam int unsigned TREE_TERMS = WARP_ROWS * WIN_LANES;
   localparam int unsigned TREE_LEVELS = $clog2(TREE_TERMS);
@@ -570,18 +570,19 @@ module dof_warp
   // the response checks start once a whole store latency has been sampled
   // out of reset, as in dof_line_store
   sequence s_latency_out_of_reset; rst_n [* STORE_READ_LATENCY] ##1 1'b1; endsequence
+  sequence s_template_out_of_reset; rst_n [* TEMPLATE_READ_LATENCY] ##1 1'b1; endsequence
 
   a_i_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_latency_out_of_reset |-> i_window_rsp_valid == $past(
-      i_window_valid, STORE_READ_LATENCY
+      s_template_out_of_reset |-> i_window_rsp_valid == $past(
+      i_window_valid, TEMPLATE_READ_LATENCY
   ))
   else $error("I window response off its latency");
 
   a_grad_response :
   assert property (@(posedge clk) disable iff (!rst_n)
-      s_latency_out_of_reset |-> grad_window_rsp_valid == $past(
-      grad_window_valid, STORE_READ_LATENCY
+      s_template_out_of_reset |-> grad_window_rsp_valid == $past(
+      grad_window_valid, TEMPLATE_READ_LATENCY
   ))
   else $error("gradient window response off its latency");
 

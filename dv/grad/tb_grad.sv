@@ -300,8 +300,8 @@ module tb;
 
   // window reads of finished Ix/Iy rows, taking bank cycles from the writes
   // requests are registered here, so the response comes one cycle after the
-  // store's latency
-  localparam int unsigned WINDOW_DELAY = STORE_READ_LATENCY + 1;
+  // template read latency
+  localparam int unsigned WINDOW_DELAY = TEMPLATE_READ_LATENCY + 1;
   localparam int unsigned WINDOW_LAST = WINDOW_DELAY - 1;
 
   // Holding writes reads the slot of the waiting Ix/Iy write, unchecked, for

@@ -57,6 +57,27 @@ module tb;
   dof_word_req_t grad_load_req;
   dof_word_req_t j_load_req;
 
+  // dof_pyr and dof_grad register the window request ahead of their store
+  logic i_store_valid;
+  dof_window_req_t i_store_req;
+  logic grad_store_valid;
+  dof_window_req_t grad_store_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      i_store_valid <= 1'b0;
+      grad_store_valid <= 1'b0;
+    end else begin
+      i_store_valid <= i_window_valid;
+      grad_store_valid <= grad_window_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    i_store_req <= i_window_req;
+    grad_store_req <= grad_window_req;
+  end
+
   dof_line_store #(
       .KIND (STORE_I),
       .PIX_W(PIX_W),
@@ -64,8 +85,8 @@ module tb;
   ) u_i_store (
       .clk             (clk),
       .rst_n           (rst_n),
-      .window_valid    (i_window_valid),
-      .window_req      (i_window_req),
+      .window_valid    (i_store_valid),
+      .window_req      (i_store_req),
       .window_rsp_valid(i_window_rsp_valid),
       .window_rsp      (i_window_rsp),
       .word_valid      (load_valid[0]),
@@ -83,8 +104,8 @@ module tb;
   ) u_grad_store (
       .clk             (clk),
       .rst_n           (rst_n),
-      .window_valid    (grad_window_valid),
-      .window_req      (grad_window_req),
+      .window_valid    (grad_store_valid),
+      .window_req      (grad_store_req),
       .window_rsp_valid(grad_window_rsp_valid),
       .window_rsp      (grad_window_rsp),
       .word_valid      (load_valid[1]),

@@ -116,6 +116,33 @@ module dof_formal_ring_pyr
     end
   end
 
+  // The same position behind the skid buffer at the input of the pyramid,
+  // where the level-0 assembly takes the pixels.
+  logic                stream_in_frame;
+  logic [WIDTH_W-1:0]  stream_column;
+  logic [HEIGHT_W-1:0] stream_row;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stream_in_frame <= 1'b0;
+      stream_column   <= '0;
+      stream_row      <= '0;
+    end else if (u_pyr.stream_valid && u_pyr.stream_ready) begin
+      if (u_pyr.stream.frame_end) begin
+        stream_in_frame <= 1'b0;
+        stream_column   <= '0;
+        stream_row      <= '0;
+      end else if (u_pyr.stream.line_end) begin
+        stream_in_frame <= 1'b1;
+        stream_column   <= '0;
+        stream_row      <= stream_row + 1'b1;
+      end else begin
+        stream_in_frame <= 1'b1;
+        stream_column   <= stream_column + 1'b1;
+      end
+    end
+  end
+
   // The release pointer only advances and never passes the rows written,
   // because the pyramid reports rows done only once they are in the store
   // and sent. The filter, the pyramid writer and
@@ -221,7 +248,7 @@ module dof_formal_ring_pyr
   dof_ring_ptr_t                         start_count;
 
   always_comb begin
-    frame_taken[0] = u_pyr.pixel_fire && pixel.first;
+    frame_taken[0] = u_pyr.pixel_fire && u_pyr.stream.first;
     start_slot[0]  = u_pyr.pixel_slot;
     start_count[0] = u_pyr.next_base[0];
     for (int level = 1; level < MAX_LEVELS; level++) begin
@@ -324,9 +351,10 @@ module dof_formal_ring_pyr
       || u_pyr.entry_levels[1] == cfg.levels));
   p_stream :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_frame == u_pyr.assembly_active && (in_frame ? column == u_pyr.assembly_x
-      && row == u_pyr.assembly_row && row < cfg.height && column < cfg.width
-      : column == '0 && row == '0));
+      stream_in_frame == u_pyr.assembly_active && (stream_in_frame ?
+      stream_column == u_pyr.assembly_x && stream_row == u_pyr.assembly_row
+      && stream_row < cfg.height && stream_column < cfg.width
+      : stream_column == '0 && stream_row == '0));
   p_queue :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!u_pyr.u_queue.spare_valid || u_pyr.u_queue.main_valid)
