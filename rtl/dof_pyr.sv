@@ -234,11 +234,48 @@ module dof_pyr
   assign alloc_ok = !entry_valid[alloc_entry] && !level_active[0] && !assembly_active
       && !base_update;
 
+  // frames aborted before their first pixel
+  // A first pixel still in the skid buffer or on the port at an abort belongs
+  // to an aborted frame that has not opened here. It is dropped with the rest
+  // of its frame up to the frame end, so that the frame never reaches the
+  // scheduler after the abort has ended.
+  logic [1:0] first_held;
+  logic [1:0] first_kept;
+  logic [1:0] first_to_drop;
+  logic       first_leaving;
+  logic       discarding;
+  logic       drop;
+
+  assign first_leaving = stream_valid && stream_ready && stream.first;
+  assign first_kept = first_held - 2'(first_leaving);
+  assign drop = stream_valid && (discarding || first_to_drop != '0 && stream.first);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_held    <= '0;
+      first_to_drop <= '0;
+      discarding    <= 1'b0;
+    end else begin
+      first_held <= first_kept + 2'(pixel_valid && pixel_ready && pixel.first);
+
+      if (abort) begin
+        first_to_drop <= first_kept + 2'(pixel_valid && pixel.first);
+      end else if (drop && stream.first) begin
+        first_to_drop <= first_to_drop - 1'b1;
+      end
+
+      if (drop) begin
+        discarding <= !stream.frame_end;
+      end
+    end
+  end
+
   // A frame-end marker with no frame open, such as the end of a frame aborted
   // before its first pixel, is taken and dropped, so it allocates no entry.
   assign stray_marker = marker && (stream.first || !assembly_active);
-  assign stream_ready = stray_marker || queue_in_ready && (stream.first ? alloc_ok : assembly_active);
-  assign pixel_fire = stream_valid && stream_ready && !stray_marker;
+  assign stream_ready = stray_marker || drop
+      || queue_in_ready && (stream.first ? alloc_ok : assembly_active);
+  assign pixel_fire = stream_valid && stream_ready && !stray_marker && !drop;
 
   assign pixel_x = stream.first ? '0 : assembly_x;
   assign pixel_count = stream.first ? next_base[0] : assembly_count;
@@ -353,6 +390,9 @@ module dof_pyr
         end
       end
 
+      // A frame that opens in the cycle of an abort is aborted here and sends no
+      // descriptor, because the abort can end before the scheduler would take
+      // it. The scheduler records it from the aborted outcome of the front end.
       if (pixel_fire && stream.first) begin
         entry_valid[alloc_entry]        <= 1'b1;
         entry_seq[alloc_entry]          <= alloc_seq;
@@ -368,7 +408,7 @@ module dof_pyr
         entry_aborted[alloc_entry]      <= abort;
         alloc_seq                       <= alloc_seq + SEQ_W'(1);
         levels_q                        <= cfg.levels;
-        front_valid                     <= 1'b1;
+        front_valid                     <= !abort;
         front.frame                     <= frame_info;
         front.base                      <= next_base;
         front.rows                      <= cfg.height;
@@ -758,8 +798,27 @@ module dof_pyr
   else $error("pixel dropped before ready");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      stream_valid && !stream.first && !marker |-> assembly_active)
+      stream_valid && !stream.first && !marker |-> assembly_active || discarding)
   else $error("pixel outside a frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n) stream_valid && stream.first |-> first_held != '0)
+  else $error("first pixel in the skid buffer not counted");
+
+  assert property (@(posedge clk) disable iff (!rst_n) first_held != 2'd3 && first_to_drop != 2'd3)
+  else $error("more first pixels counted than the skid buffer holds");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 3'(first_to_drop) <= 3'(first_held) + 3'(pixel_valid && pixel.first))
+  else $error("more first pixels to drop than are held");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort && first_kept != '0 |=> first_to_drop != '0)
+  else $error("first pixel held over an abort not marked for dropping");
+
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> !assembly_active)
+  else $error("pixel of an open frame dropped");
+
+  assert property (@(posedge clk) disable iff (!rst_n) front_valid |-> !$past(abort))
+  else $error("frame descriptor sent for a frame opened in an abort");
 
   assert property (@(posedge clk) disable iff (!rst_n) marker |-> assembly_x == '0)
   else $error("end marker inside a line");
