@@ -488,6 +488,17 @@ and the level widths and window half size from the configuration. The
 registered released rows and interlock positions lag by one cycle, which can
 only delay a write.
 
+The skid buffer delays the first pixel of a frame by one cycle, so a frame
+can be taken by dof_pyr in the cycle of an abort or after it. Its descriptor
+would then reach the scheduler one cycle later, when a drain with nothing
+outstanding has already ended, and the frame would be queued as a live one.
+dof_pyr therefore drops a first pixel that is held in the skid buffer or
+offered on its port while the abort is asserted, together with every later
+pixel up to the end of that frame. A frame taken in an abort cycle is opened
+as aborted and sends no descriptor. In both cases the scheduler records the
+frame from the aborted outcome of the front end, as it does for a frame
+aborted before its first pixel left dof_ingest.
+
 .. list-table::
    :header-rows: 1
    :widths: 16 14 18 52

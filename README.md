@@ -314,7 +314,7 @@ Tests that are known to fail are listed, with a reason each, in
 there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]). About 760 ps of the path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC. A version that registered the window request, abort, released rows and geometry at the inputs of dof_grad and dof_pyr (with dof_warp sending its template requests one cycle earlier, so the warp latency stayed 21, 20 and 19 cycles) met setup in a dof_grad layout (+73.4 ps at WC, hold -0.4 ps at BC on one register-to-register path, routed netlist proved equal to its RTL). It is not part of main, because with the input skid buffer of dof_pyr an abort while only the front end is busy was not counted in FRAMES_ABORTED (`top_abort_states`), and marking the entries of first pixels held in that buffer as aborted did not mend it. In dof_pyr the input `grad_word_req` also feeds the store's arbitration and address logic.
+- The layout rows of dof_grad, dof_pyr and dof_warp describe RTL without the input registers of dof_grad and dof_pyr. On that RTL dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]), because hold repair puts about 760 ps of buffers on the input, as the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC. Both units now register the window request and the other inputs that fed more than a gate or two, and dof_warp sends its template requests one cycle earlier, so the warp latency stays 21, 20 and 19 cycles (`doc/architecture.rst`, Storage). A dof_grad layout of the registered inputs met setup (+73.4 ps at WC) but missed hold at BC by 0.4 ps on one register-to-register path, and its routed netlist was proved equal to its RTL. dof_pyr and dof_warp have not been laid out with the change, and dof_pyr has changed since, in the handling of an abort that meets a first pixel in its input skid buffer. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
 - dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work since their layout rows, so those rows describe older RTL.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
