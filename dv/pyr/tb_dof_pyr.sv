@@ -132,6 +132,7 @@ module tb;
   int unsigned beats_checked;
   int unsigned stall_pixels;
   bit stray_markers;
+  bit no_blanking;
   int unsigned pause_percent;
 
   // An abort from the master holds for abort_length cycles from abort_cycle.
@@ -143,6 +144,13 @@ module tb;
   int unsigned started_frames;
   int unsigned rows_dropped;
   bit aborted[FRAMES];
+
+  // With +abort_frame=F the abort starts abort_delay (at least 1) cycles after
+  // the first pixel of frame F is first offered, so that it meets that pixel
+  // on the port, in the skid buffer or as it is taken.
+  int abort_frame;
+  int unsigned abort_delay;
+  longint unsigned first_offered[FRAMES];
 
   function automatic bit chance(int unsigned percent);
     return $urandom_range(99) < percent;
@@ -192,7 +200,13 @@ module tb;
     if (!$value$plusargs("release_pause=%d", pause_percent)) pause_percent = 2;
     if (!$value$plusargs("abort_cycle=%d", abort_cycle)) abort_cycle = 0;
     if (!$value$plusargs("abort_length=%d", abort_length)) abort_length = 30;
+    if (!$value$plusargs("abort_frame=%d", abort_frame)) abort_frame = -1;
+    if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 1;
+    if (abort_frame >= int'(FRAMES) || abort_delay == 0)
+      $fatal(1, "bad +abort_frame or +abort_delay");
     stray_markers = $test$plusargs("stray_markers");
+    no_blanking   = $test$plusargs("no_blanking");
+    if (!$value$plusargs("abort_meets=%s", abort_meets)) abort_meets = "";
     for (int frame = 0; frame < FRAMES; frame++) aborted[frame] = 1'b0;
     if (!$value$plusargs("case=%s", case_dir)) $fatal(1, "no +case given");
     $readmemh({case_dir, "/cfg.hex"}, cfg_mem);
@@ -318,8 +332,11 @@ module tb;
         pixel <= next;
         wait_pixel();
       end
-      pixel_valid <= 1'b0;
-      repeat (1 + $urandom_range(200)) @(posedge clk);
+      // Without blanking the next first pixel follows at once. pixel_valid is
+      // then not cleared in the same time step, which Verilator may order
+      // after the next frame sets it.
+      if (!no_blanking || frame == FRAMES - 1) pixel_valid <= 1'b0;
+      if (!no_blanking) repeat (1 + $urandom_range(200)) @(posedge clk);
 
       // with +stray_markers the end markers of a frame aborted before its
       // first pixel, one with the first flag and one without, are sent between
@@ -343,43 +360,78 @@ module tb;
   end
 
   // frame bases: each frame starts every level on the multiple of eight after the last
+  // An aborted frame can send no descriptor: one whose first pixel met the
+  // abort before it was taken stores no rows, and one taken in an abort cycle
+  // stores its rows but is not announced. The next base follows either.
   int unsigned base_seen;
   int unsigned frame_base_of[FRAMES][MAX_LEVELS];
   bit base_known[FRAMES];
+  bit skipped[FRAMES];
+  int unsigned abort_gone;
+
+  function automatic int unsigned base_after(int unsigned base, int unsigned frame,
+                                             int unsigned level);
+    int unsigned next;
+    next = base + ((level < levels) ? level_h[frame][level] : 0);
+    return ((next + 7) / 8 * 8) % (1 << RING_W);
+  endfunction
 
   initial begin
-    base_seen = 0;
-    for (int frame = 0; frame < FRAMES; frame++) base_known[frame] = 1'b0;
+    base_seen  = 0;
+    abort_gone = 3;
+    for (int frame = 0; frame < FRAMES; frame++) begin
+      base_known[frame] = 1'b0;
+      skipped[frame] = 1'b0;
+    end
     forever begin
       @(posedge clk);
+      // two cycles after an abort every frame it ended has sent its descriptor or never will
+      abort_gone = abort ? 0 : abort_gone + 1;
+      if (abort_gone == 2) begin
+        for (int frame = base_seen; frame < FRAMES; frame++) begin
+          if (aborted[frame] && !skipped[frame]) begin
+            skipped[frame] = 1'b1;
+            $display("frame %0d aborted without a descriptor", frame);
+          end
+        end
+      end
       if (rst_n && front_valid) begin
-        if (base_seen >= FRAMES) begin
-          fail("extra frame base");
+        int unsigned frame;
+        frame = int'(FRAME_CNT_W'(front.frame.frame - FRAME_CNT_W'(FIRST_FRAME)));
+        if (frame >= FRAMES || frame < base_seen) begin
+          fail($sformatf("frame base tag %0d", front.frame.frame));
         end else begin
-          if (front.frame.frame != FRAME_CNT_W'(FIRST_FRAME + base_seen)) fail("frame base tag");
           if (front.rows != cfg.height) fail("frame descriptor rows");
+          for (int gap = base_seen; gap < frame; gap++) begin
+            if (!skipped[gap]) fail($sformatf("frame %0d sent no descriptor", gap));
+          end
+          if (skipped[frame]) fail($sformatf("descriptor of frame %0d after its abort", frame));
           for (int level = 0; level < MAX_LEVELS; level++) begin
             int unsigned want;
-            if (base_seen == 0) begin
-              want = 0;
-            end else begin
-              want = frame_base_of[base_seen-1][level]
-                  + ((level < levels) ? level_h[base_seen-1][level] : 0);
-              want = ((want + 7) / 8 * 8) % (1 << RING_W);
+            int unsigned other;
+            want  = 0;
+            other = 0;
+            if (base_seen > 0) begin
+              want  = base_after(frame_base_of[base_seen-1][level], base_seen - 1, level);
+              other = want;
             end
-            frame_base_of[base_seen][level] = front.base[level];
-            if (front.base[level] != RING_W'(want)) begin
+            for (int gap = base_seen; gap < frame; gap++) begin
+              other = base_after(other, gap, level);
+            end
+            frame_base_of[frame][level] = front.base[level];
+            if (front.base[level] != RING_W'(want) && front.base[level] != RING_W'(other)) begin
               fail($sformatf(
-                   "frame %0d level %0d base %0d, expected %0d",
-                   base_seen,
+                   "frame %0d level %0d base %0d, expected %0d or %0d",
+                   frame,
                    level,
                    front.base[level],
-                   want
+                   want,
+                   other
                    ));
             end
           end
-          base_known[base_seen] = 1'b1;
-          base_seen++;
+          base_known[frame] = 1'b1;
+          base_seen = frame + 1;
         end
       end
     end
@@ -421,6 +473,18 @@ module tb;
       @(negedge clk);
       level = $urandom_range(levels - 1);
       frame_of[level] = next_used(frame_of[level], level);
+      // rows of a frame without a descriptor are released unread
+      while (frame_of[level] < FRAMES && skipped[frame_of[level]]) begin
+        rows_checked += level_h[frame_of[level]][level];
+        frame_of[level] = next_used(frame_of[level] + 1, level);
+      end
+      if (frame_of[level] < FRAMES && !base_known[frame_of[level]]) begin
+        // no row of an announced frame lies below done_ptr before its descriptor
+        if (ring_below(next[level], done_ptr[level])) begin
+          next[level] = RING_W'(next[level] + 1);
+          release_ptr[level] <= RING_W'(next[level]);
+        end
+      end
       if (frame_of[level] < FRAMES && base_known[frame_of[level]]) begin
         int unsigned frame;
         int unsigned base;
@@ -563,16 +627,46 @@ module tb;
       abort <= 1'b0;
       abort_age <= 0;
     end else begin
+      if (abort_frame >= 0 && abort_cycle == 0 && int'(started_frames) > abort_frame) begin
+        abort_cycle = first_offered[abort_frame] + abort_delay;
+        $display("abort placed at cycle %0d, frame %0d offered its first pixel at cycle %0d",
+                 abort_cycle, abort_frame, first_offered[abort_frame]);
+      end
       abort <= abort_cycle != 0 && cycle + 1 >= abort_cycle && cycle + 1 < abort_cycle + abort_length;
       abort_age <= abort ? abort_age + 1 : 0;
+    end
+  end
+
+  bit first_seen;
+
+  // Where the abort met a first pixel is read from the design, only to check
+  // that a test reaches the case it names with +abort_meets.
+  string abort_meets;
+  bit met_dropped;
+  bit met_opened;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.drop && dut.stream.first) begin
+      $display("cycle %0d: first pixel dropped after an abort", cycle);
+      met_dropped = 1'b1;
+    end
+    if (rst_n && abort && dut.pixel_fire && dut.stream.first) begin
+      $display("cycle %0d: frame opened in an abort cycle", cycle);
+      met_opened = 1'b1;
     end
   end
 
   always @(negedge clk) begin
     if (!rst_n) begin
       started_frames = 0;
+      first_seen = 1'b0;
     end else begin
-      if (pixel_valid && pixel_ready && pixel.first && !pixel.frame_end) started_frames++;
+      // a frame is in flight from the cycle its first pixel is offered
+      if (pixel_valid && pixel.first && !pixel.frame_end && !first_seen) begin
+        if (started_frames < FRAMES) first_offered[started_frames] = cycle;
+        started_frames++;
+      end
+      first_seen = pixel_valid && pixel.first && !pixel_ready;
       if (abort) begin
         for (int frame = 0; frame < FRAMES; frame++) begin
           if (frame < started_frames) aborted[frame] = 1'b1;
@@ -736,13 +830,17 @@ module tb;
   // end of test
   initial begin
     @(posedge rst_n);
-    if (abort_cycle != 0) begin
+    if (abort_cycle != 0 || abort_frame >= 0) begin
       while (!(rows_expected != 0 && rows_checked == rows_expected && writes_finished())) begin
         @(posedge clk);
       end
       repeat (500) @(posedge clk);
       if (aborted[FRAMES-1] || !aborted[0] || rows_written + rows_dropped == rows_expected) begin
         fail("the abort did not fall inside the frames");
+      end
+      if (abort_meets == "dropped" && !met_dropped || abort_meets == "opened" && !met_opened) begin
+        fail($sformatf("the abort did not meet a first pixel as +abort_meets=%s names", abort_meets
+             ));
       end
       $display(
           "abort from cycle %0d for %0d cycles, %0d rows dropped, %0d never written, frames aborted %p",
