@@ -117,7 +117,8 @@ module dof_formal_ring_pyr
   end
 
   // The same position behind the skid buffer at the input of the pyramid,
-  // where the level-0 assembly takes the pixels.
+  // where the level-0 assembly takes the pixels. The pixels of a frame that an
+  // abort drops there are not counted.
   logic                stream_in_frame;
   logic [WIDTH_W-1:0]  stream_column;
   logic [HEIGHT_W-1:0] stream_row;
@@ -127,7 +128,7 @@ module dof_formal_ring_pyr
       stream_in_frame <= 1'b0;
       stream_column   <= '0;
       stream_row      <= '0;
-    end else if (u_pyr.stream_valid && u_pyr.stream_ready) begin
+    end else if (u_pyr.stream_valid && u_pyr.stream_ready && !u_pyr.drop) begin
       if (u_pyr.stream.frame_end) begin
         stream_in_frame <= 1'b0;
         stream_column   <= '0;
