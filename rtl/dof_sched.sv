@@ -658,11 +658,11 @@ module dof_sched
   logic                                          next_free;
   logic                                          group_accept;
   logic                                          prepare_valid;
-  logic                                          prepare_parity;
+  logic       [            1:0]                  prepare_buffer;
   dof_group_t                                    prepare_group;
   logic                                          prepare_ready;
-  logic       [            1:0]                  guess_ready;
-  logic                                          guess_parity;
+  logic       [            3:0]                  guess_ready;
+  logic       [            1:0]                  guess_buffer;
   logic       [GROUP_IDX_W-1:0]                  guess_index;
   dof_flow_t                                     guess_flow;
   logic                                          coarse_valid;
@@ -791,11 +791,11 @@ module dof_sched
       .group_grad_slot(table_grad_slot),
       .next_free      (next_free),
       .prepare_valid  (prepare_valid),
-      .prepare_parity (prepare_parity),
+      .prepare_buffer (prepare_buffer),
       .prepare_group  (prepare_group),
       .prepare_ready  (prepare_ready),
       .guess_ready    (guess_ready),
-      .guess_parity   (guess_parity),
+      .guess_buffer   (guess_buffer),
       .guess_index    (guess_index),
       .guess_flow     (guess_flow),
       .context_ready  (context_ready),
@@ -834,11 +834,11 @@ module dof_sched
       .write_row_last(coarse_row_last),
       .write_flow    (coarse_flow),
       .prepare_valid (prepare_valid),
-      .prepare_parity(prepare_parity),
+      .prepare_buffer(prepare_buffer),
       .prepare_group (prepare_group),
       .prepare_ready (prepare_ready),
       .guess_ready   (guess_ready),
-      .read_parity   (guess_parity),
+      .read_buffer   (guess_buffer),
       .read_index    (guess_index),
       .read_flow     (guess_flow),
       .row_done      (coarse_row_done)

@@ -1,31 +1,33 @@
 module dof_sched_coarse
   import dof_pkg::*;
-(
-    input  logic                                       clk,
-    input  logic                                       rst_n,
-    input  logic                                       frame_start,
-    input  logic                                       flush,
-    input  logic       [   LEVELS_W-1:0]               levels,
-    input  logic       [ MAX_LEVELS-1:0][ WIDTH_W-1:0] level_widths,
-    input  logic       [ MAX_LEVELS-1:0][HEIGHT_W-1:0] level_heights,
-    input  logic                                       write_valid,
-    input  logic       [    LEVEL_W-1:0]               write_level,
-    input  logic       [            1:0]               write_row_mod,
-    input  logic       [        X_W-1:0]               write_x,
-    input  logic                                       write_row_last,
-    input  dof_flow_t                                  write_flow,
-    input  logic                                       prepare_valid,
-    input  logic                                       prepare_parity,
+#(
+    localparam int unsigned GUESS_BUFFER_W = 2
+) (
+    input  logic                                               clk,
+    input  logic                                               rst_n,
+    input  logic                                               frame_start,
+    input  logic                                               flush,
+    input  logic       [           LEVELS_W-1:0]               levels,
+    input  logic       [         MAX_LEVELS-1:0][ WIDTH_W-1:0] level_widths,
+    input  logic       [         MAX_LEVELS-1:0][HEIGHT_W-1:0] level_heights,
+    input  logic                                               write_valid,
+    input  logic       [            LEVEL_W-1:0]               write_level,
+    input  logic       [                    1:0]               write_row_mod,
+    input  logic       [                X_W-1:0]               write_x,
+    input  logic                                               write_row_last,
+    input  dof_flow_t                                          write_flow,
+    input  logic                                               prepare_valid,
+    input  logic       [     GUESS_BUFFER_W-1:0]               prepare_buffer,
     // the frame tag and row flags of the group are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_group_t                                 prepare_group,
+    input  dof_group_t                                         prepare_group,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                       prepare_ready,
-    output logic       [            1:0]               guess_ready,
-    input  logic                                       read_parity,
-    input  logic       [GROUP_IDX_W-1:0]               read_index,
-    output dof_flow_t                                  read_flow,
-    output logic       [ MAX_LEVELS-1:0]               row_done
+    output logic                                               prepare_ready,
+    output logic       [(1<<GUESS_BUFFER_W)-1:0]               guess_ready,
+    input  logic       [     GUESS_BUFFER_W-1:0]               read_buffer,
+    input  logic       [        GROUP_IDX_W-1:0]               read_index,
+    output dof_flow_t                                          read_flow,
+    output logic       [         MAX_LEVELS-1:0]               row_done
 );
 
   localparam int unsigned LANES = GROUP_PIX / 2;
@@ -123,26 +125,26 @@ module dof_sched_coarse
     FETCH_BUILD
   } fetch_state_e;
 
-  fetch_state_e                          fetch_state;
-  logic                                  fetch_parity;
-  logic         [GROUP_IDX_W:0]          fetch_count;
-  addr_t                                 fetch_row0;
-  addr_t                                 fetch_row1;
-  word_t                                 fetch_word;
-  word_t                                 fetch_word_next;
-  logic         [          1:0]          read_count;
-  logic                                  read_issue;
-  logic                                  read_staged;
-  logic         [          1:0]          staged_tag;
-  logic                                  read_returned;
-  logic         [          1:0]          returned_tag;
-  logic         [GROUP_IDX_W:0]          build_index;
-  logic                                  window_complete;
-  logic         [  WIDTH_W-1:0]          coarse_last;
-  logic         [      X_W-1:0]          coarse_first;
-  dof_flow_t    [          1:0][LANES:0] window;
-  logic         [   WORD_W-1:0]          ram_rdata;
-  addr_t                                 ram_addr;
+  fetch_state_e                               fetch_state;
+  logic         [GUESS_BUFFER_W-1:0]          fetch_buffer;
+  logic         [     GROUP_IDX_W:0]          fetch_count;
+  addr_t                                      fetch_row0;
+  addr_t                                      fetch_row1;
+  word_t                                      fetch_word;
+  word_t                                      fetch_word_next;
+  logic         [               1:0]          read_count;
+  logic                                       read_issue;
+  logic                                       read_staged;
+  logic         [               1:0]          staged_tag;
+  logic                                       read_returned;
+  logic         [               1:0]          returned_tag;
+  logic         [     GROUP_IDX_W:0]          build_index;
+  logic                                       window_complete;
+  logic         [       WIDTH_W-1:0]          coarse_last;
+  logic         [           X_W-1:0]          coarse_first;
+  dof_flow_t    [               1:0][LANES:0] window;
+  logic         [        WORD_W-1:0]          ram_rdata;
+  addr_t                                      ram_addr;
 
   assign read_issue = fetch_state == FETCH_READ && !store_pending;
   assign prepare_ready = fetch_state == FETCH_IDLE;
@@ -188,7 +190,7 @@ module dof_sched_coarse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_state <= FETCH_IDLE;
-      fetch_parity <= 1'b0;
+      fetch_buffer <= '0;
       fetch_count <= '0;
       fetch_row0 <= '0;
       fetch_row1 <= '0;
@@ -213,7 +215,7 @@ module dof_sched_coarse
             if (row1 >= Y_W'(level_heights[coarse])) begin
               row1 = row0;
             end
-            fetch_parity <= prepare_parity;
+            fetch_buffer <= prepare_buffer;
             fetch_count <= prepare_group.count;
             fetch_row0 <= row_address(coarse, row0[1:0]);
             fetch_row1 <= row_address(coarse, row1[1:0]);
@@ -371,13 +373,13 @@ module dof_sched_coarse
     end
   end
 
-  // guess buffers, one per group parity
-  dof_flow_t [1:0][GROUP_PIX-1:0] guess;
-  logic [1:0] guess_zero;
+  // guess buffers, taken by groups in turn
+  dof_flow_t [(1<<GUESS_BUFFER_W)-1:0][GROUP_PIX-1:0] guess;
+  logic [(1<<GUESS_BUFFER_W)-1:0] guess_zero;
 
   always_ff @(posedge clk) begin
     if (guess_valid) begin
-      guess[fetch_parity][guess_pixel] <= guess_flow;
+      guess[fetch_buffer][guess_pixel] <= guess_flow;
     end
   end
 
@@ -389,19 +391,19 @@ module dof_sched_coarse
       guess_ready <= '0;
     end else begin
       if (prepare_valid && fetch_state == FETCH_IDLE) begin
-        guess_ready[prepare_parity] <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
-        guess_zero[prepare_parity]  <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
+        guess_ready[prepare_buffer] <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
+        guess_zero[prepare_buffer]  <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
       end else if (fetch_state == FETCH_BUILD && guess_valid && guess_pixel == '0) begin
         // The group may start at its first guess, because the build writes one
         // guess a cycle and the issue reads at most one a slot.
-        guess_ready[fetch_parity] <= 1'b1;
+        guess_ready[fetch_buffer] <= 1'b1;
       end
     end
   end
 
   always_comb begin
-    read_flow = guess[read_parity][read_index];
-    if (guess_zero[read_parity]) begin
+    read_flow = guess[read_buffer][read_index];
+    if (guess_zero[read_buffer]) begin
       read_flow = '0;
     end
   end

@@ -1,54 +1,55 @@
 module dof_sched_issue
   import dof_pkg::*;
 #(
-    localparam int unsigned TABLE_ROWS   = SLOT_MAX * WARP_ROWS + 1,
-    localparam int unsigned GRAD_SLOT_W  = $clog2(GRAD_ROWS),
+    localparam int unsigned TABLE_ROWS = SLOT_MAX * WARP_ROWS + 1,
+    localparam int unsigned GRAD_SLOT_W = $clog2(GRAD_ROWS),
     localparam int unsigned SLOT_COUNT_W = $clog2(SLOT_MAX + 1),
-    localparam int unsigned LOOP_SLOTS_W = 6
+    localparam int unsigned LOOP_SLOTS_W = 6,
+    localparam int unsigned GUESS_BUFFER_W = 2
 ) (
-    input  logic                                            clk,
-    input  logic                                            rst_n,
-    input  logic                                            frame_start,
-    input  logic                                            flush,
-    input  logic                                            abort,
-    input  logic        [SLOT_COUNT_W-1:0]                  slot_length,
-    input  logic        [LOOP_SLOTS_W-1:0]                  loop_slots,
-    input  logic        [LOOP_SLOTS_W-1:0]                  pass_slots,
-    input  logic        [      ITER_W-1:0]                  iterations,
-    input  logic        [  MAX_LEVELS-1:0][    WIDTH_W-1:0] level_widths,
-    input  logic        [    HEIGHT_W-1:0]                  height,
-    input  logic                                            group_accept,
-    input  dof_group_t                                      group_in,
-    input  logic        [  TABLE_ROWS-1:0][     SLOT_W-1:0] group_i_slot,
-    input  logic        [  TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] group_grad_slot,
-    output logic                                            next_free,
-    output logic                                            prepare_valid,
-    output logic                                            prepare_parity,
-    output dof_group_t                                      prepare_group,
-    input  logic                                            prepare_ready,
-    input  logic        [             1:0]                  guess_ready,
-    output logic                                            guess_parity,
-    output logic        [ GROUP_IDX_W-1:0]                  guess_index,
-    input  dof_flow_t                                       guess_flow,
-    input  logic        [  (1<<CTX_W)-1:0]                  context_ready,
-    input  logic                                            buffer_free,
-    output logic                                            buffer_take,
-    output logic                                            issue_valid,
-    output logic                                            issue_first,
-    output dof_issue_t                                      issue,
-    input  logic                                            update_valid,
-    input  dof_update_t                                     update,
-    output logic                                            result_valid,
-    output dof_result_t                                     result,
-    output logic                                            coarse_valid,
-    output logic        [     LEVEL_W-1:0]                  coarse_level,
-    output logic        [             1:0]                  coarse_row_mod,
-    output logic        [         X_W-1:0]                  coarse_x,
-    output logic                                            coarse_row_last,
-    output dof_flow_t                                       coarse_flow,
-    output logic                                            row_done,
-    output logic                                            busy,
-    output logic                                            fill_allowed
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
+    input  logic                                                   frame_start,
+    input  logic                                                   flush,
+    input  logic                                                   abort,
+    input  logic        [       SLOT_COUNT_W-1:0]                  slot_length,
+    input  logic        [       LOOP_SLOTS_W-1:0]                  loop_slots,
+    input  logic        [       LOOP_SLOTS_W-1:0]                  pass_slots,
+    input  logic        [             ITER_W-1:0]                  iterations,
+    input  logic        [         MAX_LEVELS-1:0][    WIDTH_W-1:0] level_widths,
+    input  logic        [           HEIGHT_W-1:0]                  height,
+    input  logic                                                   group_accept,
+    input  dof_group_t                                             group_in,
+    input  logic        [         TABLE_ROWS-1:0][     SLOT_W-1:0] group_i_slot,
+    input  logic        [         TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] group_grad_slot,
+    output logic                                                   next_free,
+    output logic                                                   prepare_valid,
+    output logic        [     GUESS_BUFFER_W-1:0]                  prepare_buffer,
+    output dof_group_t                                             prepare_group,
+    input  logic                                                   prepare_ready,
+    input  logic        [(1<<GUESS_BUFFER_W)-1:0]                  guess_ready,
+    output logic        [     GUESS_BUFFER_W-1:0]                  guess_buffer,
+    output logic        [        GROUP_IDX_W-1:0]                  guess_index,
+    input  dof_flow_t                                              guess_flow,
+    input  logic        [         (1<<CTX_W)-1:0]                  context_ready,
+    input  logic                                                   buffer_free,
+    output logic                                                   buffer_take,
+    output logic                                                   issue_valid,
+    output logic                                                   issue_first,
+    output dof_issue_t                                             issue,
+    input  logic                                                   update_valid,
+    input  dof_update_t                                            update,
+    output logic                                                   result_valid,
+    output dof_result_t                                            result,
+    output logic                                                   coarse_valid,
+    output logic        [            LEVEL_W-1:0]                  coarse_level,
+    output logic        [                    1:0]                  coarse_row_mod,
+    output logic        [                X_W-1:0]                  coarse_x,
+    output logic                                                   coarse_row_last,
+    output dof_flow_t                                              coarse_flow,
+    output logic                                                   row_done,
+    output logic                                                   busy,
+    output logic                                                   fill_allowed
 );
 
   localparam int unsigned CONTEXTS = 1 << CTX_W;
@@ -57,7 +58,7 @@ module dof_sched_issue
 
   typedef struct packed {
     dof_group_t                             group;
-    logic                                   parity;
+    logic [GUESS_BUFFER_W-1:0]              buffer;
     logic [CTX_W-1:0]                       base;
     logic [TABLE_ROWS-1:0][SLOT_W-1:0]      i_slot;
     logic [TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] grad_slot;
@@ -96,42 +97,44 @@ module dof_sched_issue
 
   // Groups are announced up to four ahead of the issuing one, so that
   // dof_grad and the G side of the solver prepare the first group of a row
-  // while earlier groups issue. Only the next group has its coarse guesses
-  // prepared, because the buffer of the other parity is read by the current
-  // group.
+  // while earlier groups issue. The coarse guesses of the next two groups are
+  // built ahead into buffers of their own, so that a group after a short one
+  // does not wait for its build.
   localparam int unsigned ANNOUNCED = 4;
   localparam int unsigned QUEUED_W = $clog2(ANNOUNCED + 1);
+  localparam int unsigned PREPARED_AHEAD = 2;
 
-  entry_t    [ANNOUNCED-1:0] queue;
-  logic      [ QUEUED_W-1:0] queued;
-  entry_t                    next_entry;
-  logic                      next_valid;
-  logic                      next_prepared;
-  logic                      accept_parity;
-  logic      [    CTX_W-1:0] accept_base;
-  entry_t                    current;
-  logic                      current_valid;
-  logic      [   ITER_W-1:0] iteration;
-  logic      [   PASS_W-1:0] pass_slot;
-  logic      [ CONTEXTS-1:0] pending;
-  logic      [ CONTEXTS-1:0] final_iteration;
-  dof_flow_t [ CONTEXTS-1:0] context_flow;
+  entry_t    [     ANNOUNCED-1:0] queue;
+  logic      [      QUEUED_W-1:0] queued;
+  entry_t                         next_entry;
+  logic                           next_valid;
+  logic                           next_prepared;
+  logic      [      QUEUED_W-1:0] prepared;
+  logic      [GUESS_BUFFER_W-1:0] accept_buffer;
+  logic      [         CTX_W-1:0] accept_base;
+  entry_t                         current;
+  logic                           current_valid;
+  logic      [        ITER_W-1:0] iteration;
+  logic      [        PASS_W-1:0] pass_slot;
+  logic      [      CONTEXTS-1:0] pending;
+  logic      [      CONTEXTS-1:0] final_iteration;
+  dof_flow_t [      CONTEXTS-1:0] context_flow;
 
-  logic                      promote;
-  logic                      selected_valid;
-  entry_t                    selected;
-  logic      [   ITER_W-1:0] selected_iteration;
-  logic      [   PASS_W-1:0] selected_pass;
-  logic      [   PASS_W-1:0] pass_length;
-  logic                      pass_end;
-  logic                      do_issue;
-  logic                      last_iteration;
-  logic      [    CTX_W-1:0] issue_context;
-  logic      [   PASS_W-1:0] count;
-  logic                      tensor_wait;
-  logic      [    CTX_W-1:0] wait_context;
-  logic      [    CTX_W-1:0] next_context;
-  logic                      next_row_start;
+  logic                           promote;
+  logic                           selected_valid;
+  entry_t                         selected;
+  logic      [        ITER_W-1:0] selected_iteration;
+  logic      [        PASS_W-1:0] selected_pass;
+  logic      [        PASS_W-1:0] pass_length;
+  logic                           pass_end;
+  logic                           do_issue;
+  logic                           last_iteration;
+  logic      [         CTX_W-1:0] issue_context;
+  logic      [        PASS_W-1:0] count;
+  logic                           tensor_wait;
+  logic      [         CTX_W-1:0] wait_context;
+  logic      [         CTX_W-1:0] next_context;
+  logic                           next_row_start;
 
   // A pixel waits in its first pass until its own G side is solved. Waiting
   // for the whole group at promotion would expose the tensor latency of
@@ -144,7 +147,7 @@ module dof_sched_issue
 
   assign next_row_start = next_entry.group.level == '0 && next_entry.group.row_first;
   assign promote = slot_start && !current_valid && next_valid && next_prepared && !flush &&
-      context_ready[next_context] && !pending[next_context] && guess_ready[next_entry.parity] &&
+      context_ready[next_context] && !pending[next_context] && guess_ready[next_entry.buffer] &&
       (!next_row_start || buffer_free);
   assign buffer_take = promote && next_row_start;
   assign selected_valid = slot_start && !flush && (current_valid && !tensor_wait || promote);
@@ -160,7 +163,7 @@ module dof_sched_issue
   assign pass_end = selected_pass + 1'b1 == pass_length;
   assign do_issue = selected_valid && selected_pass < count;
   assign issue_context = selected.base + CTX_W'(selected_pass);
-  assign guess_parity = selected.parity;
+  assign guess_buffer = selected.buffer;
   assign guess_index = GROUP_IDX_W'(selected_pass);
 
   // announced groups
@@ -168,7 +171,7 @@ module dof_sched_issue
 
   always_comb begin
     accepted.group     = group_in;
-    accepted.parity    = accept_parity;
+    accepted.buffer    = accept_buffer;
     accepted.base      = accept_base;
     accepted.i_slot    = group_i_slot;
     accepted.grad_slot = group_grad_slot;
@@ -176,32 +179,30 @@ module dof_sched_issue
 
   assign next_entry = queue[0];
   assign next_valid = queued != '0;
+  assign next_prepared = prepared != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       queue         <= '0;
       queued        <= '0;
-      next_prepared <= 1'b0;
-      accept_parity <= 1'b0;
+      prepared      <= '0;
+      accept_buffer <= '0;
     end else if (flush) begin
-      queued        <= '0;
-      next_prepared <= 1'b0;
+      queued   <= '0;
+      prepared <= '0;
     end else begin
       entry_t [ANNOUNCED-1:0] next_queue;
       logic   [ QUEUED_W-1:0] next_queued;
       next_queue  = queue;
       next_queued = queued;
 
-      if (prepare_valid) begin
-        next_prepared <= 1'b1;
-      end
+      prepared <= prepared + QUEUED_W'(prepare_valid) - QUEUED_W'(promote);
 
       if (promote) begin
         for (int unsigned index = 0; index + 1 < ANNOUNCED; index++) begin
           next_queue[index] = queue[index+1];
         end
         next_queued = next_queued - 1'b1;
-        next_prepared <= 1'b0;
       end
 
       if (group_accept) begin
@@ -211,7 +212,7 @@ module dof_sched_issue
           end
         end
         next_queued = next_queued + 1'b1;
-        accept_parity <= !accept_parity;
+        accept_buffer <= accept_buffer + 1'b1;
       end
 
       queue  <= next_queue;
@@ -234,10 +235,11 @@ module dof_sched_issue
     end
   end
 
-  // coarse guesses of the next group
-  assign prepare_valid  = next_valid && !next_prepared && prepare_ready && !flush;
-  assign prepare_parity = next_entry.parity;
-  assign prepare_group  = next_entry.group;
+  // coarse guesses of the next groups, in queue order
+  assign prepare_valid = queued > prepared && prepared < QUEUED_W'(PREPARED_AHEAD) &&
+      prepare_ready && !flush;
+  assign prepare_buffer = queue[prepared].buffer;
+  assign prepare_group = queue[prepared].group;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,10 +420,10 @@ module dof_sched_issue
   assert property (@(posedge clk) disable iff (!rst_n)
       group_accept |-> 32'(queued) < ANNOUNCED || flush);
 
-  for (genvar index = 0; index + 1 < ANNOUNCED; index++) begin : g_queue_parity
-    a_queue_parity :
+  for (genvar index = 0; index + 1 < ANNOUNCED; index++) begin : g_queue_buffer
+    a_queue_buffer :
     assert property (@(posedge clk) disable iff (!rst_n)
-        32'(queued) > index + 1 |-> queue[index+1].parity != queue[index].parity);
+        32'(queued) > index + 1 |-> queue[index+1].buffer == queue[index].buffer + 1'b1);
   end
 
   for (genvar index = 0; index + 1 < ANNOUNCED; index++) begin : g_queue_ring
@@ -441,12 +443,16 @@ module dof_sched_issue
       next_valid && current_valid |->
       next_entry.base == current.base + CTX_W'(current.group.count));
 
-  a_next_parity :
+  a_next_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      next_valid && current_valid |-> next_entry.parity != current.parity);
+      next_valid && current_valid |-> next_entry.buffer == current.buffer + 1'b1);
 
   a_promote_prepared :
-  assert property (@(posedge clk) disable iff (!rst_n) promote |-> next_prepared && !prepare_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) promote |-> next_prepared);
+
+  a_prepared_queued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prepared <= queued && 32'(prepared) <= PREPARED_AHEAD);
 
   a_prepare_once :
   assert property (@(posedge clk) disable iff (!rst_n) prepare_valid |=> next_prepared || flush);
