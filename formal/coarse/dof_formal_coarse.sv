@@ -12,9 +12,9 @@ module dof_formal_coarse
     input logic                         write_valid,
     input dof_flow_t                    write_flow,
     input logic                         prepare_valid,
-    input logic                         prepare_parity,
+    input logic       [            1:0] prepare_buffer,
     input dof_frame_t                   prepare_frame,
-    input logic                         read_parity,
+    input logic       [            1:0] read_buffer,
     input logic       [GROUP_IDX_W-1:0] read_index
 );
 
@@ -134,7 +134,7 @@ module dof_formal_coarse
   end
 
   // coarse store
-  logic      [           1:0] guess_ready;
+  logic      [           3:0] guess_ready;
   dof_flow_t                  read_flow;
   logic      [MAX_LEVELS-1:0] row_done;
 
@@ -153,11 +153,11 @@ module dof_formal_coarse
       .write_row_last(write_row_last),
       .write_flow    (write_flow),
       .prepare_valid (prepare_valid),
-      .prepare_parity(prepare_parity),
+      .prepare_buffer(prepare_buffer),
       .prepare_group (prepare_group),
       .prepare_ready (prepare_ready),
       .guess_ready   (guess_ready),
-      .read_parity   (read_parity),
+      .read_buffer   (read_buffer),
       .read_index    (read_index),
       .read_flow     (read_flow),
       .row_done      (row_done)

@@ -133,11 +133,11 @@ module dof_formal_rate
 
   // issue unit with the coarse store that prepares its guesses
   logic                                  prepare_valid;
-  logic                                  prepare_parity;
+  logic        [                    1:0] prepare_buffer;
   dof_group_t                            prepare_group;
   logic                                  prepare_ready;
-  logic        [                    1:0] guess_ready;
-  logic                                  guess_parity;
+  logic        [                    3:0] guess_ready;
+  logic        [                    1:0] guess_buffer;
   logic        [        GROUP_IDX_W-1:0] guess_index;
   dof_flow_t                             guess_flow;
   logic                                  result_valid;
@@ -175,11 +175,11 @@ module dof_formal_rate
       .group_grad_slot(group_grad_slot),
       .next_free      (next_free),
       .prepare_valid  (prepare_valid),
-      .prepare_parity (prepare_parity),
+      .prepare_buffer (prepare_buffer),
       .prepare_group  (prepare_group),
       .prepare_ready  (prepare_ready),
       .guess_ready    (guess_ready),
-      .guess_parity   (guess_parity),
+      .guess_buffer   (guess_buffer),
       .guess_index    (guess_index),
       .guess_flow     (guess_flow),
       .context_ready  ('1),
@@ -218,11 +218,11 @@ module dof_formal_rate
       .write_row_last(coarse_row_last),
       .write_flow    (coarse_flow),
       .prepare_valid (prepare_valid),
-      .prepare_parity(prepare_parity),
+      .prepare_buffer(prepare_buffer),
       .prepare_group (prepare_group),
       .prepare_ready (prepare_ready),
       .guess_ready   (guess_ready),
-      .read_parity   (guess_parity),
+      .read_buffer   (guess_buffer),
       .read_index    (guess_index),
       .read_flow     (guess_flow),
       .row_done      (coarse_row_done)
@@ -378,16 +378,19 @@ module dof_formal_rate
   // a group may start at its first guess, while the rest of its build goes on
   p_fetch_for_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      u_coarse.fetch_state == 2'd0 || u_issue.next_valid && u_issue.next_prepared
-      && u_coarse.fetch_parity == u_issue.next_entry.parity || u_coarse.fetch_state == 2'd2
-      && u_coarse.guess_ready[u_coarse.fetch_parity] && !u_issue.next_prepared
-      && (!u_issue.next_valid || u_issue.next_entry.parity != u_coarse.fetch_parity));
+      u_coarse.fetch_state == 2'd0 || u_issue.next_prepared
+      && u_coarse.fetch_buffer == u_issue.queue[u_issue.prepared-1'b1].buffer
+      || u_coarse.fetch_state == 2'd2 && u_coarse.guess_ready[u_coarse.fetch_buffer]
+      && !u_issue.next_prepared
+      && (!u_issue.next_valid || u_issue.next_entry.buffer != u_coarse.fetch_buffer));
   p_prepared_with_head :
-  assert property (@(posedge clk) disable iff (!rst_n) !u_issue.next_prepared || u_issue.next_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_issue.prepared <= u_issue.queued && u_issue.prepared <= 2);
   p_guess_in_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !u_issue.next_valid || !u_issue.next_prepared || u_coarse.guess_ready[u_issue.next_entry.parity]
-      || u_coarse.fetch_state != 2'd0);
+      (!u_issue.next_valid || !u_issue.next_prepared
+      || u_coarse.guess_ready[u_issue.next_entry.buffer] || u_coarse.fetch_state != 2'd0)
+      && (u_issue.prepared < 2 || u_coarse.guess_ready[u_issue.next_entry.buffer]));
   p_window_returning :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_coarse.fetch_state != 2'd2 || u_coarse.window_complete
