@@ -28,6 +28,7 @@ module tb;
   int unsigned pace = 2;
   int unsigned grad_delay = 48;
   int unsigned grad_latency = 0;
+  int unsigned buffer_delay = 300;
   int unsigned grad_row_latency = 0;
   int unsigned tensor_cycles = 0;
   int unsigned g_latency = 0;
@@ -424,6 +425,7 @@ module tb;
     void'($value$plusargs("rate_check=%d", rate_check));
     void'($value$plusargs("line_rate=%d", line_rate));
     void'($value$plusargs("grad_latency=%d", grad_latency));
+    void'($value$plusargs("buffer_delay=%d", buffer_delay));
     void'($value$plusargs("grad_row_latency=%d", grad_row_latency));
     void'($value$plusargs("tensor_cycles=%d", tensor_cycles));
     void'($value$plusargs("g_latency=%d", g_latency));
@@ -1179,7 +1181,7 @@ module tb;
         if (result_x == level_w[0] - 1) begin
           result_x <= 0;
           result_y <= (result_y == level_h[0] - 1) ? 0 : result_y + 1;
-          credit_due.push_back(cycle + $urandom % 300);
+          credit_due.push_back(cycle + $urandom % buffer_delay);
         end else begin
           result_x <= result_x + 1;
         end
