@@ -512,15 +512,22 @@ their first slot. The following rules fix the cycle of every choice and every is
    yet solved, leaves its slot idle and is issued at the next slot start at which both
    hold. The rest of the group moves back by one slot for each such idle slot.
 
-The coarse guesses of the group at the head of the queue are prepared once the group
-before it has started and the guesses of that group are built. The build reads two
-words of each of the two coarse rows and then writes one guess a cycle. dof_grad takes groups in queue order, forms one tensor every 2 cycles
+The coarse guesses of the first two groups of the queue are built in queue order, each
+into a buffer of its own (four buffers taken in turn), once the build before it has
+ended. The build reads two words of each of the two coarse rows and then writes one
+guess a cycle. dof_grad takes groups in queue order, forms one tensor every 2 cycles
 and keeps each tensor until its context is free. For the first group of level-``l`` row
 0 it first runs ``h`` preload passes over the first rows of the level, at 2 cycles per
 pixel (``2 h W_l`` cycles), before the row's own pass. The G side solves each tensor
 ``SOLVE_G_LATENCY`` (23) cycles after the solver accepts it. With a fixed memory latency
 and a given input timing these rules and the offsets of the units give every issue
 cycle, and they are the same for any image content.
+
+LINE_CYCLES counts no slot in which a group waits for a flow row buffer. The buffer of
+level-0 row ``r`` must therefore be freed before the first slot of level-0 row
+``r + 2``. At one level that is about ``S slots(0) - LOOP_CYCLES`` cycles after the
+last result of row ``r`` (about 210 cycles for a 120-pixel row at S = 2), and with more
+levels the coarse rows between two level-0 rows add to it.
 
 Events
 ~~~~~~

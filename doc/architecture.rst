@@ -259,8 +259,12 @@ that tensor.
 
 Sched announces groups to dof_grad up to four ahead of the issuing group,
 so the tensors and G side of the next groups are solved while the current
-group issues. Only the next group has its coarse guesses prepared, because the
-guess buffer of the other parity is still read by the current group. The
+group issues. The coarse guesses of the next two groups are built ahead, each
+into one of four guess buffers taken in turn, so the buffer of a group being
+built is never the one that the current group reads. Building only the next
+group cost the group after every short group (the last group of a row) up to
+three idle slots, because its build could start only when that short group
+started. The
 lookahead relies on dof_grad passing a column sum on only once its Ix/Iy word
 is in the store (see Storage). Without that hold the warp read unknown Ix/Iy
 words and the top level wrote wrong flow words of translate_160x90_l4.
@@ -399,13 +403,38 @@ could not start as follows.
 A level-0 row of 17 pixels is a group of 16 and a group of 1, so four queued
 groups hold only about 34 slots (102 cycles) of work. A group starts 75 to 135
 cycles after it enters the queue (medians by level and by position in the
-row), and most of the head's waits are for its first tensor. The group after a
-one-pixel group starts its guess build only when that group starts, three
-cycles before its own slot. A copy of the design with an issue queue of six
-groups and dof_grad taking four groups ahead instead of two gave the same row
-latencies to the cycle in this test, so the depth of the queues is not the
-limit. The rate at which dof_grad forms the tensors of short rows was not
-measured.
+row), and most of the head's waits are for its first tensor. A copy of the
+design with an issue queue of six groups and dof_grad taking four groups ahead
+instead of two gave the same row latencies to the cycle in this test.
+
+A second trace, of top_stream_rate_17x96_l4_w11_k1 in the simulator, showed
+where the time went once the back end had fallen behind. dof_grad takes a
+group as soon as it is offered, and its fixed cost per row pass is about 55
+cycles from taking the first group of a row to its first window sum and 68 to
+its first tensor, so a group's first tensor is solved about 91 cycles after it
+enters the queue. With only the next group's guesses built, the group after
+every one-pixel group waited two or three slots for its guess build, which
+started when the one-pixel group did. Those waits were about 10 % of the slots
+(67 of 653 slots in 2,000 cycles). The guesses of the next two groups are now
+built ahead into four buffers, and that wait is gone. In the two 2,000-cycle
+windows after the frame start the head waits for its first tensor in 10 % and
+5 % of the slots, and the worst row latency of the test fell from 118.69 and 148.04 line periods
+(frames 1 and 2) to 109.51 and 133.60. With the guesses built ahead, a copy
+with an issue queue of six groups gave 101.82 and 120.79 and one of eight the
+same, so the queue depth then costs about 2 % of the slots. It is not part of
+the design, because the test still fails with it and the specification fixes
+four groups.
+
+The rest is spent once per frame, which LINE_CYCLES does not count. At a frame
+start the first row of each level waits for the coarser row above it, then
+for dof_grad's preload passes of its level (``2 h W_l`` cycles) and for its
+first tensors, so about 420 slots (1,270 cycles) of each frame of 17 x 96 and
+448 slots (1,340 cycles) of each frame of 32 x 96 stay idle. At a frame end
+the back end waits about 1,110 cycles after the last flow row for the frame
+statistics before it takes the next frame. Together these come to about 33
+line periods of 72 cycles and 18 of 133 cycles, against a vertical blanking
+of 16 line periods in both tests. At 32 pixels wide the back end issues in
+every slot from about 6,000 cycles after the frame start to its last row.
 
 The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
 the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),
