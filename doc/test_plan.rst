@@ -1301,13 +1301,15 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        their range (2^14 and 2^15), tensors at the full rate with no wait for
        a divider, and aborts
    * - dof_sched
-     - sched_* (101 tests)
+     - sched_* (103 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
        the cycles per input line against LINE_CYCLES at every W of 5 to 11, K of
        1 to 3 and L of 1 to 4 (sched_line_rate_*, L = 5 in its own build, of which
-       the two at L = 1, K = 1 with 2-cycle slots fail),
+       the two at L = 1, K = 1 with 2-cycle slots fail because the stand-in frees
+       flow row buffers up to 299 cycles late, and pass with buffers back within
+       199 cycles in sched_line_rate_buffer_*),
        truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
        and MAX_WIDTH builds
    * - dof_post
