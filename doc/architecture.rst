@@ -421,9 +421,9 @@ windows after the frame start the head waits for its first tensor in 10 % and
 5 % of the slots, and the worst row latency of the test fell from 118.69 and 148.04 line periods
 (frames 1 and 2) to 109.51 and 133.60. With the guesses built ahead, a copy
 with an issue queue of six groups gave 101.82 and 120.79 and one of eight the
-same, so the queue depth then costs about 2 % of the slots. It is not part of
-the design, because the test still fails with it and the specification fixes
-four groups.
+same, so the four-group queue accounts for part of the remaining loss at 17
+pixels wide. The deeper queue is not part of the design, because the test
+still fails with it and the specification fixes four groups.
 
 The rest is spent once per frame, which LINE_CYCLES does not count. At a frame
 start the first row of each level waits for the coarser row above it, then
