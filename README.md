@@ -25,7 +25,8 @@ testbenches, the top-level testbench with its reference model, the proofs of
 layout, equivalence and gate-level flows. Since release 1.0 both reset pins
 assert asynchronously, the
 scheduler's issue side keeps the documented schedule (contexts from a ring of
-32, four groups announced, slots counted from each frame start), and CI runs
+32, four groups announced, the coarse guesses of two groups built ahead, slots
+counted from each frame start), and CI runs
 each top-level test once. The rate figures were measured on the present RTL,
 and the CI, test, coverage, proof and mutant rows say which run they come
 from. The accuracy rows come
@@ -287,9 +288,9 @@ reference is measured only on the RTL of 80724c2.
 | Three 1920x1080 frames, same settings, RTL of 7b9584f | 0 backpressure cycles in every frame, worst row latency 71.68, 71.70 and 71.72 line periods (target 96), every flow word equal to the model | `make measure-1080p` (`measure_1080p_random`) |
 | Single 1920x1080 frame without a reference, two images, DRAM latency fixed at 600 cycles, RTL of 7b9584f | equal row completion cycles for both images, 0 backpressure cycles, worst row latency 71.50 line periods | `make measure-1080p` (`measure_1080p_first_schedule`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
-| Cycles per input line against LINE_CYCLES, 46 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, reworked issue side | 51 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248) | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
-| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 118.7 to 148.0 and from 80.6 to 83.3 line periods between frames 1 and 2) | `make test` (`top_stream_rate_*`) |
-| Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, reworked issue side | 0 cycles in both frames; latency of frame 0 from 71.9 to 134.2 line periods, about 119 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
+| Cycles per input line against LINE_CYCLES, 48 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, guesses of two groups built ahead | 53 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248), where the testbench frees flow row buffers later than a 120-pixel row allows; with buffers back within 199 cycles both run at 248.0 | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
+| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 109.5 to 133.6 and from 80.6 to 83.3 line periods between frames 1 and 2) | `make test` (`top_stream_rate_*`) |
+| Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, guesses of two groups built ahead | 0 cycles in both frames; latency of frame 0 from 71.9 to 114.5 line periods (134.2 before the guesses were built ahead), about 114 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
@@ -318,12 +319,12 @@ there. Beyond the failing tests:
 - dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work since their layout rows, so those rows describe older RTL.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
-- Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 119 cycles per line where LINE_CYCLES reads 71. At a line period of 104 cycles the stream sees no backpressure in the two frames of `top_hunt_narrow_rate`, but the row latency of frame 0 grows from 71.9 to 134.2 line periods, so a longer frame or a line period near LINE_CYCLES would see backpressure. Nearly every group of a 17-pixel frame is short, four queued groups hold about 102 cycles of work, and the head of the issue queue mostly waits for the tensor of its first pixel from dof_grad and the G side (`doc/architecture.rst`, rate tests). A copy with an issue queue of six groups and dof_grad taking four groups ahead instead of two gave the same latency to the cycle, so the limit is not the depth of either queue. It is more likely the rate at which dof_grad forms the tensors of short rows, which was not measured.
+- Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. Most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) fails the induction step on the row buffer count from a state that reset cannot reach, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI. The burst counts and outstanding limits were also tried without a bound (`axi` `counts` by PDR, stopped undecided after 20 minutes, and `counts_induct` by k-induction at depth 16, whose induction step fails on `p_b_matched` from a state that reset cannot reach), and both moved to `make formal-long`. No watched-burst form was written, and the limits are still reached only in `limits_cover` of `make formal-long`.
 - The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) is undecided on the reworked issue side and runs only in `make formal-long`. A first strengthening (`p_fetch_in_range`, a fetch holds a count of 1 to 16 and builds nothing while it reads) failed its induction step on a queued group count outside 1 to 16, and with the queue and current count invariants kept in the task the induction step had not answered its last query after 7 minutes, when it was stopped. `make formal` runs the same properties bounded at depth 24 (`gap_bmc`), which checks the invariants but is too short for a wait of 48 cycles, so `p_group_gap` itself is not checked by any task of `make formal`. The `slots` and `wait` tasks pass. The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run. The rate proof's cover task (`reach`), which shows a group of three passes and a wait at half its bound, reached neither cover within 44 steps and 33 minutes on the reworked issue side (before the rework it reached them in cycles 27 and 70), so it runs only in `make formal-long`, and no cover of the rate harness runs in CI.
 - `doc/algorithm.rst` states the rules by which the scheduler chooses rows and issues them. The issue trace tests (`top_issue_times_*`) check every issue of three configurations against the slot timeline, the passes of each group, raster order, K issues per pixel and each row's readiness at its first issue, but the schedule model does not compute the issue queue, so the slot of each group's first issue is not predicted.
-- At one level with K = 1 and 2-cycle slots (W = 5 and 7), `sched_line_rate_120x64_l1_w5_k1` and `sched_line_rate_120x64_l1_w7_k1` run about 2 % above LINE_CYCLES (258.2 and 257.9 cycles per line against 248, limit 253.6). At 17 and 32 pixels wide and four levels the back end falls behind a stream at LINE_CYCLES plus 1 % (`top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`). One attempt was made at these figures on the reworked issue side (`dv/known_issues.txt`).
+- At one level with K = 1 and 2-cycle slots (W = 5 and 7), `sched_line_rate_120x64_l1_w5_k1` and `sched_line_rate_120x64_l1_w7_k1` run about 2 % above LINE_CYCLES (258.2 and 257.9 cycles per line against 248, limit 253.6). Every extra slot is a level-0 row waiting for a flow row buffer: the testbench frees a buffer a random 0 to 299 cycles after the last result of its row, while a 120-pixel row at one level leaves about 210 cycles (`doc/algorithm.rst`, Issue). With buffers back within 199 cycles the same configurations run at 248.0 (`sched_line_rate_buffer_120x64_l1_w5_k1`, `sched_line_rate_buffer_120x64_l1_w7_k1`). Two attempts were made at these figures, and the rate of the real post unit at one level with random memory latency was not measured.
 - The scheduler and dof_solve each count the ring of pixel contexts, and both rely on dof_grad delivering every tensor of an accepted group in order and none from before an abort. No assertion ties the two counts together, and dof_grad's context tag is no longer read.
 - Some properties still have no concurrent form in their unit: the frame count of the band's request order, the pyramid's frame, word and job slots of the ring proof, and four progress properties of frames without a reference (`formal/README.rst`, Concurrent forms). `a_row_buffer` counts only up to the first abort of a run, `a_request_order` allows one early restart of a level for every frame cut short or dropped, and `a_grad_held`, `a_release_at_end` and `a_no_read` largely restate the RTL's own formula. The AXI and line store checkers of the proofs run whole only in their unit testbenches (`make formal-sva`); binding them into the top-level testbench passed in the tests that were run but took about 60 % more simulator time, so it is not part of this release.
 - The sched unit testbench and the scheduler proof fix the front end's outcome of every frame at complete, so the outcome of a frame cut in its last pixel is checked only by the top-level tests. A line longer than WIDTH = 1 that starts with the frame's start beat has no test.
