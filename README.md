@@ -319,7 +319,7 @@ there. Beyond the failing tests:
 - dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work since their layout rows, so those rows describe older RTL.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
-- Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. Most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
+- Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. In these two tests most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. The costs per frame do not explain that figure, and this test was not traced. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) fails the induction step on the row buffer count from a state that reset cannot reach, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI. The burst counts and outstanding limits were also tried without a bound (`axi` `counts` by PDR, stopped undecided after 20 minutes, and `counts_induct` by k-induction at depth 16, whose induction step fails on `p_b_matched` from a state that reset cannot reach), and both moved to `make formal-long`. No watched-burst form was written, and the limits are still reached only in `limits_cover` of `make formal-long`.
 - The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) is undecided on the reworked issue side and runs only in `make formal-long`. A first strengthening (`p_fetch_in_range`, a fetch holds a count of 1 to 16 and builds nothing while it reads) failed its induction step on a queued group count outside 1 to 16, and with the queue and current count invariants kept in the task the induction step had not answered its last query after 7 minutes, when it was stopped. `make formal` runs the same properties bounded at depth 24 (`gap_bmc`), which checks the invariants but is too short for a wait of 48 cycles, so `p_group_gap` itself is not checked by any task of `make formal`. The `slots` and `wait` tasks pass. The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run. The rate proof's cover task (`reach`), which shows a group of three passes and a wait at half its bound, reached neither cover within 44 steps and 33 minutes on the reworked issue side (before the rework it reached them in cycles 27 and 70), so it runs only in `make formal-long`, and no cover of the rate harness runs in CI.
