@@ -379,11 +379,12 @@ of 16 pixels. Those waits made sched_line_rate_120x96_l4_w7_k1 (344.0 to
 Narrow frames at four levels still fall behind. In top_hunt_narrow_rate
 (17 x 512, L = 4, W = 11, K = 1, line period 104 cycles, fixed memory latency
 of 20 cycles) the stream sees no backpressure in either frame, but the row
-latency of frame 0 grows from 71.9 to 134.2 line periods over 441 rows, so the
-back end sustains about 119 cycles per input line against a LINE_CYCLES of 71.
-A trace of the issue unit in one run of that test, over cycles 20,000 to
-60,000 of frame 0, charges the slots in which the head of the issue queue
-could not start as follows.
+latency of frame 0 grows from 71.9 to 114.5 line periods over 441 rows, so the
+back end sustains about 114 cycles per input line against a LINE_CYCLES of 71.
+Before the guesses of two groups were built ahead the latency grew to 134.2
+line periods (about 119 cycles per line). A trace of the issue unit in one run
+of that test at that time, over cycles 20,000 to 60,000 of frame 0, charges
+the slots in which the head of the issue queue could not start as follows.
 
 .. list-table::
    :header-rows: 1
