@@ -842,6 +842,68 @@ module dof_axi
   a_read_beats_once :
   assert property (@(posedge clk) disable iff (!rst_n) band_beats_kept >= 0 && source_beats_kept >= 0)
   else $error("more read beats delivered than arrived");
+
+  // Every granted burst is issued once, as granted, and retired from its
+  // tracker once, after its own response has arrived at the port.
+  logic [AXI_ADDR_W-1:0] check_granted_addr;
+  logic [ AXI_LEN_W-1:0] check_granted_len;
+  logic [  AXI_ID_W-1:0] check_granted_id;
+  logic [AXI_ADDR_W-1:0] check_read_addr;
+  logic [ AXI_LEN_W-1:0] check_read_len;
+  logic [  AXI_ID_W-1:0] check_read_id;
+  int                    check_answered     [4];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_granted_addr <= '0;
+      check_granted_len  <= '0;
+      check_granted_id   <= '0;
+      check_read_addr    <= '0;
+      check_read_len     <= '0;
+      check_read_id      <= '0;
+      check_answered     <= '{default: 0};
+    end else begin
+      if (write_pick_valid) begin
+        check_granted_addr <= write_pick.addr;
+        check_granted_len  <= write_pick.len;
+        check_granted_id   <= write_index ? AXI_ID_FLOW : AXI_ID_PYRAMID;
+      end
+      if (read_pick_valid) begin
+        check_read_addr <= read_pick.addr;
+        check_read_len  <= read_pick.len;
+        check_read_id   <= read_index ? AXI_ID_SOURCE : AXI_ID_BAND;
+      end
+      for (int unsigned id = 0; id < 4; id++) begin
+        logic answered;
+        logic retired;
+        answered = (b_fire && 32'(m_axi_bid) == id) || (r_fire && m_axi_rlast && 32'(m_axi_rid) == id);
+        retired = (id == 32'(AXI_ID_PYRAMID)) ? response_valid[PYRAMID] :
+            (id == 32'(AXI_ID_FLOW)) ? response_valid[FLOW] :
+            (id == 32'(AXI_ID_BAND)) ? beat_valid[BAND] && r_head.last :
+            beat_valid[SOURCE] && r_head.last;
+        check_answered[id] <= check_answered[id] + int'(answered) - int'(retired);
+      end
+    end
+  end
+
+  a_aw_as_granted :
+  assert property (@(posedge clk) disable iff (!port_open)
+      aw_fire |-> m_axi_awaddr == check_granted_addr && m_axi_awlen == check_granted_len
+      && m_axi_awid == check_granted_id);
+
+  a_ar_as_granted :
+  assert property (@(posedge clk) disable iff (!port_open)
+      ar_fire |-> m_axi_araddr == check_read_addr && m_axi_arlen == check_read_len
+      && m_axi_arid == check_read_id);
+
+  a_grant_after_issue :
+  assert property (@(posedge clk) disable iff (!rst_n) write_pick_valid |-> !aw_valid || aw_fire);
+
+  a_retired_after_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_answered[AXI_ID_PYRAMID] >= 0 && check_answered[AXI_ID_FLOW] >= 0
+      && check_answered[AXI_ID_BAND] >= 0 && check_answered[AXI_ID_SOURCE] >= 0)
+  else $error("burst retired before its response");
 `endif
 
 endmodule
