@@ -34,66 +34,96 @@ module dof_formal_sched_watch
     input logic          [    Y_W-1:0] coarse_y
 );
 
-  localparam int unsigned NEED_W = RING_W + 1;
   localparam int unsigned OPEN_W = 4;
+  localparam int unsigned WATCH = 0;
+  localparam int unsigned COARSE = 1;
 
-  typedef logic [NEED_W-1:0] need_t;
-  typedef logic [RING_W-1:0] ring_t;
+  logic [LEVEL_W-1:0] issue_level;
 
-  function automatic need_t smaller(need_t first, need_t second);
-    return (first < second) ? first : second;
-  endfunction
+  assign issue_level = issue.level;
 
-  function automatic need_t past_base(ring_t pointer, ring_t origin);
-    ring_t difference;
-    difference = pointer - origin;
-    return difference[RING_W-1] ? '0 : need_t'(difference);
-  endfunction
-
-  // geometry of the frame
-  logic [MAX_LEVELS-1:0][ WIDTH_W-1:0] level_width;
-  logic [MAX_LEVELS-1:0][HEIGHT_W-1:0] level_height;
-  logic [           2:0]               half;
-
-  always_comb begin
-    for (int level = 0; level < MAX_LEVELS; level++) begin
-      level_width[level]  = WIDTH_W'(level_size(32'(cfg.width), level));
-      level_height[level] = HEIGHT_W'(level_size(32'(cfg.height), level));
-    end
-    half = 3'(window_size(cfg.window_sel) >> 1);
-  end
+  `include "dof_formal_sched_rows.svh"
 
   // The solver picks two pixels and holds them for the trace. The watched
   // pixel carries every property, and the coarse pixel stands for any pixel
   // of the level above whose final update the watched pixel may need.
   logic issue_start;
   logic first_pass;
-  logic watch_issue;
-  logic coarse_issue;
 
   assign issue_start = issue_valid && issue_first;
-  assign first_pass = issue_start && issue.iteration == ITER_W'(1);
-  assign watch_issue = issue_start && issue.level == watch_level && issue.x == watch_x
-      && issue.y == watch_y;
-  assign coarse_issue = issue_start && issue.level == coarse_level && issue.x == coarse_x
-      && issue.y == coarse_y;
+  assign first_pass  = issue_start && issue.iteration == ITER_W'(1);
 
-  // iterations issued, the context, and the update outstanding of each pixel
+  // iterations issued, the context and the update outstanding of each pixel
+  logic [1:0][LEVEL_W-1:0] pixel_level;
+  logic [1:0][    X_W-1:0] pixel_x;
+  logic [1:0][    Y_W-1:0] pixel_y;
+  logic [1:0]              pixel_issue;
+  logic [1:0]              pixel_return;
+  logic [1:0][ ITER_W-1:0] pixel_iteration;
+  logic [1:0][  CTX_W-1:0] pixel_ctx;
+  logic [1:0]              pixel_open;
+  logic [1:0]              pixel_solved;
+
+  assign pixel_level = {coarse_level, watch_level};
+  assign pixel_x     = {coarse_x, watch_x};
+  assign pixel_y     = {coarse_y, watch_y};
+
+  always_comb begin
+    for (int pixel = 0; pixel < 2; pixel++) begin
+      pixel_issue[pixel] = issue_start && issue.level == pixel_level[pixel]
+          && issue.x == pixel_x[pixel] && issue.y == pixel_y[pixel];
+      pixel_return[pixel] = update_valid && pixel_open[pixel] && update.ctx == pixel_ctx[pixel];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pixel_iteration <= '0;
+      pixel_ctx       <= '0;
+      pixel_open      <= '0;
+      pixel_solved    <= '0;
+    end else if (back_start) begin
+      pixel_iteration <= '0;
+      pixel_open      <= '0;
+      pixel_solved    <= '0;
+    end else begin
+      for (int pixel = 0; pixel < 2; pixel++) begin
+        if (pixel_return[pixel]) begin
+          pixel_open[pixel] <= 1'b0;
+          if (pixel_iteration[pixel] == cfg.iterations) begin
+            pixel_solved[pixel] <= 1'b1;
+          end
+        end
+        if (pixel_issue[pixel]) begin
+          pixel_iteration[pixel] <= issue.iteration;
+          pixel_ctx[pixel]       <= issue.ctx;
+          pixel_open[pixel]      <= 1'b1;
+        end
+      end
+    end
+  end
+
+  logic              watch_issue;
+  logic              coarse_issue;
+  logic              watch_return;
   logic [ITER_W-1:0] watch_iteration;
   logic [ CTX_W-1:0] watch_ctx;
   logic              watch_open;
   logic              watch_solved;
-  logic              watch_final;
-  logic              watch_emitted;
-  logic [ITER_W-1:0] coarse_iteration;
-  logic [ CTX_W-1:0] coarse_ctx;
   logic              coarse_open;
   logic              coarse_solved;
-  logic              watch_return;
-  logic              coarse_return;
+  logic [ CTX_W-1:0] coarse_ctx;
 
-  assign watch_return  = update_valid && watch_open && update.ctx == watch_ctx;
-  assign coarse_return = update_valid && coarse_open && update.ctx == coarse_ctx;
+  assign watch_issue     = pixel_issue[WATCH];
+  assign coarse_issue    = pixel_issue[COARSE];
+  assign watch_return    = pixel_return[WATCH];
+  assign watch_iteration = pixel_iteration[WATCH];
+  assign watch_ctx       = pixel_ctx[WATCH];
+  assign watch_open      = pixel_open[WATCH];
+  assign watch_solved    = pixel_solved[WATCH];
+  assign coarse_open     = pixel_open[COARSE];
+  assign coarse_solved   = pixel_solved[COARSE];
+  assign coarse_ctx      = pixel_ctx[COARSE];
 
   // raster position of the next result and of the next first pass per level
   logic [MAX_LEVELS-1:0][X_W-1:0] next_x;
@@ -102,62 +132,28 @@ module dof_formal_sched_watch
   logic [       Y_W-1:0]          raster_y;
   logic                           raster_done;
 
+  logic watch_final;
+  logic watch_emitted;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      watch_iteration  <= '0;
-      watch_ctx        <= '0;
-      watch_open       <= 1'b0;
-      watch_solved     <= 1'b0;
-      watch_final      <= 1'b0;
-      watch_emitted    <= 1'b0;
-      coarse_iteration <= '0;
-      coarse_ctx       <= '0;
-      coarse_open      <= 1'b0;
-      coarse_solved    <= 1'b0;
-      next_x           <= '0;
-      next_y           <= '0;
-      raster_x         <= '0;
-      raster_y         <= '0;
-      raster_done      <= 1'b0;
+      watch_final   <= 1'b0;
+      watch_emitted <= 1'b0;
+      next_x        <= '0;
+      next_y        <= '0;
+      raster_x      <= '0;
+      raster_y      <= '0;
+      raster_done   <= 1'b0;
     end else if (back_start) begin
-      watch_iteration  <= '0;
-      watch_open       <= 1'b0;
-      watch_solved     <= 1'b0;
-      watch_final      <= 1'b0;
-      watch_emitted    <= 1'b0;
-      coarse_iteration <= '0;
-      coarse_open      <= 1'b0;
-      coarse_solved    <= 1'b0;
-      next_x           <= '0;
-      next_y           <= '0;
-      raster_x         <= '0;
-      raster_y         <= '0;
-      raster_done      <= 1'b0;
+      watch_final   <= 1'b0;
+      watch_emitted <= 1'b0;
+      next_x        <= '0;
+      next_y        <= '0;
+      raster_x      <= '0;
+      raster_y      <= '0;
+      raster_done   <= 1'b0;
     end else begin
       watch_final <= watch_return && watch_iteration == cfg.iterations;
-      if (watch_return) begin
-        watch_open <= 1'b0;
-        if (watch_iteration == cfg.iterations) begin
-          watch_solved <= 1'b1;
-        end
-      end
-      if (watch_issue) begin
-        watch_iteration <= issue.iteration;
-        watch_ctx       <= issue.ctx;
-        watch_open      <= 1'b1;
-      end
-
-      if (coarse_return) begin
-        coarse_open <= 1'b0;
-        if (coarse_iteration == cfg.iterations) begin
-          coarse_solved <= 1'b1;
-        end
-      end
-      if (coarse_issue) begin
-        coarse_iteration <= issue.iteration;
-        coarse_ctx       <= issue.ctx;
-        coarse_open      <= 1'b1;
-      end
 
       if (first_pass) begin
         if (WIDTH_W'(issue.x) == level_width[issue.level] - 1'b1) begin
@@ -197,40 +193,15 @@ module dof_formal_sched_watch
     end
   end
 
-  // rows that an issue needs and rows it allows to be released
-  need_t i_need;
-  need_t j_need;
-  need_t i_keep;
-  need_t j_keep;
-  need_t i_have;
-  need_t j_have;
-  need_t i_released;
-  need_t j_released;
-  logic  coarse_needed;
+  // the coarse pixel lies on a row up to min(ceil(y / 2), H - 1) above
+  logic coarse_needed;
 
-  always_comb begin
-    need_t row;
-    need_t height;
-    need_t reach;
-    row = need_t'(issue.y);
-    height = need_t'(level_height[issue.level]);
-    reach = need_t'(half) + need_t'(v_rows(32'(issue.level)));
-    i_need = smaller(row + need_t'(half) + need_t'(2), height);
-    j_need = smaller(row + reach + need_t'(2), height);
-    i_keep = (row > need_t'(half)) ? row - need_t'(half) : '0;
-    j_keep = (row > reach) ? row - reach : '0;
-    i_have = past_base(i_write_ptr[issue.level], base[issue.level]);
-    j_have = past_base(j_resident_ptr[issue.level], base[issue.level]);
-    i_released = past_base(i_release_ptr[issue.level], base[issue.level]);
-    j_released = past_base(j_release_ptr[issue.level], base[issue.level]);
-    // the coarse pixel lies on a row up to min(ceil(y / 2), H - 1) above
-    coarse_needed = 32'(watch_level) + 1 < int'(cfg.levels)
-        && coarse_level == watch_level + 1'b1
-        && need_t'(coarse_y) < smaller(
-      need_t'(watch_y[Y_W-1:1]) + need_t'(watch_y[0]) + need_t'(1),
-      need_t'(level_height[coarse_level])
-    );
-  end
+  assign coarse_needed = 32'(watch_level) + 1 < int'(cfg.levels)
+      && coarse_level == watch_level + 1'b1
+      && need_t'(coarse_y) < smaller(
+    need_t'(watch_y[Y_W-1:1]) + need_t'(watch_y[0]) + need_t'(1),
+    need_t'(level_height[coarse_level])
+  );
 
   // readiness of every issue against the pointers of the neighbours
   p_i_present :

@@ -85,6 +85,7 @@ setundef -anyseq
 ../../rtl/dof_sched_rate.sv
 ../../rtl/dof_sched_frame.sv
 ../../rtl/dof_sched.sv
+../common/dof_formal_sched_rows.svh
 dof_formal_sched_check.sv
 dof_formal_sched_watch.sv
 dof_formal_sched.sv
