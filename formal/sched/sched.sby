@@ -12,7 +12,7 @@ prove_task: mode bmc
 ready: depth 41
 order: depth 42
 cover_task: mode cover
-cover_task: depth 44
+cover_task: depth 42
 cover_task: vcd off
 watch: mode prove
 watch: depth 24
@@ -23,7 +23,7 @@ watch_bmc: depth 41
 
 [engines]
 prove_task: abc bmc3
-cover_task: smtbmc bitwuzla
+cover_task: smtbmc yices
 watch: smtbmc bitwuzla
 watch_pdr: abc pdr
 watch_bmc: abc bmc3
