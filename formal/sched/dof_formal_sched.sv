@@ -232,7 +232,7 @@ module dof_formal_sched
 
   assign row_emitted = result_valid && result.line_end;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_owed <= '0;
       writes_owed  <= '0;
@@ -357,6 +357,26 @@ module dof_formal_sched
       assume (32'(watch_y) < level_size(32'(cfg.height), 32'(watch_level)));
       assume (32'(coarse_x) < level_size(32'(cfg.width), 32'(coarse_level)));
       assume (32'(coarse_y) < level_size(32'(cfg.height), 32'(coarse_level)));
+    end
+
+    // strengthening of the induction over frames
+    logic buffer_taken;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        buffer_taken <= 1'b0;
+      end else begin
+        buffer_taken <= u_sched.buffer_take;
+      end
+    end
+
+    always_comb begin
+      if (started && rst_n) begin
+        assert (32'(u_sched.row_buffers) <= POST_ROW_BUFFERS);
+        assert (32'(u_watch.open_rows) + 32'(u_sched.row_buffers) + 32'(buffer_taken)
+                == POST_ROW_BUFFERS);
+        assert (32'(credits_owed) <= 32'(u_watch.open_rows));
+      end
     end
 
     dof_formal_sched_watch u_watch (
