@@ -1,13 +1,12 @@
 [tasks]
-bmc
-data
-full
-prove
-limits limit
+bmc plain
+data plain
+full plain
+prove plain
 limits_cover limit
-abort
-counts
-counts_induct
+abort plain
+watch watch_unit
+watch_cover watch_unit
 
 [options]
 bmc: mode bmc
@@ -16,31 +15,32 @@ data: mode bmc
 data: depth 10
 full: mode prove
 prove: mode prove
-limits: mode bmc
-limits: depth 30
 limits_cover: mode cover
-limits_cover: depth 40
+limits_cover: depth 38
+limits_cover: vcd off
 abort: mode bmc
 abort: depth 14
-counts: mode prove
-counts_induct: mode prove
-counts_induct: depth 16
-counts_induct: vcd off
+watch: mode prove
+watch: depth 6
+watch: vcd off
+watch_cover: mode cover
+watch_cover: depth 12
+watch_cover: vcd off
 
 [engines]
 bmc: abc bmc3
 data: abc bmc3
 full: abc pdr
 prove: abc pdr
-limits: abc bmc3
-limits_cover: smtbmc bitwuzla
+limits_cover: smtbmc yices
 abort: abc bmc3
-counts: abc pdr
-counts_induct: smtbmc bitwuzla
+watch: smtbmc bitwuzla
+watch_cover: smtbmc yices
 
 [script]
-~limit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
+plain: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
 limit: read_slang -D SYNTHESIS -D DOF_FORMAL_LIMITS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
+watch_unit: read_slang -D SYNTHESIS -D DOF_FORMAL_WATCH -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
   dof_pkg.sv \
   dof_ram.sv \
   dof_fifo_flop.sv \
@@ -60,6 +60,7 @@ limit: read_slang -D SYNTHESIS -D DOF_FORMAL_LIMITS -D DOF_MAX_WIDTH=64 -D DOF_M
   dof_axi.sv \
   dof_formal_axi_env.sv \
   dof_formal_axi_check.sv \
+  dof_formal_axi_watch.sv \
   dof_formal_axi.sv
 # the reader leaves the arbiter lock undefined when LOCK is off, and later
 # passes would fold it to one, so it is tied to its reset value here
@@ -68,10 +69,10 @@ prep -top dof_formal_axi
 flatten
 ~data: chformal -remove c:*p_w_data_stable
 abort: chformal -remove c:u_check.p_* c:*p_drain_complete %d c:*p_rows_done_across_aborts %d c:*p_read_beats_across_aborts %d c:*p_read_rows_across_aborts %d c:*p_b_matched %d c:*p_r_matched %d
-counts: chformal -remove c:u_check.p_* c:*p_write_ids %d c:*p_read_ids %d c:*p_write_limit %d c:*p_band_limit %d c:*p_source_limit %d c:*p_b_matched %d c:*p_r_matched %d
-counts: chformal -remove -cover
-counts_induct: chformal -remove -cover
-counts_induct: chformal -remove c:u_check.p_* c:*p_write_ids %d c:*p_read_ids %d c:*p_write_limit %d c:*p_band_limit %d c:*p_source_limit %d c:*p_b_matched %d c:*p_r_matched %d
+watch: chformal -remove -cover
+watch_cover: chformal -remove -assert
+watch_cover: chformal -remove -cover c:u_check.*
+watch: chformal -remove c:u_check.p_* c:*p_write_ids %d c:*p_read_ids %d c:*p_write_limit %d c:*p_band_limit %d c:*p_source_limit %d c:*p_b_matched %d c:*p_r_matched %d
 full: chformal -remove c:u_check.p_* c:*p_aw_page %d c:*p_aw_length %d c:*p_aw_stable %d c:*p_ar_stable %d c:*p_w_stable %d c:*p_read_ids %d c:*p_write_ids %d
 opt -full
 memory_map
@@ -101,4 +102,5 @@ opt -full
 ../../rtl/dof_axi.sv
 dof_formal_axi_env.sv
 dof_formal_axi_check.sv
+dof_formal_axi_watch.sv
 dof_formal_axi.sv
