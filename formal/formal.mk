@@ -13,12 +13,12 @@ FORMAL_TASKS := \
   band.own \
   noref.flag noref.flag_reach noref.rows noref.rows_reach noref.pace noref.pace_reach \
   ring.release ring.release_v1 ring.release_reach ring.slots_reach ring.pyr_bmc ring.pyr_reach \
-  axi.bmc axi.data axi.abort \
+  axi.bmc axi.data axi.abort axi.watch axi.watch_cover axi.limits_cover \
   line_store.image line_store.search line_store.gradient
 FORMAL_LONG_TASKS := \
   sched.watch sched.watch_pdr \
   rate.gap rate.reach band.wrap noref.pace_deep ring.slots ring.pyr \
-  axi.full axi.limits axi.limits_cover axi.counts axi.counts_induct \
+  axi.full \
   line_store.image_data line_store.search_data line_store.gradient_data
 
 # the longest tasks start first, so that make -j does not leave one of them to
