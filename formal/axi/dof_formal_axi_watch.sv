@@ -57,11 +57,6 @@ module dof_formal_axi_watch
     return (id == AXI_ID_FLOW || id == AXI_ID_SOURCE) ? 1 : 0;
   endfunction
 
-  function automatic int unsigned limit_of(int unsigned id);
-    return is_write(id) ? WRITE_OUTSTANDING :
-        (id == AXI_ID_BAND) ? BAND_OUTSTANDING : SOURCE_OUTSTANDING;
-  endfunction
-
   logic aw_fire;
   logic b_fire;
   logic ar_fire;
