@@ -249,8 +249,9 @@ only part of the row.
        pixel, and no result after the frame end flag
      - ``sched`` proof, task ``watch_bmc`` of ``make formal``, bounded at
        depth 41, which reaches the first issues of the first frame and no
-       watched result. The unbounded ``watch`` (k-induction) and
-       ``watch_pdr`` tasks of ``make formal-long`` do not close.
+       watched result. The unbounded ``watch`` (k-induction, with the row
+       buffer count as an invariant) and ``watch_pdr`` tasks of
+       ``make formal-long`` do not close.
        ``a_result_once`` and the concurrent forms of formal_sched_ready and
        formal_sched_order check every pixel in the scheduler's unit tests and
        every top-level test
@@ -641,13 +642,16 @@ only part of the row.
        ``abort`` (depth 14) of ``make formal``. The master issues at most one
        address every two cycles, so these depths reach five to seven bursts a
        channel, with aborts and errors at any cycle among them, and none of
-       the outstanding limits, which can first be reached in cycle 21 (source
-       reads) and 38 (writes and band reads). The ``limits`` tasks and the
-       unbounded ``full`` and ``prove`` tasks run outside ``make formal`` and
-       have not completed on the current RTL. The assertions at the end of
+       the outstanding limits, which ``limits_cover`` reaches in cycles 21
+       (source reads) and 37 (writes and band reads). The ``watch`` task of
+       ``make formal`` proves the burst counts, the limits and the issue and
+       retirement of every burst unbounded, with a watched burst per
+       identifier (k-induction at depth 6). The unbounded ``full`` and
+       ``prove`` tasks on every property run outside ``make formal`` and have
+       not completed on the current RTL. The assertions at the end of
        ``dof_axi`` check the burst counts, the channel, length and 4 KB rules,
-       the drain and the rows and read beats counted through aborts in every
-       top-level test, and formal_sva_axi, formal_sva_axi_abort and
+       the issue and retirement of every burst, the drain and the rows and
+       read beats counted through aborts in every top-level test, and formal_sva_axi, formal_sva_axi_abort and
        formal_sva_axi_errors bind the whole checker into the unit testbench
      - DR-17, DR-18
    * - top_abort_at_frame_end
