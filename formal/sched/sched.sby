@@ -22,11 +22,12 @@ watch_bmc: mode bmc
 watch_bmc: depth 41
 
 [engines]
-prove_task: abc bmc3
+ready: smtbmc yices
+order: abc bmc3
 cover_task: smtbmc yices
 watch: smtbmc bitwuzla
 watch_pdr: abc pdr
-watch_bmc: abc bmc3
+watch_bmc: smtbmc yices
 
 [script]
 one_frame: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_sched \
