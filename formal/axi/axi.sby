@@ -7,6 +7,7 @@ limits_cover limit
 abort plain
 watch watch_unit
 watch_cover watch_unit
+rules rules_unit
 
 [options]
 bmc: mode bmc
@@ -23,6 +24,9 @@ abort: depth 14
 watch: mode prove
 watch: depth 6
 watch: vcd off
+rules: mode prove
+rules: depth 6
+rules: vcd off
 watch_cover: mode cover
 watch_cover: depth 12
 watch_cover: vcd off
@@ -36,11 +40,13 @@ limits_cover: smtbmc yices
 abort: abc bmc3
 watch: smtbmc bitwuzla
 watch_cover: smtbmc yices
+rules: smtbmc bitwuzla
 
 [script]
 plain: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
 limit: read_slang -D SYNTHESIS -D DOF_FORMAL_LIMITS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
 watch_unit: read_slang -D SYNTHESIS -D DOF_FORMAL_WATCH -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
+rules_unit: read_slang -D SYNTHESIS -D DOF_FORMAL_WATCH -D DOF_FORMAL_RULES -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_axi \
   dof_pkg.sv \
   dof_ram.sv \
   dof_fifo_flop.sv \
@@ -61,6 +67,7 @@ watch_unit: read_slang -D SYNTHESIS -D DOF_FORMAL_WATCH -D DOF_MAX_WIDTH=64 -D D
   dof_formal_axi_env.sv \
   dof_formal_axi_check.sv \
   dof_formal_axi_watch.sv \
+  dof_formal_axi_split_rules.sv \
   dof_formal_axi.sv
 # the reader leaves the arbiter lock undefined when LOCK is off, and later
 # passes would fold it to one, so it is tied to its reset value here
@@ -70,6 +77,8 @@ flatten
 ~data: chformal -remove c:*p_w_data_stable
 abort: chformal -remove c:u_check.p_* c:*p_drain_complete %d c:*p_rows_done_across_aborts %d c:*p_read_beats_across_aborts %d c:*p_read_rows_across_aborts %d c:*p_b_matched %d c:*p_r_matched %d
 watch: chformal -remove -cover
+rules: chformal -remove -cover
+rules: chformal -remove c:u_check.p_* c:*p_write_ids %d c:*p_read_ids %d c:*p_write_limit %d c:*p_band_limit %d c:*p_source_limit %d c:*p_b_matched %d c:*p_r_matched %d c:*p_aw_page %d c:*p_ar_page %d c:*p_aw_length %d c:*p_ar_length %d c:*p_aw_stable %d c:*p_w_stable %d c:*p_ar_stable %d
 watch_cover: chformal -remove -assert
 watch_cover: chformal -remove -cover c:u_check.*
 watch: chformal -remove c:u_check.p_* c:*p_write_ids %d c:*p_read_ids %d c:*p_write_limit %d c:*p_band_limit %d c:*p_source_limit %d c:*p_b_matched %d c:*p_r_matched %d
@@ -103,4 +112,5 @@ opt -full
 dof_formal_axi_env.sv
 dof_formal_axi_check.sv
 dof_formal_axi_watch.sv
+dof_formal_axi_split_rules.sv
 dof_formal_axi.sv

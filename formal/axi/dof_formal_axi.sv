@@ -274,5 +274,47 @@ module dof_formal_axi
     end
   end
 `endif
+`ifdef DOF_FORMAL_RULES
+  // split units and address registers
+`define DOF_FORMAL_SPLIT(name, client, beats) \
+  dof_formal_axi_split_rules #( \
+      .BEATS(beats) \
+  ) name ( \
+      .clk       (clk), \
+      .rst_n     (rst_n), \
+      .rest_valid(client.u_split.rest_valid), \
+      .rest_empty(client.u_split.rest_beats == '0), \
+      .count     (client.u_split.u_offer.count), \
+      .write_ptr (client.u_split.u_offer.write_ptr), \
+      .read_ptr  (client.u_split.u_offer.read_ptr), \
+      .addr      ({client.u_split.u_offer.entries[1].addr, client.u_split.u_offer.entries[0].addr}), \
+      .len       ({client.u_split.u_offer.entries[1].len, client.u_split.u_offer.entries[0].len}), \
+      .queue_count(client.u_request_queue.count), \
+      .queue_write_ptr(client.u_request_queue.g_flops.u_fifo.write_ptr), \
+      .queue_read_ptr(client.u_request_queue.g_flops.u_fifo.read_ptr), \
+      .queue_empty({client.u_request_queue.g_flops.u_fifo.entries[1].bytes == '0, \
+                    client.u_request_queue.g_flops.u_fifo.entries[0].bytes == '0}) \
+  );
+
+  `DOF_FORMAL_SPLIT(u_pyramid_rules, u_axi.u_pyramid, WRITE_BURST_BYTES / BEAT_BYTES)
+  `DOF_FORMAL_SPLIT(u_flow_rules, u_axi.u_flow, WRITE_BURST_BYTES / BEAT_BYTES)
+  `DOF_FORMAL_SPLIT(u_band_rules, u_axi.u_band, BAND_BURST_BYTES / BEAT_BYTES)
+  `DOF_FORMAL_SPLIT(u_source_rules, u_axi.u_source, WRITE_BURST_BYTES / BEAT_BYTES)
+
+  localparam int unsigned WRITE_BEATS = WRITE_BURST_BYTES / BEAT_BYTES;
+  localparam int unsigned BAND_BEATS = BAND_BURST_BYTES / BEAT_BYTES;
+
+  i_aw_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_axi.aw_valid || 32'(u_axi.m_axi_awlen) < WRITE_BEATS
+      && 32'(u_axi.m_axi_awaddr[11:4]) % WRITE_BEATS + 32'(u_axi.m_axi_awlen) < WRITE_BEATS);
+  i_ar_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !u_axi.ar_valid || (u_axi.m_axi_arid == AXI_ID_BAND ?
+      32'(u_axi.m_axi_arlen) < BAND_BEATS
+      && 32'(u_axi.m_axi_araddr[11:4]) % BAND_BEATS + 32'(u_axi.m_axi_arlen) < BAND_BEATS :
+      32'(u_axi.m_axi_arlen) < WRITE_BEATS
+      && 32'(u_axi.m_axi_araddr[11:4]) % WRITE_BEATS + 32'(u_axi.m_axi_arlen) < WRITE_BEATS));
+`endif
 
 endmodule
