@@ -13,7 +13,7 @@ FORMAL_TASKS := \
   band.own \
   noref.flag noref.flag_reach noref.rows noref.rows_reach noref.pace noref.pace_reach \
   ring.release ring.release_v1 ring.release_reach ring.slots_reach ring.pyr_bmc ring.pyr_reach \
-  axi.bmc axi.data axi.abort axi.watch axi.watch_cover axi.limits_cover \
+  axi.bmc axi.data axi.abort axi.watch axi.rules axi.watch_cover axi.limits_cover \
   line_store.image line_store.search line_store.gradient
 FORMAL_LONG_TASKS := \
   sched.watch sched.watch_pdr \
