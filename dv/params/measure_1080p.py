@@ -12,7 +12,7 @@ BACKPRESSURE_TARGET = 0
 # log name, kind, frames per pass
 RUNS = (
     ("measure_1080p_random", "random", 3),
-    ("measure_1080p_schedule", "schedule", 2),
+    ("measure_1080p_schedule", "images", 2),
     ("measure_1080p_first_random", "random", 1),
     ("measure_1080p_first_schedule", "schedule", 1),
 )
@@ -21,6 +21,7 @@ LATENCY = re.compile(r"^frame (\d+) latency in line periods: worst (-?[\d.]+) at
 BACKPRESSURE = re.compile(r"^frame (\d+) backpressure cycles (\d+)", re.M)
 VERDICT = re.compile(r"TEST (\w+) (PASSED|FAILED)")
 SCHEDULE_MISMATCH = re.compile(r"(\d+) rows complete at a different cycle")
+ROW_DONE = re.compile(r"^row done: frame (\d+) row (\d+) cycle (\d+)", re.M)
 CYCLES = re.compile(r"^cycles (\d+), stream beats", re.M)
 ERROR = re.compile(r"^ERROR: [^:]*:\d+: (.*)\n\s+Time: (\d+)", re.M)
 
@@ -96,6 +97,43 @@ def schedule_run(figures, run, log, frames):
                 bool(verdict) and verdict.group(2) == "PASSED")
 
 
+def image_runs(figures, run, logs, frames):
+    rows = []
+    for image, log in enumerate(logs):
+        done = {(int(f), int(r)): int(c) for f, r, c in ROW_DONE.findall(log)}
+        frames_done = len({frame for frame, _ in done})
+        if frames_done < frames:
+            figures.add(f"{run}_image{image}: rows reported", f"{frames_done} of {frames} frames",
+                        f"{frames}", False)
+        latencies = {int(f): (float(w), int(r)) for f, w, r in LATENCY.findall(log)}
+        pressure = {int(f): int(c) for f, c in BACKPRESSURE.findall(log)}
+        for frame in sorted(latencies):
+            worst, row = latencies[frame]
+            figures.note(f"{run}_image{image}: frame {frame} worst row latency",
+                         f"{worst:.2f} at row {row}")
+        for frame in sorted(pressure):
+            figures.add(f"{run}_image{image}: frame {frame} backpressure cycles",
+                        str(pressure[frame]), f"{BACKPRESSURE_TARGET}",
+                        pressure[frame] == BACKPRESSURE_TARGET)
+        verdict = VERDICT.search(log)
+        figures.add(f"{run}_image{image}: words and registers",
+                    verdict.group(2).lower() if verdict else "no verdict", "passed",
+                    bool(verdict) and verdict.group(2) == "PASSED")
+        rows.append(done)
+    name = f"{run}: rows at the same cycle for two images"
+    common = sorted(set(rows[0]) & set(rows[1]))
+    differ = [key for key in common if rows[0][key] != rows[1][key]]
+    if differ:
+        frame, row = differ[0]
+        figures.add(name, f"{len(differ)} of {len(common)} rows differ, first frame {frame} row "
+                    f"{row} ({rows[0][differ[0]]} against {rows[1][differ[0]]})", "every row", False)
+    elif not common or set(rows[0]) != set(rows[1]):
+        figures.add(name, f"{len(common)} rows in both images, {len(rows[0])} and {len(rows[1])} "
+                    "reported", "every row", False)
+    else:
+        figures.add(name, f"every row ({len(common)})", "every row", True)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("logs", type=Path, help="log folder of dv/run_tests.py")
@@ -103,6 +141,19 @@ def main():
 
     figures = Figures()
     for run, kind, frames in RUNS:
+        if kind == "images":
+            logs = []
+            for image in range(2):
+                path = arguments.logs / f"{run}_image{image}.sim.log"
+                try:
+                    logs.append(path.read_text(errors="replace"))
+                except OSError:
+                    figures.add(f"{run}_image{image}", "no log", "", False)
+            if len(logs) == 2:
+                image_runs(figures, run, logs, frames)
+                for image, log in enumerate(logs):
+                    ending(figures, f"{run}_image{image}", log)
+            continue
         path = arguments.logs / f"{run}.sim.log"
         try:
             log = path.read_text(errors="replace")

@@ -39,6 +39,7 @@ task automatic test_schedule();
   longint unsigned offset;
   int stream;
   int mismatches;
+  int image;
   u_dram.latency_min = (u_dram.latency_min == u_dram.latency_max) ? u_dram.latency_min : 200;
   u_dram.latency_max = u_dram.latency_min;
   u_dram.ready_percent = 100;
@@ -48,7 +49,13 @@ task automatic test_schedule();
   setup_case();
   expect_no_error_irq = 1'b1;
 
+  // +image=N runs one pass and prints its row completion cycles, so that the two images of a
+  // long case can run as two processes and be compared afterwards
+  image = -1;
+  void'($value$plusargs("image=%d", image));
+
   for (int pass = 0; pass < 2; pass++) begin
+    if (image >= 0 && pass != image) continue;
     check_row_irq = 1'b0;
     reset_all();
     u_dram.memory.clear_log();
@@ -72,7 +79,10 @@ task automatic test_schedule();
       stream = scoreboard.finished[index].stream;
       for (int row = 0; row < scoreboard.finished[index].height; row++) begin
         offset = scoreboard.finished[index].done[row] - u_stream.first_accept[stream];
-        if (pass == 0) begin
+        if (image >= 0) begin
+          $display("row done: frame %0d row %0d cycle %0d", scoreboard.finished[index].number,
+                   row, offset);
+        end else if (pass == 0) begin
           offsets.push_back(offset);
         end else if (offsets.size() != 0) begin
           if (offsets[0] != offset) begin
