@@ -390,6 +390,7 @@ module tb;
   `include "tb_dp.svh"
   `include "tb_if.svh"
   `include "tb_reset.svh"
+  `include "tb_abort_sweep.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -489,6 +490,7 @@ module tb;
       "reset_interconnect": test_reset_interconnect();
       "issue_times": test_issue_times();
       "stream_rate": test_stream_rate();
+      "abort_sweep": test_abort_sweep();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
