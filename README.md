@@ -272,9 +272,11 @@ flow row buffers) changes the issue cycles of those frames. On it (RTL of
 7b9584f, whose scheduler is that of main) `make measure-1080p` completed three
 of its four runs: the single frame with random DRAM latency, the single frame
 at a fixed latency for two images, and the three frames with random latency.
-The fourth, two images of three frames at a fixed latency, had not finished
-when the rows below were written, so the fixed-latency equality with a
-reference is measured only on the RTL of 80724c2.
+The fourth, two images of two frames at a fixed latency, runs one image per
+simulator process (`measure_1080p_schedule_image0` and `_image1`), and
+`dv/params/measure_1080p.py` compares the row completion cycles of the two
+logs. It completed on the RTL of 70f644b, whose scheduler logic is that of
+7b9584f.
 
 | Figure | Value | Target |
 |---|---|---|
@@ -286,6 +288,7 @@ reference is measured only on the RTL of 80724c2.
 | Single 1920x1080 frame without a reference, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles, RTL of 7b9584f | 0 backpressure cycles, worst row latency 71.69 line periods, every flow word equal to the model | `make measure-1080p` (`measure_1080p_first_random`) |
 | Three 1920x1080 frames, same settings, RTL of 7b9584f | 0 backpressure cycles in every frame, worst row latency 71.68, 71.70 and 71.72 line periods (target 96), every flow word equal to the model | `make measure-1080p` (`measure_1080p_random`) |
 | Single 1920x1080 frame without a reference, two images, DRAM latency fixed at 600 cycles, RTL of 7b9584f | equal row completion cycles for both images, 0 backpressure cycles, worst row latency 71.50 line periods | `make measure-1080p` (`measure_1080p_first_schedule`) |
+| Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of 70f644b | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.50 line periods in each frame (target 96), flow words and pyramids of the first image equal to the model | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
 | Cycles per input line against LINE_CYCLES, 46 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, reworked issue side | 51 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248) | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
 | Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 118.7 to 148.0 and from 80.6 to 83.3 line periods between frames 1 and 2) | `make test` (`top_stream_rate_*`) |
