@@ -236,8 +236,9 @@ task automatic sweep_after_start(int offset, bit with_reference);
 endtask
 
 // ABORT offset cycles before the first beat of a frame that follows one still in the back end.
-// The new frame starts only if its first beat comes after the drain has ended.
-localparam longint unsigned DRAIN_SLACK = 8;
+// The new frame starts only if its first beat comes after the drain has ended. The drain cannot
+// end before the AXI port falls quiet, but it may end any number of cycles later, so a first
+// beat after that point is judged by FRAMES_STARTED.
 
 task automatic sweep_before_start(int offset, bit with_reference);
   logic [31:0] status;
@@ -280,8 +281,6 @@ task automatic sweep_before_start(int offset, bit with_reference);
   quiet = first_quiet(abort_cycle);
   if (beat < quiet) begin
     after_started = 1'b0;
-  end else if (beat > quiet + DRAIN_SLACK) begin
-    after_started = 1'b1;
   end else begin
     reg_read(DOF_FRAMES_STARTED_OFFSET, started);
     after_started = started == 32'(sweep.started + 1);
