@@ -62,8 +62,11 @@ endfunction
 typedef struct {
   int started;
   int complete;
+  int truncated;
   int aborted;
+  int dropped;
   int no_reference;
+  int rejected;
   int unsigned stray;
   logic [31:0] last_frame;
 } sweep_counts_t;
@@ -83,11 +86,39 @@ task automatic sweep_stray(int unsigned least, int unsigned most, string when,
   sweep.stray = value;
 endtask
 
+// A register that differs is reported and then taken as read, so that every later abort is
+// checked on its own.
+task automatic sweep_expect(logic [31:0] offset, string name, string when,
+                            inout logic [31:0] expected);
+  logic [31:0] value;
+  reg_read(offset, value);
+  if (value !== expected) begin
+    fail($sformatf("%s %s: register 0x%03h reads 0x%08h, expected 0x%08h", name, when, offset,
+                   value, expected));
+    expected = value;
+  end
+endtask
+
+task automatic sweep_count(logic [31:0] offset, string name, string when, inout int count);
+  logic [31:0] value;
+  value = 32'(count);
+  sweep_expect(offset, name, when, value);
+  count = int'(value);
+endtask
+
 task automatic sweep_check(string when);
-  check_counters_all(sweep.started, sweep.complete, 0, sweep.aborted, 0, sweep.no_reference, 0,
-                     when);
-  reg_expect(DOF_STRAY_PIXELS_OFFSET, sweep.stray, {"STRAY_PIXELS ", when});
-  reg_expect(DOF_LAST_FRAME_OFFSET, sweep.last_frame, {"LAST_FRAME ", when});
+  logic [31:0] stray;
+  sweep_count(DOF_FRAMES_STARTED_OFFSET, "FRAMES_STARTED", when, sweep.started);
+  sweep_count(DOF_FRAMES_COMPLETE_OFFSET, "FRAMES_COMPLETE", when, sweep.complete);
+  sweep_count(DOF_FRAMES_TRUNCATED_OFFSET, "FRAMES_TRUNCATED", when, sweep.truncated);
+  sweep_count(DOF_FRAMES_ABORTED_OFFSET, "FRAMES_ABORTED", when, sweep.aborted);
+  sweep_count(DOF_FRAMES_DROPPED_OFFSET, "FRAMES_DROPPED", when, sweep.dropped);
+  sweep_count(DOF_FRAMES_NO_REF_OFFSET, "FRAMES_NO_REF", when, sweep.no_reference);
+  sweep_count(DOF_FRAMES_REJECTED_OFFSET, "FRAMES_REJECTED", when, sweep.rejected);
+  stray = sweep.stray;
+  sweep_expect(DOF_STRAY_PIXELS_OFFSET, "STRAY_PIXELS", when, stray);
+  sweep.stray = stray;
+  sweep_expect(DOF_LAST_FRAME_OFFSET, "LAST_FRAME", when, sweep.last_frame);
 endtask
 
 // The front end may hold the beats of an aborted frame for a while before it drops and counts
@@ -124,15 +155,18 @@ task automatic sweep_interrupts(logic [31:0] expected, string when);
   repeat (2) @(posedge clk);
 endtask
 
-// a frame without a reference after the abort and, when asked, one against it
+// a frame without a reference after the abort and, when asked, one against it; a fresh frame
+// that has already started is counted by the caller
 task automatic sweep_recover(int fresh_stream, bit with_reference, string when);
   dof_tb_expect fresh;
   dof_tb_expect next;
   int stream;
-  if (fresh_stream < 0) fresh_stream = queue_stream(test_case, 1, 1, clean());
-  fresh = expect_end(test_case, layout, fresh_stream, 1, sweep.started,
+  if (fresh_stream < 0) begin
+    fresh_stream = queue_stream(test_case, 1, 1, clean());
+    sweep.started++;
+  end
+  fresh = expect_end(test_case, layout, fresh_stream, 1, sweep.started - 1,
                      DOF_OUTCOME_NO_REFERENCE);
-  sweep.started++;
   if (with_reference) begin
     stream = queue_stream(test_case, 2, 1, clean());
     next = expect_end(test_case, layout, stream, 2, sweep.started, DOF_OUTCOME_COMPLETE);
@@ -202,10 +236,11 @@ task automatic sweep_after_start(int offset, bit with_reference);
 endtask
 
 // ABORT offset cycles before the first beat of a frame that follows one still in the back end.
-// The new frame starts only if its first beat comes after the drain has ended.
-localparam longint unsigned DRAIN_SLACK = 8;
+// The new frame starts only if its first beat comes after the drain has ended. The drain cannot
+// end before the AXI port falls quiet, but it may end any number of cycles later, so a first
+// beat after that point is judged by FRAMES_STARTED.
 
-task automatic sweep_before_start(int offset);
+task automatic sweep_before_start(int offset, bit with_reference);
   logic [31:0] status;
   logic [31:0] expected;
   logic [31:0] started;
@@ -246,15 +281,15 @@ task automatic sweep_before_start(int offset);
   quiet = first_quiet(abort_cycle);
   if (beat < quiet) begin
     after_started = 1'b0;
-  end else if (beat > quiet + DRAIN_SLACK) begin
-    after_started = 1'b1;
   end else begin
     reg_read(DOF_FRAMES_STARTED_OFFSET, started);
     after_started = started == 32'(sweep.started + 1);
     $display("first beat %0d cycles after the AXI port fell quiet, frame %sstarted", beat - quiet,
              after_started ? "" : "not ");
   end
-  if (!after_started) begin
+  if (after_started) begin
+    sweep.started++;
+  end else begin
     repeat (16) @(posedge clk);
     u_stream.flush();
     repeat (4) @(posedge clk);
@@ -276,11 +311,12 @@ task automatic sweep_before_start(int offset);
   check_no_requests(abort_cycle, after_started ? beat : cycle, when);
   expected = DOF_INT_FRAME_MASK | (stray != 0 ? DOF_INT_STRAY_MASK : 32'h0);
   sweep_interrupts(expected, {"after the abort ", when});
-  sweep_recover(after_started ? after_stream : -1, 1'b1, when);
+  sweep_recover(after_started ? after_stream : -1, with_reference, when);
 endtask
 
-// +first_offset to +last_offset after the first beat (a frame against the model every
-// +reference_every offsets), then +before_first to +before_last before the next frame
+// +first_offset to +last_offset after the first beat, then +before_first to +before_last in
+// steps of +before_step before the next frame, with a frame against the model every
+// +reference_every offsets
 task automatic test_abort_sweep();
   int first_offset;
   int last_offset;
@@ -288,12 +324,13 @@ task automatic test_abort_sweep();
   int before_first;
   int before_last;
   int before_step;
+  int stream;
   first_offset = 0;
   last_offset = 40;
   reference_every = 10;
   before_first = 1;
   before_last = 40;
-  before_step = 13;
+  before_step = 1;
   void'($value$plusargs("first_offset=%d", first_offset));
   void'($value$plusargs("last_offset=%d", last_offset));
   void'($value$plusargs("reference_every=%d", reference_every));
@@ -305,13 +342,19 @@ task automatic test_abort_sweep();
   sweep = '{default: 0};
 
   // frames 0 and 1 leave a reference for the first aborted frame
-  sweep_recover(queue_stream(test_case, 1, first_vblank_lines, clean()), 1'b1, "before the sweep");
+  stream = queue_stream(test_case, 1, first_vblank_lines, clean());
+  sweep.started++;
+  sweep_recover(stream, 1'b1, "before the sweep");
 
   for (int offset = first_offset; offset <= last_offset; offset++) begin
     sweep_after_start(offset, offset % reference_every == 0 || offset == last_offset);
   end
+  // A short memory latency lets the drain end before some of the first beats, so that both
+  // outcomes of the next frame are seen.
+  u_dram.latency_min = 20;
+  u_dram.latency_max = 60;
   for (int offset = before_first; offset <= before_last; offset += before_step) begin
-    sweep_before_start(offset);
+    sweep_before_start(offset, offset % reference_every == 0 || offset == before_last);
   end
   wait_idle();
   check_log_empty();
