@@ -178,32 +178,37 @@ timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
 Each row is one run of `make pnr PNR_TOP=<unit>` from the same settings, and
-the RTL column gives the commit that the unit was synthesized from. dof_ingest
-and dof_sched were laid out on c92e7df, whose RTL of those units is that of the
-release. For the other eight units the release's sources are those of da7f6a2
-apart from assertions and coverage comments that synthesis leaves out, which
-was checked by comparing the sources after the preprocessor with SYNTHESIS
-defined. From b9b40e6 to da7f6a2 the RTL changes only in dof_csr, dof_ingest and
-dof_sched_issue, so dof_band and dof_pyr have the same RTL at both. A second
-run of dof_pyr, on RTL that wrote its level sizes through the package's
-`level_size` and whose netlist was proved equal to the RTL of its row, missed
-setup at WC by 22.3 ps (TNS -115.6) on window_req[12] to u_store.lane_high_q[9],
-the same kind of input path as that of dof_grad. The release keeps the RTL of
-the passing run, whose margin on that path is small. Cells count the standard cells after layout (hold
-buffers included, fill and tap cells not). Run time and peak memory cover
-synthesis and the flow together, and the peak is the largest resident set of
-one process. dof_ingest, dof_sched, dof_solve, dof_post, dof_axi, dof_band and
+the RTL column gives the commit that the unit was synthesized from. dof_csr,
+dof_ingest, dof_sched and dof_solve were laid out again on 70f644b, because
+their RTL had changed since their earlier rows. The RTL of the other six units
+reads the same at 70f644b as at the commit of their row. This was checked by
+running every file of `rtl/` at both commits through Verilator's preprocessor
+(`verilator -E -P`) with SYNTHESIS and the layout build's defines, removing
+whitespace and coverage comments, and comparing the files that each unit
+instantiates, together with the common blocks and `dof_pkg`. The only
+difference in those files is in `dof_pkg`, which adds a constant that only the
+scheduler reads (FLOW_GRANT_ROWS) and, against 0d081d6, computes the vertical
+range of a level through `level_size` with the same arithmetic. Another run
+of dof_pyr, whose netlist was proved equal to RTL that wrote its level sizes
+through `level_size`, missed setup at WC by 22.3 ps (TNS -115.6) on
+window_req[12] to u_store.lane_high_q[9], the same kind of input path as that
+of dof_grad, so the margin of the passing row on that path is small. Cells count the standard
+cells after layout (hold buffers included, fill and tap cells not). Run time
+and peak memory cover synthesis and the flow together, and the peak is the
+largest resident set of one process. The four runs on 70f644b ran with two
+processors each at a lower priority while other jobs loaded the machine (a
+load average of 13 to 65 on 6 processors). dof_post, dof_axi, dof_band and
 dof_pyr ran while the machine was heavily loaded by other jobs (a load average
-of 30 to 87 on 8 cores), the other three on a nearly idle machine, so run times
-compare only within each group. Every unit has every signal net routed and no router DRC
-violation. TNS is zero where it is not given.
+of 30 to 87 on 8 cores), dof_warp and dof_grad on a nearly idle machine, so
+run times compare only within each group. Every unit has every signal net
+routed and no router DRC violation. TNS is zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
-| dof_ingest | c92e7df | 3,446 | 4 | +201.9 / +631.8 | +30.7 / +8.9 | passed | 22 min | 0.4 GB |
-| dof_csr | da7f6a2 | 27,487 | 0 | +99.2 / +471.7 | +27.7 / +8.2 | passed | 1 min | 0.6 GB |
-| dof_sched | c92e7df | 38,748 | 5 | +61.7 / +544.5 | +43.3 / +7.7 | passed | 16 min | 0.7 GB |
-| dof_solve | 0d081d6 | 42,411 | 0 | +76.5 / +644.5 | +37.7 / +8.1 | passed | 12 min | 0.7 GB |
+| dof_ingest | 70f644b | 3,446 | 4 | +201.9 / +631.8 | +30.7 / +8.9 | passed | 4 min | 0.4 GB |
+| dof_csr | 70f644b | 26,633 | 0 | +103.2 / +469.5 | +26.3 / +8.1 | passed | 7 min | 0.6 GB |
+| dof_sched | 70f644b | 43,800 | 5 | +128.5 / +560.0 | +46.1 / +8.3 | passed | 28 min | 0.8 GB |
+| dof_solve | 70f644b | 42,443 | 0 | +55.7 / +679.6 | +45.0 / +9.2 | passed | 26 min | 0.7 GB |
 | dof_post | 0d081d6 | 53,790 | 6 | +230.8 / +779.5 | +67.6 / +9.0 | passed | 12 min | 1.0 GB |
 | dof_axi | 0d081d6 | 62,331 | 12 | +372.1 / +725.2 | +39.9 / +7.1 | passed | 14 min | 0.9 GB |
 | dof_band | b9b40e6 | 93,567 | 32 | +65.3 / +520.7 | +65.0 / +2.5 | passed | 13 min | 2.4 GB |
@@ -231,30 +236,30 @@ the netlist, so a proof does not cover those bits. Only a proof passes, and a
 check that ends without an answer or refuses its inputs fails. The job gives
 the check one hour and 7 GB.
 
-The routed netlists of dof_ingest and dof_sched were proved equal to the RTL
-of c92e7df, and the other eight to the RTL of da7f6a2, whose sources of those
-units read the same as the release's under SYNTHESIS (see Layout). Those of
-dof_solve, dof_post and dof_axi were also proved equal to the RTL of 0d081d6,
-which they were laid out from. Every check read the inner
-stages of synthesis and ran under the job above. Output and macro pin bits
-count the bits that were compared. Run time, processor time and peak memory
-are those of the check alone, as its report gives them. The three checks
-against 0d081d6 and the two against c92e7df ran on the heavily loaded machine,
-the others on a nearly idle one.
+The routed netlists of dof_csr, dof_ingest, dof_sched and dof_solve were
+proved equal to the RTL of 70f644b, which they were laid out from. Those of
+the other six units were proved equal to the RTL of da7f6a2, whose sources of
+those units read the same as those of 70f644b under SYNTHESIS (see Layout).
+The netlists of dof_post and dof_axi were also proved equal to the RTL of
+0d081d6, which they were laid out from. Every check read the inner stages of
+synthesis and ran under the job above. Output and macro pin bits count the
+bits that were compared. Run time, processor time and peak memory are those of
+the check alone, as its report gives them. The checks against 70f644b ran at a
+lower priority on the loaded machine described under Layout, those against
+0d081d6 on the heavily loaded machine, and the others on a nearly idle one.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| dof_ingest | c92e7df | 142 | 80 | proved | 24 s | 6 s | 0.3 GB |
-| dof_csr | da7f6a2 | 914 | 0 | proved | 8 s | 14 s | 0.8 GB |
-| dof_sched | c92e7df | 644 | 563 | proved | 81 s | 41 s | 1.3 GB |
-| dof_solve | da7f6a2 | 73 | 0 | proved | 9 s | 24 s | 1.2 GB |
+| dof_ingest | 70f644b | 142 | 80 | proved | 15 s | 5 s | 0.3 GB |
+| dof_csr | 70f644b | 914 | 0 | proved | 55 s | 18 s | 0.7 GB |
+| dof_sched | 70f644b | 644 | 563 | proved | 177 s | 42 s | 1.3 GB |
+| dof_solve | 70f644b | 73 | 0 | proved | 109 s | 30 s | 1.1 GB |
 | dof_post | da7f6a2 | 2,280 | 511 | proved | 14 s | 30 s | 1.5 GB |
 | dof_axi | da7f6a2 | 651 | 888 | proved | 10 s | 26 s | 1.5 GB |
 | dof_band | da7f6a2 | 1,010 | 3,424 | proved | 39 s | 89 s | 2.7 GB |
 | dof_warp | da7f6a2 | 250 | 0 | proved | 50 s | 109 s | 3.2 GB |
 | dof_pyr | da7f6a2 | 1,416 | 6,976 | proved | 50 s | 121 s | 3.4 GB |
 | dof_grad | da7f6a2 | 1,753 | 8,878 | proved | 77 s | 177 s | 4.8 GB |
-| dof_solve | 0d081d6 | 73 | 0 | proved | 97 s | 27 s | 1.2 GB |
 | dof_post | 0d081d6 | 2,280 | 511 | proved | 132 s | 47 s | 1.6 GB |
 | dof_axi | 0d081d6 | 651 | 888 | proved | 127 s | 34 s | 1.5 GB |
 
@@ -298,8 +303,8 @@ reference is measured only on the RTL of 80724c2.
 | Worst setup slack by the synthesis tool's layout estimate | +3.3 ps at 1,739 ps (warp bilinear product) | `make synth` |
 | Worst setup slack before buffering | -292.6 ps (penable to the scheduler's frame tag), 4,319 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners on the RTL of their rows, dof_grad misses setup at WC by 15.6 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Layout unit by unit, same config.mk and SDC, RTL of 70f644b | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners, dof_grad misses setup at WC by 15.6 ps (unit table under Layout, where six units were laid out on earlier commits whose RTL of those units reads the same) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL, RTL of 70f644b | all ten proved equal, dof_csr, dof_ingest, dof_sched and dof_solve to 70f644b, the other six to da7f6a2, whose RTL of those units reads the same (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs, `make formal-ci` on 66b658c (the proofs of main but for the ring harness of the registered dof_pyr input, since taken back, whose release form passed in the release) | all 35 tasks of make formal-ci pass: unbounded, bounded at depths 10 to 42, and 9 covers; `rate` `reach` did not finish and moved to `make formal-long`; depths and reach in `formal/README.rst` | `make formal` |
@@ -315,7 +320,6 @@ there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
 - dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]). About 760 ps of the path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC. A version that registered the window request, abort, released rows and geometry at the inputs of dof_grad and dof_pyr (with dof_warp sending its template requests one cycle earlier, so the warp latency stayed 21, 20 and 19 cycles) met setup in a dof_grad layout (+73.4 ps at WC, hold -0.4 ps at BC on one register-to-register path, routed netlist proved equal to its RTL). It is not part of main, because with the input skid buffer of dof_pyr an abort while only the front end is busy was not counted in FRAMES_ABORTED (`top_abort_states`), and marking the entries of first pixels held in that buffer as aborted did not mend it. In dof_pyr the input `grad_word_req` also feeds the store's arbitration and address logic.
-- dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work since their layout rows, so those rows describe older RTL.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 119 cycles per line where LINE_CYCLES reads 71. At a line period of 104 cycles the stream sees no backpressure in the two frames of `top_hunt_narrow_rate`, but the row latency of frame 0 grows from 71.9 to 134.2 line periods, so a longer frame or a line period near LINE_CYCLES would see backpressure. Nearly every group of a 17-pixel frame is short, four queued groups hold about 102 cycles of work, and the head of the issue queue mostly waits for the tensor of its first pixel from dof_grad and the G side (`doc/architecture.rst`, rate tests). A copy with an issue queue of six groups and dof_grad taking four groups ahead instead of two gave the same latency to the cycle, so the limit is not the depth of either queue. It is more likely the rate at which dof_grad forms the tensors of short rows, which was not measured.
