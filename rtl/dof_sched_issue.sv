@@ -102,6 +102,7 @@ module dof_sched_issue
   // does not wait for its build.
   localparam int unsigned ANNOUNCED = 4;
   localparam int unsigned QUEUED_W = $clog2(ANNOUNCED + 1);
+  localparam int unsigned QUEUE_INDEX_W = $clog2(ANNOUNCED);
   localparam int unsigned PREPARED_AHEAD = 2;
 
   entry_t    [     ANNOUNCED-1:0] queue;
@@ -238,8 +239,9 @@ module dof_sched_issue
   // coarse guesses of the next groups, in queue order
   assign prepare_valid = queued > prepared && prepared < QUEUED_W'(PREPARED_AHEAD) &&
       prepare_ready && !flush;
-  assign prepare_buffer = queue[prepared].buffer;
-  assign prepare_group = queue[prepared].group;
+  // prepared never exceeds PREPARED_AHEAD, so the low bits index the queue
+  assign prepare_buffer = queue[QUEUE_INDEX_W'(prepared)].buffer;
+  assign prepare_group = queue[QUEUE_INDEX_W'(prepared)].group;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
