@@ -646,7 +646,8 @@ only part of the row.
        (source reads) and 37 (writes and band reads). The ``watch`` task of
        ``make formal`` proves the burst counts, the limits and the issue and
        retirement of every burst unbounded, with a watched burst per
-       identifier (k-induction at depth 6). The unbounded ``full`` and
+       identifier (k-induction at depth 6), and ``rules`` adds the page,
+       length and stability rules. The unbounded ``full`` and
        ``prove`` tasks on every property run outside ``make formal`` and have
        not completed on the current RTL. The assertions at the end of
        ``dof_axi`` check the burst counts, the channel, length and 4 KB rules,

@@ -320,7 +320,7 @@ there. Beyond the failing tests:
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 119 cycles per line where LINE_CYCLES reads 71. At a line period of 104 cycles the stream sees no backpressure in the two frames of `top_hunt_narrow_rate`, but the row latency of frame 0 grows from 71.9 to 134.2 line periods, so a longer frame or a line period near LINE_CYCLES would see backpressure. Nearly every group of a 17-pixel frame is short, four queued groups hold about 102 cycles of work, and the head of the issue queue mostly waits for the tensor of its first pixel from dof_grad and the G side (`doc/architecture.rst`, rate tests). A copy with an issue queue of six groups and dof_grad taking four groups ahead instead of two gave the same latency to the cycle, so the limit is not the depth of either queue. It is more likely the rate at which dof_grad forms the tensors of short rows, which was not measured.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). No proof of the whole bound with the memory, the G side, grad's acceptance and the solver's loop abstracted to environments bounded by the specification's figures was written. The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
-- The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) now carries the row buffer count as an invariant and fails the induction step on `p_watch_solved`, from a state that reset cannot reach in which a frame ends before the watched pixel's final update, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task (depth 48, which would reach the second frame's first reads, where the ring wraps) and the line store data tasks did not finish and run only in `make formal-long`, and the band has no watched-row or unbounded proof. The AXI master's burst counts, outstanding limits and the issue and retirement of every burst are proved unbounded with a watched burst per identifier (`axi` `watch`, k-induction at depth 6), and `limits_cover` reaches all three limits, both in `make formal`. The unbounded task on every AXI property (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and runs in `make formal-long`, so the AXI page, length and stability rules are proved only to depth 12.
+- The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) now carries the row buffer count as an invariant and fails the induction step on `p_watch_solved`, from a state that reset cannot reach in which a frame ends before the watched pixel's final update, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task (depth 48, which would reach the second frame's first reads, where the ring wraps) and the line store data tasks did not finish and run only in `make formal-long`, and the band has no watched-row or unbounded proof. The AXI master's burst counts, outstanding limits and the issue and retirement of every burst are proved unbounded with a watched burst per identifier (`axi` `watch`, k-induction at depth 6), and `limits_cover` reaches all three limits, both in `make formal`. The page, length and stability rules are proved unbounded as well (`rules`). The unbounded PDR task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and runs in `make formal-long`, and the AXI conservation and write data properties are proved only to depths 10 to 14.
 - The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) is undecided on the reworked issue side and runs only in `make formal-long`. A first strengthening (`p_fetch_in_range`, a fetch holds a count of 1 to 16 and builds nothing while it reads) failed its induction step on a queued group count outside 1 to 16, and with the queue and current count invariants kept in the task the induction step had not answered its last query after 7 minutes, when it was stopped. `make formal` runs the same properties bounded at depth 24 (`gap_bmc`), which checks the invariants but is too short for a wait of 48 cycles, so `p_group_gap` itself is not checked by any task of `make formal`. The `slots` and `wait` tasks pass. The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run. The rate proof's cover task (`reach`), which shows a group of three passes and a wait at half its bound, reached neither cover within 44 steps and 33 minutes on the reworked issue side (before the rework it reached them in cycles 27 and 70), so it runs only in `make formal-long`, and no cover of the rate harness runs in CI.
 - `doc/algorithm.rst` states the rules by which the scheduler chooses rows and issues them. The issue trace tests (`top_issue_times_*`) check every issue of three configurations against the slot timeline, the passes of each group, raster order, K issues per pixel and each row's readiness at its first issue, but the schedule model does not compute the issue queue, so the slot of each group's first issue is not predicted.
 - At one level with K = 1 and 2-cycle slots (W = 5 and 7), `sched_line_rate_120x64_l1_w5_k1` and `sched_line_rate_120x64_l1_w7_k1` run about 2 % above LINE_CYCLES (258.2 and 257.9 cycles per line against 248, limit 253.6). At 17 and 32 pixels wide and four levels the back end falls behind a stream at LINE_CYCLES plus 1 % (`top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`). One attempt was made at these figures on the reworked issue side (`dv/known_issues.txt`).
