@@ -62,8 +62,11 @@ endfunction
 typedef struct {
   int started;
   int complete;
+  int truncated;
   int aborted;
+  int dropped;
   int no_reference;
+  int rejected;
   int unsigned stray;
   logic [31:0] last_frame;
 } sweep_counts_t;
@@ -83,11 +86,39 @@ task automatic sweep_stray(int unsigned least, int unsigned most, string when,
   sweep.stray = value;
 endtask
 
+// A register that differs is reported and then taken as read, so that every later abort is
+// checked on its own.
+task automatic sweep_expect(logic [31:0] offset, string name, string when,
+                            inout logic [31:0] expected);
+  logic [31:0] value;
+  reg_read(offset, value);
+  if (value !== expected) begin
+    fail($sformatf("%s %s: register 0x%03h reads 0x%08h, expected 0x%08h", name, when, offset,
+                   value, expected));
+    expected = value;
+  end
+endtask
+
+task automatic sweep_count(logic [31:0] offset, string name, string when, inout int count);
+  logic [31:0] value;
+  value = 32'(count);
+  sweep_expect(offset, name, when, value);
+  count = int'(value);
+endtask
+
 task automatic sweep_check(string when);
-  check_counters_all(sweep.started, sweep.complete, 0, sweep.aborted, 0, sweep.no_reference, 0,
-                     when);
-  reg_expect(DOF_STRAY_PIXELS_OFFSET, sweep.stray, {"STRAY_PIXELS ", when});
-  reg_expect(DOF_LAST_FRAME_OFFSET, sweep.last_frame, {"LAST_FRAME ", when});
+  logic [31:0] stray;
+  sweep_count(DOF_FRAMES_STARTED_OFFSET, "FRAMES_STARTED", when, sweep.started);
+  sweep_count(DOF_FRAMES_COMPLETE_OFFSET, "FRAMES_COMPLETE", when, sweep.complete);
+  sweep_count(DOF_FRAMES_TRUNCATED_OFFSET, "FRAMES_TRUNCATED", when, sweep.truncated);
+  sweep_count(DOF_FRAMES_ABORTED_OFFSET, "FRAMES_ABORTED", when, sweep.aborted);
+  sweep_count(DOF_FRAMES_DROPPED_OFFSET, "FRAMES_DROPPED", when, sweep.dropped);
+  sweep_count(DOF_FRAMES_NO_REF_OFFSET, "FRAMES_NO_REF", when, sweep.no_reference);
+  sweep_count(DOF_FRAMES_REJECTED_OFFSET, "FRAMES_REJECTED", when, sweep.rejected);
+  stray = sweep.stray;
+  sweep_expect(DOF_STRAY_PIXELS_OFFSET, "STRAY_PIXELS", when, stray);
+  sweep.stray = stray;
+  sweep_expect(DOF_LAST_FRAME_OFFSET, "LAST_FRAME", when, sweep.last_frame);
 endtask
 
 // The front end may hold the beats of an aborted frame for a while before it drops and counts
