@@ -155,15 +155,18 @@ task automatic sweep_interrupts(logic [31:0] expected, string when);
   repeat (2) @(posedge clk);
 endtask
 
-// a frame without a reference after the abort and, when asked, one against it
+// a frame without a reference after the abort and, when asked, one against it; a fresh frame
+// that has already started is counted by the caller
 task automatic sweep_recover(int fresh_stream, bit with_reference, string when);
   dof_tb_expect fresh;
   dof_tb_expect next;
   int stream;
-  if (fresh_stream < 0) fresh_stream = queue_stream(test_case, 1, 1, clean());
-  fresh = expect_end(test_case, layout, fresh_stream, 1, sweep.started,
+  if (fresh_stream < 0) begin
+    fresh_stream = queue_stream(test_case, 1, 1, clean());
+    sweep.started++;
+  end
+  fresh = expect_end(test_case, layout, fresh_stream, 1, sweep.started - 1,
                      DOF_OUTCOME_NO_REFERENCE);
-  sweep.started++;
   if (with_reference) begin
     stream = queue_stream(test_case, 2, 1, clean());
     next = expect_end(test_case, layout, stream, 2, sweep.started, DOF_OUTCOME_COMPLETE);
@@ -236,7 +239,7 @@ endtask
 // The new frame starts only if its first beat comes after the drain has ended.
 localparam longint unsigned DRAIN_SLACK = 8;
 
-task automatic sweep_before_start(int offset);
+task automatic sweep_before_start(int offset, bit with_reference);
   logic [31:0] status;
   logic [31:0] expected;
   logic [31:0] started;
@@ -285,7 +288,9 @@ task automatic sweep_before_start(int offset);
     $display("first beat %0d cycles after the AXI port fell quiet, frame %sstarted", beat - quiet,
              after_started ? "" : "not ");
   end
-  if (!after_started) begin
+  if (after_started) begin
+    sweep.started++;
+  end else begin
     repeat (16) @(posedge clk);
     u_stream.flush();
     repeat (4) @(posedge clk);
@@ -307,11 +312,12 @@ task automatic sweep_before_start(int offset);
   check_no_requests(abort_cycle, after_started ? beat : cycle, when);
   expected = DOF_INT_FRAME_MASK | (stray != 0 ? DOF_INT_STRAY_MASK : 32'h0);
   sweep_interrupts(expected, {"after the abort ", when});
-  sweep_recover(after_started ? after_stream : -1, 1'b1, when);
+  sweep_recover(after_started ? after_stream : -1, with_reference, when);
 endtask
 
-// +first_offset to +last_offset after the first beat (a frame against the model every
-// +reference_every offsets), then +before_first to +before_last before the next frame
+// +first_offset to +last_offset after the first beat, then +before_first to +before_last in
+// steps of +before_step before the next frame, with a frame against the model every
+// +reference_every offsets
 task automatic test_abort_sweep();
   int first_offset;
   int last_offset;
@@ -319,12 +325,13 @@ task automatic test_abort_sweep();
   int before_first;
   int before_last;
   int before_step;
+  int stream;
   first_offset = 0;
   last_offset = 40;
   reference_every = 10;
   before_first = 1;
   before_last = 40;
-  before_step = 13;
+  before_step = 1;
   void'($value$plusargs("first_offset=%d", first_offset));
   void'($value$plusargs("last_offset=%d", last_offset));
   void'($value$plusargs("reference_every=%d", reference_every));
@@ -336,13 +343,19 @@ task automatic test_abort_sweep();
   sweep = '{default: 0};
 
   // frames 0 and 1 leave a reference for the first aborted frame
-  sweep_recover(queue_stream(test_case, 1, first_vblank_lines, clean()), 1'b1, "before the sweep");
+  stream = queue_stream(test_case, 1, first_vblank_lines, clean());
+  sweep.started++;
+  sweep_recover(stream, 1'b1, "before the sweep");
 
   for (int offset = first_offset; offset <= last_offset; offset++) begin
     sweep_after_start(offset, offset % reference_every == 0 || offset == last_offset);
   end
+  // A short memory latency lets the drain end before some of the first beats, so that both
+  // outcomes of the next frame are seen.
+  u_dram.latency_min = 20;
+  u_dram.latency_max = 60;
   for (int offset = before_first; offset <= before_last; offset += before_step) begin
-    sweep_before_start(offset);
+    sweep_before_start(offset, offset % reference_every == 0 || offset == before_last);
   end
   wait_idle();
   check_log_empty();
