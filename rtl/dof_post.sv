@@ -109,11 +109,12 @@ module dof_post
     end
   end
 
-  // An abort stops the last-row sweep and drops the partial row and the held
-  // rows once the words ahead of them have drained. It is held until then
-  // because frame_abort can be a single cycle.
+  // An abort stops the last-row sweep and drops the partial row, the held
+  // rows and the queued flow rows once the words ahead of them have drained.
+  // It is held until then because frame_abort can be a single cycle.
   logic aborting;
   logic abort_held;
+  logic held_back;
   logic discard;
   logic median_busy;
   logic row_free;
@@ -121,7 +122,8 @@ module dof_post
   logic [$clog2(POST_ROW_BUFFERS + 1)-1:0] row_count;
 
   assign aborting = frame_abort || abort_held;
-  assign discard  = aborting && !result_valid && !packed_valid && !bypass_valid && !median_busy;
+  assign discard = aborting && !result_valid && !packed_valid && !bypass_valid && !median_busy
+      && !row_push;
   assign row_free = 32'(row_count) < POST_ROW_BUFFERS && !row_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,6 +133,11 @@ module dof_post
       abort_held <= aborting && !discard;
     end
   end
+
+  // The master drops requests and beats only while it is halted, and the halt
+  // can end before the words ahead of the abort have drained. Rows of the
+  // aborted frame are therefore kept from the master until they are dropped.
+  assign held_back = abort_held && !frame_abort;
 
   logic      filtered_valid;
   dof_word_t filtered_word;
@@ -289,12 +296,13 @@ module dof_post
   row_t row_head;
   logic row_pop;
 
-  dof_fifo #(
+  dof_fifo_flop #(
       .DEPTH    (POST_ROW_BUFFERS),
       .payload_t(row_t)
   ) u_rows (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (discard),
       .in_valid (row_push),
       .in_ready (row_in_ready),
       .in_data  (row_in),
@@ -315,21 +323,43 @@ module dof_post
   logic                   out_in_ready;
   logic [OUT_COUNT_W-1:0] out_count;
   logic                   last_beat_sent;
+  logic                   beats_valid;
 
-  assign flow_req_valid = row_valid && !requested;
+  assign flow_req_valid = row_valid && !requested && !held_back;
   assign flow_req = row_head.request;
   assign read_last = read_index + 1'b1 == row_head.beats;
   assign read_issue     = row_valid && requested && read_index != row_head.beats && !beat_write &&
-      32'(out_count) + 32'(read_returned) < OUT_DEPTH;
+      !aborting && 32'(out_count) + 32'(read_returned) < OUT_DEPTH;
   assign last_beat_sent = flow_beat_valid && flow_beat_ready && flow_beat.last;
   assign row_pop = last_beat_sent;
 
   // A median frame returns the credit of its first row when that row enters
   // the median rows, and none for its last row, which comes from the sweep.
-  logic row_credit;
-  logic credit_owed;
+  // Queued rows that an abort drops return their credits as if written.
+  localparam int unsigned QUEUED_W = $clog2(POST_ROW_BUFFERS + 1);
+  localparam int unsigned OWED_W = $clog2(POST_ROW_BUFFERS + 3);
+
+  logic                row_credit;
+  logic [QUEUED_W-1:0] queued_credits;
+  logic [QUEUED_W-1:0] dropped_credits;
+  logic [  OWED_W-1:0] credits_due;
+  logic [  OWED_W-1:0] credits_owed;
 
   assign row_credit = last_beat_sent && row_head.credit;
+  assign dropped_credits = discard ? queued_credits - QUEUED_W'(row_credit) : '0;
+  assign credits_due = credits_owed + OWED_W'(row_credit) + OWED_W'(first_row_done)
+      + OWED_W'(dropped_credits);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queued_credits <= '0;
+    end else if (discard) begin
+      queued_credits <= '0;
+    end else begin
+      queued_credits <= queued_credits + QUEUED_W'(row_push && row_in.credit)
+          - QUEUED_W'(row_credit);
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -338,19 +368,19 @@ module dof_post
       read_returned <= 1'b0;
       returned_last <= 1'b0;
       flow_credit   <= 1'b0;
-      credit_owed   <= 1'b0;
+      credits_owed  <= '0;
     end else begin
       read_returned <= read_issue;
       returned_last <= read_issue && read_last;
-      flow_credit   <= row_credit || first_row_done || credit_owed;
-      credit_owed   <= 2'(row_credit) + 2'(first_row_done) + 2'(credit_owed) > 2'd1;
+      flow_credit   <= credits_due != '0;
+      credits_owed  <= credits_due - OWED_W'(credits_due != '0);
       if (flow_req_valid && flow_req_ready) begin
         requested <= 1'b1;
       end
       if (read_issue) begin
         read_index <= read_index + 1'b1;
       end
-      if (row_pop) begin
+      if (row_pop || discard) begin
         requested  <= 1'b0;
         read_index <= '0;
       end
@@ -378,20 +408,23 @@ module dof_post
     beat_in.last = returned_last;
   end
 
-  dof_fifo #(
+  dof_fifo_flop #(
       .DEPTH    (OUT_DEPTH),
       .payload_t(beat_t)
   ) u_beats (
       .clk      (clk),
       .rst_n    (rst_n),
+      .flush    (discard),
       .in_valid (read_returned),
       .in_ready (out_in_ready),
       .in_data  (beat_in),
-      .out_valid(flow_beat_valid),
-      .out_ready(flow_beat_ready),
+      .out_valid(beats_valid),
+      .out_ready(flow_beat_ready && !held_back),
       .out_data (flow_beat),
       .count    (out_count)
   );
+
+  assign flow_beat_valid = beats_valid && !held_back;
 
 `ifndef SYNTHESIS
   initial begin
@@ -427,13 +460,25 @@ module dof_post
       median_valid |-> BEAT_IDX_W'(beat_index) < BEAT_IDX_W'(ROW_BEATS));
 
   a_credit_for_row :
-  assert property (@(posedge clk) disable iff (!rst_n) flow_credit |-> $past(
-      row_credit || first_row_done || credit_owed
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) flow_credit |-> $past(credits_due != '0));
 
-  a_credit_owed_once :
+  a_credits_owed_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(credits_owed) <= POST_ROW_BUFFERS + 1);
+
+  a_queued_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) queued_credits <= row_count);
+
+  // nothing of an aborted frame is left for the next one
+  a_abort_leaves_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(credit_owed && row_credit && first_row_done));
+      discard |=> row_count == '0 && out_count == '0 && !read_returned && !requested
+      && read_index == '0 && queued_credits == '0)
+  else $error("flow row of an aborted frame left after the discard");
+
+  a_held_back_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_back |-> !flow_req_valid && !flow_beat_valid)
+  else $error("flow row offered to the master after its halt");
 
   a_abort_drains :
   assert property (@(posedge clk) disable iff (!rst_n) frame_abort |-> ##[0:16] discard);
