@@ -758,6 +758,11 @@ module dof_axi
   assert property (@(posedge clk) disable iff (!rst_n)
       drained |-> !m_axi_awvalid && !m_axi_wvalid && !m_axi_arvalid);
 
+  a_flow_beat_has_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_beat_valid && !halt |-> u_flow.row_valid)
+  else $error("flow beat offered for a row that the master does not hold");
+
   // internal consistency
   a_w_order_room :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(w_pending) <= W_ORDER_DEPTH);
