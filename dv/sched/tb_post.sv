@@ -28,20 +28,20 @@ module tb_post;
     if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, message);
   endfunction
 
-  dof_cfg_t                            cfg;
-  logic                                frame_abort;
-  logic                                result_valid;
-  dof_result_t                         result;
-  logic                                flow_credit;
-  logic                                flow_req_valid;
-  logic                                flow_req_ready;
-  dof_row_write_t                      flow_req;
-  logic                                flow_beat_valid;
-  logic                                flow_beat_ready;
-  dof_beat_t                           flow_beat;
-  logic                                stats_done;
-  logic           [        31:0]       stats_count;
-  logic           [   TILES-1:0][31:0] stats_tiles;
+  dof_cfg_t                         cfg;
+  logic                             frame_abort;
+  logic                             result_valid;
+  dof_result_t                      result;
+  logic                             flow_credit;
+  logic                             flow_req_valid;
+  logic                             flow_req_ready;
+  dof_row_write_t                   flow_req;
+  logic                             flow_beat_valid;
+  logic                             flow_beat_ready;
+  dof_beat_t                        flow_beat;
+  logic                             stats_done;
+  logic           [     31:0]       stats_count;
+  logic           [TILES-1:0][31:0] stats_tiles;
 
   dof_post dut (
       .clk            (clk),
@@ -257,14 +257,28 @@ module tb_post;
   // flow write client stand-in
   logic requested = 1'b0;
   int unsigned beat_count = 0;
+  logic req_offer;
+  logic beat_offer;
+
+  // While frame_abort is high the stand-in takes and drops every request and
+  // beat, as the master does while it is halted. Rows of the aborted frame
+  // that are not complete by then are never written.
+  assign flow_req_ready  = frame_abort || req_offer;
+  assign flow_beat_ready = frame_abort || beat_offer;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flow_req_ready  <= 1'b0;
-      flow_beat_ready <= 1'b0;
+      req_offer  <= 1'b0;
+      beat_offer <= 1'b0;
+    end else if (frame_abort) begin
+      req_offer  <= ($urandom % 3) == 0;
+      beat_offer <= ($urandom % 4) != 0;
+      rows_expected -= expected.size();
+      expected.delete();
+      requested = 1'b0;
     end else begin
-      flow_req_ready  <= ($urandom % 3) == 0;
-      flow_beat_ready <= ($urandom % 4) != 0;
+      req_offer  <= ($urandom % 3) == 0;
+      beat_offer <= ($urandom % 4) != 0;
       if (flow_req_valid && flow_req_ready) begin
         if (requested) fail("second request before the beats of a row");
         if (expected.size() == 0) begin
