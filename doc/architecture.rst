@@ -747,9 +747,14 @@ free. The next frame cannot overlap the sweep, because sched starts a frame
 only after every flow row of the previous one has completed. A truncated frame
 ends with the row that carries the frame end, so its last received row is
 finished in the same way, and a frame of one row is emitted entirely by the
-sweep. An abort stops the sweep. The words already in the network drain, any
-complete flow row is written as usual, and the partial row and the held rows
-are then dropped.
+sweep. An abort stops the sweep. The words already in the network drain, and
+the partial row, the held rows and every completed flow row not yet sent are
+then dropped together. The credits of the dropped completed rows are returned
+as if those rows had been written. The AXI master drops requests and beats
+only while it is halted, and its halt can end before the words ahead of the
+abort have drained. dof_post therefore offers no request or beat from the end
+of the halt until the drop, so that no row of the aborted frame is written
+and none is left in front of the next frame.
 
 An abort that reaches the back end in or after the cycle of the frame's last
 flow row completion leaves that frame to end complete. Sched neither flushes
