@@ -316,7 +316,7 @@ there. Beyond the failing tests:
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
 - dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]). About 760 ps of the path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC. A version that registered the window request, abort, released rows and geometry at the inputs of dof_grad and dof_pyr (with dof_warp sending its template requests one cycle earlier, so the warp latency stayed 21, 20 and 19 cycles) met setup in a dof_grad layout (+73.4 ps at WC, hold -0.4 ps at BC on one register-to-register path, routed netlist proved equal to its RTL). It is not part of main, because with the input skid buffer of dof_pyr an abort while only the front end is busy was not counted in FRAMES_ABORTED (`top_abort_states`), and marking the entries of first pixels held in that buffer as aborted did not mend it. In dof_pyr the input `grad_word_req` also feeds the store's arbitration and address logic.
 - dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work since their layout rows, so those rows describe older RTL.
-- dof_axi and dof_band changed after their layout and equivalence rows. An AXI client now stays busy while its request or row queue holds an entry, so a drain never ends with a request taken before the abort, and the band withdraws a read that reaches the port in the first cycle of an abort. Those rows describe the RTL before this change.
+- dof_axi, dof_band and dof_post changed after their layout and equivalence rows. An AXI client now stays busy while its request or row queue holds an entry, so a drain never ends with a request taken before the abort, and the band withdraws a read that reaches the port in the first cycle of an abort. dof_post now drops the completed flow rows that it has not sent at an abort, together with the partial row, and returns their credits. Those rows describe the RTL before these changes.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 119 cycles per line where LINE_CYCLES reads 71. At a line period of 104 cycles the stream sees no backpressure in the two frames of `top_hunt_narrow_rate`, but the row latency of frame 0 grows from 71.9 to 134.2 line periods, so a longer frame or a line period near LINE_CYCLES would see backpressure. Nearly every group of a 17-pixel frame is short, four queued groups hold about 102 cycles of work, and the head of the issue queue mostly waits for the tensor of its first pixel from dof_grad and the G side (`doc/architecture.rst`, rate tests). A copy with an issue queue of six groups and dof_grad taking four groups ahead instead of two gave the same latency to the cycle, so the limit is not the depth of either queue. It is more likely the rate at which dof_grad forms the tensors of short rows, which was not measured.
