@@ -541,6 +541,16 @@ only part of the row.
        ``s_axis_tuser`` is accepted. top_abort_idle_start_1 to _3 complete it
        one to three cycles after a start that follows idle, so that the drain
        ends at once and the start beat reaches the front end after it.
+       top_abort_sweep completes an ABORT at every cycle from 0 to 40 after
+       the start beat of a frame that follows idle, and
+       top_abort_sweep_before at every cycle from 1 to 40 before the start
+       beat of a frame that follows one in the back end, with a memory
+       latency of 20 to 60 cycles. Each checks the outcome counters,
+       LAST_FRAME, STRAY_PIXELS, INT_STATUS and the interrupt lines after the
+       drain, and that no AXI request starts from the second cycle after the
+       abort. A frame without a reference follows every abort, and every
+       tenth offset a frame against it, whose words are compared with the
+       model.
        top_held_start_rules holds a START across
        ENABLE falling and rising while the front end is busy, discards one
        when SOURCE_MEMORY is 0 as the front end becomes idle, and writes
