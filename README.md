@@ -23,18 +23,23 @@ Release 1.0 contains the RTL of the ten units behind `dof_top` with their unit
 testbenches, the top-level testbench with its reference model, the proofs of
 `formal/`, the deliberate test bugs of `dv/mutants/`, and the synthesis,
 layout, equivalence and gate-level flows. Since release 1.0 both reset pins
-assert asynchronously, the
-scheduler's issue side keeps the documented schedule (contexts from a ring of
-32, four groups announced, the coarse guesses of two groups built ahead, slots
-counted from each frame start), and CI runs
-each top-level test once. The rate figures were measured on the present RTL,
-and the CI, test, coverage, proof and mutant rows say which run they come
-from. The accuracy rows come
-from an earlier run of the reference model, which is unchanged. The rows of
-`make measure-1080p` and `make synth` and the layout, equivalence and
-gate-level rows say which RTL they were measured on. Temporal seeding, the
-first item of the later work, is not built. The known issues at the end are
-part of the state of the block.
+assert asynchronously, the scheduler's issue side keeps the documented
+schedule (contexts from a ring of 32, four groups announced, the coarse
+guesses of two groups built ahead, slots counted from each frame start), and
+dof_grad and dof_pyr register their inputs, with dof_warp requesting its
+templates one cycle earlier so that the warp latency is unchanged. Three abort
+faults found by the abort sweeps at a frame start are mended: the AXI master
+ends a drain only once every client's queues are empty, the band withdraws a
+read presented in the first cycle of an abort, and post drops the flow rows it
+has not sent. The AXI master's burst counts, outstanding limits and page and
+length rules are proved without a bound. CI runs each test once and the
+deliberate test bugs in the simulator. The rate figures were measured on the
+present RTL, and the CI, test, coverage, proof and mutant rows say which run
+they come from. The accuracy rows come from an earlier run of the reference
+model, which is unchanged. The rows of `make measure-1080p` and `make synth`
+and the layout, equivalence and gate-level rows say which RTL they were
+measured on. Temporal seeding, the first item of the later work, is not built.
+The known issues at the end are part of the state of the block.
 
 ## Features
 
@@ -135,36 +140,35 @@ own total and the number of processors it was given. The processor time of a
 step counts every process that the step waited for, the proofs included in
 their own step and in the total.
 
-The runs below predate these changes. Two runs of `.ci/run` on clean clones of the same commit (2965e6d, the RTL of
-main but for dof_grad and dof_pyr, whose registered inputs were later taken
-out) with an empty HOME started together on this machine (8 processors, 23
-GB). One was held to processors 0 and 1 (`taskset -c 0,1`, every other process
-kept off them), the other to the remaining six, beside which proof runs and
-test builds also ran. Neither is a measurement on an idle machine.
+Two runs of `.ci/run` on clean clones with an empty HOME were measured on this
+machine (8 processors, 23 GB). The 2-processor run was held to processors 0
+and 1 (`taskset -c 0,1`), every other process of the machine kept off them,
+and `.ci/run` took its job count from the two processors it was given. Its
+commit, 94b3f23, failed only its elaboration step (a read of the issue queue
+that could pass the end of the array, mended in 9740dce without a change of
+behaviour), and the RTL of main differs from it also in dof_post's handling of
+an abort. The 6-processor run was held to processors 2 to 7 on the commit of
+main (3aaf838), with layout runs of the unit flows beside it.
 
-| Run | lint | elab | mutants | test | coverage | formal | Whole run |
-|---|---|---|---|---|---|---|---|
-| 6 processors | 62 s | 1 s | 13 min 7 s | 41 min 50 s | 1 min 38 s | still running at 75 min | over 75 min |
-| 2 processors | 66 s | 1 s | 24 min 53 s | 521 runs passed at 90 min | | | not finished at 90 min |
+| Run | lint | elab | mutants | test | coverage | formal | Whole run | Processor time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| 2 processors, 94b3f23 | 59 s | 1 s (failed) | 2 min 5 s | 70 min 41 s | 1 min 20 s | 76 min 36 s | 76 min 36 s | 151.7 min (147.4 user, 4.3 system) | 2.28 GB |
+| 6 processors, 3aaf838 | 39 s | 1 s | 1 min 7 s | 26 min 21 s | 1 min 12 s | 31 min 34 s | 31 min 35 s | 152.5 min (147.4 user, 5.1 system) | 2.28 GB |
 
-The 2-processor run is over the 90 minutes that one run may take on such a
-machine, so the run time on 2 processors is a known issue. The release's run,
-before this structure, took 58 minutes and 409 CPU minutes on this machine
-while other jobs ran beside it, and its largest process held 0.94 GB.
+The formal column is the wall-clock time of the proofs, which run beside the
+other steps from the start. The peak is the largest resident set of one
+process. The 8-processor figure was not measured, because two of the
+processors were held by the 2-processor run while the other run was made.
 
-The last complete run of the release RTL gave these results. The 6-processor
-run above gave the same for lint, elaboration and the mutants, and its tests and
-coverage differed only in the two failures that the later commit mended by
-taking the registered inputs out (coverage 537 runs, 99.0 % of lines, 98.9 %
-of branches).
+The two runs gave these results.
 
-| Step | Result |
-|---|---|
-| `make lint`, `make elab` | 8 builds clean, rtl/ formatted, no latch, loop or undriven net |
-| `make mutants-ci` | 27 killed, 2 proved equivalent, 1 waived, of 30 |
-| `make test` | 681 passed, 0 failed, 5 known failures (4 tests) |
-| `make coverage` | 488 runs, 99.0 % of lines, 99.0 % of branches, every cover point hit or excluded with its reason |
-| `make formal-ci` | 35 tasks PASS |
+| Step | 2 processors, 94b3f23 | 6 processors, 3aaf838 |
+|---|---|---|
+| `make lint`, `make elab` | 8 builds clean, rtl/ formatted; elaboration failed on the queue index | 8 builds clean, rtl/ formatted; elaboration clean |
+| `make mutants-ci` | 27 killed, 2 proved equivalent, 1 waived, of 30 | 27 killed, 2 proved equivalent, 1 waived, of 30 |
+| `make test` | 622 passed, 0 failed, 5 known failures (listed) | 623 passed, 0 failed, 4 known failures (listed), and the fifth listed test passed |
+| `make coverage` | 550 runs, 99.0 % of lines, 98.9 % of branches | 550 runs, 99.0 % of lines, 98.9 % of branches |
+| `make formal-ci` | 39 tasks PASS | 39 tasks PASS |
 
 ### Layout
 
@@ -280,23 +284,14 @@ lower priority on the loaded machine described under Layout, those against
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make
-measure-1080p` and `make synth` rows were measured on the RTL of 80724c2 and
-were not run again on the release. The release changes dof_sched and
-dof_ingest after it only for frames cut short, framing errors, a group that
-waits while its frame is cut and partial groups at K > 1, and adds assertions
-that synthesis leaves out. The 1080p frames hold none of those cases. The
-reworked issue side of the scheduler (contexts from a ring of 32, four groups
-announced, a start on the first guess, level-0 rows chosen ahead of their
-flow row buffers) changes the issue cycles of those frames. On it (RTL of
-7b9584f, whose scheduler is that of main) `make measure-1080p` completed three
-of its four runs: the single frame with random DRAM latency, the single frame
-at a fixed latency for two images, and the three frames with random latency.
-The fourth, two images of two frames at a fixed latency, runs one image per
+Every figure below names the target that measured it. The `make synth` rows
+were measured on the RTL of 80724c2 and were not run again since. The
+`make measure-1080p` rows of the present scheduler were measured on the RTL of
+9740dce, which differs from main only in dof_post's handling of an abort. The
+run of two images of two frames at a fixed latency runs one image per
 simulator process (`measure_1080p_schedule_image0` and `_image1`), and
 `dv/params/measure_1080p.py` compares the row completion cycles of the two
-logs. It completed on the RTL of 70f644b, whose scheduler logic is that of
-7b9584f.
+logs.
 
 | Figure | Value | Target |
 |---|---|---|
@@ -306,9 +301,9 @@ logs. It completed on the RTL of 70f644b, whose scheduler logic is that of
 | Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure, RTL of 80724c2 | 0 cycles (target 0) | `make measure-1080p` |
 | Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.72 line periods (target 96) | `make measure-1080p` |
 | Single 1920x1080 frame without a reference, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles, RTL of 7b9584f | 0 backpressure cycles, worst row latency 71.69 line periods, every flow word equal to the model | `make measure-1080p` (`measure_1080p_first_random`) |
-| Three 1920x1080 frames, same settings, RTL of 7b9584f | 0 backpressure cycles in every frame, worst row latency 71.68, 71.70 and 71.72 line periods (target 96), every flow word equal to the model | `make measure-1080p` (`measure_1080p_random`) |
+| Three 1920x1080 frames, same settings, RTL of 9740dce | 0 backpressure cycles in every frame, worst row latency 71.66, 71.69 and 71.64 line periods (target 96), every flow word equal to the model | `make measure-1080p` (`measure_1080p_random`) |
 | Single 1920x1080 frame without a reference, two images, DRAM latency fixed at 600 cycles, RTL of 7b9584f | equal row completion cycles for both images, 0 backpressure cycles, worst row latency 71.50 line periods | `make measure-1080p` (`measure_1080p_first_schedule`) |
-| Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of 70f644b | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.50 line periods in each frame (target 96), flow words and pyramids of the first image equal to the model | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
+| Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of 9740dce | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.50 line periods in each frame (target 96); on 70f644b the same figures, with the flow words and pyramids of the first image equal to the model | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
 | Cycles per input line against LINE_CYCLES, 48 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, guesses of two groups built ahead | 53 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248), where the testbench frees flow row buffers later than a 120-pixel row allows; with buffers back within 199 cycles both run at 248.0 | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
 | Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 109.5 to 133.6 and from 80.6 to 83.3 line periods between frames 1 and 2) | `make test` (`top_stream_rate_*`) |
@@ -325,10 +320,10 @@ logs. It completed on the RTL of 70f644b, whose scheduler logic is that of
 | Equivalence of the routed unit netlists with their RTL, RTL of 70f644b | all ten proved equal, dof_csr, dof_ingest, dof_sched and dof_solve to 70f644b, the other six to da7f6a2, whose RTL of those units reads the same (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
-| Proofs, `make formal-ci` on 66b658c (the proofs of main but for the ring harness of the registered dof_pyr input, since taken back, whose release form passed in the release) | all 35 tasks of make formal-ci pass: unbounded, bounded at depths 10 to 42, and 9 covers; `rate` `reach` did not finish and moved to `make formal-long`; depths and reach in `formal/README.rst` | `make formal` |
-| Deliberate test bugs, `.ci/run` on 2965e6d | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
-| Registered tests, `.ci/run` on 2965e6d (6 processors) | 763 runs passed, 2 failed (`top_abort_states`, `top_hunt_abort_states_302`, which fail only with the registered inputs of dof_grad and dof_pyr that main no longer has), 8 runs of 6 tests known to fail, of which 2 tests were rewritten and pass on main | `make test` |
-| Line and branch coverage of `rtl/`, `.ci/run` on 2965e6d, 537 unit and top-level runs under Verilator | 99.0 % of lines, 98.9 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+| Proofs, `make formal-ci` on e82d56f (the proofs and RTL of main but for the abort change of dof_post and one simulation assertion of dof_axi) | all 39 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules among them), bounded at depths 10 to 42, and covers; depths and reach in `formal/README.rst` | `make formal` |
+| Deliberate test bugs, `.ci/run` on 3aaf838 (6 processors) | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
+| Registered tests, `.ci/run` on 3aaf838 (6 processors) | 623 runs passed, 0 failed, 4 tests known to fail (`dv/known_issues.txt`); the fifth listed test, `top_abort_sweep_before`, passed in this run | `make test` |
+| Line and branch coverage of `rtl/`, `.ci/run` on 3aaf838, 550 unit and top-level runs under Verilator | 99.0 % of lines, 98.9 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
 
 ## Known issues
 
@@ -359,7 +354,7 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
-- One `.ci/run` did not finish within 90 minutes on 2 processors on 2965e6d, and the present structure has not been measured on 2 processors. The top-level tests under Verilator are the largest part of a run (in the 6-processor run of 2965e6d, 4,147 s for 211 tests and 1,255 s for the 33 `top_hunt_*` tests, at a load beside them), and none of their stimulus has been shortened. The scheduler's cover task takes about 10 CPU minutes on the reworked issue side.
+- One `.ci/run` on 6 processors took 31 min 35 s, above the 30 minutes that a run may take on 8, with layout runs of the unit flows beside it (CI run time, above). The 8-processor time has not been measured on an idle machine. The 2-processor run took 76 min 36 s, within its 90 minutes. Two attempts were made at the run time. The top-level tests under Verilator remain the largest part of a run, and none of their stimulus has been shortened.
 
 ## Tools
 
