@@ -339,7 +339,7 @@ there. Beyond the failing tests:
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
 - The layout rows of dof_grad, dof_pyr and dof_warp describe RTL without the input registers of dof_grad and dof_pyr. On that RTL dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]), because hold repair puts about 760 ps of buffers on the input, as the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC. Both units now register the window request and the other inputs that fed more than a gate or two, and dof_warp sends its template requests one cycle earlier, so the warp latency stays 21, 20 and 19 cycles (`doc/architecture.rst`, Storage). A dof_grad layout of the registered inputs met setup (+73.4 ps at WC) but missed hold at BC by 0.4 ps on one register-to-register path, and its routed netlist was proved equal to its RTL. dof_pyr and dof_warp have not been laid out with the change, and dof_pyr has changed since, in the handling of an abort that meets a first pixel in its input skid buffer. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
 - dof_sched changed after its layout row, when the guesses of two groups were built ahead, so that row describes older RTL.
-- dof_axi and dof_band changed after their layout and equivalence rows. An AXI client now stays busy while its request or row queue holds an entry, so a drain never ends with a request taken before the abort, and the band withdraws a read that reaches the port in the first cycle of an abort. Those rows describe the RTL before this change.
+- dof_axi, dof_band and dof_post changed after their layout and equivalence rows. An AXI client now stays busy while its request or row queue holds an entry, so a drain never ends with a request taken before the abort, and the band withdraws a read that reaches the port in the first cycle of an abort. dof_post now drops the completed flow rows that it has not sent at an abort, together with the partial row, and returns their credits. Those rows describe the RTL before these changes.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. In these two tests most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. The costs per frame do not explain that figure, and this test was not traced. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
