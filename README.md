@@ -193,45 +193,46 @@ timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
 Each row is one run of `make pnr PNR_TOP=<unit>` from the same settings, and
-the RTL column gives the commit that the unit was synthesized from. dof_csr,
-dof_ingest, dof_sched and dof_solve were laid out again on 70f644b, because
-their RTL had changed since their earlier rows. The RTL of the other six units
-reads the same at 70f644b as at the commit of their row. This was checked by
-running every file of `rtl/` at both commits through Verilator's preprocessor
-(`verilator -E -P`) with SYNTHESIS and the layout build's defines, removing
-whitespace and coverage comments, and comparing the files that each unit
-instantiates, together with the common blocks and `dof_pkg`. The only
-difference in those files is in `dof_pkg`, which adds a constant that only the
-scheduler reads (FLOW_GRANT_ROWS) and, against 0d081d6, computes the vertical
-range of a level through `level_size` with the same arithmetic. Another run
-of dof_pyr, whose netlist was proved equal to RTL that wrote its level sizes
-through `level_size`, missed setup at WC by 22.3 ps (TNS -115.6) on
-window_req[12] to u_store.lane_high_q[9], the same kind of input path as that
-of dof_grad, so the margin of the passing row on that path is small. Cells count the standard
-cells after layout (hold buffers included, fill and tap cells not). Run time
-and peak memory cover synthesis and the flow together, and the peak is the
-largest resident set of one process. The four runs on 70f644b ran with two
-processors each at a lower priority while other jobs loaded the machine (a
-load average of 13 to 65 on 6 processors). dof_post, dof_axi, dof_band and
-dof_pyr ran while the machine was heavily loaded by other jobs (a load average
-of 30 to 87 on 8 cores), dof_warp and dof_grad on a nearly idle machine, so
-run times compare only within each group. Every unit has every signal net
-routed and no router DRC violation. TNS is zero where it is not given.
+the RTL column gives the commit that the unit was synthesized from. The RTL of
+main is that of 144714a. Where a row names an earlier commit, the RTL of that
+unit reads the same at 144714a as at the commit of the row, unless the row is
+marked as older RTL. This was checked by running every file of `rtl/` at both
+commits through Verilator's preprocessor (`verilator -E -P`) with SYNTHESIS and
+the layout build's defines, removing whitespace and coverage comments, and
+comparing the files that each unit instantiates, together with the common
+blocks and `dof_pkg`. The only differences in those files are in `dof_pkg`,
+which adds constants that only the scheduler reads (FLOW_GRANT_ROWS) or only
+dof_warp reads (TEMPLATE_READ_LATENCY) and, against 0d081d6, computes the
+vertical range of a level through `level_size` with the same arithmetic.
+
+Cells count the standard cells after layout (hold buffers included, fill and
+tap cells not). Run time and peak memory cover synthesis and the flow
+together, and the peak is the largest resident set of one process. The runs on
+70f644b, 9ae9fde and later commits ran at a lower priority, with two or four
+processors, while other jobs loaded the machine (a load average of 13 to 72 on
+6 processors), so their run times vary with that load. The older rows of
+dof_post, dof_axi, dof_band and dof_pyr ran while the machine was heavily
+loaded (a load average of 30 to 87 on 8 cores). Every unit has every signal
+net routed and no router DRC violation. TNS is zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
 | dof_ingest | 70f644b | 3,446 | 4 | +201.9 / +631.8 | +30.7 / +8.9 | passed | 4 min | 0.4 GB |
 | dof_csr | 70f644b | 26,633 | 0 | +103.2 / +469.5 | +26.3 / +8.1 | passed | 7 min | 0.6 GB |
-| dof_sched | 70f644b | 43,800 | 5 | +128.5 / +560.0 | +46.1 / +8.3 | passed | 28 min | 0.8 GB |
+| dof_sched | 70f644b | 43,800 | 5 | +128.5 / +560.0 | +46.1 / +8.3 | passed, older RTL | 28 min | 0.8 GB |
 | dof_solve | 70f644b | 42,443 | 0 | +55.7 / +679.6 | +45.0 / +9.2 | passed | 26 min | 0.7 GB |
-| dof_post | 0d081d6 | 53,790 | 6 | +230.8 / +779.5 | +67.6 / +9.0 | passed | 12 min | 1.0 GB |
-| dof_axi | 0d081d6 | 62,331 | 12 | +372.1 / +725.2 | +39.9 / +7.1 | passed | 14 min | 0.9 GB |
-| dof_band | b9b40e6 | 93,567 | 32 | +65.3 / +520.7 | +65.0 / +2.5 | passed | 13 min | 2.4 GB |
-| dof_warp | da7f6a2 | 138,714 | 0 | +10.4 / +688.7 | +56.0 / +3.7 | passed | 4 min | 1.9 GB |
-| dof_pyr | b9b40e6 | 131,697 | 80 | +33.3 / +419.4 | +61.0 / +4.3 | passed | 14 min | 3.5 GB |
-| dof_grad | da7f6a2 | 252,724 | 122 | -15.6 (TNS -18.8) / +468.6 | +41.9 / +2.8 | failed setup at WC | 8 min | 4.3 GB |
+| dof_post | 0d081d6 | 53,790 | 6 | +230.8 / +779.5 | +67.6 / +9.0 | passed, older RTL | 12 min | 1.0 GB |
+| dof_axi | 0d081d6 | 62,331 | 12 | +372.1 / +725.2 | +39.9 / +7.1 | passed, older RTL | 14 min | 0.9 GB |
+| dof_band | b9b40e6 | 93,567 | 32 | +65.3 / +520.7 | +65.0 / +2.5 | passed, older RTL | 13 min | 2.4 GB |
+| dof_warp | 9ae9fde | 145,291 | 0 | +27.3 / +694.3 | +65.5 / +3.3 | passed | 50 min | 1.9 GB |
+| dof_pyr | b9b40e6 | 131,697 | 80 | +33.3 / +419.4 | +61.0 / +4.3 | passed, older RTL | 14 min | 3.5 GB |
+| dof_grad | 9ae9fde | 243,419 | 122 | +73.4 / +581.8 | +37.9 / -0.4 (TNS -0.4) | failed hold at BC | 74 min | 4.4 GB |
 
-dof_grad misses setup on an input path, which is described under Known issues.
+dof_grad misses hold at BC by 0.4 ps on one register-to-register path, from
+u_column.u_writes.g_flops.u_fifo.entries[1][207] to
+u_store.g_bank[13].u_ram.g_macros.row_wdata[207]. The rows marked older RTL
+were laid out before a later change to their unit and are listed under Known
+issues.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -251,32 +252,29 @@ the netlist, so a proof does not cover those bits. Only a proof passes, and a
 check that ends without an answer or refuses its inputs fails. The job gives
 the check one hour and 7 GB.
 
-The routed netlists of dof_csr, dof_ingest, dof_sched and dof_solve were
-proved equal to the RTL of 70f644b, which they were laid out from. Those of
-the other six units were proved equal to the RTL of da7f6a2, whose sources of
-those units read the same as those of 70f644b under SYNTHESIS (see Layout).
-The netlists of dof_post and dof_axi were also proved equal to the RTL of
-0d081d6, which they were laid out from. Every check read the inner stages of
-synthesis and ran under the job above. Output and macro pin bits count the
-bits that were compared. Run time, processor time and peak memory are those of
-the check alone, as its report gives them. The checks against 70f644b ran at a
-lower priority on the loaded machine described under Layout, those against
-0d081d6 on the heavily loaded machine, and the others on a nearly idle one.
+Each routed netlist was proved equal to the RTL of the commit in its row, in a
+checkout of that commit or of a later one whose RTL of the unit reads the same
+(see Layout). dof_grad and dof_warp were laid out from 9ae9fde and proved equal
+to the RTL of e82d56f. Rows marked older RTL describe a unit that changed
+after its check. Every check read the inner stages of synthesis and ran under
+the job above. Output and macro pin bits count the bits that were compared.
+Run time, processor time and peak memory are those of the check alone, as its
+report gives them. The checks on 70f644b and later commits ran at a lower
+priority on the loaded machine described under Layout, and the older checks
+on da7f6a2 on a nearly idle one.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
 | dof_ingest | 70f644b | 142 | 80 | proved | 15 s | 5 s | 0.3 GB |
 | dof_csr | 70f644b | 914 | 0 | proved | 55 s | 18 s | 0.7 GB |
-| dof_sched | 70f644b | 644 | 563 | proved | 177 s | 42 s | 1.3 GB |
+| dof_sched | 70f644b | 644 | 563 | proved, older RTL | 177 s | 42 s | 1.3 GB |
 | dof_solve | 70f644b | 73 | 0 | proved | 109 s | 30 s | 1.1 GB |
-| dof_post | da7f6a2 | 2,280 | 511 | proved | 14 s | 30 s | 1.5 GB |
-| dof_axi | da7f6a2 | 651 | 888 | proved | 10 s | 26 s | 1.5 GB |
-| dof_band | da7f6a2 | 1,010 | 3,424 | proved | 39 s | 89 s | 2.7 GB |
-| dof_warp | da7f6a2 | 250 | 0 | proved | 50 s | 109 s | 3.2 GB |
-| dof_pyr | da7f6a2 | 1,416 | 6,976 | proved | 50 s | 121 s | 3.4 GB |
-| dof_grad | da7f6a2 | 1,753 | 8,878 | proved | 77 s | 177 s | 4.8 GB |
-| dof_post | 0d081d6 | 2,280 | 511 | proved | 132 s | 47 s | 1.6 GB |
-| dof_axi | 0d081d6 | 651 | 888 | proved | 127 s | 34 s | 1.5 GB |
+| dof_post | da7f6a2 | 2,280 | 511 | proved, older RTL | 14 s | 30 s | 1.5 GB |
+| dof_axi | da7f6a2 | 651 | 888 | proved, older RTL | 10 s | 26 s | 1.5 GB |
+| dof_band | da7f6a2 | 1,010 | 3,424 | proved, older RTL | 39 s | 89 s | 2.7 GB |
+| dof_warp | e82d56f | 250 | 0 | proved | 297 s | 142 s | 2.6 GB |
+| dof_pyr | da7f6a2 | 1,416 | 6,976 | proved, older RTL | 50 s | 121 s | 3.4 GB |
+| dof_grad | e82d56f | 1,753 | 8,878 | proved | 459 s | 410 s | 4.4 GB |
 
 ## Measured results
 
@@ -321,8 +319,8 @@ logs. It completed on the RTL of 70f644b, whose scheduler logic is that of
 | Worst setup slack by the synthesis tool's layout estimate | +3.3 ps at 1,739 ps (warp bilinear product) | `make synth` |
 | Worst setup slack before buffering | -292.6 ps (penable to the scheduler's frame tag), 4,319 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC, RTL of 70f644b | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners, dof_grad misses setup at WC by 15.6 ps (unit table under Layout, where six units were laid out on earlier commits whose RTL of those units reads the same) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL, RTL of 70f644b | all ten proved equal, dof_csr, dof_ingest, dof_sched and dof_solve to 70f644b, the other six to da7f6a2, whose RTL of those units reads the same (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Layout unit by unit, same config.mk and SDC, RTL of 144714a | every net routed and no router DRC violation in every unit; dof_ingest, dof_csr, dof_solve and dof_warp meet setup and hold at both corners on the RTL of main, dof_grad misses hold at BC by 0.4 ps, and dof_pyr, dof_band, dof_axi, dof_post and dof_sched have rows on older RTL only (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL, RTL of 144714a | dof_ingest, dof_csr, dof_solve, dof_warp and dof_grad proved equal to RTL that reads the same as main's; the other five proved equal to older RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs, `make formal-ci` on 66b658c (the proofs of main but for the ring harness of the registered dof_pyr input, since taken back, whose release form passed in the release) | all 35 tasks of make formal-ci pass: unbounded, bounded at depths 10 to 42, and 9 covers; `rate` `reach` did not finish and moved to `make formal-long`; depths and reach in `formal/README.rst` | `make formal` |
@@ -337,9 +335,8 @@ Tests that are known to fail are listed, with a reason each, in
 there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- The layout rows of dof_grad, dof_pyr and dof_warp describe RTL without the input registers of dof_grad and dof_pyr. On that RTL dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]), because hold repair puts about 760 ps of buffers on the input, as the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC. Both units now register the window request and the other inputs that fed more than a gate or two, and dof_warp sends its template requests one cycle earlier, so the warp latency stays 21, 20 and 19 cycles (`doc/architecture.rst`, Storage). A dof_grad layout of the registered inputs met setup (+73.4 ps at WC) but missed hold at BC by 0.4 ps on one register-to-register path, and its routed netlist was proved equal to its RTL. dof_pyr and dof_warp have not been laid out with the change, and dof_pyr has changed since, in the handling of an abort that meets a first pixel in its input skid buffer. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
-- dof_sched changed after its layout row, when the guesses of two groups were built ahead, so that row describes older RTL.
-- dof_axi, dof_band and dof_post changed after their layout and equivalence rows. An AXI client now stays busy while its request or row queue holds an entry, so a drain never ends with a request taken before the abort, and the band withdraws a read that reaches the port in the first cycle of an abort. dof_post now drops the completed flow rows that it has not sent at an abort, together with the partial row, and returns their credits. Those rows describe the RTL before these changes.
+- dof_grad misses hold at BC by 0.4 ps (TNS -0.4) on one register-to-register path inside the unit, u_column.u_writes.g_flops.u_fifo.entries[1][207] to u_store.g_bank[13].u_ram.g_macros.row_wdata[207], after the hold repair of the clock tree step. Setup is met at both corners (+73.4 ps at WC) now that dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage). An earlier layout of the same input registers gave the same figures. No second attempt was made at this hold miss, which is a matter of the layout rather than of the RTL. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
+- dof_pyr, dof_band, dof_axi, dof_post and dof_sched changed after their layout and equivalence rows (the registered inputs of dof_pyr and its handling of an abort that meets a first pixel in its input skid buffer, the abort fixes of dof_band, dof_axi and dof_post, and the guesses of two groups built ahead in dof_sched), and they were not laid out again on the RTL of main, so their layout and equivalence rows describe older RTL.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. In these two tests most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. The costs per frame do not explain that figure, and this test was not traced. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
