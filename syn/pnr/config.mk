@@ -24,7 +24,11 @@ export MACRO_PLACE_HALO = 2 2
 
 # repair every failing end point
 export TNS_END_PERCENT = 100
-export HOLD_SLACK_MARGIN ?= 10
+
+# Routing costs a few register-to-macro hold paths of dof_band up to 19 ps at
+# BC, so that unit is repaired with a wider hold margin.
+HOLD_WIDE_UNITS = dof_band
+export HOLD_SLACK_MARGIN ?= $(if $(filter $(HOLD_WIDE_UNITS),$(DESIGN_NAME)),40,10)
 
 # hooks
 export PRE_FLOORPLAN_TCL = $(DOF_PNR_DIR)/floorplan_start.tcl
