@@ -194,45 +194,50 @@ constraints hold no other exception.
 
 Each row is one run of `make pnr PNR_TOP=<unit>` from the same settings, and
 the RTL column gives the commit that the unit was synthesized from. The RTL of
-main is that of 144714a. Where a row names an earlier commit, the RTL of that
-unit reads the same at 144714a as at the commit of the row, unless the row is
-marked as older RTL. This was checked by running every file of `rtl/` at both
-commits through Verilator's preprocessor (`verilator -E -P`) with SYNTHESIS and
-the layout build's defines, removing whitespace and coverage comments, and
-comparing the files that each unit instantiates, together with the common
-blocks and `dof_pkg`. The only differences in those files are in `dof_pkg`,
-which adds constants that only the scheduler reads (FLOW_GRANT_ROWS) or only
-dof_warp reads (TEMPLATE_READ_LATENCY) and, against 0d081d6, computes the
-vertical range of a level through `level_size` with the same arithmetic.
+main is that of 144714a, and the RTL of every unit reads the same at 144714a
+as at the commit of its row. This was checked by running every file of `rtl/`
+at both commits through Verilator's preprocessor (`verilator -E -P`) with
+SYNTHESIS and the layout build's defines, removing whitespace and coverage
+comments, and comparing the files that each unit instantiates, together with
+the common blocks and `dof_pkg`. The only difference in those files is that
+`dof_pkg` of 144714a adds a constant that only dof_warp reads
+(TEMPLATE_READ_LATENCY) to that of 70f644b.
 
 Cells count the standard cells after layout (hold buffers included, fill and
 tap cells not). Run time and peak memory cover synthesis and the flow
-together, and the peak is the largest resident set of one process. The runs on
-70f644b, 9ae9fde and later commits ran at a lower priority, with two or four
-processors, while other jobs loaded the machine (a load average of 13 to 72 on
-6 processors), so their run times vary with that load. The older rows of
-dof_post, dof_axi, dof_band and dof_pyr ran while the machine was heavily
-loaded (a load average of 30 to 87 on 8 cores). Every unit has every signal
-net routed and no router DRC violation. TNS is zero where it is not given.
+together, and the peak is the largest resident set of one process. The runs
+ran at a lower priority, with two or four processors, while other jobs loaded
+the machine to a load average of 13 to 72 on 6 processors. Run times
+therefore follow the load more than the size of the unit. The runs of
+dof_solve, dof_warp and dof_grad met a load average of 50 to 72, and those of
+dof_sched, dof_post, dof_axi and the second run of dof_band one of about 20.
+Every unit has every signal net routed and no router DRC violation. TNS is
+zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
 | dof_ingest | 70f644b | 3,446 | 4 | +201.9 / +631.8 | +30.7 / +8.9 | passed | 4 min | 0.4 GB |
 | dof_csr | 70f644b | 26,633 | 0 | +103.2 / +469.5 | +26.3 / +8.1 | passed | 7 min | 0.6 GB |
-| dof_sched | 70f644b | 43,800 | 5 | +128.5 / +560.0 | +46.1 / +8.3 | passed, older RTL | 28 min | 0.8 GB |
+| dof_sched | 144714a | 48,184 | 5 | +72.3 / +623.5 | +46.4 / +8.8 | passed | 2 min | 0.9 GB |
 | dof_solve | 70f644b | 42,443 | 0 | +55.7 / +679.6 | +45.0 / +9.2 | passed | 26 min | 0.7 GB |
-| dof_post | 0d081d6 | 53,790 | 6 | +230.8 / +779.5 | +67.6 / +9.0 | passed, older RTL | 12 min | 1.0 GB |
-| dof_axi | 0d081d6 | 62,331 | 12 | +372.1 / +725.2 | +39.9 / +7.1 | passed, older RTL | 14 min | 0.9 GB |
-| dof_band | b9b40e6 | 93,567 | 32 | +65.3 / +520.7 | +65.0 / +2.5 | passed, older RTL | 13 min | 2.4 GB |
+| dof_post | 144714a | 52,880 | 6 | +232.2 / +763.8 | +53.4 / +7.3 | passed | 3 min | 1.0 GB |
+| dof_axi | 144714a | 63,524 | 12 | +346.6 / +675.2 | +40.4 / +7.0 | passed | 2 min | 1.0 GB |
+| dof_band | 144714a | 92,408 | 32 | +71.5 / +544.7 | +58.2 / -8.7 (TNS -8.7) | failed hold at BC, hold margin 10 ps | 10 min | 2.3 GB |
+| dof_band | 144714a | 101,308 | 32 | +15.3 / +572.5 | +73.2 / +22.1 | passed, hold margin 40 ps | 7 min | 2.3 GB |
 | dof_warp | 9ae9fde | 145,291 | 0 | +27.3 / +694.3 | +65.5 / +3.3 | passed | 50 min | 1.9 GB |
-| dof_pyr | b9b40e6 | 131,697 | 80 | +33.3 / +419.4 | +61.0 / +4.3 | passed, older RTL | 14 min | 3.5 GB |
+| dof_pyr | e82d56f | 130,535 | 80 | -161.9 (TNS -214.7) / +451.5 | +60.3 / +6.4 | failed setup at WC | 28 min | 3.0 GB |
 | dof_grad | 9ae9fde | 243,419 | 122 | +73.4 / +581.8 | +37.9 / -0.4 (TNS -0.4) | failed hold at BC | 74 min | 4.4 GB |
 
+dof_pyr misses setup at WC by 161.9 ps on the path from its registered window
+request through the store's bank arbitration to the output `grad_word_ready`
+(window_req_q[10] to grad_word_ready), which is described under Known issues.
 dof_grad misses hold at BC by 0.4 ps on one register-to-register path, from
 u_column.u_writes.g_flops.u_fifo.entries[1][207] to
-u_store.g_bank[13].u_ram.g_macros.row_wdata[207]. The rows marked older RTL
-were laid out before a later change to their unit and are listed under Known
-issues.
+u_store.g_bank[13].u_ram.g_macros.row_wdata[207]. The first run of dof_band
+missed hold at BC by 8.7 ps on a register-to-macro path (row_wdata[174] of
+bank 0 to its macro), and the second run, the flow alone on the same netlist
+with a hold margin of 40 ps, passed. `syn/pnr/config.mk` sets that margin for
+dof_band.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -252,35 +257,33 @@ the netlist, so a proof does not cover those bits. Only a proof passes, and a
 check that ends without an answer or refuses its inputs fails. The job gives
 the check one hour and 7 GB.
 
-Each routed netlist was proved equal to the RTL of the commit in its row, in a
-checkout of that commit or of a later one whose RTL of the unit reads the same
-(see Layout). dof_grad and dof_warp were laid out from 9ae9fde and proved equal
-to the RTL of e82d56f. Rows marked older RTL describe a unit that changed
-after its check. Every check read the inner stages of synthesis and ran under
-the job above. Output and macro pin bits count the bits that were compared.
-Run time, processor time and peak memory are those of the check alone, as its
-report gives them. The checks on 70f644b and later commits ran at a lower
-priority on the loaded machine described under Layout, and the older checks
-on da7f6a2 on a nearly idle one.
+Each routed netlist was proved equal to the RTL of the commit in its row,
+whose RTL of that unit reads the same as that of 144714a (see Layout).
+dof_grad and dof_warp were laid out from 9ae9fde, and dof_pyr from e82d56f.
+The dof_band row is the netlist of its second, passing run. Every check read
+the inner stages of synthesis and ran under the job above. Output and macro
+pin bits count the bits that were compared. Run time, processor time and peak
+memory are those of the check alone, as its report gives them. The checks ran
+at a lower priority on the loaded machine described under Layout.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
 | dof_ingest | 70f644b | 142 | 80 | proved | 15 s | 5 s | 0.3 GB |
 | dof_csr | 70f644b | 914 | 0 | proved | 55 s | 18 s | 0.7 GB |
-| dof_sched | 70f644b | 644 | 563 | proved, older RTL | 177 s | 42 s | 1.3 GB |
+| dof_sched | 144714a | 644 | 563 | proved | 19 s | 41 s | 1.4 GB |
 | dof_solve | 70f644b | 73 | 0 | proved | 109 s | 30 s | 1.1 GB |
-| dof_post | da7f6a2 | 2,280 | 511 | proved, older RTL | 14 s | 30 s | 1.5 GB |
-| dof_axi | da7f6a2 | 651 | 888 | proved, older RTL | 10 s | 26 s | 1.5 GB |
-| dof_band | da7f6a2 | 1,010 | 3,424 | proved, older RTL | 39 s | 89 s | 2.7 GB |
+| dof_post | 144714a | 2,280 | 511 | proved | 23 s | 48 s | 1.3 GB |
+| dof_axi | 144714a | 651 | 888 | proved | 17 s | 40 s | 1.3 GB |
+| dof_band | 144714a | 1,010 | 3,424 | proved | 46 s | 112 s | 2.3 GB |
 | dof_warp | e82d56f | 250 | 0 | proved | 297 s | 142 s | 2.6 GB |
-| dof_pyr | da7f6a2 | 1,416 | 6,976 | proved, older RTL | 50 s | 121 s | 3.4 GB |
+| dof_pyr | 144714a | 1,416 | 6,976 | proved | 51 s | 125 s | 3.2 GB |
 | dof_grad | e82d56f | 1,753 | 8,878 | proved | 459 s | 410 s | 4.4 GB |
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make
-measure-1080p` and `make synth` rows were measured on the RTL of 80724c2 and
-were not run again on the release. The release changes dof_sched and
+Every figure below names the target that measured it. The `make synth`
+rows were measured on the RTL of 144714a. The `make measure-1080p` rows were
+measured on the RTL of 80724c2 and were not run again on the release. The release changes dof_sched and
 dof_ingest after it only for frames cut short, framing errors, a group that
 waits while its frame is cut and partial groups at K > 1, and adds assertions
 that synthesis leaves out. The 1080p frames hold none of those cases. The
@@ -314,19 +317,62 @@ logs. It completed on the RTL of 70f644b, whose scheduler logic is that of
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 80724c2 | 420,677 um2 (macros 343,641, cells 77,035), 96,963 flops, no latches | `make synth` |
-| SRAM macros of the default build | 405 (fakeram_256x64 x 117, fakeram_256x128 x 116, fakeram7_128x64 x 115, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,022,976 bytes (budget 1,048,576, checked by the summary); I and J stores 93.9 % and 96.4 % full | `make synth` |
-| Worst setup slack by the synthesis tool's layout estimate | +3.3 ps at 1,739 ps (warp bilinear product) | `make synth` |
-| Worst setup slack before buffering | -292.6 ps (penable to the scheduler's frame tag), 4,319 end points failing | `make synth` |
+| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 144714a | 421,492 um2 (macros 343,641, cells 77,851), 98,998 flops, no latches | `make synth` |
+| SRAM macros of the default build | 405 (fakeram_256x64 x 117, fakeram_256x128 x 116, fakeram7_128x64 x 115, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,022,976 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
+| Worst setup slacks by the synthesis tool's layout estimate, whole design | +0.2 ps at 1,739 ps (dof_warp bilinear product), +6.9 ps (dof_csr control register to the frame number of dof_sched), +9.3 and +10.0 ps (dof_warp bilinear product); worst path of each unit in the table below | `make synth` |
+| Worst setup slack before buffering | -283.9 ps (a temporal difference of dof_warp to a partial product), 4,658 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC, RTL of 144714a | every net routed and no router DRC violation in every unit; dof_ingest, dof_csr, dof_solve and dof_warp meet setup and hold at both corners on the RTL of main, dof_grad misses hold at BC by 0.4 ps, and dof_pyr, dof_band, dof_axi, dof_post and dof_sched have rows on older RTL only (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL, RTL of 144714a | dof_ingest, dof_csr, dof_solve, dof_warp and dof_grad proved equal to RTL that reads the same as main's; the other five proved equal to older RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Layout unit by unit, same config.mk and SDC, RTL of 144714a | every net routed and no router DRC violation in every unit; 8 of 10 units meet setup and hold at both corners (dof_band in its second run, with a hold margin of 40 ps), dof_pyr misses setup at WC by 161.9 ps and dof_grad hold at BC by 0.4 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL, RTL of 144714a | all ten proved equal to RTL that reads the same as that of 144714a (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs, `make formal-ci` on 66b658c (the proofs of main but for the ring harness of the registered dof_pyr input, since taken back, whose release form passed in the release) | all 35 tasks of make formal-ci pass: unbounded, bounded at depths 10 to 42, and 9 covers; `rate` `reach` did not finish and moved to `make formal-long`; depths and reach in `formal/README.rst` | `make formal` |
 | Deliberate test bugs, `.ci/run` on 2965e6d | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
 | Registered tests, `.ci/run` on 2965e6d (6 processors) | 763 runs passed, 2 failed (`top_abort_states`, `top_hunt_abort_states_302`, which fail only with the registered inputs of dof_grad and dof_pyr that main no longer has), 8 runs of 6 tests known to fail, of which 2 tests were rewritten and pass on main | `make test` |
 | Line and branch coverage of `rtl/`, `.ci/run` on 2965e6d, 537 unit and top-level runs under Verilator | 99.0 % of lines, 98.9 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+
+### Synthesis of the default build
+
+`make synth` maps every store of the default build onto fakeram macros. The
+capacity counts the bits of the macros, the data counts the words and width
+of the store, and the fill is the data over the capacity.
+
+| Store | Arrays | Macros | Capacity (bytes) | Data (bytes) | Fill |
+|---|---|---|---|---|---|
+| `u_axi.u_band.u_response.u_fifo.u_ram` | 2 | 6 | 6,144 | 1,144 | 18.6 % |
+| `u_axi.u_source.u_response.u_fifo.u_ram` | 2 | 6 | 6,144 | 2,288 | 37.2 % |
+| `u_band.u_store.u_store.u_ram` | 16 | 144 | 344,064 | 331,776 | 96.4 % |
+| `u_grad.u_column.u_sums` | 1 | 30 | 45,056 | 38,250 | 84.9 % |
+| `u_grad.u_store.u_ram` | 16 | 48 | 212,992 | 188,032 | 88.3 % |
+| `u_ingest.u_line.u_fifo.u_ram` | 2 | 8 | 4,096 | 3,360 | 82.0 % |
+| `u_post.u_buffers` | 1 | 4 | 16,384 | 15,360 | 93.8 % |
+| `u_post.u_median.u_rows` | 1 | 8 | 15,360 | 15,360 | 100.0 % |
+| `u_pyr.u_store.u_ram` | 16 | 144 | 344,064 | 322,944 | 93.9 % |
+| `u_sched.u_coarse.u_store` | 1 | 7 | 28,672 | 21,866 | 76.3 % |
+
+The layout estimate of a whole-design run names only the latest paths of the
+top module, so the worst path of each unit comes from a run of that unit alone
+at the default build (`make synth TOP=<unit>`). Its ports are timed against
+the port delays of `syn/dof.sdc`. dof_csr and dof_ingest ran on 70f644b, whose
+RTL of those units reads the same as that of 144714a, and the other units on
+144714a. The area includes the macros. dof_solve misses the estimate by 1.5 ps
+on a 32-bit subtraction of its b side, one add in its stage. Its layout meets
+setup by 55.7 ps at WC on the same RTL, so the RTL was not changed. dof_pyr
+meets the estimate by 1.3 ps on the path from its registered
+window request to `grad_word_ready` that fails in its layout (see Layout).
+
+| Unit | Slack (ps) | From | To | Area (um2) | Flops |
+|---|---|---|---|---|---|
+| dof_ingest | +23.4 | `u_source.addr_low[0]` | `u_source.addr_low[30]` | 1,734 | 495 |
+| dof_csr | +0.6 | `paddr[6]` | `prdata[18]` | 2,840 | 4,402 |
+| dof_sched | +6.4 | `u_rate.state[1]` | `u_rate.slots[31]` | 14,772 | 8,145 |
+| dof_solve | -1.5 | `u_bside.s5_b_bx[0]` | `u_bside.s6_nv[31]` | 4,599 | 7,159 |
+| dof_post | +63.7 | `u_median.out_valid` | `u_stats.row_sums[76]` | 16,890 | 10,019 |
+| dof_axi | +20.7 | `u_pyramid.u_split.u_offer.read_ptr` | `u_flow.u_tracker.g_flops.u_fifo.entries[2][42]` | 9,892 | 10,354 |
+| dof_band | +1.6 | `cfg[412]` | `j_resident_ptr[15]` | 124,502 | 8,187 |
+| dof_warp | +2.2 | `u_bilinear.x_left[1]` | `u_bilinear.left_product[701]` | 14,634 | 15,933 |
+| dof_pyr | +1.3 | `window_req_q[17]` | `grad_word_ready` | 127,504 | 12,233 |
+| dof_grad | +0.8 | `u_column.s4_leave_xy[0]` | `u_column.s5_delta_xy[27]` | 108,605 | 25,644 |
 
 ## Known issues
 
@@ -335,8 +381,8 @@ Tests that are known to fail are listed, with a reason each, in
 there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- dof_grad misses hold at BC by 0.4 ps (TNS -0.4) on one register-to-register path inside the unit, u_column.u_writes.g_flops.u_fifo.entries[1][207] to u_store.g_bank[13].u_ram.g_macros.row_wdata[207], after the hold repair of the clock tree step. Setup is met at both corners (+73.4 ps at WC) now that dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage). An earlier layout of the same input registers gave the same figures. No second attempt was made at this hold miss, which is a matter of the layout rather than of the RTL. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
-- dof_pyr, dof_band, dof_axi, dof_post and dof_sched changed after their layout and equivalence rows (the registered inputs of dof_pyr and its handling of an abort that meets a first pixel in its input skid buffer, the abort fixes of dof_band, dof_axi and dof_post, and the guesses of two groups built ahead in dof_sched), and they were not laid out again on the RTL of main, so their layout and equivalence rows describe older RTL.
+- dof_pyr misses setup at WC by 161.9 ps (TNS -214.7) on the path from its registered window request through the store's bank arbitration to the output `grad_word_ready` (window_req_q[10] to grad_word_ready). The register launches one clock-tree insertion (about 420 ps at WC) after the clock pin, and about 910 ps of arbitration and buffering follow before the output, which must leave 25 % of the period to the neighbour. The layout of dof_pyr before its inputs were registered met setup (+33.3 ps at WC on b9b40e6). `grad_word_ready` must come from registered state, or the grant to dof_grad be decided from the window request before its register, to close it, and either changes the fixed store latency by which dof_grad pairs each I word response with its request. One layout was made on the RTL of main, and the RTL was not changed.
+- dof_grad misses hold at BC by 0.4 ps (TNS -0.4) on one register-to-register path inside the unit, u_column.u_writes.g_flops.u_fifo.entries[1][207] to u_store.g_bank[13].u_ram.g_macros.row_wdata[207], after the hold repair of the clock tree step. Setup is met at both corners (+73.4 ps at WC) now that dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage). An earlier layout of the same input registers gave the same figures. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. In these two tests most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. The costs per frame do not explain that figure, and this test was not traced. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
