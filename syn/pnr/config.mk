@@ -25,9 +25,10 @@ export MACRO_PLACE_HALO = 2 2
 # repair every failing end point
 export TNS_END_PERCENT = 100
 
-# Routing costs a few register-to-macro hold paths of dof_band up to 19 ps at
-# BC, so that unit is repaired with a wider hold margin.
-HOLD_WIDE_UNITS = dof_band
+# Routing takes up to 19 ps at BC from a few hold paths into the write data of
+# the RAM banks of dof_band and dof_grad, so these units are repaired with a
+# wider hold margin.
+HOLD_WIDE_UNITS = dof_band dof_grad
 export HOLD_SLACK_MARGIN ?= $(if $(filter $(HOLD_WIDE_UNITS),$(DESIGN_NAME)),40,10)
 
 # hooks
