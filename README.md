@@ -226,18 +226,20 @@ zero where it is not given.
 | dof_band | 144714a | 101,308 | 32 | +15.3 / +572.5 | +73.2 / +22.1 | passed, hold margin 40 ps | 7 min | 2.3 GB |
 | dof_warp | 9ae9fde | 145,291 | 0 | +27.3 / +694.3 | +65.5 / +3.3 | passed | 50 min | 1.9 GB |
 | dof_pyr | e82d56f | 130,535 | 80 | -161.9 (TNS -214.7) / +451.5 | +60.3 / +6.4 | failed setup at WC | 28 min | 3.0 GB |
-| dof_grad | 9ae9fde | 243,419 | 122 | +73.4 / +581.8 | +37.9 / -0.4 (TNS -0.4) | failed hold at BC | 74 min | 4.4 GB |
+| dof_grad | 9ae9fde | 243,419 | 122 | +73.4 / +581.8 | +37.9 / -0.4 (TNS -0.4) | failed hold at BC, hold margin 10 ps | 74 min | 4.4 GB |
+| dof_grad | 9ae9fde | 283,915 | 122 | +45.0 / +591.7 | +86.7 / +23.4 | passed, hold margin 40 ps | 20 min | 4.7 GB |
 
 dof_pyr misses setup at WC by 161.9 ps on the path from its registered window
 request through the store's bank arbitration to the output `grad_word_ready`
 (window_req_q[10] to grad_word_ready), which is described under Known issues.
-dof_grad misses hold at BC by 0.4 ps on one register-to-register path, from
-u_column.u_writes.g_flops.u_fifo.entries[1][207] to
-u_store.g_bank[13].u_ram.g_macros.row_wdata[207]. The first run of dof_band
-missed hold at BC by 8.7 ps on a register-to-macro path (row_wdata[174] of
-bank 0 to its macro), and the second run, the flow alone on the same netlist
-with a hold margin of 40 ps, passed. `syn/pnr/config.mk` sets that margin for
-dof_band.
+The first runs of dof_band and dof_grad missed hold at BC on paths into the
+write data of their RAM banks, by 8.7 ps (row_wdata[174] of bank 0 of dof_band
+to its macro) and by 0.4 ps (u_column.u_writes.g_flops.u_fifo.entries[1][207]
+to u_store.g_bank[13].u_ram.g_macros.row_wdata[207] of dof_grad). Their second
+runs took the netlist of the first (`make pnr-flow`) with a hold margin of
+40 ps and passed. The margin cost dof_band 8,900 cells and 56.2 ps of setup
+slack at WC, and dof_grad 40,496 cells and 28.4 ps. `syn/pnr/config.mk` sets that margin for both units, and
+the run time and peak memory of a second run cover the flow alone.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -260,11 +262,14 @@ the check one hour and 7 GB.
 Each routed netlist was proved equal to the RTL of the commit in its row,
 whose RTL of that unit reads the same as that of 144714a (see Layout).
 dof_grad and dof_warp were laid out from 9ae9fde, and dof_pyr from e82d56f.
-The dof_band row is the netlist of its second, passing run. Every check read
-the inner stages of synthesis and ran under the job above. Output and macro
-pin bits count the bits that were compared. Run time, processor time and peak
-memory are those of the check alone, as its report gives them. The checks ran
-at a lower priority on the loaded machine described under Layout.
+dof_band and dof_grad have a row for the netlist of each of their two
+layouts. The check of the second, passing layout of dof_grad had not ended
+after 600 s when this table was written, so that netlist is not yet proved.
+Every check read the inner stages of synthesis and ran under the job above.
+Output and macro pin bits count the bits that were compared. Run time,
+processor time and peak memory are those of the check alone, as its report
+gives them. The checks ran at a lower priority on the loaded machine described
+under Layout.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
@@ -274,10 +279,12 @@ at a lower priority on the loaded machine described under Layout.
 | dof_solve | 70f644b | 73 | 0 | proved | 109 s | 30 s | 1.1 GB |
 | dof_post | 144714a | 2,280 | 511 | proved | 23 s | 48 s | 1.3 GB |
 | dof_axi | 144714a | 651 | 888 | proved | 17 s | 40 s | 1.3 GB |
-| dof_band | 144714a | 1,010 | 3,424 | proved | 46 s | 112 s | 2.3 GB |
+| dof_band | 144714a | 1,010 | 3,424 | proved, first layout | 45 s | 118 s | 2.5 GB |
+| dof_band | 144714a | 1,010 | 3,424 | proved, second layout | 46 s | 112 s | 2.3 GB |
 | dof_warp | e82d56f | 250 | 0 | proved | 297 s | 142 s | 2.6 GB |
 | dof_pyr | 144714a | 1,416 | 6,976 | proved | 51 s | 125 s | 3.2 GB |
-| dof_grad | e82d56f | 1,753 | 8,878 | proved | 459 s | 410 s | 4.4 GB |
+| dof_grad | e82d56f | 1,753 | 8,878 | proved, first layout | 459 s | 410 s | 4.4 GB |
+| dof_grad | 144714a | not recorded | not recorded | not finished, second layout | over 600 s | not recorded | not recorded |
 
 ## Measured results
 
@@ -322,8 +329,8 @@ logs. It completed on the RTL of 70f644b, whose scheduler logic is that of
 | Worst setup slacks by the synthesis tool's layout estimate, whole design | +0.2 ps at 1,739 ps (dof_warp bilinear product), +6.9 ps (dof_csr control register to the frame number of dof_sched), +9.3 and +10.0 ps (dof_warp bilinear product); worst path of each unit in the table below | `make synth` |
 | Worst setup slack before buffering | -283.9 ps (a temporal difference of dof_warp to a partial product), 4,658 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC, RTL of 144714a | every net routed and no router DRC violation in every unit; 8 of 10 units meet setup and hold at both corners (dof_band in its second run, with a hold margin of 40 ps), dof_pyr misses setup at WC by 161.9 ps and dof_grad hold at BC by 0.4 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL, RTL of 144714a | all ten proved equal to RTL that reads the same as that of 144714a (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Layout unit by unit, same config.mk and SDC, RTL of 144714a | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners (dof_band and dof_grad in their second runs, with a hold margin of 40 ps), dof_pyr misses setup at WC by 161.9 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL, RTL of 144714a | every routed netlist proved equal to RTL that reads the same as that of 144714a, but that of the second, passing layout of dof_grad, whose check had not ended (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs, `make formal-ci` on 66b658c (the proofs of main but for the ring harness of the registered dof_pyr input, since taken back, whose release form passed in the release) | all 35 tasks of make formal-ci pass: unbounded, bounded at depths 10 to 42, and 9 covers; `rate` `reach` did not finish and moved to `make formal-long`; depths and reach in `formal/README.rst` | `make formal` |
@@ -382,7 +389,7 @@ there. Beyond the failing tests:
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
 - dof_pyr misses setup at WC by 161.9 ps (TNS -214.7) on the path from its registered window request through the store's bank arbitration to the output `grad_word_ready` (window_req_q[10] to grad_word_ready). The register launches one clock-tree insertion (about 420 ps at WC) after the clock pin, and about 910 ps of arbitration and buffering follow before the output, which must leave 25 % of the period to the neighbour. The layout of dof_pyr before its inputs were registered met setup (+33.3 ps at WC on b9b40e6). `grad_word_ready` must come from registered state, or the grant to dof_grad be decided from the window request before its register, to close it, and either changes the fixed store latency by which dof_grad pairs each I word response with its request. One layout was made on the RTL of main, and the RTL was not changed.
-- dof_grad misses hold at BC by 0.4 ps (TNS -0.4) on one register-to-register path inside the unit, u_column.u_writes.g_flops.u_fifo.entries[1][207] to u_store.g_bank[13].u_ram.g_macros.row_wdata[207], after the hold repair of the clock tree step. Setup is met at both corners (+73.4 ps at WC) now that dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage). An earlier layout of the same input registers gave the same figures. In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
+- dof_band and dof_grad meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps and 0.4 ps short at a margin of 10 ps). The margin adds 40,496 cells to dof_grad. dof_grad now meets setup at both corners (+45.0 ps at WC), because dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage). In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. In these two tests most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. The costs per frame do not explain that figure, and this test was not traced. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
