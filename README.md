@@ -264,7 +264,7 @@ whose RTL of that unit reads the same as that of 144714a (see Layout).
 dof_grad and dof_warp were laid out from 9ae9fde, and dof_pyr from e82d56f.
 dof_band and dof_grad have a row for the netlist of each of their two
 layouts. The check of the second, passing layout of dof_grad had not ended
-after 600 s when this table was written, so that netlist is not yet proved.
+after 1,020 s when this table was written, so that netlist is not yet proved.
 Every check read the inner stages of synthesis and ran under the job above.
 Output and macro pin bits count the bits that were compared. Run time,
 processor time and peak memory are those of the check alone, as its report
@@ -284,7 +284,7 @@ under Layout.
 | dof_warp | e82d56f | 250 | 0 | proved | 297 s | 142 s | 2.6 GB |
 | dof_pyr | 144714a | 1,416 | 6,976 | proved | 51 s | 125 s | 3.2 GB |
 | dof_grad | e82d56f | 1,753 | 8,878 | proved, first layout | 459 s | 410 s | 4.4 GB |
-| dof_grad | 144714a | not recorded | not recorded | not finished, second layout | over 600 s | not recorded | not recorded |
+| dof_grad | 144714a | not recorded | not recorded | not finished, second layout | over 1,020 s | not recorded | not recorded |
 
 ## Measured results
 
