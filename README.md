@@ -140,7 +140,7 @@ own total and the number of processors it was given. The processor time of a
 step counts every process that the step waited for, the proofs included in
 their own step and in the total.
 
-Two runs of `.ci/run` on clean clones with an empty HOME were measured on this
+Three runs of `.ci/run` on clean clones with an empty HOME were measured on this
 machine (8 processors, 23 GB). The 2-processor run was held to processors 0
 and 1 (`taskset -c 0,1`), every other process of the machine kept off them,
 and `.ci/run` took its job count from the two processors it was given. Its
@@ -148,19 +148,21 @@ commit, 94b3f23, failed only its elaboration step (a read of the issue queue
 that could pass the end of the array, mended in 9740dce without a change of
 behaviour), and the RTL of main differs from it also in dof_post's handling of
 an abort. The 6-processor run was held to processors 2 to 7 on the commit of
-main (3aaf838), with layout runs of the unit flows beside it.
+main (3aaf838), with layout runs of the unit flows beside it. The 8-processor
+run was made on the same commit on all eight processors once the 2-processor
+run had ended, with no other job on the machine.
 
 | Run | lint | elab | mutants | test | coverage | formal | Whole run | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
 | 2 processors, 94b3f23 | 59 s | 1 s (failed) | 2 min 5 s | 70 min 41 s | 1 min 20 s | 76 min 36 s | 76 min 36 s | 151.7 min (147.4 user, 4.3 system) | 2.28 GB |
 | 6 processors, 3aaf838 | 39 s | 1 s | 1 min 7 s | 26 min 21 s | 1 min 12 s | 31 min 34 s | 31 min 35 s | 152.5 min (147.4 user, 5.1 system) | 2.28 GB |
+| 8 processors, 3aaf838 | 18 s | 1 s | 52 s | 18 min 31 s | 45 s | 19 min 27 s | 20 min 28 s | 157.4 min (151.8 user, 5.6 system) | 2.28 GB |
 
 The formal column is the wall-clock time of the proofs, which run beside the
 other steps from the start. The peak is the largest resident set of one
-process. The 8-processor figure was not measured, because two of the
-processors were held by the 2-processor run while the other run was made.
+process.
 
-The two runs gave these results.
+The 2-processor and 6-processor runs gave these results, and the 8-processor run the same as the 6-processor run.
 
 | Step | 2 processors, 94b3f23 | 6 processors, 3aaf838 |
 |---|---|---|
@@ -404,7 +406,6 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
-- One `.ci/run` on 6 processors took 31 min 35 s, above the 30 minutes that a run may take on 8, with layout runs of the unit flows beside it (CI run time, above). The 8-processor time has not been measured on an idle machine. The 2-processor run took 76 min 36 s, within its 90 minutes. Two attempts were made at the run time. The top-level tests under Verilator remain the largest part of a run, and none of their stimulus has been shortened.
 
 ## Tools
 
