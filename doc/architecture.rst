@@ -170,6 +170,10 @@ issue the pixel again. With the figures below the loop is S + 34 cycles.
      - 3
      - from an accepted window or word request to its data
      - line_store_random
+   * - TEMPLATE_READ_LATENCY (``dof_pkg``)
+     - 4
+     - from a window request at dof_pyr or dof_grad to its data
+     - assertions of dof_warp, dof_pyr and dof_grad
    * - WARP_LATENCY (``dof_warp``)
      - 21, 20, 19 at WARP_ROWS 4, 2, 1
      - from the last cycle of a slot to the mismatch
@@ -259,8 +263,12 @@ that tensor.
 
 Sched announces groups to dof_grad up to four ahead of the issuing group,
 so the tensors and G side of the next groups are solved while the current
-group issues. Only the next group has its coarse guesses prepared, because the
-guess buffer of the other parity is still read by the current group. The
+group issues. The coarse guesses of the next two groups are built ahead, each
+into one of four guess buffers taken in turn, so the buffer of a group being
+built is never the one that the current group reads. Building only the next
+group cost the group after every short group (the last group of a row) up to
+three idle slots, because its build could start only when that short group
+started. The
 lookahead relies on dof_grad passing a column sum on only once its Ix/Iy word
 is in the store (see Storage). Without that hold the warp read unknown Ix/Iy
 words and the top level wrote wrong flow words of translate_160x90_l4.
@@ -375,11 +383,12 @@ of 16 pixels. Those waits made sched_line_rate_120x96_l4_w7_k1 (344.0 to
 Narrow frames at four levels still fall behind. In top_hunt_narrow_rate
 (17 x 512, L = 4, W = 11, K = 1, line period 104 cycles, fixed memory latency
 of 20 cycles) the stream sees no backpressure in either frame, but the row
-latency of frame 0 grows from 71.9 to 134.2 line periods over 441 rows, so the
-back end sustains about 119 cycles per input line against a LINE_CYCLES of 71.
-A trace of the issue unit in one run of that test, over cycles 20,000 to
-60,000 of frame 0, charges the slots in which the head of the issue queue
-could not start as follows.
+latency of frame 0 grows from 71.9 to 114.5 line periods over 441 rows, so the
+back end sustains about 114 cycles per input line against a LINE_CYCLES of 71.
+Before the guesses of two groups were built ahead the latency grew to 134.2
+line periods (about 119 cycles per line). A trace of the issue unit in one run
+of that test at that time, over cycles 20,000 to 60,000 of frame 0, charges
+the slots in which the head of the issue queue could not start as follows.
 
 .. list-table::
    :header-rows: 1
@@ -399,13 +408,38 @@ could not start as follows.
 A level-0 row of 17 pixels is a group of 16 and a group of 1, so four queued
 groups hold only about 34 slots (102 cycles) of work. A group starts 75 to 135
 cycles after it enters the queue (medians by level and by position in the
-row), and most of the head's waits are for its first tensor. The group after a
-one-pixel group starts its guess build only when that group starts, three
-cycles before its own slot. A copy of the design with an issue queue of six
-groups and dof_grad taking four groups ahead instead of two gave the same row
-latencies to the cycle in this test, so the depth of the queues is not the
-limit. The rate at which dof_grad forms the tensors of short rows was not
-measured.
+row), and most of the head's waits are for its first tensor. A copy of the
+design with an issue queue of six groups and dof_grad taking four groups ahead
+instead of two gave the same row latencies to the cycle in this test.
+
+A second trace, of top_stream_rate_17x96_l4_w11_k1 in the simulator, showed
+where the time went once the back end had fallen behind. dof_grad takes a
+group as soon as it is offered, and its fixed cost per row pass is about 55
+cycles from taking the first group of a row to its first window sum and 68 to
+its first tensor, so a group's first tensor is solved about 91 cycles after it
+enters the queue. With only the next group's guesses built, the group after
+every one-pixel group waited two or three slots for its guess build, which
+started when the one-pixel group did. Those waits were about 10 % of the slots
+(67 of 653 slots in 2,000 cycles). The guesses of the next two groups are now
+built ahead into four buffers, and that wait is gone. In the two 2,000-cycle
+windows after the frame start the head waits for its first tensor in 10 % and
+5 % of the slots, and the worst row latency of the test fell from 118.69 and 148.04 line periods
+(frames 1 and 2) to 109.51 and 133.60. With the guesses built ahead, a copy
+with an issue queue of six groups gave 101.82 and 120.79 and one of eight the
+same, so the four-group queue accounts for part of the remaining loss at 17
+pixels wide. The deeper queue is not part of the design, because the test
+still fails with it and the specification fixes four groups.
+
+The rest is spent once per frame, which LINE_CYCLES does not count. At a frame
+start the first row of each level waits for the coarser row above it, then
+for dof_grad's preload passes of its level (``2 h W_l`` cycles) and for its
+first tensors, so about 420 slots (1,270 cycles) of each frame of 17 x 96 and
+448 slots (1,340 cycles) of each frame of 32 x 96 stay idle. At a frame end
+the back end waits about 1,110 cycles after the last flow row for the frame
+statistics before it takes the next frame. Together these come to about 33
+line periods of 72 cycles and 18 of 133 cycles, against a vertical blanking
+of 16 line periods in both tests. At 32 pixels wide the back end issues in
+every slot from about 6,000 cycles after the frame start to its last row.
 
 The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
 the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),
@@ -470,6 +504,30 @@ accepted only in a cycle in which its bank is used neither by the window port
 nor by a lower-numbered word port, so the port number is its priority. Both
 the window port and the word ports return read data STORE_READ_LATENCY (3)
 cycles after acceptance.
+
+dof_pyr and dof_grad register the window request from the warp at their
+input, so their window ports answer TEMPLATE_READ_LATENCY (4) cycles after
+the request. The warp sends its I and Ix/Iy requests one cycle earlier to
+match, so the banks are read in the same cycle after issue as before and the
+warp latency is unchanged. The register is needed because hold repair puts
+most of a cycle of buffers on the unit's input ports, which left too little
+time for the column clamp and the bank decode. For the same reason dof_pyr
+takes the stream through a skid buffer and registers the released rows and
+the interlock positions, and dof_grad registers the abort, the released rows
+and the level widths and window half size from the configuration. The
+registered released rows and interlock positions lag by one cycle, which can
+only delay a write.
+
+The skid buffer delays the first pixel of a frame by one cycle, so a frame
+can be taken by dof_pyr in the cycle of an abort or after it. Its descriptor
+would then reach the scheduler one cycle later, when a drain with nothing
+outstanding has already ended, and the frame would be queued as a live one.
+dof_pyr therefore drops a first pixel that is held in the skid buffer or
+offered on its port while the abort is asserted, together with every later
+pixel up to the end of that frame. A frame taken in an abort cycle is opened
+as aborted and sends no descriptor. In both cases the scheduler records the
+frame from the aborted outcome of the front end, as it does for a frame
+aborted before its first pixel left dof_ingest.
 
 .. list-table::
    :header-rows: 1
@@ -747,9 +805,14 @@ free. The next frame cannot overlap the sweep, because sched starts a frame
 only after every flow row of the previous one has completed. A truncated frame
 ends with the row that carries the frame end, so its last received row is
 finished in the same way, and a frame of one row is emitted entirely by the
-sweep. An abort stops the sweep. The words already in the network drain, any
-complete flow row is written as usual, and the partial row and the held rows
-are then dropped.
+sweep. An abort stops the sweep. The words already in the network drain, and
+the partial row, the held rows and every completed flow row not yet sent are
+then dropped together. The credits of the dropped completed rows are returned
+as if those rows had been written. The AXI master drops requests and beats
+only while it is halted, and its halt can end before the words ahead of the
+abort have drained. dof_post therefore offers no request or beat from the end
+of the halt until the drop, so that no row of the aborted frame is written
+and none is left in front of the next frame.
 
 An abort that reaches the back end in or after the cycle of the frame's last
 flow row completion leaves that frame to end complete. Sched neither flushes

@@ -30,6 +30,8 @@ VERILATOR_OPTIONS = [
     "-Wno-style",
 ]
 COVERAGE_OPTIONS = ["--coverage-line"]
+# every build compiles the same runtime library, which takes most of a small build
+OBJECT_CACHE = ROOT / "dv" / "objcache.py"
 
 
 @dataclass
@@ -176,6 +178,24 @@ def move_to_top_build(test, top_files, outlined_files, top_options, build_jobs, 
     return True
 
 
+def keep_sim_run(tests):
+    """Run a test registered for both simulators under Verilator alone, but for a few.
+
+    A reset test keeps its simulator run, and so does the first test of every testbench
+    build, because an unknown value after reset or in a RAM enable fails only in the
+    four-state simulator.
+    """
+    builds = set()
+    for test in tests:
+        if not {"verilator", "sim"} <= set(test.tools):
+            continue
+        build = (test.files, test.top, tuple(test.compile_options))
+        if "reset" in test.name or build not in builds:
+            builds.add(build)
+            continue
+        test.tools = [tool for tool in test.tools if tool != "sim"]
+
+
 def parse_known(path):
     known = {}
     if path is None or not path.exists():
@@ -243,6 +263,9 @@ class Runner:
     def __init__(self, arguments):
         self.arguments = arguments
         self.build = (ROOT / arguments.build).resolve()
+        folder = getattr(arguments, "object_cache", "")
+        cache = ROOT / folder if folder else self.build / "objects"
+        os.environ["DOF_OBJECT_CACHE"] = str(cache.resolve())
         self.builds = {}
         # top-level builds take 6 to 9 GB each in the C++ compiler
         self.large_builds = threading.BoundedSemaphore(arguments.large_builds)
@@ -272,6 +295,7 @@ class Runner:
         if self.arguments.coverage:
             options = COVERAGE_OPTIONS + options
         command = (shlex.split(self.arguments.verilator) + VERILATOR_OPTIONS + [
+            "-MAKEFLAGS", "OBJCACHE=" + str(OBJECT_CACHE),
             "-j", str(test.build_jobs or self.arguments.build_jobs),
             "-Mdir", str(folder),
             "--top-module", test.top,
@@ -392,6 +416,8 @@ def main():
     parser.add_argument("--large-builds", type=int, default=2,
                         help="builds with opt_fast (the top-level testbench) at once")
     parser.add_argument("--build-timeout", type=int, default=900)
+    parser.add_argument("--object-cache", default="",
+                        help="folder of the runtime library's objects, shared by the builds")
     parser.add_argument("--coverage", action="store_true",
                         help="build for line and branch coverage and keep each run's data")
     parser.add_argument("--plusarg", action="append", default=[],
@@ -399,6 +425,9 @@ def main():
     parser.add_argument("--top-build", action="store_true",
                         help="run the top-level Verilator tests of the default build on the "
                              "outlined build that make coverage uses")
+    parser.add_argument("--single-simulator", action="store_true",
+                        help="run a test registered for both simulators under Verilator, "
+                             "but for reset tests and the first test of each build")
     parser.add_argument("--top-files", default="dv/tb/tb.f",
                         help="file list of the top-level testbench")
     parser.add_argument("--top-options", default="",
@@ -425,6 +454,8 @@ def main():
     for test in tests:
         if "python" not in test.tools:
             test.plusargs += arguments.plusarg
+    if arguments.single_simulator:
+        keep_sim_run(tests)
     known = parse_known(arguments.known)
     runner = Runner(arguments)
 
@@ -460,7 +491,10 @@ def main():
 
     # runs
     passed = failed = known_failures = 0
+    # the longest time-outs mark the longest runs, which start first so that none of them
+    # is left to run alone at the end
     jobs = [(test, tool) for test in tests for tool in test.tools]
+    jobs.sort(key=lambda job: -job[0].timeout)
     with concurrent.futures.ThreadPoolExecutor(max_workers=arguments.jobs) as pool:
         futures = [pool.submit(runner.run_one, test, tool) for test, tool in jobs]
         for future in concurrent.futures.as_completed(futures):

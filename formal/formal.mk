@@ -13,18 +13,19 @@ FORMAL_TASKS := \
   band.own \
   noref.flag noref.flag_reach noref.rows noref.rows_reach noref.pace noref.pace_reach \
   ring.release ring.release_v1 ring.release_reach ring.slots_reach ring.pyr_bmc ring.pyr_reach \
-  axi.bmc axi.data axi.abort \
+  axi.bmc axi.data axi.abort axi.watch axi.rules axi.watch_cover axi.limits_cover \
   line_store.image line_store.search line_store.gradient
 FORMAL_LONG_TASKS := \
   sched.watch sched.watch_pdr \
   rate.gap rate.reach band.wrap noref.pace_deep ring.slots ring.pyr \
-  axi.full axi.limits axi.limits_cover axi.counts axi.counts_induct \
+  axi.full \
   line_store.image_data line_store.search_data line_store.gradient_data
 
 # the longest tasks start first, so that make -j does not leave one of them to
 # run alone at the end
-FORMAL_FIRST := rate.gap row.lemmas
-FORMAL_ORDER = $(filter $(FORMAL_FIRST),$(FORMAL_TASKS)) $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
+FORMAL_FIRST := sched.reach band.own sched.watch_bmc sched.ready row.lemmas
+FORMAL_ORDER = $(foreach task,$(FORMAL_FIRST),$(filter $(task),$(FORMAL_TASKS))) \
+  $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
 .PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-noref formal-ring formal-sva
 

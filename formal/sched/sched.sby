@@ -12,7 +12,7 @@ prove_task: mode bmc
 ready: depth 41
 order: depth 42
 cover_task: mode cover
-cover_task: depth 44
+cover_task: depth 42
 cover_task: vcd off
 watch: mode prove
 watch: depth 24
@@ -22,11 +22,12 @@ watch_bmc: mode bmc
 watch_bmc: depth 41
 
 [engines]
-prove_task: abc bmc3
-cover_task: smtbmc bitwuzla
+ready: smtbmc yices
+order: abc bmc3
+cover_task: smtbmc yices
 watch: smtbmc bitwuzla
 watch_pdr: abc pdr
-watch_bmc: abc bmc3
+watch_bmc: smtbmc yices
 
 [script]
 one_frame: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_sched \
@@ -85,6 +86,7 @@ setundef -anyseq
 ../../rtl/dof_sched_rate.sv
 ../../rtl/dof_sched_frame.sv
 ../../rtl/dof_sched.sv
+../common/dof_formal_sched_rows.svh
 dof_formal_sched_check.sv
 dof_formal_sched_watch.sv
 dof_formal_sched.sv

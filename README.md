@@ -23,20 +23,26 @@ Release 1.0 contains the RTL of the ten units behind `dof_top` with their unit
 testbenches, the top-level testbench with its reference model, the proofs of
 `formal/`, the deliberate test bugs of `dv/mutants/`, and the synthesis,
 layout, equivalence and gate-level flows. Since release 1.0 both reset pins
-assert asynchronously, the
-scheduler's issue side keeps the documented schedule (contexts from a ring of
-32, four groups announced, slots counted from each frame start), and CI runs
-each top-level test once. The rate figures were measured on the present RTL,
-and the CI, test, coverage, proof and mutant rows say which run they come
-from. The accuracy rows come
-from an earlier run of the reference model, which is unchanged. The rows of
-`make measure-1080p` and `make synth` and the layout, equivalence and
-gate-level rows say which RTL they were measured on. The prior flow (the first
-item of the later work, which starts the coarsest level from the flow of the
-previous frame) is specified in `doc/interface.rst`
-and `doc/algorithm.rst` and implemented in the reference model with its
-generated cases, but it is not built in the RTL. The known issues at the end
-are part of the state of the block.
+assert asynchronously, the scheduler's issue side keeps the documented
+schedule (contexts from a ring of 32, four groups announced, the coarse
+guesses of two groups built ahead, slots counted from each frame start), and
+dof_grad and dof_pyr register their inputs, with dof_warp requesting its
+templates one cycle earlier so that the warp latency is unchanged. Three abort
+faults found by the abort sweeps at a frame start are mended: the AXI master
+ends a drain only once every client's queues are empty, the band withdraws a
+read presented in the first cycle of an abort, and post drops the flow rows it
+has not sent. The AXI master's burst counts, outstanding limits and page and
+length rules are proved without a bound. CI runs each test once and the
+deliberate test bugs in the simulator. The rate figures were measured on the
+present RTL, and the CI, test, coverage, proof and mutant rows say which run
+they come from. The accuracy rows come from an earlier run of the reference
+model, which is unchanged. The rows of `make measure-1080p` and `make synth`
+and the layout, equivalence and gate-level rows say which RTL they were
+measured on. The prior flow (the first item of the later work, which starts
+the coarsest level from the flow of the previous frame) is specified in
+`doc/interface.rst` and `doc/algorithm.rst` and implemented in the reference
+model with its generated cases, but it is not built in the RTL.
+The known issues at the end are part of the state of the block.
 
 ## Features
 
@@ -110,50 +116,65 @@ passes. The lint waivers, each with its reason, are in `rtl/lint_waivers.vlt`.
 10) with one job per processor. Beside them, at normal priority, it runs lint
 (the eight builds in parallel), elaboration, the deliberate test bugs, the
 tests and coverage one after another. The proofs then take the processors that
-the other steps leave idle, and all of them once those steps end. The job
+the other steps leave idle, and all of them once those steps end. The
+scheduler's reach task and the band proof, the longest, start first. The job
 count of every step is the number of processors that `.ci/run` is given.
 
 The tests start with the top-level Verilator build, which takes the longest,
 and each top-level test of the default build runs once, on that build, with
 coverage. Coverage merges the data of `make test` and runs only the top-level
 tests that `make test` ran in the simulator and that are not known failures
-(the 20 tests that reset a domain). Each deliberate test bug is one build of
-its own unit testbench on a copy of the RTL and one run of its test, with one
-compiler job per copy. The simulator compiles each testbench and option set
-once and keeps the image in `build/sim-cache` for the other runs of it. The log closes with the wall-clock time of every step
-(`build/ci_times.txt`), and `.ci/run` adds its own total and the number of
-processors it was given.
+(the 32 tests that reset a domain). A unit test registered for both simulators
+runs under Verilator alone, but for the tests that reset a domain and the first
+test of each testbench build, which keep their simulator run for the checks on
+unknown values (`dv/README.rst`). This leaves 99 simulator runs of the 255 that
+the lists register. Every Verilator build takes the runtime library's objects from
+a cache in the build folder (`dv/objcache.py`), because compiling that library
+was about 23 of the 28 CPU seconds of a small unit testbench. The runs then start
+in the order of their time-outs, longest first, so that the parameter corners and
+the longest top-level tests do not end the step alone.
 
-Two runs of `.ci/run` on clean clones of the same commit (2965e6d, the RTL of
-main but for dof_grad and dof_pyr, whose registered inputs were later taken
-out) with an empty HOME started together on this machine (8 processors, 23
-GB). One was held to processors 0 and 1 (`taskset -c 0,1`, every other process
-kept off them), the other to the remaining six, beside which proof runs and
-test builds also ran. Neither is a measurement on an idle machine.
+Each deliberate test bug is compiled and run in the simulator, which takes
+seconds per copy, and the unmutated test runs first in the same way. The two
+equivalence proofs of the table start first, because M22 takes the longest. The
+simulator compiles each testbench and option set once and keeps the image in
+`build/sim-cache` for the other runs of it. The log closes with the wall-clock
+and processor time of every step (`build/ci_times.txt`), and `.ci/run` adds its
+own total and the number of processors it was given. The processor time of a
+step counts every process that the step waited for, the proofs included in
+their own step and in the total.
 
-| Run | lint | elab | mutants | test | coverage | formal | Whole run |
-|---|---|---|---|---|---|---|---|
-| 6 processors | 62 s | 1 s | 13 min 7 s | 41 min 50 s | 1 min 38 s | still running at 75 min | over 75 min |
-| 2 processors | 66 s | 1 s | 24 min 53 s | 521 runs passed at 90 min | | | not finished at 90 min |
+Three runs of `.ci/run` on clean clones with an empty HOME were measured on this
+machine (8 processors, 23 GB). The 2-processor run was held to processors 0
+and 1 (`taskset -c 0,1`), every other process of the machine kept off them,
+and `.ci/run` took its job count from the two processors it was given. Its
+commit, 94b3f23, failed only its elaboration step (a read of the issue queue
+that could pass the end of the array, mended in 9740dce without a change of
+behaviour), and the RTL of main differs from it also in dof_post's handling of
+an abort. The 6-processor run was held to processors 2 to 7 on the commit of
+main (3aaf838), with layout runs of the unit flows beside it. The 8-processor
+run was made on the same commit on all eight processors once the 2-processor
+run had ended, with no other job on the machine.
 
-The 2-processor run is over the 90 minutes that one run may take on such a
-machine, so the run time on 2 processors is a known issue. The release's run,
-before this structure, took 58 minutes and 409 CPU minutes on this machine
-while other jobs ran beside it, and its largest process held 0.94 GB.
+| Run | lint | elab | mutants | test | coverage | formal | Whole run | Processor time | Peak memory |
+|---|---|---|---|---|---|---|---|---|---|
+| 2 processors, 94b3f23 | 59 s | 1 s (failed) | 2 min 5 s | 70 min 41 s | 1 min 20 s | 76 min 36 s | 76 min 36 s | 151.7 min (147.4 user, 4.3 system) | 2.28 GB |
+| 6 processors, 3aaf838 | 39 s | 1 s | 1 min 7 s | 26 min 21 s | 1 min 12 s | 31 min 34 s | 31 min 35 s | 152.5 min (147.4 user, 5.1 system) | 2.28 GB |
+| 8 processors, 3aaf838 | 18 s | 1 s | 52 s | 18 min 31 s | 45 s | 19 min 27 s | 20 min 28 s | 157.4 min (151.8 user, 5.6 system) | 2.28 GB |
 
-The last complete run of the release RTL gave these results. The 6-processor
-run above gave the same for lint, elaboration and the mutants, and its tests and
-coverage differed only in the two failures that the later commit mended by
-taking the registered inputs out (coverage 537 runs, 99.0 % of lines, 98.9 %
-of branches).
+The formal column is the wall-clock time of the proofs, which run beside the
+other steps from the start. The peak is the largest resident set of one
+process.
 
-| Step | Result |
-|---|---|
-| `make lint`, `make elab` | 8 builds clean, rtl/ formatted, no latch, loop or undriven net |
-| `make mutants-ci` | 27 killed, 2 proved equivalent, 1 waived, of 30 |
-| `make test` | 681 passed, 0 failed, 5 known failures (4 tests) |
-| `make coverage` | 488 runs, 99.0 % of lines, 99.0 % of branches, every cover point hit or excluded with its reason |
-| `make formal-ci` | 35 tasks PASS |
+The 2-processor and 6-processor runs gave these results, and the 8-processor run the same as the 6-processor run.
+
+| Step | 2 processors, 94b3f23 | 6 processors, 3aaf838 |
+|---|---|---|
+| `make lint`, `make elab` | 8 builds clean, rtl/ formatted; elaboration failed on the queue index | 8 builds clean, rtl/ formatted; elaboration clean |
+| `make mutants-ci` | 27 killed, 2 proved equivalent, 1 waived, of 30 | 27 killed, 2 proved equivalent, 1 waived, of 30 |
+| `make test` | 622 passed, 0 failed, 5 known failures (listed) | 623 passed, 0 failed, 4 known failures (listed), and the fifth listed test passed |
+| `make coverage` | 550 runs, 99.0 % of lines, 98.9 % of branches | 550 runs, 99.0 % of lines, 98.9 % of branches |
+| `make formal-ci` | 39 tasks PASS | 39 tasks PASS |
 
 ### Layout
 
@@ -182,40 +203,53 @@ timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
 Each row is one run of `make pnr PNR_TOP=<unit>` from the same settings, and
-the RTL column gives the commit that the unit was synthesized from. dof_ingest
-and dof_sched were laid out on c92e7df, whose RTL of those units is that of the
-release. For the other eight units the release's sources are those of da7f6a2
-apart from assertions and coverage comments that synthesis leaves out, which
-was checked by comparing the sources after the preprocessor with SYNTHESIS
-defined. From b9b40e6 to da7f6a2 the RTL changes only in dof_csr, dof_ingest and
-dof_sched_issue, so dof_band and dof_pyr have the same RTL at both. A second
-run of dof_pyr, on RTL that wrote its level sizes through the package's
-`level_size` and whose netlist was proved equal to the RTL of its row, missed
-setup at WC by 22.3 ps (TNS -115.6) on window_req[12] to u_store.lane_high_q[9],
-the same kind of input path as that of dof_grad. The release keeps the RTL of
-the passing run, whose margin on that path is small. Cells count the standard cells after layout (hold
-buffers included, fill and tap cells not). Run time and peak memory cover
-synthesis and the flow together, and the peak is the largest resident set of
-one process. dof_ingest, dof_sched, dof_solve, dof_post, dof_axi, dof_band and
-dof_pyr ran while the machine was heavily loaded by other jobs (a load average
-of 30 to 87 on 8 cores), the other three on a nearly idle machine, so run times
-compare only within each group. Every unit has every signal net routed and no router DRC
-violation. TNS is zero where it is not given.
+the RTL column gives the commit that the unit was synthesized from. The RTL of
+main is that of 144714a, and the RTL of every unit reads the same at 144714a
+as at the commit of its row. This was checked by running every file of `rtl/`
+at both commits through Verilator's preprocessor (`verilator -E -P`) with
+SYNTHESIS and the layout build's defines, removing whitespace and coverage
+comments, and comparing the files that each unit instantiates, together with
+the common blocks and `dof_pkg`. The only difference in those files is that
+`dof_pkg` of 144714a adds a constant that only dof_warp reads
+(TEMPLATE_READ_LATENCY) to that of 70f644b.
+
+Cells count the standard cells after layout (hold buffers included, fill and
+tap cells not). Run time and peak memory cover synthesis and the flow
+together, and the peak is the largest resident set of one process. The runs
+ran at a lower priority, with two or four processors, while other jobs loaded
+the machine to a load average of 13 to 72 on 6 processors. Run times
+therefore follow the load more than the size of the unit. The runs of
+dof_solve, dof_warp and dof_grad met a load average of 50 to 72, and those of
+dof_sched, dof_post, dof_axi and the second run of dof_band one of about 20.
+Every unit has every signal net routed and no router DRC violation. TNS is
+zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
-| dof_ingest | c92e7df | 3,446 | 4 | +201.9 / +631.8 | +30.7 / +8.9 | passed | 22 min | 0.4 GB |
-| dof_csr | da7f6a2 | 27,487 | 0 | +99.2 / +471.7 | +27.7 / +8.2 | passed | 1 min | 0.6 GB |
-| dof_sched | c92e7df | 38,748 | 5 | +61.7 / +544.5 | +43.3 / +7.7 | passed | 16 min | 0.7 GB |
-| dof_solve | 0d081d6 | 42,411 | 0 | +76.5 / +644.5 | +37.7 / +8.1 | passed | 12 min | 0.7 GB |
-| dof_post | 0d081d6 | 53,790 | 6 | +230.8 / +779.5 | +67.6 / +9.0 | passed | 12 min | 1.0 GB |
-| dof_axi | 0d081d6 | 62,331 | 12 | +372.1 / +725.2 | +39.9 / +7.1 | passed | 14 min | 0.9 GB |
-| dof_band | b9b40e6 | 93,567 | 32 | +65.3 / +520.7 | +65.0 / +2.5 | passed | 13 min | 2.4 GB |
-| dof_warp | da7f6a2 | 138,714 | 0 | +10.4 / +688.7 | +56.0 / +3.7 | passed | 4 min | 1.9 GB |
-| dof_pyr | b9b40e6 | 131,697 | 80 | +33.3 / +419.4 | +61.0 / +4.3 | passed | 14 min | 3.5 GB |
-| dof_grad | da7f6a2 | 252,724 | 122 | -15.6 (TNS -18.8) / +468.6 | +41.9 / +2.8 | failed setup at WC | 8 min | 4.3 GB |
+| dof_ingest | 70f644b | 3,446 | 4 | +201.9 / +631.8 | +30.7 / +8.9 | passed | 4 min | 0.4 GB |
+| dof_csr | 70f644b | 26,633 | 0 | +103.2 / +469.5 | +26.3 / +8.1 | passed | 7 min | 0.6 GB |
+| dof_sched | 144714a | 48,184 | 5 | +72.3 / +623.5 | +46.4 / +8.8 | passed | 2 min | 0.9 GB |
+| dof_solve | 70f644b | 42,443 | 0 | +55.7 / +679.6 | +45.0 / +9.2 | passed | 26 min | 0.7 GB |
+| dof_post | 144714a | 52,880 | 6 | +232.2 / +763.8 | +53.4 / +7.3 | passed | 3 min | 1.0 GB |
+| dof_axi | 144714a | 63,524 | 12 | +346.6 / +675.2 | +40.4 / +7.0 | passed | 2 min | 1.0 GB |
+| dof_band | 144714a | 92,408 | 32 | +71.5 / +544.7 | +58.2 / -8.7 (TNS -8.7) | failed hold at BC, hold margin 10 ps | 10 min | 2.3 GB |
+| dof_band | 144714a | 101,308 | 32 | +15.3 / +572.5 | +73.2 / +22.1 | passed, hold margin 40 ps | 7 min | 2.3 GB |
+| dof_warp | 9ae9fde | 145,291 | 0 | +27.3 / +694.3 | +65.5 / +3.3 | passed | 50 min | 1.9 GB |
+| dof_pyr | e82d56f | 130,535 | 80 | -161.9 (TNS -214.7) / +451.5 | +60.3 / +6.4 | failed setup at WC | 28 min | 3.0 GB |
+| dof_grad | 9ae9fde | 243,419 | 122 | +73.4 / +581.8 | +37.9 / -0.4 (TNS -0.4) | failed hold at BC, hold margin 10 ps | 74 min | 4.4 GB |
+| dof_grad | 9ae9fde | 283,915 | 122 | +45.0 / +591.7 | +86.7 / +23.4 | passed, hold margin 40 ps | 20 min | 4.7 GB |
 
-dof_grad misses setup on an input path, which is described under Known issues.
+dof_pyr misses setup at WC by 161.9 ps on the path from its registered window
+request through the store's bank arbitration to the output `grad_word_ready`
+(window_req_q[10] to grad_word_ready), which is described under Known issues.
+The first runs of dof_band and dof_grad missed hold at BC on paths into the
+write data of their RAM banks, by 8.7 ps (row_wdata[174] of bank 0 of dof_band
+to its macro) and by 0.4 ps (u_column.u_writes.g_flops.u_fifo.entries[1][207]
+to u_store.g_bank[13].u_ram.g_macros.row_wdata[207] of dof_grad). Their second
+runs took the netlist of the first (`make pnr-flow`) with a hold margin of
+40 ps and passed. The margin cost dof_band 8,900 cells and 56.2 ps of setup
+slack at WC, and dof_grad 40,496 cells and 28.4 ps. `syn/pnr/config.mk` sets that margin for both units, and
+the run time and peak memory of a second run cover the flow alone.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -235,50 +269,43 @@ the netlist, so a proof does not cover those bits. Only a proof passes, and a
 check that ends without an answer or refuses its inputs fails. The job gives
 the check one hour and 7 GB.
 
-The routed netlists of dof_ingest and dof_sched were proved equal to the RTL
-of c92e7df, and the other eight to the RTL of da7f6a2, whose sources of those
-units read the same as the release's under SYNTHESIS (see Layout). Those of
-dof_solve, dof_post and dof_axi were also proved equal to the RTL of 0d081d6,
-which they were laid out from. Every check read the inner
-stages of synthesis and ran under the job above. Output and macro pin bits
-count the bits that were compared. Run time, processor time and peak memory
-are those of the check alone, as its report gives them. The three checks
-against 0d081d6 and the two against c92e7df ran on the heavily loaded machine,
-the others on a nearly idle one.
+Each routed netlist was proved equal to the RTL of the commit in its row,
+whose RTL of that unit reads the same as that of 144714a (see Layout).
+dof_grad and dof_warp were laid out from 9ae9fde, and dof_pyr from e82d56f.
+dof_band and dof_grad have a row for the netlist of each of their two
+layouts. The check of the second, passing layout of dof_grad had not ended
+after 1,020 s when this table was written, so that netlist is not yet proved.
+Every check read the inner stages of synthesis and ran under the job above.
+Output and macro pin bits count the bits that were compared. Run time,
+processor time and peak memory are those of the check alone, as its report
+gives them. The checks ran at a lower priority on the loaded machine described
+under Layout.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| dof_ingest | c92e7df | 142 | 80 | proved | 24 s | 6 s | 0.3 GB |
-| dof_csr | da7f6a2 | 914 | 0 | proved | 8 s | 14 s | 0.8 GB |
-| dof_sched | c92e7df | 644 | 563 | proved | 81 s | 41 s | 1.3 GB |
-| dof_solve | da7f6a2 | 73 | 0 | proved | 9 s | 24 s | 1.2 GB |
-| dof_post | da7f6a2 | 2,280 | 511 | proved | 14 s | 30 s | 1.5 GB |
-| dof_axi | da7f6a2 | 651 | 888 | proved | 10 s | 26 s | 1.5 GB |
-| dof_band | da7f6a2 | 1,010 | 3,424 | proved | 39 s | 89 s | 2.7 GB |
-| dof_warp | da7f6a2 | 250 | 0 | proved | 50 s | 109 s | 3.2 GB |
-| dof_pyr | da7f6a2 | 1,416 | 6,976 | proved | 50 s | 121 s | 3.4 GB |
-| dof_grad | da7f6a2 | 1,753 | 8,878 | proved | 77 s | 177 s | 4.8 GB |
-| dof_solve | 0d081d6 | 73 | 0 | proved | 97 s | 27 s | 1.2 GB |
-| dof_post | 0d081d6 | 2,280 | 511 | proved | 132 s | 47 s | 1.6 GB |
-| dof_axi | 0d081d6 | 651 | 888 | proved | 127 s | 34 s | 1.5 GB |
+| dof_ingest | 70f644b | 142 | 80 | proved | 15 s | 5 s | 0.3 GB |
+| dof_csr | 70f644b | 914 | 0 | proved | 55 s | 18 s | 0.7 GB |
+| dof_sched | 144714a | 644 | 563 | proved | 19 s | 41 s | 1.4 GB |
+| dof_solve | 70f644b | 73 | 0 | proved | 109 s | 30 s | 1.1 GB |
+| dof_post | 144714a | 2,280 | 511 | proved | 23 s | 48 s | 1.3 GB |
+| dof_axi | 144714a | 651 | 888 | proved | 17 s | 40 s | 1.3 GB |
+| dof_band | 144714a | 1,010 | 3,424 | proved, first layout | 45 s | 118 s | 2.5 GB |
+| dof_band | 144714a | 1,010 | 3,424 | proved, second layout | 46 s | 112 s | 2.3 GB |
+| dof_warp | e82d56f | 250 | 0 | proved | 297 s | 142 s | 2.6 GB |
+| dof_pyr | 144714a | 1,416 | 6,976 | proved | 51 s | 125 s | 3.2 GB |
+| dof_grad | e82d56f | 1,753 | 8,878 | proved, first layout | 459 s | 410 s | 4.4 GB |
+| dof_grad | 144714a | not recorded | not recorded | not finished, second layout | over 1,020 s | not recorded | not recorded |
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make
-measure-1080p` and `make synth` rows were measured on the RTL of 80724c2 and
-were not run again on the release. The release changes dof_sched and
-dof_ingest after it only for frames cut short, framing errors, a group that
-waits while its frame is cut and partial groups at K > 1, and adds assertions
-that synthesis leaves out. The 1080p frames hold none of those cases. The
-reworked issue side of the scheduler (contexts from a ring of 32, four groups
-announced, a start on the first guess, level-0 rows chosen ahead of their
-flow row buffers) changes the issue cycles of those frames. On it (RTL of
-7b9584f, whose scheduler is that of main) `make measure-1080p` completed three
-of its four runs: the single frame with random DRAM latency, the single frame
-at a fixed latency for two images, and the three frames with random latency.
-The fourth, two images of three frames at a fixed latency, had not finished
-when the rows below were written, so the fixed-latency equality with a
-reference is measured only on the RTL of 80724c2.
+Every figure below names the target that measured it. The `make synth` rows
+were measured on the RTL of 144714a, whose RTL is that of main. The
+`make measure-1080p` rows of the present scheduler were measured on the RTL of
+9740dce, which differs from main only in dof_post's handling of an abort. The
+run of two images of two frames at a fixed latency runs one image per
+simulator process (`measure_1080p_schedule_image0` and `_image1`), and
+`dv/params/measure_1080p.py` compares the row completion cycles of the two
+logs.
 
 | Figure | Value | Target |
 |---|---|---|
@@ -288,28 +315,29 @@ reference is measured only on the RTL of 80724c2.
 | Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure, RTL of 80724c2 | 0 cycles (target 0) | `make measure-1080p` |
 | Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.72 line periods (target 96) | `make measure-1080p` |
 | Single 1920x1080 frame without a reference, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles, RTL of 7b9584f | 0 backpressure cycles, worst row latency 71.69 line periods, every flow word equal to the model | `make measure-1080p` (`measure_1080p_first_random`) |
-| Three 1920x1080 frames, same settings, RTL of 7b9584f | 0 backpressure cycles in every frame, worst row latency 71.68, 71.70 and 71.72 line periods (target 96), every flow word equal to the model | `make measure-1080p` (`measure_1080p_random`) |
+| Three 1920x1080 frames, same settings, RTL of 9740dce | 0 backpressure cycles in every frame, worst row latency 71.66, 71.69 and 71.64 line periods (target 96), every flow word equal to the model | `make measure-1080p` (`measure_1080p_random`) |
 | Single 1920x1080 frame without a reference, two images, DRAM latency fixed at 600 cycles, RTL of 7b9584f | equal row completion cycles for both images, 0 backpressure cycles, worst row latency 71.50 line periods | `make measure-1080p` (`measure_1080p_first_schedule`) |
+| Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of 9740dce | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.50 line periods in each frame (target 96); on 70f644b the same figures, with the flow words and pyramids of the first image equal to the model | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
-| Cycles per input line against LINE_CYCLES, 46 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, reworked issue side | 51 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248) | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
-| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 118.7 to 148.0 and from 80.6 to 83.3 line periods between frames 1 and 2) | `make test` (`top_stream_rate_*`) |
-| Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, reworked issue side | 0 cycles in both frames; latency of frame 0 from 71.9 to 134.2 line periods, about 119 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
+| Cycles per input line against LINE_CYCLES, 48 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, guesses of two groups built ahead | 53 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248), where the testbench frees flow row buffers later than a 120-pixel row allows; with buffers back within 199 cycles both run at 248.0 | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
+| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 109.5 to 133.6 and from 80.6 to 83.3 line periods between frames 1 and 2) | `make test` (`top_stream_rate_*`) |
+| Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, guesses of two groups built ahead | 0 cycles in both frames; latency of frame 0 from 71.9 to 114.5 line periods (134.2 before the guesses were built ahead), about 114 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 80724c2 | 420,677 um2 (macros 343,641, cells 77,035), 96,963 flops, no latches | `make synth` |
-| SRAM macros of the default build | 405 (fakeram_256x64 x 117, fakeram_256x128 x 116, fakeram7_128x64 x 115, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,022,976 bytes (budget 1,048,576, checked by the summary); I and J stores 93.9 % and 96.4 % full | `make synth` |
-| Worst setup slack by the synthesis tool's layout estimate | +3.3 ps at 1,739 ps (warp bilinear product) | `make synth` |
-| Worst setup slack before buffering | -292.6 ps (penable to the scheduler's frame tag), 4,319 end points failing | `make synth` |
+| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 144714a | 421,492 um2 (macros 343,641, cells 77,851), 98,998 flops, no latches | `make synth` |
+| SRAM macros of the default build | 405 (fakeram_256x64 x 117, fakeram_256x128 x 116, fakeram7_128x64 x 115, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,022,976 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
+| Worst setup slacks by the synthesis tool's layout estimate, whole design | +0.2 ps at 1,739 ps (dof_warp bilinear product), +6.9 ps (dof_csr control register to the frame number of dof_sched), +9.3 and +10.0 ps (dof_warp bilinear product); worst path of each unit in the table below | `make synth` |
+| Worst setup slack before buffering | -283.9 ps (a temporal difference of dof_warp to a partial product), 4,658 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners on the RTL of their rows, dof_grad misses setup at WC by 15.6 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL | all ten proved equal to RTL whose logic is the release's, dof_ingest and dof_sched to c92e7df, the other eight to da7f6a2 (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Layout unit by unit, same config.mk and SDC, RTL of 144714a | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners (dof_band and dof_grad in their second runs, with a hold margin of 40 ps), dof_pyr misses setup at WC by 161.9 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL, RTL of 144714a | every routed netlist proved equal to RTL that reads the same as that of 144714a, but that of the second, passing layout of dof_grad, whose check had not ended (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
-| Proofs, `make formal-ci` on 66b658c (the proofs of main but for the ring harness of the registered dof_pyr input, since taken back, whose release form passed in the release) | all 35 tasks of make formal-ci pass: unbounded, bounded at depths 10 to 42, and 9 covers; `rate` `reach` did not finish and moved to `make formal-long`; depths and reach in `formal/README.rst` | `make formal` |
-| Deliberate test bugs, `.ci/run` on 2965e6d | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
-| Registered tests, `.ci/run` on 2965e6d (6 processors) | 763 runs passed, 2 failed (`top_abort_states`, `top_hunt_abort_states_302`, which fail only with the registered inputs of dof_grad and dof_pyr that main no longer has), 8 runs of 6 tests known to fail, of which 2 tests were rewritten and pass on main | `make test` |
-| Line and branch coverage of `rtl/`, `.ci/run` on 2965e6d, 537 unit and top-level runs under Verilator | 99.0 % of lines, 98.9 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+| Proofs, `make formal-ci` on e82d56f (the proofs and RTL of main but for the abort change of dof_post and one simulation assertion of dof_axi) | all 39 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules among them), bounded at depths 10 to 42, and covers; depths and reach in `formal/README.rst` | `make formal` |
+| Deliberate test bugs, `.ci/run` on 3aaf838 (6 processors) | 27 killed, 2 proved equivalent, 1 waived, of 30 | `make mutants-ci` |
+| Registered tests, `.ci/run` on 3aaf838 (6 processors) | 623 runs passed, 0 failed, 4 tests known to fail (`dv/known_issues.txt`); the fifth listed test, `top_abort_sweep_before`, passed in this run | `make test` |
+| Line and branch coverage of `rtl/`, `.ci/run` on 3aaf838, 550 unit and top-level runs under Verilator | 99.0 % of lines, 98.9 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
 | Prior flow in the models, 320x180, L=4, W=11, K=1, translation, rotation and two objects, frames 2 to 4 with the map | mean angular error within 0.05 degrees of float64 (limit 0.5), at least 99.91 % of confident pixels within 1/8 px (limit 95 %) | `python3 dv/model/dof_prior_accuracy.py --size 320x180 --levels 4 --window-sel 3 --frames 5 translate rotate two_object` |
 | Prior flow in the models, 60 px per frame at 960x540, L=3, W=7, K=1, frames 2 to 19 with the map | within 0.03 degrees of float64 in every frame; 98.8 % to 96.1 % within 1/8 px in frames 2 to 4, 94.4 % falling to 80.6 % in frames 5 to 19 (limit 95 %) | `make accuracy-prior` |
 
@@ -365,6 +393,49 @@ requirements is stated for L=4, W=11 and K=1 at 1920x1080, where the prior map
 has not been measured, because at 1920 pixels wide the default build accepts
 PRIOR_ENABLE only at L=4 and the full-size float64 run takes far longer.
 
+### Synthesis of the default build
+
+`make synth` maps every store of the default build onto fakeram macros. The
+capacity counts the bits of the macros, the data counts the words and width
+of the store, and the fill is the data over the capacity.
+
+| Store | Arrays | Macros | Capacity (bytes) | Data (bytes) | Fill |
+|---|---|---|---|---|---|
+| `u_axi.u_band.u_response.u_fifo.u_ram` | 2 | 6 | 6,144 | 1,144 | 18.6 % |
+| `u_axi.u_source.u_response.u_fifo.u_ram` | 2 | 6 | 6,144 | 2,288 | 37.2 % |
+| `u_band.u_store.u_store.u_ram` | 16 | 144 | 344,064 | 331,776 | 96.4 % |
+| `u_grad.u_column.u_sums` | 1 | 30 | 45,056 | 38,250 | 84.9 % |
+| `u_grad.u_store.u_ram` | 16 | 48 | 212,992 | 188,032 | 88.3 % |
+| `u_ingest.u_line.u_fifo.u_ram` | 2 | 8 | 4,096 | 3,360 | 82.0 % |
+| `u_post.u_buffers` | 1 | 4 | 16,384 | 15,360 | 93.8 % |
+| `u_post.u_median.u_rows` | 1 | 8 | 15,360 | 15,360 | 100.0 % |
+| `u_pyr.u_store.u_ram` | 16 | 144 | 344,064 | 322,944 | 93.9 % |
+| `u_sched.u_coarse.u_store` | 1 | 7 | 28,672 | 21,866 | 76.3 % |
+
+The layout estimate of a whole-design run names only the latest paths of the
+top module, so the worst path of each unit comes from a run of that unit alone
+at the default build (`make synth TOP=<unit>`). Its ports are timed against
+the port delays of `syn/dof.sdc`. dof_csr and dof_ingest ran on 70f644b, whose
+RTL of those units reads the same as that of 144714a, and the other units on
+144714a. The area includes the macros. dof_solve misses the estimate by 1.5 ps
+on a 32-bit subtraction of its b side, one add in its stage. Its layout meets
+setup by 55.7 ps at WC on the same RTL, so the RTL was not changed. dof_pyr
+meets the estimate by 1.3 ps on the path from its registered
+window request to `grad_word_ready` that fails in its layout (see Layout).
+
+| Unit | Slack (ps) | From | To | Area (um2) | Flops |
+|---|---|---|---|---|---|
+| dof_ingest | +23.4 | `u_source.addr_low[0]` | `u_source.addr_low[30]` | 1,734 | 495 |
+| dof_csr | +0.6 | `paddr[6]` | `prdata[18]` | 2,840 | 4,402 |
+| dof_sched | +6.4 | `u_rate.state[1]` | `u_rate.slots[31]` | 14,772 | 8,145 |
+| dof_solve | -1.5 | `u_bside.s5_b_bx[0]` | `u_bside.s6_nv[31]` | 4,599 | 7,159 |
+| dof_post | +63.7 | `u_median.out_valid` | `u_stats.row_sums[76]` | 16,890 | 10,019 |
+| dof_axi | +20.7 | `u_pyramid.u_split.u_offer.read_ptr` | `u_flow.u_tracker.g_flops.u_fifo.entries[2][42]` | 9,892 | 10,354 |
+| dof_band | +1.6 | `cfg[412]` | `j_resident_ptr[15]` | 124,502 | 8,187 |
+| dof_warp | +2.2 | `u_bilinear.x_left[1]` | `u_bilinear.left_product[701]` | 14,634 | 15,933 |
+| dof_pyr | +1.3 | `window_req_q[17]` | `grad_word_ready` | 127,504 | 12,233 |
+| dof_grad | +0.8 | `u_column.s4_leave_xy[0]` | `u_column.s5_delta_xy[27]` | 108,605 | 25,644 |
+
 ## Known issues
 
 Tests that are known to fail are listed, with a reason each, in
@@ -375,16 +446,16 @@ there. Beyond the failing tests:
 - On 60 px per frame at 960x540, L=3, W=7, K=1, the fixed-point model with the prior map keeps fewer than 95 % of its vectors within 1/8 px of the float64 model from frame 5 on (80.6 % at the lowest), while its mean angular error stays within 0.03 degrees of it, and the motion is still not tracked after 19 frames (Prior flow accuracy).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- dof_grad misses setup at WC by 15.6 ps (window_req[12] to u_store.lane_high_q[10]). About 760 ps of the path are hold buffers that hold repair put on the input, because the minimum input delays count from a neighbour launching 100 ps after the clock pin while the clock tree of the unit is about 500 ps deep at WC. A version that registered the window request, abort, released rows and geometry at the inputs of dof_grad and dof_pyr (with dof_warp sending its template requests one cycle earlier, so the warp latency stayed 21, 20 and 19 cycles) met setup in a dof_grad layout (+73.4 ps at WC, hold -0.4 ps at BC on one register-to-register path, routed netlist proved equal to its RTL). It is not part of main, because with the input skid buffer of dof_pyr an abort while only the front end is busy was not counted in FRAMES_ABORTED (`top_abort_states`), and marking the entries of first pixels held in that buffer as aborted did not mend it. In dof_pyr the input `grad_word_req` also feeds the store's arbitration and address logic.
-- dof_csr, dof_sched, dof_solve and dof_ingest changed with the reset and scheduler work since their layout rows, so those rows describe older RTL.
+- dof_pyr misses setup at WC by 161.9 ps (TNS -214.7) on the path from its registered window request through the store's bank arbitration to the output `grad_word_ready` (window_req_q[10] to grad_word_ready). The register launches one clock-tree insertion (about 420 ps at WC) after the clock pin, and about 910 ps of arbitration and buffering follow before the output, which must leave 25 % of the period to the neighbour. The layout of dof_pyr before its inputs were registered met setup (+33.3 ps at WC on b9b40e6). `grad_word_ready` must come from registered state, or the grant to dof_grad be decided from the window request before its register, to close it, and either changes the fixed store latency by which dof_grad pairs each I word response with its request. One layout was made on the RTL of main, and the RTL was not changed.
+- dof_band and dof_grad meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps and 0.4 ps short at a margin of 10 ps). The margin adds 40,496 cells to dof_grad. dof_grad now meets setup at both corners (+45.0 ps at WC), because dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage). In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
-- Narrow frames at four levels fall behind the stream. At 17x512 with L=4, W=11 and K=1 the back end sustains about 119 cycles per line where LINE_CYCLES reads 71. At a line period of 104 cycles the stream sees no backpressure in the two frames of `top_hunt_narrow_rate`, but the row latency of frame 0 grows from 71.9 to 134.2 line periods, so a longer frame or a line period near LINE_CYCLES would see backpressure. Nearly every group of a 17-pixel frame is short, four queued groups hold about 102 cycles of work, and the head of the issue queue mostly waits for the tensor of its first pixel from dof_grad and the G side (`doc/architecture.rst`, rate tests). A copy with an issue queue of six groups and dof_grad taking four groups ahead instead of two gave the same latency to the cycle, so the limit is not the depth of either queue. It is more likely the rate at which dof_grad forms the tensors of short rows, which was not measured.
-- The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
-- The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) fails the induction step on the row buffer count from a state that reset cannot reach, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task, the AXI `limits` tasks and the line store data tasks did not finish and run only in `make formal-long`. The unbounded AXI task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and moved to `make formal-long`, so the AXI master's properties are proved only to depths 10 to 14 in CI. The burst counts and outstanding limits were also tried without a bound (`axi` `counts` by PDR, stopped undecided after 20 minutes, and `counts_induct` by k-induction at depth 16, whose induction step fails on `p_b_matched` from a state that reset cannot reach), and both moved to `make formal-long`. No watched-burst form was written, and the limits are still reached only in `limits_cover` of `make formal-long`.
+- Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. In these two tests most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. The costs per frame do not explain that figure, and this test was not traced. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
+- The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). No proof of the whole bound with the memory, the G side, grad's acceptance and the solver's loop abstracted to environments bounded by the specification's figures was written. The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
+- The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) now carries the row buffer count as an invariant and fails the induction step on `p_watch_solved`, from a state that reset cannot reach in which a frame ends before the watched pixel's final update, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task (depth 48, which would reach the second frame's first reads, where the ring wraps) and the line store data tasks did not finish and run only in `make formal-long`, and the band has no watched-row or unbounded proof. The AXI master's burst counts, outstanding limits and the issue and retirement of every burst are proved unbounded with a watched burst per identifier (`axi` `watch`, k-induction at depth 6), and `limits_cover` reaches all three limits, both in `make formal`. The page, length and stability rules are proved unbounded as well (`rules`). The unbounded PDR task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and runs in `make formal-long`, and the AXI conservation and write data properties are proved only to depths 10 to 14.
 - The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) is undecided on the reworked issue side and runs only in `make formal-long`. A first strengthening (`p_fetch_in_range`, a fetch holds a count of 1 to 16 and builds nothing while it reads) failed its induction step on a queued group count outside 1 to 16, and with the queue and current count invariants kept in the task the induction step had not answered its last query after 7 minutes, when it was stopped. `make formal` runs the same properties bounded at depth 24 (`gap_bmc`), which checks the invariants but is too short for a wait of 48 cycles, so `p_group_gap` itself is not checked by any task of `make formal`. The `slots` and `wait` tasks pass. The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run. The rate proof's cover task (`reach`), which shows a group of three passes and a wait at half its bound, reached neither cover within 44 steps and 33 minutes on the reworked issue side (before the rework it reached them in cycles 27 and 70), so it runs only in `make formal-long`, and no cover of the rate harness runs in CI.
 - `doc/algorithm.rst` states the rules by which the scheduler chooses rows and issues them. The issue trace tests (`top_issue_times_*`) check every issue of three configurations against the slot timeline, the passes of each group, raster order, K issues per pixel and each row's readiness at its first issue, but the schedule model does not compute the issue queue, so the slot of each group's first issue is not predicted.
-- At one level with K = 1 and 2-cycle slots (W = 5 and 7), `sched_line_rate_120x64_l1_w5_k1` and `sched_line_rate_120x64_l1_w7_k1` run about 2 % above LINE_CYCLES (258.2 and 257.9 cycles per line against 248, limit 253.6). At 17 and 32 pixels wide and four levels the back end falls behind a stream at LINE_CYCLES plus 1 % (`top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`). One attempt was made at these figures on the reworked issue side (`dv/known_issues.txt`).
+- At one level with K = 1 and 2-cycle slots (W = 5 and 7), `sched_line_rate_120x64_l1_w5_k1` and `sched_line_rate_120x64_l1_w7_k1` run about 2 % above LINE_CYCLES (258.2 and 257.9 cycles per line against 248, limit 253.6). Every extra slot is a level-0 row waiting for a flow row buffer: the testbench frees a buffer a random 0 to 299 cycles after the last result of its row, while a 120-pixel row at one level leaves about 210 cycles (`doc/algorithm.rst`, Issue). With buffers back within 199 cycles the same configurations run at 248.0 (`sched_line_rate_buffer_120x64_l1_w5_k1`, `sched_line_rate_buffer_120x64_l1_w7_k1`). Two attempts were made at these figures, and the rate of the real post unit at one level with random memory latency was not measured.
 - The scheduler and dof_solve each count the ring of pixel contexts, and both rely on dof_grad delivering every tensor of an accepted group in order and none from before an abort. No assertion ties the two counts together, and dof_grad's context tag is no longer read.
 - Some properties still have no concurrent form in their unit: the frame count of the band's request order, the pyramid's frame, word and job slots of the ring proof, and four progress properties of frames without a reference (`formal/README.rst`, Concurrent forms). `a_row_buffer` counts only up to the first abort of a run, `a_request_order` allows one early restart of a level for every frame cut short or dropped, and `a_grad_held`, `a_release_at_end` and `a_no_read` largely restate the RTL's own formula. The AXI and line store checkers of the proofs run whole only in their unit testbenches (`make formal-sva`); binding them into the top-level testbench passed in the tests that were run but took about 60 % more simulator time, so it is not part of this release.
 - The sched unit testbench and the scheduler proof fix the front end's outcome of every frame at complete, so the outcome of a frame cut in its last pixel is checked only by the top-level tests. A line longer than WIDTH = 1 that starts with the frame's start beat has no test.
@@ -396,7 +467,6 @@ there. Beyond the failing tests:
 - BP_CYCLES is exact only while at most one later frame start waits in ingest's line buffer.
 - Interface.rst gives no bound from a row's last write response to its ROW interrupt; the testbench allows 64 cycles.
 - At 1920x1080 with K=3 the fixed-point model keeps 90.8 % (translate) and 92.9 % (translate8) of confident pixels within 1/8 px of the float64 model, below the 95 % that the accuracy target states for K=1 only (`python3 dv/model/dof_accuracy.py --iterations 3`, outside CI).
-- One `.ci/run` does not finish within 90 minutes on 2 processors. Each top-level test of the default build now runs once, under Verilator with coverage, but a run held to 2 processors on a clean clone took 26 minutes for lint, elaboration and the mutants, had passed 521 test runs at 90 minutes and had not finished (CI run time, above). The mutants build a unit testbench under Verilator for each of the 30 rows, the unit tests still run in both simulators, and the scheduler's cover task takes about 10 CPU minutes on the reworked issue side. The 8-processor figure of the present structure has not been measured on an idle machine.
 
 ## Tools
 
