@@ -168,6 +168,16 @@ package dof_pkg;
   // level-0 rows chosen and not yet freed by post, two more than its buffers
   localparam int unsigned FLOW_GRANT_ROWS = POST_ROW_BUFFERS + 2;
 
+  // prior map: one word per coarsest-level pixel, rows held by band's reader
+  // in the scheduler and by the writer in post
+  localparam int unsigned PRIOR_MAX_WIDTH = level_width(MAX_LEVELS - 1);
+  localparam int unsigned PRIOR_COMP_W = 16;
+  localparam int unsigned PRIOR_WORD_W = 2 * PRIOR_COMP_W;
+  localparam int unsigned PRIOR_BEAT_WORDS = AXI_DATA_W / PRIOR_WORD_W;
+  localparam int unsigned PRIOR_BEATS = (PRIOR_MAX_WIDTH + PRIOR_BEAT_WORDS - 1) / PRIOR_BEAT_WORDS;
+  localparam int unsigned PRIOR_STORE_ROWS = 4;
+  localparam int unsigned PRIOR_ROW_BUFFERS = 2;
+
   // clamps at level 0, in 1/64 px; level l uses these shifted right by l
   localparam int unsigned CLAMP_X0 = H_CLAMP_PX << FLOW_FRAC;
   localparam int unsigned CLAMP_Y0 = V_RANGE << FLOW_FRAC;
@@ -181,10 +191,13 @@ package dof_pkg;
     logic [ITER_W-1:0]                   iterations;
     logic                                input_12bit;
     logic                                median_en;
+    logic                                prior_enable;
     logic [CONF_W-1:0]                   conf_threshold;
     logic [1:0][AXI_ADDR_W-1:0]          pyr_base;
     logic [MAX_LEVELS-1:0][OFFSET_W-1:0] pyr_level_offset;
     logic [MAX_LEVELS-1:0][PITCH_W-1:0]  pyr_pitch;
+    logic [OFFSET_W-1:0]                 prior_offset;
+    logic [PITCH_W-1:0]                  prior_pitch;
     logic [AXI_ADDR_W-1:0]               flow_base;
     logic [PITCH_W-1:0]                  flow_pitch;
     logic [AXI_ADDR_W-1:0]               src_base;
@@ -344,6 +357,18 @@ package dof_pkg;
     logic              frame_end;
   } dof_result_t;
 
+  // prior word, 1/64 px of the coarsest level
+  typedef struct packed {
+    logic signed [PRIOR_COMP_W-1:0] y;
+    logic signed [PRIOR_COMP_W-1:0] x;
+  } dof_prior_word_t;
+
+  // prior map read beat, band to sched, rows in order from row 0
+  typedef struct packed {
+    logic [PRIOR_BEAT_WORDS-1:0][PRIOR_WORD_W-1:0] words;
+    logic                                          last;
+  } dof_prior_beat_t;
+
   // packed output word
   typedef struct packed {
     logic [CONF_W-1:0]         conf;
@@ -352,9 +377,11 @@ package dof_pkg;
   } dof_word_t;
 
   // memory clients
+  // prior marks a row of the prior map, whose level field is unused
   typedef struct packed {
     logic [AXI_ADDR_W-1:0]  addr;
     logic [ROW_BYTES_W-1:0] bytes;
+    logic                   prior;
     logic [LEVEL_W-1:0]     level;
     logic [Y_W-1:0]         row;
   } dof_row_write_t;
@@ -365,6 +392,7 @@ package dof_pkg;
   } dof_beat_t;
 
   typedef struct packed {
+    logic               prior;
     logic [LEVEL_W-1:0] level;
     logic [Y_W-1:0]     row;
   } dof_row_done_t;
@@ -372,6 +400,7 @@ package dof_pkg;
   typedef struct packed {
     logic [AXI_ADDR_W-1:0]  addr;
     logic [ROW_BYTES_W-1:0] bytes;
+    logic                   prior;
     logic [LEVEL_W-1:0]     level;
     logic [Y_W-1:0]         row;
   } dof_read_req_t;
