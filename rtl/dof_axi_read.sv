@@ -95,6 +95,7 @@ module dof_axi_read
   );
 
   // burst cutting
+  assign queue_tag.prior = queue_head.prior;
   assign queue_tag.level = queue_head.level;
   assign queue_tag.row   = queue_head.row;
 

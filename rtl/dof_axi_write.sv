@@ -83,6 +83,7 @@ module dof_axi_write
   /* verilator lint_off PINCONNECTEMPTY */
 
   // row requests
+  assign request_tag.prior = req.prior;
   assign request_tag.level = req.level;
   assign request_tag.row = req.row;
   assign row_in.tag = request_tag;
@@ -123,6 +124,7 @@ module dof_axi_write
   );
 
   // burst cutting
+  assign queue_tag.prior = queue_head.prior;
   assign queue_tag.level = queue_head.level;
   assign queue_tag.row   = queue_head.row;
 
