@@ -6,7 +6,8 @@ module dof_band
     parameter type read_rsp_t = dof_read_rsp_t,
     parameter type row_done_t = dof_row_done_t,
     parameter type window_req_t = dof_window_req_t,
-    parameter type frame_t = dof_front_t
+    parameter type frame_t = dof_front_t,
+    parameter type prior_beat_t = dof_prior_beat_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -54,6 +55,13 @@ module dof_band
     output logic      band_rsp_ready,
     input  read_rsp_t band_rsp,
     input  row_done_t band_rsp_tag,
+
+    // prior map of the back-end frame, read from the other buffer
+    input  logic        prior_start,
+    input  logic        prior_buffer,
+    input  logic        prior_release,
+    output logic        prior_beat_valid,
+    output prior_beat_t prior_beat,
 
     // J window port of the warp
     input  logic                                                       j_window_valid,
@@ -338,6 +346,7 @@ module dof_band
     if (load_request) begin
       band_req.addr  <= request_addr[chosen];
       band_req.bytes <= level_bytes[chosen];
+      band_req.prior <= 1'b0;
       band_req.level <= chosen;
       band_req.row   <= Y_W'(request_row[chosen]);
     end
@@ -849,6 +858,14 @@ module dof_band
       load_request |-> entry[request_seq[chosen][0]].reference_ok)
   else $error("band read for a frame without a reference");
 `endif
+
+  // prior map reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic prior_unused;
+  assign prior_unused = prior_start ^ prior_buffer ^ prior_release;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign prior_beat_valid = 1'b0;
+  assign prior_beat = '0;
 
   // ownership of J slots
 `ifndef SYNTHESIS

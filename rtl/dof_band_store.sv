@@ -25,7 +25,10 @@ module dof_band_store
     input  logic      rsp_valid,
     output logic      rsp_ready,
     input  read_rsp_t rsp,
+    // prior beats never reach the store
+    /* verilator lint_off UNUSEDSIGNAL */
     input  row_done_t rsp_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // row ends taken from the beats, and thrown away for a dropped frame
     output logic                  received_valid,

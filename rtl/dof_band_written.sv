@@ -9,7 +9,10 @@ module dof_band_written
     input logic                        pyr_start,
     input logic      [FRAME_CNT_W-1:0] pyr_frame,
     input logic                        pyr_done_valid,
+    // pyramid rows carry no prior flag
+    /* verilator lint_off UNUSEDSIGNAL */
     input row_done_t                   pyr_done,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [FRAME_CNT_W-1:0] pyr_done_frame,
 
     input  logic [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] query_frame,

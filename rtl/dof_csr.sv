@@ -45,6 +45,7 @@ module dof_csr
     input  logic                                   back_busy,
     input  logic                                   pending,
     input  logic                                   ref_valid,
+    input  logic                                   prior_valid,
     input  logic                                   draining,
     input  logic                                   dropping,
     input  logic           [FRAME_CNT_W-1:0]       next_frame,
@@ -56,6 +57,7 @@ module dof_csr
     input  logic                                   frame_end_valid,
     input  dof_outcome_e                           frame_end_outcome,
     input  logic           [FRAME_CNT_W-1:0]       frame_end_number,
+    input  logic                                   frame_end_prior,
     input  stream_events_t                         stream_events,
     input  logic                                   axi_error_valid,
     input  logic           [            1:0]       axi_error_count,
@@ -756,6 +758,12 @@ module dof_csr
   end
 
   assign prdata = (pready && !pwrite && mapped) ? read_data : '0;
+
+  // prior status
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic prior_unused;
+  assign prior_unused = prior_valid ^ frame_end_prior;
+  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   a_setup_before_access :

@@ -15,9 +15,13 @@ module dof_post
     input  logic                         frame_end,
     input  logic                         frame_aborted,
     input  logic                         frame_written,
+    input  logic                         frame_buffer,
     input  logic                         result_valid,
     input  result_t                      result,
     output logic                         flow_credit,
+    input  logic                         prior_result_valid,
+    input  result_t                      prior_result,
+    output logic                         prior_credit,
     output logic                         flow_req_valid,
     input  logic                         flow_req_ready,
     output row_write_t                   flow_req,
@@ -425,6 +429,13 @@ module dof_post
   );
 
   assign flow_beat_valid = beats_valid && !held_back;
+
+  // prior map writes
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic prior_unused;
+  assign prior_unused = frame_buffer ^ prior_result_valid ^ (^prior_result);
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign prior_credit = 1'b0;
 
 `ifndef SYNTHESIS
   initial begin

@@ -1,68 +1,79 @@
 module dof_sched
   import dof_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                              clk,
+    input  logic                              rst_n,
     // only the geometry, window and iteration fields are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_cfg_t                        cfg,
+    input  dof_cfg_t                          cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // only ENABLE is read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_cmd_t                        cmd,
-    input  dof_cfg_t                        cfg_front,
+    input  dof_cmd_t                          cmd,
+    input  dof_cfg_t                          cfg_front,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            start_accept,
-    input  logic                            start_reject,
-    output logic                            front_busy,
-    output dof_frame_t                      front_tag,
-    output logic          [FRAME_CNT_W-1:0] next_frame,
-    output logic                            ref_valid,
-    input  logic                            front_valid,
-    output logic                            front_ready,
-    input  dof_front_t                      front,
-    input  logic                            front_rows_valid,
-    input  logic          [   HEIGHT_W-1:0] front_rows,
-    input  dof_outcome_e                    front_outcome,
-    input  logic                            frame_abort,
-    output logic                            frame_drop,
-    output logic                            report_valid,
-    output dof_outcome_e                    report_outcome,
-    output logic          [FRAME_CNT_W-1:0] report_frame,
-    output logic                            back_start,
-    output logic                            back_end,
-    output logic                            back_aborted,
-    output logic                            back_flushed,
-    output logic                            back_written,
-    output logic                            back_busy,
-    output logic                            back_pending,
-    output dof_frame_t                      back_frame,
-    output logic          [   HEIGHT_W-1:0] back_rows,
-    input  dof_ring_ptr_t                   i_write_ptr,
-    input  dof_ring_ptr_t                   i_saved_ptr,
-    input  dof_ring_ptr_t                   j_resident_ptr,
-    output dof_ring_ptr_t                   i_release_ptr,
-    output dof_ring_ptr_t                   grad_release_ptr,
-    output dof_ring_ptr_t                   j_release_ptr,
-    output logic                            fill_allowed,
-    output logic                            band_frame_valid,
-    input  logic                            band_frame_ready,
-    output dof_front_t                      band_frame,
-    output logic                            group_valid,
-    input  logic                            group_ready,
-    output dof_group_t                      group,
-    input  logic          [ (1<<CTX_W)-1:0] context_ready,
-    output logic                            issue_valid,
-    output logic                            issue_first,
-    output dof_issue_t                      issue,
-    input  logic                            update_valid,
-    input  dof_update_t                     update,
-    output logic                            result_valid,
-    output dof_result_t                     result,
-    input  logic                            flow_credit,
-    input  logic                            flow_row_done,
-    input  logic                            stats_done,
-    output logic          [           23:0] line_cycles
+    input  logic                              start_accept,
+    input  logic                              start_reject,
+    output logic                              front_busy,
+    output dof_frame_t                        front_tag,
+    output logic            [FRAME_CNT_W-1:0] next_frame,
+    output logic                              ref_valid,
+    input  logic                              front_valid,
+    output logic                              front_ready,
+    input  dof_front_t                        front,
+    input  logic                              front_rows_valid,
+    input  logic            [   HEIGHT_W-1:0] front_rows,
+    input  dof_outcome_e                      front_outcome,
+    input  logic                              frame_abort,
+    output logic                              frame_drop,
+    output logic                              report_valid,
+    output dof_outcome_e                      report_outcome,
+    output logic            [FRAME_CNT_W-1:0] report_frame,
+    output logic                              report_prior,
+    output logic                              prior_valid,
+    output logic                              back_start,
+    output logic                              back_end,
+    output logic                              back_aborted,
+    output logic                              back_flushed,
+    output logic                              back_written,
+    output logic                              back_busy,
+    output logic                              back_pending,
+    output dof_frame_t                        back_frame,
+    output logic            [   HEIGHT_W-1:0] back_rows,
+    input  dof_ring_ptr_t                     i_write_ptr,
+    input  dof_ring_ptr_t                     i_saved_ptr,
+    input  dof_ring_ptr_t                     j_resident_ptr,
+    output dof_ring_ptr_t                     i_release_ptr,
+    output dof_ring_ptr_t                     grad_release_ptr,
+    output dof_ring_ptr_t                     j_release_ptr,
+    output logic                              fill_allowed,
+    output logic                              band_frame_valid,
+    input  logic                              band_frame_ready,
+    output dof_front_t                        band_frame,
+    output logic                              prior_start,
+    output logic                              prior_buffer,
+    output logic                              prior_release,
+    input  logic                              prior_beat_valid,
+    input  dof_prior_beat_t                   prior_beat,
+    output logic                              group_valid,
+    input  logic                              group_ready,
+    output dof_group_t                        group,
+    input  logic            [ (1<<CTX_W)-1:0] context_ready,
+    output logic                              issue_valid,
+    output logic                              issue_first,
+    output dof_issue_t                        issue,
+    input  logic                              update_valid,
+    input  dof_update_t                       update,
+    output logic                              result_valid,
+    output dof_result_t                       result,
+    output logic                              prior_result_valid,
+    output dof_result_t                       prior_result,
+    input  logic                              flow_credit,
+    input  logic                              prior_credit,
+    input  logic                              flow_row_done,
+    input  logic                              prior_row_done,
+    input  logic                              stats_done,
+    output logic            [           23:0] line_cycles
 );
 
   // Warp latency counts from the last cycle of a slot and solve latency from
@@ -164,6 +175,12 @@ module dof_sched
   end
 
   // tag of the frame on the front end
+  // the front frame takes its coarsest-level guesses from the prior map
+  logic front_prior;
+  // the back frame does
+  logic back_prior;
+  logic [HEIGHT_W-1:0] prior_rows;
+
   dof_sched_frame u_frame (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -178,7 +195,9 @@ module dof_sched
       .front_busy   (front_busy),
       .front_tag    (front_tag),
       .next_frame   (next_frame),
-      .ref_valid    (ref_valid)
+      .ref_valid    (ref_valid),
+      .front_prior  (front_prior),
+      .prior_valid  (prior_valid)
   );
 
   // A frame stays pending until back_start, when csr copies its configuration
@@ -820,28 +839,33 @@ module dof_sched
   );
 
   dof_sched_coarse u_coarse (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .frame_start   (frame_start),
-      .flush         (flush),
-      .levels        (levels),
-      .level_widths  (level_widths),
-      .level_heights (level_heights),
-      .write_valid   (coarse_valid),
-      .write_level   (coarse_level),
-      .write_row_mod (coarse_row_mod),
-      .write_x       (coarse_x),
-      .write_row_last(coarse_row_last),
-      .write_flow    (coarse_flow),
-      .prepare_valid (prepare_valid),
-      .prepare_buffer(prepare_buffer),
-      .prepare_group (prepare_group),
-      .prepare_ready (prepare_ready),
-      .guess_ready   (guess_ready),
-      .read_buffer   (guess_buffer),
-      .read_index    (guess_index),
-      .read_flow     (guess_flow),
-      .row_done      (coarse_row_done)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .frame_start     (frame_start),
+      .flush           (flush),
+      .levels          (levels),
+      .level_widths    (level_widths),
+      .level_heights   (level_heights),
+      .write_valid     (coarse_valid),
+      .write_level     (coarse_level),
+      .write_row_mod   (coarse_row_mod),
+      .write_x         (coarse_x),
+      .write_row_last  (coarse_row_last),
+      .write_flow      (coarse_flow),
+      .prepare_valid   (prepare_valid),
+      .prepare_buffer  (prepare_buffer),
+      .prepare_group   (prepare_group),
+      .prepare_ready   (prepare_ready),
+      .guess_ready     (guess_ready),
+      .read_buffer     (guess_buffer),
+      .read_index      (guess_index),
+      .read_flow       (guess_flow),
+      .row_done        (coarse_row_done),
+      .prior_use       (back_prior),
+      .prior_beat_valid(prior_beat_valid),
+      .prior_beat      (prior_beat),
+      .prior_rows      (prior_rows),
+      .prior_release   (prior_release)
   );
 
   dof_sched_rate u_rate (
@@ -1467,6 +1491,18 @@ module dof_sched
   a_row_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bound_count <= bound_cycles);
 `endif
+
+  // prior map
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic prior_unused;
+  assign prior_unused = prior_credit ^ prior_row_done ^ front_prior ^ (^prior_rows);
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign back_prior = 1'b0;
+  assign report_prior = 1'b0;
+  assign prior_start = 1'b0;
+  assign prior_buffer = 1'b0;
+  assign prior_result_valid = 1'b0;
+  assign prior_result = '0;
 
   // no result between the frame end flag and the next frame
 `ifndef SYNTHESIS

@@ -3,31 +3,37 @@ module dof_sched_coarse
 #(
     localparam int unsigned GUESS_BUFFER_W = 2
 ) (
-    input  logic                                               clk,
-    input  logic                                               rst_n,
-    input  logic                                               frame_start,
-    input  logic                                               flush,
-    input  logic       [           LEVELS_W-1:0]               levels,
-    input  logic       [         MAX_LEVELS-1:0][ WIDTH_W-1:0] level_widths,
-    input  logic       [         MAX_LEVELS-1:0][HEIGHT_W-1:0] level_heights,
-    input  logic                                               write_valid,
-    input  logic       [            LEVEL_W-1:0]               write_level,
-    input  logic       [                    1:0]               write_row_mod,
-    input  logic       [                X_W-1:0]               write_x,
-    input  logic                                               write_row_last,
-    input  dof_flow_t                                          write_flow,
-    input  logic                                               prepare_valid,
-    input  logic       [     GUESS_BUFFER_W-1:0]               prepare_buffer,
+    input  logic                                                    clk,
+    input  logic                                                    rst_n,
+    input  logic                                                    frame_start,
+    input  logic                                                    flush,
+    input  logic            [           LEVELS_W-1:0]               levels,
+    input  logic            [         MAX_LEVELS-1:0][ WIDTH_W-1:0] level_widths,
+    input  logic            [         MAX_LEVELS-1:0][HEIGHT_W-1:0] level_heights,
+    input  logic                                                    write_valid,
+    input  logic            [            LEVEL_W-1:0]               write_level,
+    input  logic            [                    1:0]               write_row_mod,
+    input  logic            [                X_W-1:0]               write_x,
+    input  logic                                                    write_row_last,
+    input  dof_flow_t                                               write_flow,
+    input  logic                                                    prepare_valid,
+    input  logic            [     GUESS_BUFFER_W-1:0]               prepare_buffer,
     // the frame tag and row flags of the group are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  dof_group_t                                         prepare_group,
+    input  dof_group_t                                              prepare_group,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                               prepare_ready,
-    output logic       [(1<<GUESS_BUFFER_W)-1:0]               guess_ready,
-    input  logic       [     GUESS_BUFFER_W-1:0]               read_buffer,
-    input  logic       [        GROUP_IDX_W-1:0]               read_index,
-    output dof_flow_t                                          read_flow,
-    output logic       [         MAX_LEVELS-1:0]               row_done
+    output logic                                                    prepare_ready,
+    output logic            [(1<<GUESS_BUFFER_W)-1:0]               guess_ready,
+    input  logic            [     GUESS_BUFFER_W-1:0]               read_buffer,
+    input  logic            [        GROUP_IDX_W-1:0]               read_index,
+    output dof_flow_t                                               read_flow,
+    output logic            [         MAX_LEVELS-1:0]               row_done,
+    // prior map rows of a frame that uses them, from row 0 in order
+    input  logic                                                    prior_use,
+    input  logic                                                    prior_beat_valid,
+    input  dof_prior_beat_t                                         prior_beat,
+    output logic            [           HEIGHT_W-1:0]               prior_rows,
+    output logic                                                    prior_release
 );
 
   localparam int unsigned LANES = GROUP_PIX / 2;
@@ -428,6 +434,14 @@ module dof_sched_coarse
   assert property (@(posedge clk) disable iff (!rst_n)
       store_pending |-> 32'(store_address) < WORDS);
 `endif
+
+  // prior map
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic prior_unused;
+  assign prior_unused = prior_use ^ prior_beat_valid ^ (^prior_beat);
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign prior_rows = '0;
+  assign prior_release = 1'b0;
 
   // coarse rows held in the store
 `ifndef SYNTHESIS

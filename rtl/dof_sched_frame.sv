@@ -22,7 +22,10 @@ module dof_sched_frame
     output logic                     front_busy,
     output frame_t                   front_tag,
     output logic   [FRAME_CNT_W-1:0] next_frame,
-    output logic                     ref_valid
+    output logic                     ref_valid,
+    // valid with front_tag
+    output logic                     front_prior,
+    output logic                     prior_valid
 );
 
   typedef struct packed {
@@ -70,7 +73,11 @@ module dof_sched_frame
     end
   end
 
-  assign ref_valid = reference;
+  assign ref_valid   = reference;
+
+  // prior flag
+  assign front_prior = 1'b0;
+  assign prior_valid = 1'b0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

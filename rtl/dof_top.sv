@@ -195,6 +195,23 @@ module dof_top
   logic                                                     flow_beat_ready;
   dof_beat_t                                                flow_beat;
   logic                                                     flow_done_valid;
+  // only the prior flag of a flow-write response is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  dof_row_done_t                                            flow_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                     flow_row_done;
+  // prior map
+  logic                                                     prior_valid;
+  logic                                                     report_prior;
+  logic                                                     prior_start;
+  logic                                                     prior_buffer;
+  logic                                                     prior_release;
+  logic                                                     prior_beat_valid;
+  dof_prior_beat_t                                          prior_beat;
+  logic                                                     prior_result_valid;
+  dof_result_t                                              prior_result;
+  logic                                                     prior_credit;
+  logic                                                     prior_row_done;
 
   // memory errors
   logic                                                     axi_error_valid;
@@ -217,16 +234,19 @@ module dof_top
   dof_ring_ptr_t                                            grad_write_ptr;
   logic                                                     front_ready;
   logic                                                     fill_allowed;
-  dof_row_done_t                                            flow_done;
-  // the buffer and reference flags of the back frame are not read here
+  // the reference flag of the back frame is not read here
   dof_frame_t                                               back_frame;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // flow-write responses of flow rows and of prior map rows
+  assign flow_row_done  = flow_done_valid && !flow_done.prior;
+  assign prior_row_done = flow_done_valid && flow_done.prior;
+
   // reset synchronizers
-  logic                                                     engine_rst_n;
-  logic                                                     engine_enable;
-  logic                                                     apb_rst_n;
-  logic                                                     apb_enable;
+  logic engine_rst_n;
+  logic engine_enable;
+  logic apb_rst_n;
+  logic apb_enable;
 
   dof_reset_sync #(
       .STAGES(3)
@@ -275,16 +295,18 @@ module dof_top
       .back_busy        (back_busy),
       .pending          (back_pending),
       .ref_valid        (ref_valid),
+      .prior_valid      (prior_valid),
       .draining         (axi_halted),
       .dropping         (ingest_dropping),
       .next_frame       (next_frame),
       .line_cycles      (line_cycles),
       .front_end        (front_end),
       .bp_count         (bp_cycles),
-      .flow_row_done    (flow_done_valid),
+      .flow_row_done    (flow_row_done),
       .frame_end_valid  (report_valid),
       .frame_end_outcome(report_outcome),
       .frame_end_number (report_frame),
+      .frame_end_prior  (report_prior),
       .stream_events    (stream_events),
       .axi_error_valid  (axi_error_valid),
       .axi_error_count  (axi_error_count),
@@ -427,6 +449,11 @@ module dof_top
       .band_rsp_ready    (band_rsp_ready),
       .band_rsp          (band_rsp),
       .band_rsp_tag      (band_rsp_tag),
+      .prior_start       (prior_start),
+      .prior_buffer      (prior_buffer),
+      .prior_release     (prior_release),
+      .prior_beat_valid  (prior_beat_valid),
+      .prior_beat        (prior_beat),
       .j_window_valid    (j_window_valid),
       .j_window_req      (j_window_req),
       .j_window_rsp_valid(j_window_rsp_valid),
@@ -434,62 +461,73 @@ module dof_top
   );
 
   dof_sched u_sched (
-      .clk             (clk),
-      .rst_n           (engine_rst_n),
-      .cfg             (cfg_back),
-      .cmd             (cmd),
-      .cfg_front       (cfg_front),
-      .start_accept    (frame_accept),
-      .start_reject    (frame_reject),
-      .front_busy      (front_busy),
-      .front_tag       (front_tag),
-      .next_frame      (next_frame),
-      .ref_valid       (ref_valid),
-      .front_valid     (pyr_front_valid),
-      .front_ready     (front_ready),
-      .front           (pyr_front),
-      .front_rows_valid(front_end),
-      .front_rows      (front_rows),
-      .front_outcome   (front_outcome),
-      .frame_abort     (axi_halted),
-      .frame_drop      (frame_drop),
-      .report_valid    (report_valid),
-      .report_outcome  (report_outcome),
-      .report_frame    (report_frame),
-      .back_start      (back_start),
-      .back_end        (back_end),
-      .back_aborted    (back_aborted),
-      .back_flushed    (back_flushed),
-      .back_written    (back_written),
-      .back_busy       (back_busy),
-      .back_pending    (back_pending),
-      .back_frame      (back_frame),
-      .back_rows       (back_rows),
-      .i_write_ptr     (i_write_ptr),
-      .i_saved_ptr     (i_done_ptr),
-      .j_resident_ptr  (j_resident_ptr),
-      .i_release_ptr   (i_release_ptr),
-      .grad_release_ptr(grad_release_ptr),
-      .j_release_ptr   (j_release_ptr),
-      .fill_allowed    (fill_allowed),
-      .band_frame_valid(band_frame_valid),
-      .band_frame_ready(band_frame_ready),
-      .band_frame      (band_frame),
-      .group_valid     (group_valid),
-      .group_ready     (group_ready),
-      .group           (group),
-      .context_ready   (context_ready),
-      .issue_valid     (issue_valid),
-      .issue_first     (issue_first),
-      .issue           (issue),
-      .update_valid    (update_valid),
-      .update          (update),
-      .result_valid    (result_valid),
-      .result          (result),
-      .flow_credit     (flow_credit),
-      .flow_row_done   (flow_done_valid),
-      .stats_done      (stats_done),
-      .line_cycles     (line_cycles)
+      .clk               (clk),
+      .rst_n             (engine_rst_n),
+      .cfg               (cfg_back),
+      .cmd               (cmd),
+      .cfg_front         (cfg_front),
+      .start_accept      (frame_accept),
+      .start_reject      (frame_reject),
+      .front_busy        (front_busy),
+      .front_tag         (front_tag),
+      .next_frame        (next_frame),
+      .ref_valid         (ref_valid),
+      .front_valid       (pyr_front_valid),
+      .front_ready       (front_ready),
+      .front             (pyr_front),
+      .front_rows_valid  (front_end),
+      .front_rows        (front_rows),
+      .front_outcome     (front_outcome),
+      .frame_abort       (axi_halted),
+      .frame_drop        (frame_drop),
+      .report_valid      (report_valid),
+      .report_outcome    (report_outcome),
+      .report_frame      (report_frame),
+      .report_prior      (report_prior),
+      .prior_valid       (prior_valid),
+      .back_start        (back_start),
+      .back_end          (back_end),
+      .back_aborted      (back_aborted),
+      .back_flushed      (back_flushed),
+      .back_written      (back_written),
+      .back_busy         (back_busy),
+      .back_pending      (back_pending),
+      .back_frame        (back_frame),
+      .back_rows         (back_rows),
+      .i_write_ptr       (i_write_ptr),
+      .i_saved_ptr       (i_done_ptr),
+      .j_resident_ptr    (j_resident_ptr),
+      .i_release_ptr     (i_release_ptr),
+      .grad_release_ptr  (grad_release_ptr),
+      .j_release_ptr     (j_release_ptr),
+      .fill_allowed      (fill_allowed),
+      .band_frame_valid  (band_frame_valid),
+      .band_frame_ready  (band_frame_ready),
+      .band_frame        (band_frame),
+      .prior_start       (prior_start),
+      .prior_buffer      (prior_buffer),
+      .prior_release     (prior_release),
+      .prior_beat_valid  (prior_beat_valid),
+      .prior_beat        (prior_beat),
+      .group_valid       (group_valid),
+      .group_ready       (group_ready),
+      .group             (group),
+      .context_ready     (context_ready),
+      .issue_valid       (issue_valid),
+      .issue_first       (issue_first),
+      .issue             (issue),
+      .update_valid      (update_valid),
+      .update            (update),
+      .result_valid      (result_valid),
+      .result            (result),
+      .prior_result_valid(prior_result_valid),
+      .prior_result      (prior_result),
+      .flow_credit       (flow_credit),
+      .prior_credit      (prior_credit),
+      .flow_row_done     (flow_row_done),
+      .prior_row_done    (prior_row_done),
+      .stats_done        (stats_done),
+      .line_cycles       (line_cycles)
   );
 
   dof_warp u_warp (
@@ -536,26 +574,30 @@ module dof_top
   );
 
   dof_post u_post (
-      .clk            (clk),
-      .rst_n          (engine_rst_n),
-      .cfg            (cfg_back),
-      .frame_abort    (axi_halted),
-      .frame_end      (back_end),
-      .frame_aborted  (back_aborted),
-      .frame_written  (back_written),
-      .result_valid   (result_valid),
-      .result         (result),
-      .flow_credit    (flow_credit),
-      .flow_req_valid (flow_req_valid),
-      .flow_req_ready (flow_req_ready),
-      .flow_req       (flow_req),
-      .flow_beat_valid(flow_beat_valid),
-      .flow_beat_ready(flow_beat_ready),
-      .flow_beat      (flow_beat),
-      .stats_done     (stats_done),
-      .stats_valid    (stats_valid),
-      .stats_count    (stats_count),
-      .stats_tiles    (stats_tiles)
+      .clk               (clk),
+      .rst_n             (engine_rst_n),
+      .cfg               (cfg_back),
+      .frame_abort       (axi_halted),
+      .frame_end         (back_end),
+      .frame_aborted     (back_aborted),
+      .frame_written     (back_written),
+      .frame_buffer      (back_frame.buffer),
+      .result_valid      (result_valid),
+      .result            (result),
+      .flow_credit       (flow_credit),
+      .prior_result_valid(prior_result_valid),
+      .prior_result      (prior_result),
+      .prior_credit      (prior_credit),
+      .flow_req_valid    (flow_req_valid),
+      .flow_req_ready    (flow_req_ready),
+      .flow_req          (flow_req),
+      .flow_beat_valid   (flow_beat_valid),
+      .flow_beat_ready   (flow_beat_ready),
+      .flow_beat         (flow_beat),
+      .stats_done        (stats_done),
+      .stats_valid       (stats_valid),
+      .stats_count       (stats_count),
+      .stats_tiles       (stats_tiles)
   );
 
   dof_axi u_axi (

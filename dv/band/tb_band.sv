@@ -90,6 +90,11 @@ module tb;
       .band_rsp_ready    (band_rsp_ready),
       .band_rsp          (band_rsp),
       .band_rsp_tag      (band_rsp_tag),
+      .prior_start       (1'b0),
+      .prior_buffer      (1'b0),
+      .prior_release     (1'b0),
+      .prior_beat_valid  (),
+      .prior_beat        (),
       .j_window_valid    (j_window_valid),
       .j_window_req      (j_window_req),
       .j_window_rsp_valid(j_window_rsp_valid),
@@ -310,7 +315,7 @@ module tb;
       item = done_queue.pop_front();
       row_done_flag[item.buffer][item.level][item.row] = 1'b1;
       pyr_done_valid <= 1'b1;
-      pyr_done <= '{level: item.level, row: item.row};
+      pyr_done <= '{prior: 1'b0, level: item.level, row: item.row};
       pyr_done_frame <= FRAME_CNT_W'(item.frame);
     end
   end
@@ -402,8 +407,12 @@ module tb;
           address = read_queue[0].request.addr + AXI_ADDR_W'(beat_index * BEAT_BYTES + 2 * half);
           band_rsp.data[half*16+:16] <= memory.exists(address) ? memory[address] : 16'($urandom());
         end
-        band_rsp.last  <= beat_index == beats - 1;
-        band_rsp_tag   <= '{level: read_queue[0].request.level, row: read_queue[0].request.row};
+        band_rsp.last <= beat_index == beats - 1;
+        band_rsp_tag <= '{
+            prior: read_queue[0].request.prior,
+            level: read_queue[0].request.level,
+            row: read_queue[0].request.row
+        };
         band_rsp_valid <= 1'b1;
       end else begin
         band_rsp_valid <= 1'b0;

@@ -160,7 +160,12 @@ module dof_formal_coarse
       .read_buffer   (read_buffer),
       .read_index    (read_index),
       .read_flow     (read_flow),
-      .row_done      (row_done)
+      .row_done      (row_done),
+      .prior_use       (1'b0),
+      .prior_beat_valid(1'b0),
+      .prior_beat      ('0),
+      .prior_rows      (),
+      .prior_release   ()
   );
 
   // coarse rows reported done, and rows below whose every fetch has ended

@@ -66,7 +66,9 @@ module dof_formal_noref_flag
       .front_busy   (front_busy),
       .front_tag    (front_tag),
       .next_frame   (next_frame),
-      .ref_valid    (ref_valid)
+      .ref_valid    (ref_valid),
+      .front_prior  (),
+      .prior_valid  ()
   );
 
   // environment

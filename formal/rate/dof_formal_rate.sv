@@ -225,7 +225,12 @@ module dof_formal_rate
       .read_buffer   (guess_buffer),
       .read_index    (guess_index),
       .read_flow     (guess_flow),
-      .row_done      (coarse_row_done)
+      .row_done      (coarse_row_done),
+      .prior_use       (1'b0),
+      .prior_beat_valid(1'b0),
+      .prior_beat      ('0),
+      .prior_rows      (),
+      .prior_release   ()
   );
 
   // cycles in which a queued group waits while no group issues

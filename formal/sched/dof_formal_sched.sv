@@ -302,6 +302,17 @@ module dof_formal_sched
       .result          (result),
       .flow_credit     (flow_credit),
       .flow_row_done   (flow_row_done),
+      .report_prior      (),
+      .prior_valid       (),
+      .prior_start       (),
+      .prior_buffer      (),
+      .prior_release     (),
+      .prior_beat_valid  (1'b0),
+      .prior_beat        ('0),
+      .prior_result_valid(),
+      .prior_result      (),
+      .prior_credit      (1'b0),
+      .prior_row_done    (1'b0),
       .stats_done      (stats_done),
       .line_cycles     (line_cycles)
   );
