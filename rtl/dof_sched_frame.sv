@@ -10,7 +10,7 @@ module dof_sched_frame
     input logic         enable,
     input logic         start_accept,
     input logic         start_reject,
-    // only the geometry and the pyramid layout are compared
+    // only the geometry, the pyramid layout and PRIOR_ENABLE are read
     /* verilator lint_off UNUSEDSIGNAL */
     input cfg_t         cfg_front,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +35,8 @@ module dof_sched_frame
     logic [1:0][AXI_ADDR_W-1:0]          pyr_base;
     logic [MAX_LEVELS-1:0][OFFSET_W-1:0] pyr_level_offset;
     logic [MAX_LEVELS-1:0][PITCH_W-1:0]  pyr_pitch;
+    logic [OFFSET_W-1:0]                 prior_offset;
+    logic [PITCH_W-1:0]                  prior_pitch;
   } layout_t;
 
   /* verilator lint_off UNUSEDSIGNAL */
@@ -53,31 +55,49 @@ module dof_sched_frame
         layout.pyr_pitch[level] = '0;
       end
     end
+    layout.prior_offset = cfg.prior_offset;
+    layout.prior_pitch  = cfg.prior_pitch;
     return layout;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic    reference;
+  logic    reference_clear;
   logic    tag_due;
+  logic    usable;
   layout_t last_layout;
+  logic    prior;
 
   // reference flag
+  assign reference_clear = !enable || start_reject || drop || abort
+      || front_end && front_outcome != OUTCOME_COMPLETE;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reference <= 1'b0;
-    end else if (!enable || start_reject || drop || abort
-        || front_end && front_outcome != OUTCOME_COMPLETE) begin
+    end else if (reference_clear) begin
       reference <= 1'b0;
     end else if (front_end) begin
       reference <= 1'b1;
     end
   end
 
-  assign ref_valid   = reference;
+  assign ref_valid = reference;
+  assign usable    = reference && layout_of(cfg_front) == last_layout;
 
-  // prior flag
-  assign front_prior = 1'b0;
-  assign prior_valid = 1'b0;
+  // The prior flag is updated with the tag, a cycle after the accept. A clear
+  // in that cycle comes after the start, so it wins over the update.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior <= 1'b0;
+    end else if (reference_clear) begin
+      prior <= 1'b0;
+    end else if (tag_due) begin
+      prior <= cfg_front.prior_enable && usable;
+    end
+  end
+
+  assign prior_valid = prior;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,6 +117,7 @@ module dof_sched_frame
       tag_due     <= 1'b0;
       next_frame  <= '0;
       front_tag   <= '0;
+      front_prior <= 1'b0;
       last_layout <= '0;
     end else begin
       tag_due <= start_accept;
@@ -106,7 +127,8 @@ module dof_sched_frame
       if (tag_due) begin
         front_tag.frame        <= next_frame - 1'b1;
         front_tag.buffer       <= next_frame[0] ^ 1'b1;
-        front_tag.reference_ok <= reference && layout_of(cfg_front) == last_layout;
+        front_tag.reference_ok <= usable;
+        front_prior            <= prior && usable && cfg_front.prior_enable;
         last_layout            <= layout_of(cfg_front);
       end
     end
@@ -126,6 +148,34 @@ module dof_sched_frame
   logic                      check_tagged;
   logic                      check_reference;
   logic    [FRAME_CNT_W-1:0] check_frames;
+  // the last accepted frame, and a clear of the reference since its tag
+  logic                      check_last_enable;
+  logic                      check_last_reference;
+  logic                      check_cleared;
+  logic                      check_uses_prior;
+  logic                      check_clear_event;
+  logic                      check_reference_now;
+
+  assign check_clear_event = !enable || start_reject || drop || abort
+      || front_end && front_outcome != OUTCOME_COMPLETE;
+  assign check_reference_now = check_flag && layout_of(cfg_front) == check_layout;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_last_enable    <= 1'b0;
+      check_last_reference <= 1'b0;
+      check_cleared        <= 1'b1;
+      check_uses_prior     <= 1'b0;
+    end else if (check_due) begin
+      check_last_enable <= cfg_front.prior_enable;
+      check_last_reference <= check_reference_now;
+      check_cleared <= check_clear_event;
+      check_uses_prior     <= cfg_front.prior_enable && check_reference_now
+          && check_last_enable && check_last_reference && !check_cleared;
+    end else if (check_clear_event) begin
+      check_cleared <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -165,6 +215,22 @@ module dof_sched_frame
   assert property (@(posedge clk) disable iff (!rst_n)
       check_tagged |-> front_tag.reference_ok == check_reference)
   else $error("frame %0d tagged with the wrong reference", front_tag.frame);
+
+  a_prior_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_valid == (check_last_enable && check_last_reference && !check_cleared))
+  else $error("prior flag %0d, expected %0d", prior_valid, !prior_valid);
+
+  a_tag_prior :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_tagged |-> front_prior == check_uses_prior)
+  else $error("frame %0d tagged with the wrong use of the prior map", front_tag.frame);
+
+  a_prior_needs_reference :
+  assert property (@(posedge clk) disable iff (!rst_n) front_prior |-> front_tag.reference_ok);
+
+  a_prior_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !tag_due |=> $stable(front_prior));
 
   a_tag_frame :
   assert property (@(posedge clk) disable iff (!rst_n)
