@@ -21,6 +21,8 @@ module dof_formal_noref_flag
     logic [1:0][AXI_ADDR_W-1:0]          pyr_base;
     logic [MAX_LEVELS-1:0][OFFSET_W-1:0] pyr_level_offset;
     logic [MAX_LEVELS-1:0][PITCH_W-1:0]  pyr_pitch;
+    logic [OFFSET_W-1:0]                 prior_offset;
+    logic [PITCH_W-1:0]                  prior_pitch;
   } layout_t;
 
   function automatic layout_t layout_of(dof_cfg_t cfg);
@@ -34,6 +36,8 @@ module dof_formal_noref_flag
           cfg.pyr_level_offset[level] : '0;
       layout.pyr_pitch[level] = (32'(level) < 32'(cfg.levels)) ? cfg.pyr_pitch[level] : '0;
     end
+    layout.prior_offset = cfg.prior_offset;
+    layout.prior_pitch  = cfg.prior_pitch;
     return layout;
   endfunction
 
@@ -47,10 +51,12 @@ module dof_formal_noref_flag
     started <= 1'b1;
   end
 
-  logic             front_busy;
-  dof_frame_t       front_tag;
-  logic [FRAME_CNT_W-1:0] next_frame;
-  logic             ref_valid;
+  logic                         front_busy;
+  dof_frame_t                   front_tag;
+  logic       [FRAME_CNT_W-1:0] next_frame;
+  logic                         ref_valid;
+  logic                         front_prior;
+  logic                         prior_valid;
 
   dof_sched_frame u_frame (
       .clk          (clk),
@@ -67,8 +73,8 @@ module dof_formal_noref_flag
       .front_tag    (front_tag),
       .next_frame   (next_frame),
       .ref_valid    (ref_valid),
-      .front_prior  (),
-      .prior_valid  ()
+      .front_prior  (front_prior),
+      .prior_valid  (prior_valid)
   );
 
   // environment
@@ -92,14 +98,14 @@ module dof_formal_noref_flag
   // Reference flag as the specification states it. The configuration copy
   // of an accepted start is written at the end of its cycle, so a frame's
   // layout is the copy in the cycle after its start.
-  logic             model_flag;
-  layout_t          model_layout;
-  logic             model_reference;
-  logic             tag_checked;
-  logic [FRAME_CNT_W-1:0] model_frames;
-  logic             model_due;
-  logic             frame_without;
-  logic             reference_after;
+  logic                      model_flag;
+  layout_t                   model_layout;
+  logic                      model_reference;
+  logic                      tag_checked;
+  logic    [FRAME_CNT_W-1:0] model_frames;
+  logic                      model_due;
+  logic                      frame_without;
+  logic                      reference_after;
 
   assign model_reference = model_flag && layout_of(cfg_front) == model_layout;
 
@@ -134,12 +140,40 @@ module dof_formal_noref_flag
     end
   end
 
+  // Prior flag: the last accepted frame had PRIOR_ENABLE and a usable
+  // reference, and the reference flag has not been cleared since its start.
+  logic model_clear;
+  logic model_last_enable;
+  logic model_last_reference;
+  logic model_cleared;
+  logic model_prior;
+
+  assign model_clear = !enable || start_reject || drop || abort
+      || front_end && front_outcome != OUTCOME_COMPLETE;
+  assign model_prior = model_last_enable && model_last_reference && !model_cleared;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_last_enable    <= 1'b0;
+      model_last_reference <= 1'b0;
+      model_cleared        <= 1'b1;
+    end else if (model_due) begin
+      model_last_enable    <= cfg_front.prior_enable;
+      model_last_reference <= model_reference;
+      model_cleared        <= model_clear;
+    end else if (model_clear) begin
+      model_cleared <= 1'b1;
+    end
+  end
+
   // the tag of every accepted frame
   logic expected_reference;
+  logic expected_prior;
 
   always_ff @(posedge clk) begin
     if (model_due) begin
       expected_reference <= model_reference;
+      expected_prior     <= model_prior && model_reference && cfg_front.prior_enable;
     end
   end
 
@@ -151,6 +185,11 @@ module dof_formal_noref_flag
       !tag_checked || front_tag.frame + 1'b1 == model_frames && front_tag.buffer == !model_frames[0]);
   p_flag :
   assert property (@(posedge clk) disable iff (!rst_n) ref_valid == model_flag);
+  p_prior_flag :
+  assert property (@(posedge clk) disable iff (!rst_n) prior_valid == model_prior);
+  p_tag_prior :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tag_checked || front_prior == expected_prior);
   p_frame_count :
   assert property (@(posedge clk) disable iff (!rst_n) next_frame == model_frames);
 
@@ -162,5 +201,9 @@ module dof_formal_noref_flag
   // a frame with a reference after one without
   c_reference_after :
   cover property (@(posedge clk) disable iff (!rst_n) tag_checked && reference_after);
+
+  // a frame that starts from the prior map
+  c_prior_used :
+  cover property (@(posedge clk) disable iff (!rst_n) tag_checked && front_prior);
 
 endmodule
