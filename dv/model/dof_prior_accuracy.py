@@ -43,17 +43,24 @@ def make_scene(name, width, height, texture_scale):
 
 
 def fixed_run(frames, cfg):
-    """Motion in px and confidence of every frame of the bit-exact model."""
-    rows = []
-    for result in dof_model.flow_sequence(frames, cfg):
+    """Motion in px and confidence of each frame of the bit-exact model, in turn.
+
+    The loop of dof_model.flow_sequence, one frame at a time, so that a long run at full
+    size holds only the frame before.
+    """
+    reference = None
+    previous = None
+    for frame in frames:
+        prior = previous if dof_model.uses_prior(cfg, reference is not None, previous) else None
+        result = dof_model.flow_frame(frame, reference, cfg, prior)
         motion_x, motion_y, conf = dof_model.unpack_words(result.words)
-        rows.append((motion_x / 32.0, motion_y / 32.0, conf, result.prior_used))
-    return rows
+        yield motion_x / 32.0, motion_y / 32.0, conf, result.prior_used
+        reference = result.pyramid
+        previous = result
 
 
 def float_run(frames, cfg, bits):
     """The same sequence in float64, using the prior map under the rule of the bit-exact model."""
-    rows = []
     reference = None
     written = None
     previous_reference = False
@@ -62,11 +69,10 @@ def float_run(frames, cfg, bits):
                and previous_reference)
         images, motion_x, motion_y, valid, _, map_written = dof_float.flow_frame_prior(
             frame, reference, cfg, written if use else None)
-        rows.append((motion_x, motion_y, valid, use))
+        yield motion_x, motion_y, valid, use
         previous_reference = reference is not None
         reference = dof_float.pyramid(frame, cfg.levels, bits)
         written = map_written
-    return rows
 
 
 def measure(name, cfg, count, texture_scale):
@@ -74,15 +80,15 @@ def measure(name, cfg, count, texture_scale):
     cfg = dataclasses.replace(cfg, input_12bit=(bits == 12))
     frames = dof_scenes.frames(scene, count, bits)
     true_x, true_y = scene.motion(1)
-    runs = {}
+    runs = []
     for prior_enable in (False, True):
         run_cfg = dataclasses.replace(cfg, prior_enable=prior_enable)
-        runs[prior_enable] = (fixed_run(frames, run_cfg), float_run(frames, run_cfg, bits))
+        runs += [fixed_run(frames, run_cfg), float_run(frames, run_cfg, bits)]
 
-    table = []
-    for index in range(1, count):
-        fixed_plain, float_plain = runs[False][0][index], runs[False][1][index]
-        fixed_prior, float_prior = runs[True][0][index], runs[True][1][index]
+    # the four runs advance together, and frame 0 has no reference
+    streams = zip(*runs)
+    next(streams)
+    for index, (fixed_plain, float_plain, fixed_prior, float_prior) in enumerate(streams, 1):
         if fixed_prior[3] != float_prior[3]:
             raise RuntimeError(f"frame {index}: the two models disagree on the use of the map")
         # validity does not depend on the guess, so one mask serves every run
@@ -104,8 +110,7 @@ def measure(name, cfg, count, texture_scale):
         }
         row["pass"] = (abs(row["fixed_prior"] - row["float_prior"]) <= MAE_LIMIT
                        and row["close"] >= CLOSE_SHARE)
-        table.append(row)
-    return table
+        yield row
 
 
 def main():
@@ -137,11 +142,10 @@ def main():
         if name not in SEQUENCES:
             parser.error(f"unknown sequence {name}")
         start = time.time()
-        table = measure(name, cfg, args.frames, args.texture_scale)
-        print(f"\n{name} ({time.time() - start:.0f} s)")
+        print(f"\n{name}")
         print(f"{'frame':>5} {'prior':>5} {'confident':>9} {'fixed':>7} {'float':>7} "
-              f"{'fixed+m':>7} {'float+m':>7} {'diff':>6} {'<=1/8px':>8}  result")
-        for row in table:
+              f"{'fixed+m':>7} {'float+m':>7} {'diff':>6} {'<=1/8px':>8}  result", flush=True)
+        for row in measure(name, cfg, args.frames, args.texture_scale):
             # the target applies to the frames that start from the map
             verdict = ("pass" if row["pass"] else "FAIL") if row["prior"] else "-"
             failed += bool(row["prior"]) and not row["pass"]
@@ -150,6 +154,7 @@ def main():
                   f"{row['fixed_prior']:7.2f} {row['float_prior']:7.2f} "
                   f"{abs(row['fixed_prior'] - row['float_prior']):6.3f} {row['close']:8.4f}  "
                   f"{verdict}", flush=True)
+        print(f"{name}: {time.time() - start:.0f} s")
     print(f"\n{failed} frames with the prior map outside the accuracy target")
     return 1 if failed else 0
 
