@@ -2,7 +2,7 @@ MODEL_BUILD ?= $(BUILD)/model
 PYTHON ?= python3
 
 .PHONY: model model-test model-cases model-cases-check model-schedule accuracy accuracy-small \
-  accuracy-prior
+  accuracy-prior accuracy-prior-1080p
 
 # the model's own checks, the committed cases and the row schedule
 model: model-test model-cases-check model-schedule
@@ -41,3 +41,11 @@ accuracy-prior:
 	mkdir -p $(MODEL_BUILD)
 	$(PYTHON) dv/model/dof_prior_accuracy.py --size 960x540 --frames 20 > $(MODEL_BUILD)/accuracy_prior.txt; \
 	  status=$$?; cat $(MODEL_BUILD)/accuracy_prior.txt; exit $$status
+
+# the same at 1920x1080, L=4, W=11, K=1, about 105 s per frame on one processor, so 34 frames
+# take about an hour
+accuracy-prior-1080p:
+	mkdir -p $(MODEL_BUILD)
+	$(PYTHON) dv/model/dof_prior_accuracy.py --size 1920x1080 --levels 4 --window-sel 3 \
+	  --iterations 1 --frames 34 > $(MODEL_BUILD)/accuracy_prior_1080p.txt; \
+	  status=$$?; cat $(MODEL_BUILD)/accuracy_prior_1080p.txt; exit $$status
