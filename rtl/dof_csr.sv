@@ -97,6 +97,7 @@ module dof_csr
   localparam logic [WORD_W-1:0] FRAMES_DROPPED = 10'h010;
   localparam logic [WORD_W-1:0] FRAMES_NO_REF = 10'h011;
   localparam logic [WORD_W-1:0] FRAMES_REJECTED = 10'h012;
+  localparam logic [WORD_W-1:0] FRAMES_PRIOR = 10'h013;
   localparam logic [WORD_W-1:0] SHORT_LINES = 10'h014;
   localparam logic [WORD_W-1:0] LONG_LINES = 10'h015;
   localparam logic [WORD_W-1:0] EXTRA_ROWS = 10'h016;
@@ -122,12 +123,14 @@ module dof_csr
   localparam logic [WORD_W-1:0] PYR_OFFSET = 10'h030;
   localparam logic [WORD_W-1:0] PYR_PITCH = 10'h038;
   localparam logic [WORD_W-1:0] TILE_MEAN = 10'h040;
+  localparam logic [WORD_W-1:0] PRIOR_OFFSET = 10'h080;
+  localparam logic [WORD_W-1:0] PRIOR_PITCH = 10'h081;
 
   // writable bits
   localparam logic [31:0] CTRL_MASK = 32'h0000_0007;
   localparam logic [31:0] INT_MASK = 32'h0000_7F03;
   localparam logic [31:0] FRAME_SIZE_MASK = 32'h0FFF_0FFF;
-  localparam logic [31:0] FLOW_CFG_MASK = 32'h00FF_3337;
+  localparam logic [31:0] FLOW_CFG_MASK = 32'h00FF_7337;
   localparam logic [31:0] ROW_IRQ_MASK = 32'h0000_0FFF;
   localparam logic [31:0] BASE_LO_MASK = 32'hFFFF_FFC0;
   localparam logic [31:0] BASE_HI_MASK = 32'h0000_00FF;
@@ -175,6 +178,8 @@ module dof_csr
   word_t                   src_pitch;
   word_t [ MAX_LEVELS-1:0] pyr_offset;
   word_t [ MAX_LEVELS-1:0] pyr_pitch;
+  word_t                   prior_offset;
+  word_t                   prior_pitch;
   word_t                   int_events;
   logic                    irq_frame_flop;
   logic                    irq_row_flop;
@@ -184,6 +189,7 @@ module dof_csr
   // frame records
   logic  [            2:0] last_outcome;
   logic  [FRAME_CNT_W-1:0] last_number;
+  logic                    last_prior;
   logic  [           15:0] frames_started;
   logic  [           15:0] frames_complete;
   logic  [           15:0] frames_truncated;
@@ -191,6 +197,7 @@ module dof_csr
   logic  [           15:0] frames_dropped;
   logic  [           15:0] frames_no_ref;
   logic  [           15:0] frames_rejected;
+  logic  [           15:0] frames_prior;
   logic  [           15:0] short_lines;
   logic  [           15:0] long_lines;
   logic  [           15:0] extra_rows;
@@ -230,18 +237,21 @@ module dof_csr
   localparam int unsigned ABORT_COUNT_W = $clog2(ABORT_QUEUE + 1);
 
   logic         [  FRAME_CNT_W-1:0] abort_number   [ABORT_QUEUE];
+  logic         [  ABORT_QUEUE-1:0] abort_prior;
   logic         [ABORT_COUNT_W-1:0] abort_count;
   logic                             abort_defer;
   logic                             abort_replay;
   logic                             record_valid;
   dof_outcome_e                     record_outcome;
   logic         [  FRAME_CNT_W-1:0] record_number;
+  logic                             record_prior;
 
   // engine events as the register file takes them
   typedef struct packed {
     logic                   record;
     dof_outcome_e           outcome;
     logic [FRAME_CNT_W-1:0] number;
+    logic                   prior;
     logic                   row;
     stream_events_t         stream;
     logic                   accepted;
@@ -301,6 +311,8 @@ module dof_csr
       src_pitch    <= '0;
       pyr_offset   <= '0;
       pyr_pitch    <= '0;
+      prior_offset <= '0;
+      prior_pitch  <= '0;
     end else if (write) begin
       case (word)
         CTRL: ctrl <= merge(ctrl, CTRL_MASK);
@@ -318,6 +330,8 @@ module dof_csr
         SRC_BASE_LO: src_base_lo <= merge(src_base_lo, BASE_LO_MASK);
         SRC_BASE_HI: src_base_hi <= merge(src_base_hi, BASE_HI_MASK);
         SRC_PITCH: src_pitch <= merge(src_pitch, PITCH_MASK);
+        PRIOR_OFFSET: prior_offset <= merge(prior_offset, BASE_LO_MASK);
+        PRIOR_PITCH: prior_pitch <= merge(prior_pitch, PITCH_MASK);
         default: begin
           for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
             if (word == PYR_OFFSET + WORD_W'(level)) begin
@@ -342,6 +356,7 @@ module dof_csr
     registers.iterations = flow_cfg[8+:ITER_W];
     registers.input_12bit = flow_cfg[12];
     registers.median_en = flow_cfg[13];
+    registers.prior_enable = flow_cfg[14];
     registers.conf_threshold = flow_cfg[16+:CONF_W];
     for (int unsigned buffer = 0; buffer < 2; buffer++) begin
       registers.pyr_base[buffer] = {pyr_base_hi[buffer][7:0], pyr_base_lo[buffer]};
@@ -350,6 +365,8 @@ module dof_csr
       registers.pyr_level_offset[level] = pyr_offset[level];
       registers.pyr_pitch[level] = pyr_pitch[level][PITCH_W-1:0];
     end
+    registers.prior_offset = prior_offset;
+    registers.prior_pitch = prior_pitch[PITCH_W-1:0];
     registers.flow_base = {flow_base_hi[7:0], flow_base_lo};
     registers.flow_pitch = flow_pitch[PITCH_W-1:0];
     registers.src_base = {src_base_hi[7:0], src_base_lo};
@@ -360,12 +377,13 @@ module dof_csr
   // frame-start check
   assign candidate = ctrl[2] ? front_copy : registers;
 
-  // only geometry and pyramid layout are compared
+  // only geometry and pyramid layout, the prior map's included, are compared
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic same_layout(cfg_t left, cfg_t right);
     logic same;
     same = left.width == right.width && left.height == right.height
-        && left.levels == right.levels && left.pyr_base == right.pyr_base;
+        && left.levels == right.levels && left.pyr_base == right.pyr_base
+        && left.prior_offset == right.prior_offset && left.prior_pitch == right.prior_pitch;
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
       if (32'(level) < 32'(left.levels)) begin
         same = same && left.pyr_level_offset[level] == right.pyr_level_offset[level]
@@ -378,8 +396,9 @@ module dof_csr
 
   always_comb begin
     logic [11:0] width_field;
-    logic [ 2:0] levels_field;
+    logic [2:0] levels_field;
     logic [17:0] pitch_floor;
+    logic [WIDTH_W-1:0] coarse_width;
     width_field = ctrl[2] ? 12'(front_copy.width) : frame_size[11:0];
     levels_field = ctrl[2] ? 3'(front_copy.levels) : flow_cfg[2:0];
     candidate_ok = width_field >= 12'd16 && 32'(width_field) <= MAX_WIDTH
@@ -393,6 +412,19 @@ module dof_csr
         candidate_ok = 1'b0;
       end
     end
+
+    // prior map width and pitch at the coarsest level
+    coarse_width = '0;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      if (32'(levels_field) == level + 1) begin
+        coarse_width = WIDTH_W'(level_size(32'(candidate.width), level));
+      end
+    end
+    if (candidate.prior_enable && (32'(coarse_width) > PRIOR_MAX_WIDTH
+        || 18'(candidate.prior_pitch) < 18'(coarse_width) << 2)) begin
+      candidate_ok = 1'b0;
+    end
+
     if ((front_busy || pending) && !same_layout(candidate, front_copy)) candidate_ok = 1'b0;
     if (back_busy && !same_layout(candidate, cfg_back)) candidate_ok = 1'b0;
   end
@@ -505,17 +537,20 @@ module dof_csr
     if (!rst_n) begin
       abort_count  <= '0;
       abort_number <= '{default: '0};
+      abort_prior  <= '0;
     end else begin
       logic [ABORT_COUNT_W-1:0] count;
       count = abort_count;
       if (abort_replay) begin
         for (int unsigned index = 0; index + 1 < ABORT_QUEUE; index++) begin
           abort_number[index] <= abort_number[index+1];
+          abort_prior[index]  <= abort_prior[index+1];
         end
         count = count - 1'b1;
       end
       if (abort_defer) begin
         abort_number[count] <= frame_end_number;
+        abort_prior[count]  <= frame_end_prior;
         count = count + 1'b1;
       end
       abort_count <= count;
@@ -525,6 +560,7 @@ module dof_csr
   assign record_valid   = frame_end_valid && !abort_defer || abort_replay;
   assign record_outcome = abort_replay ? OUTCOME_ABORTED : frame_end_outcome;
   assign record_number  = abort_replay ? abort_number[0] : frame_end_number;
+  assign record_prior   = abort_replay ? abort_prior[0] : frame_end_prior;
 
   // Engine events enter the register file through one stage of its own
   // domain. An engine reset changes them between edges, so only this stage
@@ -536,6 +572,7 @@ module dof_csr
       event_live.record = record_valid;
       event_live.outcome = record_outcome;
       event_live.number = record_number;
+      event_live.prior = record_prior;
       event_live.row = row_event;
       event_live.stream = stream_events;
       event_live.accepted = start_accept;
@@ -601,6 +638,7 @@ module dof_csr
     if (!presetn) begin
       last_outcome     <= '0;
       last_number      <= '0;
+      last_prior       <= 1'b0;
       frames_started   <= '0;
       frames_complete  <= '0;
       frames_truncated <= '0;
@@ -608,6 +646,7 @@ module dof_csr
       frames_dropped   <= '0;
       frames_no_ref    <= '0;
       frames_rejected  <= '0;
+      frames_prior     <= '0;
       short_lines      <= '0;
       long_lines       <= '0;
       extra_rows       <= '0;
@@ -618,6 +657,11 @@ module dof_csr
       if (outcome_valid) begin
         last_outcome <= event_stage.outcome;
         last_number  <= event_stage.number;
+        last_prior   <= event_stage.prior;
+        if (event_stage.prior && (event_stage.outcome == OUTCOME_COMPLETE
+            || event_stage.outcome == OUTCOME_TRUNCATED)) begin
+          frames_prior <= frames_prior + 1'b1;
+        end
         case (event_stage.outcome)
           OUTCOME_COMPLETE: frames_complete <= frames_complete + 1'b1;
           OUTCOME_TRUNCATED: frames_truncated <= frames_truncated + 1'b1;
@@ -698,12 +742,13 @@ module dof_csr
         read_data[5] = ref_valid;
         read_data[6] = draining;
         read_data[7] = dropping;
+        read_data[8] = prior_valid;
         read_data[31:16] = 16'(next_frame);
       end
       ROW_PROGRESS: read_data = {16'(rows_frame), 4'd0, 12'(rows_done)};
       LINE_CYCLES: read_data = {8'd0, line_cycles};
       BP_CYCLES: read_data = bp_cycles;
-      LAST_FRAME: read_data = {16'(last_number), 13'd0, last_outcome};
+      LAST_FRAME: read_data = {16'(last_number), 11'd0, last_prior, 1'b0, last_outcome};
       VALID_COUNT: read_data = valid_count;
       STATS_FRAME: read_data = {15'd0, stats_held, 16'(stats_number)};
       FRAMES_STARTED: read_data = 32'(frames_started);
@@ -713,6 +758,7 @@ module dof_csr
       FRAMES_DROPPED: read_data = 32'(frames_dropped);
       FRAMES_NO_REF: read_data = 32'(frames_no_ref);
       FRAMES_REJECTED: read_data = 32'(frames_rejected);
+      FRAMES_PRIOR: read_data = 32'(frames_prior);
       SHORT_LINES: read_data = 32'(short_lines);
       LONG_LINES: read_data = 32'(long_lines);
       EXTRA_ROWS: read_data = 32'(extra_rows);
@@ -736,6 +782,8 @@ module dof_csr
       SRC_BASE_LO: read_data = src_base_lo;
       SRC_BASE_HI: read_data = src_base_hi;
       SRC_PITCH: read_data = src_pitch;
+      PRIOR_OFFSET: read_data = prior_offset;
+      PRIOR_PITCH: read_data = prior_pitch;
       default: begin
         mapped = 1'b0;
         for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
@@ -758,12 +806,6 @@ module dof_csr
   end
 
   assign prdata = (pready && !pwrite && mapped) ? read_data : '0;
-
-  // prior status
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic prior_unused;
-  assign prior_unused = prior_valid ^ frame_end_prior;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 `ifndef SYNTHESIS
   a_setup_before_access :
@@ -826,6 +868,8 @@ module dof_csr
   ) && $stable(
       {frames_aborted, frames_dropped, frames_no_ref, frames_rejected, short_lines, long_lines}
   ) && $stable(
+      {last_prior, frames_prior}
+  ) && $stable(
       {extra_rows, stray_pixels, error_held, error_addr, error_total, stats_held, stats_number}
   ));
 
@@ -855,6 +899,25 @@ module dof_csr
   a_abort_recorded_after_drain :
   assert property (@(posedge clk) disable iff (!rst_n)
       record_valid && record_outcome == OUTCOME_ABORTED |-> !draining);
+
+  // FRAMES_PRIOR counts in the cycle of the outcome counter
+  a_prior_counted :
+  assert property (@(posedge clk) disable iff (!presetn)
+      outcome_valid && event_stage.prior && (event_stage.outcome == OUTCOME_COMPLETE
+      || event_stage.outcome == OUTCOME_TRUNCATED) |=> frames_prior == $past(
+      frames_prior
+  ) + 1'b1);
+
+  a_prior_counted_with_outcome :
+  assert property (@(posedge clk) disable iff (!presetn) frames_prior != $past(
+      frames_prior
+  ) |-> $past(
+      outcome_valid && event_stage.prior
+  ) && (frames_complete != $past(
+      frames_complete
+  ) || frames_truncated != $past(
+      frames_truncated
+  )));
 
   a_abort_queue_only_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
