@@ -37,10 +37,12 @@ module tb;
   logic back_busy;
   logic pending;
   logic dropping;
+  logic prior_valid;
   logic flow_row_done;
   logic frame_end_valid;
   dof_outcome_e frame_end_outcome;
   logic [FRAME_CNT_W-1:0] frame_end_number;
+  logic frame_end_prior;
   dof_stream_events_t stream_events;
   logic axi_error_valid;
   logic [1:0] axi_error_count;
@@ -70,6 +72,7 @@ module tb;
     logic [1:0] iterations;
     logic input_12bit;
     logic median;
+    logic prior_enable;
     logic [7:0] threshold;
     logic [11:0] row_interval;
     logic [39:0] pyr_base[2];
@@ -79,6 +82,8 @@ module tb;
     logic [15:0] src_pitch;
     logic [31:0] offset[MAX_LEVELS];
     logic [15:0] pitch[MAX_LEVELS];
+    logic [31:0] prior_offset;
+    logic [15:0] prior_pitch;
   } setup_t;
 
   setup_t setup_old;
@@ -131,7 +136,7 @@ module tb;
       .back_busy        (back_busy),
       .pending          (pending),
       .ref_valid        (1'b0),
-      .prior_valid      (1'b0),
+      .prior_valid      (prior_valid),
       .draining         (draining),
       .dropping         (dropping),
       .next_frame       (next_frame),
@@ -142,7 +147,7 @@ module tb;
       .frame_end_valid  (frame_end_valid),
       .frame_end_outcome(frame_end_outcome),
       .frame_end_number (frame_end_number),
-      .frame_end_prior  (1'b0),
+      .frame_end_prior  (frame_end_prior),
       .stream_events    (stream_events),
       .axi_error_valid  (axi_error_valid),
       .axi_error_count  (axi_error_count),
@@ -280,6 +285,7 @@ module tb;
     value.iterations = 2'd1;
     value.input_12bit = 1'b0;
     value.median = 1'b0;
+    value.prior_enable = 1'b0;
     value.threshold = 8'h40;
     value.row_interval = 12'd3;
     value.pyr_base[0] = 40'hAB_1234_5640;
@@ -292,6 +298,8 @@ module tb;
       value.offset[level] = 32'h0001_0000 * 32'(level);
       value.pitch[level]  = 16'd320;
     end
+    value.prior_offset = 32'h0004_0000;
+    value.prior_pitch  = 16'd384;
     return value;
   endfunction
 
@@ -304,6 +312,7 @@ module tb;
     value.iterations = 2'd2;
     value.input_12bit = 1'b1;
     value.median = 1'b1;
+    value.prior_enable = 1'b1;
     value.threshold = 8'h21;
     value.row_interval = 12'd5;
     value.pyr_base[0] = 40'h5A_8765_4300;
@@ -316,6 +325,8 @@ module tb;
       value.offset[level] = 32'h0020_0040 * 32'(level + 1);
       value.pitch[level]  = 16'd704;
     end
+    value.prior_offset = 32'h0100_0080;
+    value.prior_pitch  = 16'd448;
     return value;
   endfunction
 
@@ -330,6 +341,7 @@ module tb;
     cfg.iterations = ITER_W'(value.iterations);
     cfg.input_12bit = value.input_12bit;
     cfg.median_en = value.median;
+    cfg.prior_enable = value.prior_enable;
     cfg.conf_threshold = value.threshold;
     cfg.pyr_base[0] = value.pyr_base[0];
     cfg.pyr_base[1] = value.pyr_base[1];
@@ -337,6 +349,8 @@ module tb;
       cfg.pyr_level_offset[level] = OFFSET_W'(value.offset[level]);
       cfg.pyr_pitch[level] = PITCH_W'(value.pitch[level]);
     end
+    cfg.prior_offset = OFFSET_W'(value.prior_offset);
+    cfg.prior_pitch = PITCH_W'(value.prior_pitch);
     cfg.flow_base = value.flow_base;
     cfg.flow_pitch = PITCH_W'(value.flow_pitch);
     cfg.src_base = value.src_base;
@@ -350,7 +364,8 @@ module tb;
     write_reg(12'h084, {
               8'd0,
               value.threshold,
-              2'd0,
+              1'b0,
+              value.prior_enable,
               value.median,
               value.input_12bit,
               2'd0,
@@ -375,6 +390,8 @@ module tb;
       write_reg(12'h0C0 + 12'(4 * level), value.offset[level]);
       write_reg(12'h0E0 + 12'(4 * level), {16'd0, value.pitch[level]});
     end
+    write_reg(12'h200, value.prior_offset);
+    write_reg(12'h204, {16'd0, value.prior_pitch});
   endtask
 
   // one-cycle frame-start request, answered before the rising edge
@@ -457,7 +474,7 @@ module tb;
     expect_reg(12'h018, 32'd7810);
     for (int unsigned addr = 12'h008; addr < 12'h100; addr += 4) begin
       if (addr == 12'h010 || addr == 12'h018) continue;
-      if ((addr >= 12'h02C && addr < 12'h030) || (addr >= 12'h04C && addr < 12'h050)
+      if ((addr >= 12'h02C && addr < 12'h030)
           || (addr >= 12'h06C && addr < 12'h070) || (addr >= 12'h078 && addr < 12'h080)
           || addr == 12'h08C || addr == 12'h0AC || addr == 12'h0BC
           || (addr >= 12'h0C0 + 4 * MAX_LEVELS && addr < 12'h0E0)
@@ -467,14 +484,16 @@ module tb;
         expect_reg(12'(addr), 32'd0);
       end
     end
-    expect_reg(12'h200, 32'd0, 1'b1);
+    expect_reg(12'h200, 32'd0);
+    expect_reg(12'h204, 32'd0);
+    expect_reg(12'h208, 32'd0, 1'b1);
     expect_reg(12'hFFC, 32'd0, 1'b1);
 
     // read and write registers
     rw_regs.push_back('{12'h008, 32'h0000_0007});
     rw_regs.push_back('{12'h074, 32'h0000_7F03});
     rw_regs.push_back('{12'h080, 32'h0FFF_0FFF});
-    rw_regs.push_back('{12'h084, 32'h00FF_3337});
+    rw_regs.push_back('{12'h084, 32'h00FF_7337});
     rw_regs.push_back('{12'h088, 32'h0000_0FFF});
     rw_regs.push_back('{12'h090, 32'hFFFF_FFC0});
     rw_regs.push_back('{12'h094, 32'h0000_00FF});
@@ -490,6 +509,8 @@ module tb;
       rw_regs.push_back('{12'h0C0 + 12'(4 * level), 32'hFFFF_FFC0});
       rw_regs.push_back('{12'h0E0 + 12'(4 * level), 32'h0000_FFC0});
     end
+    rw_regs.push_back('{12'h200, 32'hFFFF_FFC0});
+    rw_regs.push_back('{12'h204, 32'h0000_FFC0});
     foreach (rw_regs[index]) begin
       write_reg(rw_regs[index].addr, 32'hFFFF_FFFF);
       expect_reg(rw_regs[index].addr, rw_regs[index].mask);
@@ -1256,15 +1277,346 @@ module tb;
     if (irq_error) fail("irq_error high after DROPPED was cleared");
   endtask
 
+  // coarsest-level width as the specification's level sizes give it
+  function automatic int unsigned coarse_width(int unsigned width, int unsigned levels);
+    int unsigned size;
+    size = width;
+    for (int unsigned level = 1; level < levels; level++) size = (size + 1) / 2;
+    return size;
+  endfunction
+
+  function automatic int unsigned prior_max_width();
+    int unsigned size;
+    size = MAX_WIDTH;
+    for (int unsigned level = 1; level < MAX_LEVELS; level++) size = (size + 1) / 2;
+    return size;
+  endfunction
+
+  // the prior registers: reset values, masks, strobes and shadow copies
+  task automatic test_prior_registers();
+    setup_t value;
+    dof_cfg_t want;
+    logic [31:0] masks[3];
+    logic [11:0] addrs[3];
+    reset_both();
+
+    // reset values
+    expect_reg(12'h04C, 32'd0);
+    expect_reg(12'h200, 32'd0);
+    expect_reg(12'h204, 32'd0);
+    expect_reg(12'h010, 32'h0123_0000);
+    expect_reg(12'h020, 32'd0);
+    expect_reg(12'h084, 32'd0);
+
+    // every byte lane alone, then all of them
+    addrs = '{12'h084, 12'h200, 12'h204};
+    masks = '{32'h00FF_7337, 32'hFFFF_FFC0, 32'h0000_FFC0};
+    foreach (addrs[index]) begin
+      for (int unsigned lane = 0; lane < 4; lane++) begin
+        write_reg(addrs[index], 32'hFFFF_FFFF, 4'(1 << lane));
+        expect_reg(addrs[index], masks[index] & (32'hFF << (8 * lane)));
+        write_reg(addrs[index], 32'd0);
+      end
+      write_reg(addrs[index], 32'hFFFF_FFFF);
+      expect_reg(addrs[index], masks[index]);
+      write_reg(addrs[index], 32'd0);
+      expect_reg(addrs[index], 32'd0);
+    end
+    write_reg(12'h084, 32'h0000_4000);
+    expect_reg(12'h084, 32'h0000_4000);
+    write_reg(12'h084, 32'd0);
+
+    // FRAMES_PRIOR is read only
+    write_reg(12'h04C, 32'hFFFF_FFFF);
+    expect_reg(12'h04C, 32'd0);
+
+    // STATUS.PRIOR_VALID shows the flag
+    prior_valid = 1'b1;
+    expect_reg(12'h010, 32'h0123_0100);
+    prior_valid = 1'b0;
+    expect_reg(12'h010, 32'h0123_0000);
+
+    // a start copies the three fields, later writes reach only later starts
+    value = second_setup();
+    write_setup(value);
+    write_reg(12'h008, 32'd1);
+    accept_start("prior fields");
+    want = expected_cfg(value);
+    if (!cfg_front.prior_enable || cfg_front.prior_offset != OFFSET_W'(value.prior_offset)
+        || cfg_front.prior_pitch != PITCH_W'(value.prior_pitch) || cfg_front !== want) begin
+      fail("front copy differs from the prior registers");
+    end
+    write_reg(12'h084, 32'h0021_0311);
+    write_reg(12'h200, 32'h0BAD_0040);
+    write_reg(12'h204, 32'h0000_1000);
+    if (cfg_front !== want) fail("front copy followed a prior register write");
+    back_take  = 1'b1;
+    back_frame = 16'h0123;
+    @(negedge clk);
+    back_take = 1'b0;
+    if (cfg_back !== want) fail("back copy differs from the front copy of the prior fields");
+
+    // CFG_HOLD keeps the old fields, and the next start without it takes the new ones
+    write_reg(12'h008, 32'd5);
+    accept_start("prior fields under CFG_HOLD");
+    if (cfg_front !== want) fail("start under CFG_HOLD took the new prior registers");
+    write_reg(12'h008, 32'd1);
+    accept_start("prior fields after CFG_HOLD");
+    if (cfg_front.prior_enable || cfg_front.prior_offset != OFFSET_W'(32'h0BAD_0040)
+        || cfg_front.prior_pitch != PITCH_W'(16'h1000)) begin
+      fail("start after CFG_HOLD did not take the new prior registers");
+    end
+    if (cfg_back !== want) fail("back copy followed a later start");
+
+    // engine reset keeps the registers, register-file reset clears them
+    rst_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_pin = 1'b1;
+    wait_released();
+    expect_reg(12'h200, 32'h0BAD_0040);
+    expect_reg(12'h204, 32'h0000_1000);
+    presetn_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    presetn_pin = 1'b1;
+    wait_released();
+    expect_reg(12'h084, 32'd0);
+    expect_reg(12'h200, 32'd0);
+    expect_reg(12'h204, 32'd0);
+  endtask
+
+  // the coarsest width and PRIOR_PITCH against the prior map limits
+  task automatic check_prior_start(int unsigned width, int unsigned levels, logic enable,
+                                   int unsigned pitch);
+    setup_t value;
+    logic want;
+    logic accepted;
+    logic [31:0] rejected_before;
+    logic [31:0] rejected_after;
+    int unsigned coarse;
+    value = first_setup();
+    value.width = 12'(width);
+    value.height = 12'd1080;
+    value.levels = 3'(levels);
+    value.prior_enable = enable;
+    value.prior_pitch = 16'(pitch);
+    value.flow_pitch = 16'hFFC0;
+    for (int level = 0; level < MAX_LEVELS; level++) value.pitch[level] = 16'hFFC0;
+    write_setup(value);
+    write_reg(12'h070, 32'hFFFF_FFFF);
+    read_reg(12'h048, rejected_before);
+    coarse = coarse_width(width, levels);
+    want   = !enable || coarse <= prior_max_width() && pitch >= 4 * coarse;
+    request_start(accepted);
+    read_reg(12'h048, rejected_after);
+    if (accepted !== want) begin
+      fail($sformatf(
+           "WIDTH %0d LEVELS %0d PRIOR_ENABLE %0d PRIOR_PITCH %0d: start %s",
+           width,
+           levels,
+           enable,
+           pitch,
+           accepted ? "accepted" : "rejected"
+           ));
+    end
+    if (!want) begin
+      if (rejected_after != rejected_before + 1) fail("rejected start not counted");
+      expect_reg(12'h070, 32'h0000_2000);
+    end else if (cfg_front !== expected_cfg(value)) begin
+      fail("accepted start did not copy the registers");
+    end
+  endtask
+
+  task automatic test_prior_check();
+    logic [MAX_LEVELS:1] accepted_1920;
+    reset_both();
+    write_reg(12'h008, 32'd1);
+
+    // 1920 wide at every level count, with and without the map
+    for (int unsigned levels = 1; levels <= MAX_LEVELS; levels++) begin
+      check_prior_start(1920, levels, 1'b1, 32'hFFC0);
+      accepted_1920[levels] = coarse_width(1920, levels) <= prior_max_width();
+      check_prior_start(1920, levels, 1'b0, 0);
+    end
+    if (MAX_WIDTH == 1920 && MAX_LEVELS == 4 && accepted_1920 != 4'b1000) begin
+      fail("the default build does not take LEVELS 4 alone at 1920 wide");
+    end
+
+    // PRIOR_PITCH at 4 x W(L-1), which is 960 at 1920 wide and L = 4, and one step below
+    check_prior_start(1920, MAX_LEVELS, 1'b1, 4 * coarse_width(1920, MAX_LEVELS));
+    check_prior_start(1920, MAX_LEVELS, 1'b1, 4 * coarse_width(1920, MAX_LEVELS) - 64);
+    check_prior_start(1920, MAX_LEVELS, 1'b0, 4 * coarse_width(1920, MAX_LEVELS) - 64);
+
+    // coarsest widths rounded up
+    check_prior_start(1000, 4, 1'b1, 512);
+    check_prior_start(1000, 4, 1'b1, 448);
+    check_prior_start(1000, 3, 1'b1, 1024);
+    check_prior_start(968, 3, 1'b1, 1024);
+    check_prior_start(1912, 4, 1'b1, 960);
+    check_prior_start(1912, 4, 1'b1, 896);
+    check_prior_start(17, 2, 1'b1, 64);
+    check_prior_start(17, 2, 1'b1, 0);
+  endtask
+
+  // PRIOR_OFFSET and PRIOR_PITCH belong to the layout whatever PRIOR_ENABLE is
+  task automatic test_prior_layout();
+    setup_t value;
+    setup_t moved;
+    reset_both();
+    write_reg(12'h008, 32'd1);
+    for (int unsigned enable = 0; enable < 2; enable++) begin
+      for (int unsigned which = 0; which < 2; which++) begin
+        for (int unsigned busy = 0; busy < 3; busy++) begin
+          value = second_setup();
+          value.prior_enable = 1'(enable);
+          moved = value;
+          if (which == 0) moved.prior_offset = value.prior_offset + 32'h40;
+          else moved.prior_pitch = value.prior_pitch + 16'h40;
+
+          // the frame in flight, in the front end, pending or in the back end
+          write_setup(value);
+          accept_start("frame in flight");
+          back_take  = 1'b1;
+          back_frame = 16'h0123;
+          @(negedge clk);
+          back_take  = 1'b0;
+          front_busy = busy == 0;
+          pending    = busy == 1;
+          back_busy  = busy == 2;
+          write_setup(moved);
+          expect_start($sformatf(
+                       "prior %s changed in flight (%0d, PRIOR_ENABLE %0d)",
+                       which == 0 ? "offset" : "pitch",
+                       busy,
+                       enable
+                       ), 1'b0);
+          if (cfg_front !== expected_cfg(value)) fail("rejected layout change reached the copy");
+
+          // PRIOR_ENABLE alone is not part of the layout
+          value.prior_enable = !value.prior_enable;
+          write_setup(value);
+          expect_start("PRIOR_ENABLE changed in flight", 1'b1);
+          front_busy = 1'b0;
+          pending    = 1'b0;
+          back_busy  = 1'b0;
+          write_setup(moved);
+          expect_start("prior map moved while idle", 1'b1);
+          if (cfg_front !== expected_cfg(moved)) fail("idle layout change did not copy");
+        end
+      end
+    end
+  endtask
+
+  // LAST_FRAME.PRIOR for every outcome, FRAMES_PRIOR for complete and truncated only
+  task automatic end_frame(dof_outcome_e outcome, logic [15:0] number, logic prior);
+    frame_end_valid   = 1'b1;
+    frame_end_outcome = outcome;
+    frame_end_number  = number;
+    frame_end_prior   = prior;
+    @(negedge clk);
+    frame_end_valid = 1'b0;
+    frame_end_prior = 1'b0;
+  endtask
+
+  task automatic test_prior_records();
+    dof_outcome_e outcomes[5];
+    int unsigned counts[5];
+    int unsigned prior_count;
+    logic [15:0] number;
+    outcomes = '{
+        OUTCOME_COMPLETE,
+        OUTCOME_TRUNCATED,
+        OUTCOME_ABORTED,
+        OUTCOME_DROPPED,
+        OUTCOME_NO_REFERENCE
+    };
+    counts = '{0, 0, 0, 0, 0};
+    prior_count = 0;
+    number = 16'd60;
+    reset_both();
+
+    for (int unsigned prior = 0; prior < 2; prior++) begin
+      for (int unsigned kind = 0; kind < 5; kind++) begin
+        end_frame(outcomes[kind], number, 1'(prior));
+        counts[kind]++;
+        if (prior == 1 && kind < 2) prior_count++;
+        expect_reg(12'h020, {number, 11'd0, 1'(prior), 1'b0, 3'(outcomes[kind])});
+        expect_reg(12'h04C, 32'(prior_count));
+        number++;
+      end
+    end
+    for (int unsigned kind = 0; kind < 5; kind++) begin
+      expect_reg(12'h034 + 12'(4 * kind), 32'(counts[kind]));
+    end
+
+    // back to back, each record with its own flag
+    end_frame(OUTCOME_COMPLETE, 16'd70, 1'b1);
+    end_frame(OUTCOME_TRUNCATED, 16'd71, 1'b1);
+    end_frame(OUTCOME_DROPPED, 16'd72, 1'b1);
+    end_frame(OUTCOME_COMPLETE, 16'd73, 1'b0);
+    prior_count += 2;
+    expect_reg(12'h020, {16'd73, 13'd0, 3'(OUTCOME_COMPLETE)});
+    expect_reg(12'h04C, 32'(prior_count));
+
+    // frames aborted during a drain keep their flags through the replay
+    replay_records.delete();
+    draining = 1'b1;
+    end_frame(OUTCOME_ABORTED, 16'd80, 1'b1);
+    end_frame(OUTCOME_ABORTED, 16'd81, 1'b0);
+    end_frame(OUTCOME_ABORTED, 16'd82, 1'b1);
+    expect_reg(12'h020, {16'd73, 13'd0, 3'(OUTCOME_COMPLETE)});
+    draining = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_reg(12'h020, {16'd82, 11'd0, 1'b1, 1'b0, 3'(OUTCOME_ABORTED)});
+    expect_reg(12'h03C, 32'(counts[2] + 3));
+    expect_reg(12'h04C, 32'(prior_count));
+    if (replay_records.size() != 3 || replay_records[0] != 17'h1_0050
+        || replay_records[1] != 17'h0_0051 || replay_records[2] != 17'h1_0052) begin
+      fail("aborted frames replayed with the wrong prior flags");
+    end
+
+    // engine reset keeps the records, register-file reset clears them
+    rst_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_pin = 1'b1;
+    wait_released();
+    expect_reg(12'h020, {16'd82, 11'd0, 1'b1, 1'b0, 3'(OUTCOME_ABORTED)});
+    expect_reg(12'h04C, 32'(prior_count));
+    presetn_pin = 1'b0;
+    repeat (4) @(negedge clk);
+    presetn_pin = 1'b1;
+    wait_released();
+    expect_reg(12'h020, 32'd0);
+    expect_reg(12'h04C, 32'd0);
+    if (prior_counts_alone != 0) fail("FRAMES_PRIOR counted without an outcome counter");
+  endtask
+
   // abort pulses, and the replayed records in their order
   int unsigned abort_pulses;
   logic [15:0] replay_numbers[$];
+  logic [16:0] replay_records[$];
 
   always @(posedge clk) begin
     if (cmd.abort_frame) abort_pulses <= abort_pulses + 1;
     if (monitor_edges > 1 && u_dut.record_valid && u_dut.abort_replay) begin
       replay_numbers.push_back(u_dut.record_number);
+      replay_records.push_back({u_dut.record_prior, u_dut.record_number});
     end
+  end
+
+  // FRAMES_PRIOR moves only at an edge that moves FRAMES_COMPLETE or FRAMES_TRUNCATED
+  int unsigned prior_counts_alone = 0;
+  logic [15:0] seen_prior;
+  logic [15:0] seen_complete;
+  logic [15:0] seen_truncated;
+
+  always @(negedge clk) begin
+    if (monitor_edges > 1 && presetn && seen_prior != u_dut.frames_prior
+        && seen_complete == u_dut.frames_complete && seen_truncated == u_dut.frames_truncated) begin
+      prior_counts_alone++;
+    end
+    seen_prior     = u_dut.frames_prior;
+    seen_complete  = u_dut.frames_complete;
+    seen_truncated = u_dut.frames_truncated;
   end
 
   final begin
@@ -1301,10 +1653,12 @@ module tb;
     back_busy = 1'b0;
     pending = 1'b0;
     dropping = 1'b0;
+    prior_valid = 1'b0;
     flow_row_done = 1'b0;
     frame_end_valid = 1'b0;
     frame_end_outcome = OUTCOME_NONE;
     frame_end_number = '0;
+    frame_end_prior = 1'b0;
     stream_events = '0;
     axi_error_valid = 1'b0;
     axi_error_count = '0;
@@ -1336,6 +1690,10 @@ module tb;
       "abort_records": test_abort_records();
       "drop_records": test_drop_records();
       "abort_across_reset": test_abort_across_reset();
+      "prior_registers": test_prior_registers();
+      "prior_check": test_prior_check();
+      "prior_layout": test_prior_layout();
+      "prior_records": test_prior_records();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 
