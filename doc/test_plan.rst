@@ -80,8 +80,9 @@ only part of the row.
    * - formal_no_reference_progress
      - Proof, first frame, frame after an abort and after a new configuration
      - Every row of a no-reference frame completes within its bound
-     - ``noref`` proof (formal/README.rst). The reference flag and the tag of
-       every frame are proved in full, the progress of the ready and group
+     - ``noref`` proof (formal/README.rst). The reference flag, the prior
+       flag and the tag of every frame with its use of the prior map are
+       proved in full, the progress of the ready and group
        units in every frame in full, which bounds a 64 x 16 frame by 1,313
        cycles under the answer times stated there, and the band's marking of
        J rows without reads to depth 32 (40 in ``make formal-long``), which
@@ -576,6 +577,47 @@ only part of the row.
        three edges after each write, then the events again with every
        enable on and INT_STATUS read back to back, each output compared with
        every read. csr_registers checks irq_error for the LINE event
+     -
+   * - csr_prior_registers
+     - Unit: FLOW_CFG.PRIOR_ENABLE, PRIOR_OFFSET, PRIOR_PITCH and
+       FRAMES_PRIOR at reset and written with each byte strobe,
+       STATUS.PRIOR_VALID, frame starts with and without CFG_HOLD, the back
+       end taking a frame, and each reset alone
+     - Reset values 0, writable bits as doc/interface.rst gives them,
+       FRAMES_PRIOR read only. The three fields are copied at a frame start
+       like every other field. The registers are kept by ``rst_n`` and cleared
+       by ``presetn``
+     - csr_prior_registers. csr_registers reads 0x04C, 0x200 and 0x204 at
+       reset and writes both prior registers and FLOW_CFG with all strobes
+     -
+   * - csr_prior_check
+     - Unit: frame starts with PRIOR_ENABLE at 1920 pixels wide and LEVELS 1 to
+       MAX_LEVELS, PRIOR_PITCH at 4 x W(L-1) and one step below, and widths
+       whose coarsest level is rounded up (17, 968, 1000 and 1912)
+     - Rejected exactly where W(L-1) is above PRIOR_MAX_WIDTH or PRIOR_PITCH is
+       below 4 x W(L-1), with FRAMES_REJECTED and INVALID_CONFIG. The same
+       starts without PRIOR_ENABLE are accepted
+     - csr_prior_check. In the default build LEVELS 1 to 3 are rejected and
+       LEVELS 4 is accepted at 1920 pixels wide
+     - DR-30
+   * - csr_prior_layout
+     - Unit: PRIOR_OFFSET or PRIOR_PITCH changed while a frame is in the front
+       end, pending or in the back end, with PRIOR_ENABLE 0 and 1, then with
+       nothing in flight
+     - Rejected in flight and accepted once idle. A change of PRIOR_ENABLE
+       alone is accepted in flight
+     - csr_prior_layout
+     -
+   * - csr_prior_records
+     - Unit: frame ends of every outcome with and without the prior flag, four
+       ends back to back, three frames aborted during a drain, and each reset
+       alone
+     - LAST_FRAME.PRIOR as reported for every outcome, also after the replay
+       of aborted frames. FRAMES_PRIOR counts complete and truncated frames
+       with the flag, at the edge at which their outcome counter counts, and
+       no dropped, aborted or no-reference frame. Both are kept by ``rst_n``
+       and cleared by ``presetn``
+     - csr_prior_records
      -
    * - top_status_dropping
      - Stray beats before the first frame, a clean frame, a rejected start,
@@ -1254,12 +1296,13 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        locked bursts, the RAM wrapper and its macro choice, the reset
        synchronizer at every phase of the pin edge (``dv/README.rst``)
    * - dof_csr
-     - csr_* (11 tests)
+     - csr_* (15 tests)
      - reset values and access types, W1C, frame-start copy and rejection,
        CFG_HOLD, row progress, frame-end records, error capture, commands,
        each reset around a frame start and a frame-end event, accesses in the
        first cycle after a reset, an aborted frame's record across
-       ``presetn`` and STATUS.PENDING
+       ``presetn``, STATUS.PENDING, and the prior registers, their
+       configuration check and frame records
    * - dof_axi
      - axi_* (9 tests)
      - row writes and reads against a memory model that checks the AXI rules,
