@@ -269,8 +269,9 @@ Each routed netlist was proved equal to the RTL of the commit in its row,
 whose RTL of that unit reads the same as that of 144714a (see Layout).
 dof_grad and dof_warp were laid out from 9ae9fde, and dof_pyr from e82d56f.
 dof_band and dof_grad have a row for the netlist of each of their two
-layouts. The check of the second, passing layout of dof_grad had not ended
-after 1,020 s when this table was written, so that netlist is not yet proved.
+layouts. A first check of the second, passing layout of dof_grad was
+stopped after 1,020 s on the loaded machine. Its second check was given the
+full hour and ended in 133 s.
 Every check read the inner stages of synthesis and ran under the job above.
 Output and macro pin bits count the bits that were compared. Run time,
 processor time and peak memory are those of the check alone, as its report
@@ -290,7 +291,7 @@ under Layout.
 | dof_warp | e82d56f | 250 | 0 | proved | 297 s | 142 s | 2.6 GB |
 | dof_pyr | 144714a | 1,416 | 6,976 | proved | 51 s | 125 s | 3.2 GB |
 | dof_grad | e82d56f | 1,753 | 8,878 | proved, first layout | 459 s | 410 s | 4.4 GB |
-| dof_grad | 144714a | not recorded | not recorded | not finished, second layout | over 1,020 s | not recorded | not recorded |
+| dof_grad | 144714a | 1,753 | 8,878 | proved, second layout | 133 s | 378 s | 4.7 GB |
 
 ## Measured results
 
@@ -327,7 +328,7 @@ logs.
 | Worst setup slack before buffering | -283.9 ps (a temporal difference of dof_warp to a partial product), 4,658 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
 | Layout unit by unit, same config.mk and SDC, RTL of 144714a | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners (dof_band and dof_grad in their second runs, with a hold margin of 40 ps), dof_pyr misses setup at WC by 161.9 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL, RTL of 144714a | every routed netlist proved equal to RTL that reads the same as that of 144714a, but that of the second, passing layout of dof_grad, whose check had not ended (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL, RTL of 144714a | every routed netlist proved equal to RTL that reads the same as that of 144714a, both layouts of dof_band and dof_grad included (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs, `make formal-ci` on e82d56f (the proofs and RTL of main but for the abort change of dof_post and one simulation assertion of dof_axi) | all 39 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules among them), bounded at depths 10 to 42, and covers; depths and reach in `formal/README.rst` | `make formal` |
