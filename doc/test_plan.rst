@@ -995,6 +995,7 @@ only part of the row.
      - Every word of both contents, and every row completing at the same cycle after its
        frame start with either content
      - top_dp_schedule_faint and top_dp_schedule_invalid
+     -
    * - top_if_fields
      - top_random_51, top_memory_source_back_to_back, top_hunt_abort_states and
        top_interrupts again, the first two with the read-only registers also read in the
