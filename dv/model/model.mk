@@ -42,10 +42,10 @@ accuracy-prior:
 	$(PYTHON) dv/model/dof_prior_accuracy.py --size 960x540 --frames 20 > $(MODEL_BUILD)/accuracy_prior.txt; \
 	  status=$$?; cat $(MODEL_BUILD)/accuracy_prior.txt; exit $$status
 
-# the same at 1920x1080, L=4, W=11, K=1, about 105 s per frame on one processor, so 34 frames
-# take about an hour
+# the same at 1920x1080, L=4, W=11, K=1, about 175 s of processor time per frame after the
+# first, so 21 frames take about an hour on one processor
 accuracy-prior-1080p:
 	mkdir -p $(MODEL_BUILD)
 	$(PYTHON) dv/model/dof_prior_accuracy.py --size 1920x1080 --levels 4 --window-sel 3 \
-	  --iterations 1 --frames 34 > $(MODEL_BUILD)/accuracy_prior_1080p.txt; \
+	  --iterations 1 --frames 21 > $(MODEL_BUILD)/accuracy_prior_1080p.txt; \
 	  status=$$?; cat $(MODEL_BUILD)/accuracy_prior_1080p.txt; exit $$status
