@@ -587,8 +587,9 @@ only part of the row.
        FRAMES_PRIOR read only. The three fields are copied at a frame start
        like every other field. The registers are kept by ``rst_n`` and cleared
        by ``presetn``
-     - csr_prior_registers. csr_registers reads 0x04C, 0x200 and 0x204 at
-       reset and writes both prior registers and FLOW_CFG with all strobes
+     - csr_prior_registers. csr_registers also reads 0x04C, 0x200 and 0x204
+       at reset and writes the two prior registers like every other
+       read-write register
      -
    * - csr_prior_check
      - Unit: frame starts with PRIOR_ENABLE at 1920 pixels wide and LEVELS 1 to
