@@ -33,6 +33,7 @@ rtl/dof_pyr.sv
 rtl/dof_sched_ready.sv
 rtl/dof_sched_group.sv
 rtl/dof_sched_issue.sv
+rtl/dof_sched_prior.sv
 rtl/dof_sched_coarse.sv
 rtl/dof_sched_release.sv
 rtl/dof_sched_rate.sv

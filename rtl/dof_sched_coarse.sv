@@ -18,7 +18,7 @@ module dof_sched_coarse
     input  dof_flow_t                                               write_flow,
     input  logic                                                    prepare_valid,
     input  logic            [     GUESS_BUFFER_W-1:0]               prepare_buffer,
-    // the frame tag and row flags of the group are not needed here
+    // the frame tag and most row flags of the group are not needed here
     /* verilator lint_off UNUSEDSIGNAL */
     input  dof_group_t                                              prepare_group,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -43,6 +43,9 @@ module dof_sched_coarse
   localparam int unsigned SUM_X_W = FLOW_X_W + 2;
   localparam int unsigned SUM_Y_W = FLOW_Y_W + 2;
   localparam int unsigned BUILD_LATENCY = 3;
+  localparam int unsigned GROUP_BEATS = GROUP_PIX / PRIOR_BEAT_WORDS;
+  localparam int unsigned PRIOR_ROW_BEATS = (PRIOR_BEATS + GROUP_BEATS - 1) / GROUP_BEATS * GROUP_BEATS;
+  localparam int unsigned BEAT_W = (PRIOR_ROW_BEATS > 1) ? $clog2(PRIOR_ROW_BEATS) : 1;
 
   // coarse store layout, four rows of every level from 1 up
   function automatic int unsigned row_words(int unsigned level);
@@ -131,29 +134,45 @@ module dof_sched_coarse
     FETCH_BUILD
   } fetch_state_e;
 
-  fetch_state_e                               fetch_state;
-  logic         [GUESS_BUFFER_W-1:0]          fetch_buffer;
-  logic         [     GROUP_IDX_W:0]          fetch_count;
-  addr_t                                      fetch_row0;
-  addr_t                                      fetch_row1;
-  word_t                                      fetch_word;
-  word_t                                      fetch_word_next;
-  logic         [               1:0]          read_count;
-  logic                                       read_issue;
-  logic                                       read_staged;
-  logic         [               1:0]          staged_tag;
-  logic                                       read_returned;
-  logic         [               1:0]          returned_tag;
-  logic         [     GROUP_IDX_W:0]          build_index;
-  logic                                       window_complete;
-  logic         [       WIDTH_W-1:0]          coarse_last;
-  logic         [           X_W-1:0]          coarse_first;
-  dof_flow_t    [               1:0][LANES:0] window;
-  logic         [        WORD_W-1:0]          ram_rdata;
-  addr_t                                      ram_addr;
+  fetch_state_e                                             fetch_state;
+  logic            [  GUESS_BUFFER_W-1:0]                   fetch_buffer;
+  logic            [       GROUP_IDX_W:0]                   fetch_count;
+  addr_t                                                    fetch_row0;
+  addr_t                                                    fetch_row1;
+  word_t                                                    fetch_word;
+  word_t                                                    fetch_word_next;
+  logic            [                 1:0]                   read_count;
+  logic                                                     read_issue;
+  logic                                                     fetch_prior;
+  logic                                                     fetch_row_last;
+  logic            [             Y_W-1:0]                   fetch_prior_row;
+  logic            [          BEAT_W-1:0]                   fetch_beat;
+  logic                                                     prior_frame;
+  logic                                                     prior_read;
+  logic                                                     fetch_read;
+  logic                                                     prepare_coarsest;
+  logic                                                     build_end;
+  logic                                                     read_staged;
+  logic            [                 1:0]                   staged_tag;
+  logic                                                     read_returned;
+  logic            [                 1:0]                   returned_tag;
+  logic            [       GROUP_IDX_W:0]                   build_index;
+  logic                                                     window_complete;
+  logic            [         WIDTH_W-1:0]                   coarse_last;
+  logic            [             X_W-1:0]                   coarse_first;
+  dof_flow_t       [                 1:0][         LANES:0] window;
+  dof_prior_word_t [       GROUP_PIX-1:0]                   prior_window;
+  logic            [PRIOR_BEAT_WORDS-1:0][PRIOR_WORD_W-1:0] prior_rdata;
+  logic            [          WORD_W-1:0]                   ram_rdata;
+  addr_t                                                    ram_addr;
 
-  assign read_issue = fetch_state == FETCH_READ && !store_pending;
+  assign read_issue = fetch_state == FETCH_READ && !fetch_prior && !store_pending;
+  assign prior_read = fetch_state == FETCH_READ && fetch_prior && !prior_beat_valid;
+  assign fetch_read = read_issue || prior_read;
   assign prepare_ready = fetch_state == FETCH_IDLE;
+  assign prepare_coarsest = LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
+  assign build_end = fetch_state == FETCH_BUILD
+      && build_index == fetch_count + (GROUP_IDX_W + 1)'(BUILD_LATENCY);
 
   always_comb begin
     case (read_count)
@@ -206,6 +225,10 @@ module dof_sched_coarse
       build_index <= '0;
       coarse_last <= '0;
       coarse_first <= '0;
+      fetch_prior <= 1'b0;
+      fetch_row_last <= 1'b0;
+      fetch_prior_row <= '0;
+      fetch_beat <= '0;
     end else if (flush || frame_start) begin
       fetch_state <= FETCH_IDLE;
     end else begin
@@ -231,11 +254,15 @@ module dof_sched_coarse
             coarse_last <= level_widths[coarse] - 1'b1;
             read_count <= '0;
             build_index <= '0;
-            fetch_state <= (LEVELS_W'(prepare_group.level) + 1'b1 >= levels) ? FETCH_IDLE : FETCH_READ;
+            fetch_prior <= prepare_coarsest && prior_frame;
+            fetch_row_last <= prepare_group.row_last;
+            fetch_prior_row <= prepare_group.row;
+            fetch_beat <= BEAT_W'(prepare_group.x >> $clog2(PRIOR_BEAT_WORDS));
+            fetch_state <= (prepare_coarsest && !prior_frame) ? FETCH_IDLE : FETCH_READ;
           end
         end
         FETCH_READ: begin
-          if (read_issue) begin
+          if (fetch_read) begin
             read_count <= read_count + 1'b1;
             if (read_count == 2'd3) begin
               fetch_state <= FETCH_BUILD;
@@ -246,7 +273,7 @@ module dof_sched_coarse
           if (window_complete) begin
             build_index <= build_index + 1'b1;
           end
-          if (build_index == fetch_count + (GROUP_IDX_W + 1)'(BUILD_LATENCY)) begin
+          if (build_end) begin
             fetch_state <= FETCH_IDLE;
           end
         end
@@ -266,7 +293,7 @@ module dof_sched_coarse
       returned_tag    <= '0;
       window_complete <= 1'b0;
     end else begin
-      read_staged   <= read_issue && !flush && !frame_start;
+      read_staged   <= fetch_read && !flush && !frame_start;
       staged_tag    <= read_count;
       read_returned <= read_staged && !flush && !frame_start;
       returned_tag  <= staged_tag;
@@ -280,7 +307,9 @@ module dof_sched_coarse
 
 
   always_ff @(posedge clk) begin
-    if (read_returned) begin
+    if (read_returned && fetch_prior) begin
+      prior_window[PRIOR_BEAT_WORDS*returned_tag+:PRIOR_BEAT_WORDS] <= prior_rdata;
+    end else if (read_returned) begin
       case (returned_tag)
         2'd0: window[0][LANES-1:0] <= ram_rdata;
         2'd1: window[0][LANES] <= ram_rdata[FLOW_W-1:0];
@@ -292,21 +321,27 @@ module dof_sched_coarse
 
   // upsampling, one pixel a cycle
 
-  logic                               build_valid;
-  logic        [GROUP_IDX_W-1:0]      build_pixel;
-  dof_flow_t   [            1:0][1:0] taps;
-  logic                               tap_valid;
-  logic        [GROUP_IDX_W-1:0]      tap_pixel;
-  dof_flow_t   [            1:0][1:0] taps_q;
-  logic                               sum_valid;
-  logic        [GROUP_IDX_W-1:0]      sum_pixel;
-  logic signed [    SUM_X_W-1:0]      sum_x0;
-  logic signed [    SUM_X_W-1:0]      sum_x1;
-  logic signed [    SUM_Y_W-1:0]      sum_y0;
-  logic signed [    SUM_Y_W-1:0]      sum_y1;
-  logic                               guess_valid;
-  logic        [GROUP_IDX_W-1:0]      guess_pixel;
-  dof_flow_t                          guess_flow;
+  logic                                    build_valid;
+  logic            [ GROUP_IDX_W-1:0]      build_pixel;
+  dof_flow_t       [             1:0][1:0] taps;
+  logic                                    tap_valid;
+  logic            [ GROUP_IDX_W-1:0]      tap_pixel;
+  dof_flow_t       [             1:0][1:0] taps_q;
+  logic                                    sum_valid;
+  logic            [ GROUP_IDX_W-1:0]      sum_pixel;
+  logic signed     [     SUM_X_W-1:0]      sum_x0;
+  logic signed     [     SUM_X_W-1:0]      sum_x1;
+  logic signed     [     SUM_Y_W-1:0]      sum_y0;
+  logic signed     [     SUM_Y_W-1:0]      sum_y1;
+  logic                                    guess_valid;
+  logic            [ GROUP_IDX_W-1:0]      guess_pixel;
+  dof_flow_t                               guess_flow;
+  logic                                    tap_prior;
+  dof_prior_word_t                         prior_tap;
+  logic                                    sum_prior;
+  dof_flow_t                               prior_guess;
+  logic signed     [PRIOR_COMP_W-1:0]      limit_x;
+  logic signed     [PRIOR_COMP_W-1:0]      limit_y;
 
   assign build_valid = fetch_state == FETCH_BUILD && window_complete && build_index < fetch_count;
   assign build_pixel = build_index[GROUP_IDX_W-1:0];
@@ -347,10 +382,14 @@ module dof_sched_coarse
       tap_valid <= 1'b0;
       tap_pixel <= '0;
       taps_q    <= '0;
+      tap_prior <= 1'b0;
+      prior_tap <= '0;
     end else begin
       tap_valid <= build_valid;
       tap_pixel <= build_pixel;
       taps_q    <= taps;
+      tap_prior <= fetch_prior;
+      prior_tap <= prior_window[build_pixel];
     end
   end
 
@@ -365,17 +404,26 @@ module dof_sched_coarse
       guess_valid <= 1'b0;
       guess_pixel <= '0;
       guess_flow  <= '0;
+      sum_prior   <= 1'b0;
+      prior_guess <= '0;
     end else begin
       sum_valid <= tap_valid;
       sum_pixel <= tap_pixel;
+      sum_prior <= tap_prior;
+      prior_guess.x <= FLOW_X_W'(prior_tap.x);
+      if (prior_tap.x > limit_x) prior_guess.x <= FLOW_X_W'(limit_x);
+      else if (prior_tap.x < -limit_x) prior_guess.x <= FLOW_X_W'(-limit_x);
+      prior_guess.y <= FLOW_Y_W'(prior_tap.y);
+      if (prior_tap.y > limit_y) prior_guess.y <= FLOW_Y_W'(limit_y);
+      else if (prior_tap.y < -limit_y) prior_guess.y <= FLOW_Y_W'(-limit_y);
       sum_x0    <= SUM_X_W'(taps_q[0][0].x) + SUM_X_W'(taps_q[0][1].x);
       sum_x1    <= SUM_X_W'(taps_q[1][0].x) + SUM_X_W'(taps_q[1][1].x);
       sum_y0    <= SUM_Y_W'(taps_q[0][0].y) + SUM_Y_W'(taps_q[0][1].y);
       sum_y1    <= SUM_Y_W'(taps_q[1][0].y) + SUM_Y_W'(taps_q[1][1].y);
       guess_valid <= sum_valid;
       guess_pixel <= sum_pixel;
-      guess_flow.x <= FLOW_X_W'((sum_x0 + sum_x1 + 1'b1) >>> 1);
-      guess_flow.y <= FLOW_Y_W'((sum_y0 + sum_y1 + 1'b1) >>> 1);
+      guess_flow.x <= sum_prior ? prior_guess.x : FLOW_X_W'((sum_x0 + sum_x1 + 1'b1) >>> 1);
+      guess_flow.y <= sum_prior ? prior_guess.y : FLOW_Y_W'((sum_y0 + sum_y1 + 1'b1) >>> 1);
     end
   end
 
@@ -397,8 +445,8 @@ module dof_sched_coarse
       guess_ready <= '0;
     end else begin
       if (prepare_valid && fetch_state == FETCH_IDLE) begin
-        guess_ready[prepare_buffer] <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
-        guess_zero[prepare_buffer]  <= LEVELS_W'(prepare_group.level) + 1'b1 >= levels;
+        guess_ready[prepare_buffer] <= prepare_coarsest && !prior_frame;
+        guess_zero[prepare_buffer]  <= prepare_coarsest && !prior_frame;
       end else if (fetch_state == FETCH_BUILD && guess_valid && guess_pixel == '0) begin
         // The group may start at its first guess, because the build writes one
         // guess a cycle and the issue reads at most one a slot.
@@ -436,12 +484,66 @@ module dof_sched_coarse
 `endif
 
   // prior map
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic prior_unused;
-  assign prior_unused = prior_use ^ prior_beat_valid ^ (^prior_beat);
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign prior_rows = '0;
-  assign prior_release = 1'b0;
+  // A word outside the clamps of the level is clamped, so that the guess never
+  // reaches a J row that the band does not hold.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      limit_x <= '0;
+      limit_y <= '0;
+    end else begin
+      limit_x <= PRIOR_COMP_W'(CLAMP_X0 >> (levels - 1'b1));
+      limit_y <= PRIOR_COMP_W'(CLAMP_Y0 >> (levels - 1'b1));
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_frame <= 1'b0;
+    end else if (flush) begin
+      prior_frame <= 1'b0;
+    end else if (frame_start) begin
+      prior_frame <= prior_use;
+    end
+  end
+
+  dof_sched_prior u_prior (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .clear      (flush || frame_start),
+      .width      (level_widths[levels-1'b1]),
+      .height     (level_heights[levels-1'b1]),
+      .beat_valid (prior_beat_valid),
+      .beat       (prior_beat),
+      .read_valid (prior_read),
+      .read_row   (fetch_prior_row),
+      .read_beat  (fetch_beat + BEAT_W'(read_count)),
+      .read_data  (prior_rdata),
+      .release_row(prior_release),
+      .rows       (prior_rows)
+  );
+
+  // the last group of a row frees its prior row once its guesses are built
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_release <= 1'b0;
+    end else begin
+      prior_release <= build_end && fetch_prior && fetch_row_last && !flush && !frame_start;
+    end
+  end
+
+`ifndef SYNTHESIS
+  a_beat_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_beat_valid && !flush |-> prior_frame && !frame_start);
+
+  a_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_start |-> prior_rows == u_prior.released && u_prior.write_beat == '0);
+
+  a_prior_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_state != FETCH_IDLE && fetch_prior |-> prior_frame);
+`endif
 
   // coarse rows held in the store
 `ifndef SYNTHESIS

@@ -10,6 +10,7 @@ rtl/macros/fakeram7_2048x39.sv
 rtl/dof_sched_ready.sv
 rtl/dof_sched_group.sv
 rtl/dof_sched_issue.sv
+rtl/dof_sched_prior.sv
 rtl/dof_sched_coarse.sv
 rtl/dof_sched_rate.sv
 rtl/dof_sched_release.sv

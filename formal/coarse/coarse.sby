@@ -19,6 +19,7 @@ store_l3: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=4 -G COA
   dof_pkg.sv \
   dof_ram.sv \
   fakeram7_128x64.sv \
+  dof_sched_prior.sv \
   dof_sched_coarse.sv \
   dof_formal_coarse.sv
 prep -top dof_formal_coarse
@@ -37,5 +38,6 @@ setundef -anyseq
 ../../rtl/dof_pkg.sv
 ../../rtl/common/dof_ram.sv
 ../../rtl/macros/fakeram7_128x64.sv
+../../rtl/dof_sched_prior.sv
 ../../rtl/dof_sched_coarse.sv
 dof_formal_coarse.sv

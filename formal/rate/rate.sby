@@ -29,6 +29,7 @@ read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal
   dof_pkg.sv \
   dof_ram.sv \
   dof_sched_issue.sv \
+  dof_sched_prior.sv \
   dof_sched_coarse.sv \
   dof_formal_rate.sv
 prep -top dof_formal_rate
@@ -51,5 +52,6 @@ setundef -anyseq
 ../../rtl/dof_pkg.sv
 ../../rtl/common/dof_ram.sv
 ../../rtl/dof_sched_issue.sv
+../../rtl/dof_sched_prior.sv
 ../../rtl/dof_sched_coarse.sv
 dof_formal_rate.sv

@@ -39,7 +39,7 @@ release_prove: chformal -remove -cover
 slots_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_ring_slots \
 slots_unit:   dof_pkg.sv dof_ram.sv fakeram_512x8.sv fakeram7_256x32.sv fakeram7_128x64.sv fakeram_256x64.sv \
 slots_unit:   fakeram_256x128.sv fakeram7_256x256.sv fakeram7_2048x39.sv dof_sched_ready.sv dof_sched_group.sv \
-slots_unit:   dof_sched_issue.sv dof_sched_coarse.sv dof_sched_release.sv dof_sched_rate.sv dof_sched_frame.sv \
+slots_unit:   dof_sched_issue.sv dof_sched_prior.sv dof_sched_coarse.sv dof_sched_release.sv dof_sched_rate.sv dof_sched_frame.sv \
 slots_unit:   dof_sched.sv dof_formal_ring_slots.sv
 slots_unit: prep -top dof_formal_ring_slots
 slots_unit: cutpoint w:u_sched.frame_done w:u_sched.busy
@@ -69,6 +69,7 @@ setundef -anyseq
 ../../rtl/macros/fakeram7_256x256.sv
 ../../rtl/macros/fakeram7_2048x39.sv
 ../../rtl/dof_sched_issue.sv
+../../rtl/dof_sched_prior.sv
 ../../rtl/dof_sched_coarse.sv
 ../../rtl/dof_sched_rate.sv
 ../../rtl/dof_sched_frame.sv

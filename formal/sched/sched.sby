@@ -44,6 +44,7 @@ watch_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G F
   dof_sched_ready.sv \
   dof_sched_group.sv \
   dof_sched_issue.sv \
+  dof_sched_prior.sv \
   dof_sched_coarse.sv \
   dof_sched_release.sv \
   dof_sched_rate.sv \
@@ -81,6 +82,7 @@ setundef -anyseq
 ../../rtl/dof_sched_ready.sv
 ../../rtl/dof_sched_group.sv
 ../../rtl/dof_sched_issue.sv
+../../rtl/dof_sched_prior.sv
 ../../rtl/dof_sched_coarse.sv
 ../../rtl/dof_sched_release.sv
 ../../rtl/dof_sched_rate.sv
