@@ -509,9 +509,9 @@ module dof_sched_coarse
   dof_sched_prior u_prior (
       .clk        (clk),
       .rst_n      (rst_n),
-      .clear      (flush || frame_start),
+      .frame_start(frame_start),
+      .flush      (flush),
       .width      (level_widths[levels-1'b1]),
-      .height     (level_heights[levels-1'b1]),
       .beat_valid (prior_beat_valid),
       .beat       (prior_beat),
       .read_valid (prior_read),
@@ -532,13 +532,11 @@ module dof_sched_coarse
   end
 
 `ifndef SYNTHESIS
-  a_beat_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prior_beat_valid && !flush |-> prior_frame && !frame_start);
-
+  // a frame without the map starts with no prior row held or in transfer
   a_start_empty :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_start |-> prior_rows == u_prior.released && u_prior.write_beat == '0);
+      frame_start && !flush && !prior_use |-> u_prior.held == '0 && u_prior.write_beat == '0
+      && !prior_beat_valid);
 
   a_prior_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)

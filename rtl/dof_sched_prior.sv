@@ -9,9 +9,9 @@ module dof_sched_prior
 ) (
     input  logic                                                     clk,
     input  logic                                                     rst_n,
-    input  logic                                                     clear,
+    input  logic                                                     frame_start,
+    input  logic                                                     flush,
     input  logic            [         WIDTH_W-1:0]                   width,
-    input  logic            [        HEIGHT_W-1:0]                   height,
     input  logic                                                     beat_valid,
     input  dof_prior_beat_t                                          beat,
     input  logic                                                     read_valid,
@@ -29,32 +29,52 @@ module dof_sched_prior
     $error("PRIOR_STORE_ROWS must be a power of two");
   end
 
-  // write side, rows in turn from row 0
+  // rows in turn, row 0 of the frame in base_slot
+  // The first beats of a frame can come before its frame start, because the
+  // band reads from the cycle after back_start. The rows held at a frame start
+  // are therefore kept and become the first rows of the frame.
   logic [    BEAT_W-1:0] write_beat;
   logic [ROW_SLOT_W-1:0] write_slot;
+  logic [ROW_SLOT_W-1:0] base_slot;
   logic [  HEIGHT_W-1:0] released;
+  logic [  HEIGHT_W-1:0] held;
+  logic                  row_end;
+
+  assign held    = rows - released;
+  assign row_end = beat_valid && beat.last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       write_beat <= '0;
       write_slot <= '0;
+      base_slot  <= '0;
       rows       <= '0;
       released   <= '0;
-    end else if (clear) begin
+    end else if (flush) begin
       write_beat <= '0;
       write_slot <= '0;
+      base_slot  <= '0;
       rows       <= '0;
       released   <= '0;
     end else begin
       if (beat_valid) begin
         write_beat <= beat.last ? '0 : write_beat + 1'b1;
-        if (beat.last) begin
-          write_slot <= write_slot + 1'b1;
-          rows       <= rows + 1'b1;
-        end
       end
-      if (release_row) begin
-        released <= released + 1'b1;
+      if (row_end) begin
+        write_slot <= write_slot + 1'b1;
+      end
+
+      if (frame_start) begin
+        base_slot <= write_slot - ROW_SLOT_W'(held);
+        rows      <= held + HEIGHT_W'(row_end);
+        released  <= '0;
+      end else begin
+        if (row_end) begin
+          rows <= rows + 1'b1;
+        end
+        if (release_row) begin
+          released <= released + 1'b1;
+        end
       end
     end
   end
@@ -64,7 +84,7 @@ module dof_sched_prior
   logic [ADDR_W-1:0] ram_addr;
 
   assign ram_enable = beat_valid || read_valid;
-  assign ram_addr   = beat_valid ? {write_slot, write_beat} : {read_row[ROW_SLOT_W-1:0], read_beat};
+  assign ram_addr = beat_valid ? {write_slot, write_beat} : {base_slot + read_row[ROW_SLOT_W-1:0], read_beat};
 
   dof_ram #(
       .WORDS        (WORDS),
@@ -82,29 +102,29 @@ module dof_sched_prior
 
 `ifndef SYNTHESIS
   logic [WIDTH_W-1:0] last_beat;
-  logic [ HEIGHT_W:0] held;
 
   assign last_beat = ((width + WIDTH_W'(PRIOR_BEAT_WORDS - 1)) >> $clog2(PRIOR_BEAT_WORDS)) - 1'b1;
-  assign held = (HEIGHT_W + 1)'(rows) - (HEIGHT_W + 1)'(released) + (HEIGHT_W + 1)'(write_beat != '0);
 
   a_store_occupancy :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(held) <= PRIOR_STORE_ROWS);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rows >= released && 32'(held) + 32'(write_beat != '0) <= PRIOR_STORE_ROWS);
 
   a_write_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && !clear && write_beat == '0 |-> 32'(rows - released) < PRIOR_STORE_ROWS);
+      beat_valid && !flush && write_beat == '0 |-> 32'(held) < PRIOR_STORE_ROWS);
 
   a_row_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_valid && !clear |-> beat.last == (WIDTH_W'(write_beat) == last_beat) && rows < height);
+      beat_valid && !flush |-> beat.last == (WIDTH_W'(write_beat) == last_beat));
 
   a_read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      read_valid && !clear |-> HEIGHT_W'(read_row) < rows && HEIGHT_W'(read_row) >= released
-      && 32'(read_beat) < ROW_BEATS);
+      read_valid && !flush && !frame_start |-> HEIGHT_W'(read_row) < rows
+      && HEIGHT_W'(read_row) >= released && 32'(read_beat) < ROW_BEATS);
 
   a_release_held :
-  assert property (@(posedge clk) disable iff (!rst_n) release_row && !clear |-> released < rows);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      release_row && !flush |-> !frame_start && released < rows);
 
   // a beat has no backpressure, so the reader must wait for a free port
   a_read_port :
