@@ -22,6 +22,7 @@ module tb_prior;
   int unsigned beat_gap = 30;
   int unsigned row_wait = 10;
   int unsigned outside = 6;
+  int unsigned early = 40;
   string map_file = "";
   int unsigned errors = 0;
   longint unsigned cycle = 0;
@@ -140,40 +141,45 @@ module tb_prior;
     end
   endfunction
 
-  // counts seen at the ports
-  int unsigned rows_held;
+  // The counts are kept by the tasks at the falling edge, and prior_rows is
+  // compared a little later, once every task has updated them.
+  int unsigned map_rows;
+  int unsigned frozen_rows;
+  bit started;
   int unsigned releases;
   int unsigned beats_seen;
   int unsigned latency_checked;
   int unsigned latency_collided;
   longint unsigned release_cycle;
+  longint unsigned ready_cycle;
+  bit ready_before;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
-    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d rows held, %0d released", rows_held, releases);
-  end
-
-  always @(posedge clk) begin
-    if (frame_start || flush) begin
-      rows_held <= 0;
-      releases  <= 0;
-    end else begin
-      if (prior_beat_valid && prior_beat.last) rows_held <= rows_held + 1;
-      if (prior_release) releases <= releases + 1;
-    end
+    if (cycle > WATCHDOG) $fatal(1, "watchdog: %0d rows held, %0d released", map_rows, releases);
     if (prior_beat_valid) beats_seen <= beats_seen + 1;
   end
 
   always @(negedge clk) begin
-    if (prior_release) release_cycle = cycle;
-    if (rst_n && 32'(prior_rows) != rows_held) begin
-      fail($sformatf("prior_rows %0d with %0d rows held", prior_rows, rows_held));
+    if (prepare_ready && !ready_before) ready_cycle = cycle;
+    ready_before = prepare_ready;
+    if (prior_release) begin
+      releases++;
+      release_cycle = cycle;
+    end
+    #0.3;
+    if (rst_n && 32'(prior_rows) != (started ? map_rows : frozen_rows + map_rows)) begin
+      fail($sformatf("prior_rows %0d, expected %0d", prior_rows, started ? map_rows : frozen_rows + map_rows));
     end
   end
 
   // band: rows in order, at most PRIOR_STORE_ROWS read and not released
   task automatic send_map();
     prior_beat_valid = 1'b0;
+    frozen_rows = started ? map_rows : frozen_rows + map_rows;
+    started = 1'b0;
+    map_rows = 0;
+    releases = 0;
     for (int unsigned row = 0; row < coarse_height; row++) begin
       if ($urandom_range(99) < row_wait) repeat ($urandom_range(200)) @(negedge clk);
       while (row - releases >= PRIOR_STORE_ROWS) @(negedge clk);
@@ -188,6 +194,7 @@ module tb_prior;
         end
         @(negedge clk);
         prior_beat_valid = 1'b0;
+        if (beat == row_beats - 1) map_rows++;
       end
     end
   endtask
@@ -272,6 +279,12 @@ module tb_prior;
           end
         end
         check_guesses(buffer, row, x, count, use_map);
+        // after the edge, once the monitor has seen prepare_ready
+        #0.5;
+        if (use_map && beats_seen == beats_before && ready_cycle != prepared + count + GUESS_LATENCY) begin
+          fail($sformatf("build of row %0d at %0d ended %0d cycles after the prepare", row, x,
+                         ready_cycle - prepared));
+        end
         if (use_map && last) begin
           // the row is freed only after its last guess
           while (releases == row && cycle < first + count + RELEASE_DELAY + 8) @(negedge clk);
@@ -286,24 +299,41 @@ module tb_prior;
     end
   endtask
 
-  task automatic start_frame(bit use_map);
+  // An aligned start falls in the cycle of the last beat of a row, if the
+  // band has one to send within a few hundred cycles.
+  task automatic start_frame(bit use_map, bit aligned = 1'b0);
     @(negedge clk);
+    for (int unsigned wait_cycles = 0; aligned && wait_cycles < 400; wait_cycles++) begin
+      #0.1;
+      if (prior_beat_valid && prior_beat.last) break;
+      @(negedge clk);
+    end
     prior_use   = use_map;
     frame_start = 1'b1;
     @(negedge clk);
     frame_start = 1'b0;
-    if (prior_rows != '0 || guess_ready != '0) fail("state left after the frame start");
+    started     = 1'b1;
+    releases    = 0;
+    if (guess_ready != '0) fail("guesses ready after the frame start");
   endtask
 
+  // The band may deliver the first rows of a frame before its frame start.
   task automatic run_frame(bit use_map);
     int unsigned end_releases;
-    start_frame(use_map);
     if (use_map) begin
       fork
         send_map();
-        run_groups(1'b1);
+        begin
+          repeat ($urandom_range(early)) @(negedge clk);
+          start_frame(1'b1, early != 0 && $urandom_range(1) == 1);
+          run_groups(1'b1);
+        end
       join
     end else begin
+      frozen_rows = started ? map_rows : frozen_rows + map_rows;
+      started = 1'b0;
+      map_rows = 0;
+      start_frame(1'b0);
       run_groups(1'b0);
     end
     repeat (4) @(negedge clk);
@@ -315,10 +345,13 @@ module tb_prior;
   // An abort in the middle of a row: the band drops its beats, and every
   // count and guess must restart at the next frame start.
   task automatic run_aborted_frame(int unsigned delay);
-    start_frame(1'b1);
     fork
       send_map();
-      run_groups(1'b1);
+      begin
+        repeat ($urandom_range(early)) @(negedge clk);
+        start_frame(1'b1, early != 0 && $urandom_range(1) == 1);
+        run_groups(1'b1);
+      end
       begin
         repeat (delay) @(negedge clk);
         while (!prior_beat_valid || prior_beat.last) @(negedge clk);
@@ -327,10 +360,16 @@ module tb_prior;
     disable fork;
     prior_beat_valid = 1'b0;
     prepare_valid    = 1'b0;
-    $display("abort at cycle %0d with %0d rows held and %0d released", cycle, rows_held, releases);
+    frame_start      = 1'b0;
+    $display("abort at cycle %0d with %0d rows held and %0d released", cycle, map_rows, releases);
     flush = 1'b1;
-    repeat ($urandom_range(1, 6)) @(negedge clk);
-    if (prior_rows != '0 || guess_ready != '0 || prior_release) fail("state left during the flush");
+    @(negedge clk);
+    started     = 1'b0;
+    frozen_rows = 0;
+    map_rows    = 0;
+    releases    = 0;
+    repeat ($urandom_range(0, 5)) @(negedge clk);
+    if (guess_ready != '0 || prior_release) fail("state left during the flush");
     flush = 1'b0;
     repeat ($urandom_range(0, 8)) @(negedge clk);
   endtask
@@ -344,6 +383,7 @@ module tb_prior;
     void'($value$plusargs("beat_gap=%d", beat_gap));
     void'($value$plusargs("row_wait=%d", row_wait));
     void'($value$plusargs("outside=%d", outside));
+    void'($value$plusargs("early=%d", early));
     void'($value$plusargs("map=%s", map_file));
 
     levels = LEVELS_W'(levels_cfg);
@@ -373,6 +413,10 @@ module tb_prior;
     prior_beat       = '0;
     next_buffer      = 0;
     beats_seen       = 0;
+    started          = 1'b0;
+    frozen_rows      = 0;
+    map_rows         = 0;
+    releases         = 0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
