@@ -388,9 +388,16 @@ A frame that uses the prior map starts pixel ``(x, y)`` of level ``L - 1`` from 
 
     guess(x, y) = M_N(x, y)      0 <= x < W_(L-1),  0 <= y < H_(L-1)
 
-Level ``L`` and V_RANGE are the same in both frames, so the guess already lies within
-``CX_(L-1)`` and ``CY_(L-1)``. A truncated frame N+1 reads only the rows of its own
-``H_(L-1)``. The guess is then solved, clamped and marked valid or invalid as any other
+Level ``L`` and V_RANGE are the same in both frames, so a map that the engine wrote
+already lies within ``CX_(L-1)`` and ``CY_(L-1)``. A word outside them can only have been
+written into the map by other means, and each of its fields is taken as a signed 16-bit
+value and clamped::
+
+    guess.x = min(max(M_N.x, -CX_(L-1)), CX_(L-1))
+    guess.y = min(max(M_N.y, -CY_(L-1)), CY_(L-1))
+
+The clamp keeps every J row that the guess samples inside the rows that the band holds.
+A truncated frame N+1 reads only the rows of its own ``H_(L-1)``. The guess is then solved, clamped and marked valid or invalid as any other
 guess, and an invalid pixel keeps it as its final flow, which the finer levels upsample.
 
 Widths and ranges
@@ -580,7 +587,16 @@ their first slot. The following rules fix the cycle of every choice and every is
 The coarse guesses of the first two groups of the queue are built in queue order, each
 into a buffer of its own (four buffers taken in turn), once the build before it has
 ended. The build reads two words of each of the two coarse rows and then writes one
-guess a cycle. dof_grad takes groups in queue order, forms one tensor every 2 cycles
+guess a cycle. At level ``L - 1`` of a frame that uses the prior map it reads instead the
+four prior beats (16 words) of the group from its prior row, on the same cycles. In
+either build the guess of pixel ``i`` of the group can be read ``11 + i`` cycles after
+the cycle in which the group was taken for its build, so the group can start 11 cycles
+after that cycle, and the next build can be taken ``n + 11`` cycles after it. Each read waits one
+cycle for every coarse result word or prior beat that is written into the store that it
+reads in its cycle, and the build moves back by the same number of cycles. The zero
+guesses of level ``L - 1`` in a frame without the map are ready in the cycle after the
+group is taken, and the next build can be taken in that cycle. The last group of a
+coarsest row releases its prior row ``n`` cycles after its guesses are ready. dof_grad takes groups in queue order, forms one tensor every 2 cycles
 and keeps each tensor until its context is free. For the first group of level-``l`` row
 0 it first runs ``h`` preload passes over the first rows of the level, at 2 cycles per
 pixel (``2 h W_l`` cycles), before the row's own pass. The G side solves each tensor
