@@ -1331,6 +1331,15 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
    * - dof_post
      - post_* (5 tests)
      - flow words and row writes, an abort in mid-frame
+   * - dof_sched_coarse with its prior store
+     - coarse_prior_* (8 tests)
+     - the guess of every coarsest-level pixel against the map that the
+       testbench sent (random words, some outside the clamps, and the prior
+       maps of three model cases, at one, two and four levels and 240 words a
+       row), with random beat timing, rows delivered before the frame start and
+       a frame start in the cycle of a row's last beat, prior_rows in every
+       cycle, every release in its cycle, the build length, the zero guesses
+       of a frame without the map, and an abort in the middle of a row
    * - reference model
      - model_selftest, model_cases_match, model_accuracy_320x180
      - the model's own checks (the row schedule and the issue trace check among
