@@ -15,6 +15,11 @@ module dof_sched_ready
     input  logic          [MAX_LEVELS-1:0]               row_done,
     input  logic                                         flow_credit,
     input  logic                                         credit_restore,
+    input  logic                                         prior_enable,
+    input  logic                                         prior_use,
+    input  logic          [  HEIGHT_W-1:0]               prior_rows,
+    input  logic                                         prior_credit,
+    input  logic                                         prior_row_sent,
     output logic                                         row_valid,
     input  logic                                         row_ready,
     output logic          [   LEVEL_W-1:0]               row_level,
@@ -36,6 +41,16 @@ module dof_sched_ready
   logic  [  CREDIT_W-1:0] credit;
   logic  [ HOLDOFF_W-1:0] holdoff;
   logic                   grant;
+
+  // prior rows and prior row buffers of the coarsest level
+  localparam int unsigned PRIOR_CREDIT_W = $clog2(PRIOR_ROW_BUFFERS + 1);
+
+  logic [       LEVEL_W-1:0] coarsest;
+  logic [PRIOR_CREDIT_W-1:0] prior_credits;
+  logic [      HEIGHT_W-1:0] prior_sent;
+  logic                      prior_take;
+
+  assign coarsest = LEVEL_W'(levels - 1'b1);
 
   // rows of a ring present past a frame base, saturated at zero
   function automatic need_t ring_rows(logic [RING_W-1:0] pointer, logic [RING_W-1:0] base);
@@ -62,6 +77,7 @@ module dof_sched_ready
   need_t [MAX_LEVELS-1:0] j_have;
   logic [MAX_LEVELS-1:0] pending;
   logic [MAX_LEVELS-1:0][MAX_LEVELS-1:0] key_not_above;
+  logic [MAX_LEVELS-1:0] prior_missing;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -73,6 +89,7 @@ module dof_sched_ready
       j_have        <= '0;
       pending       <= '0;
       key_not_above <= '0;
+      prior_missing <= '0;
     end else begin
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
         i_sum[level] <= need_t'(next_row[level]) + need_t'(half) + need_t'(2);
@@ -84,6 +101,8 @@ module dof_sched_ready
         i_have[level] <= ring_rows(i_write_ptr[level], i_base[level]);
         j_have[level] <= ring_rows(j_resident_ptr[level], j_base[level]);
         pending[level] <= (level < int'(levels)) && (next_row[level] < level_heights[level]);
+        prior_missing[level] <= prior_use && LEVEL_W'(level) == coarsest &&
+            prior_rows <= next_row[level];
         for (int unsigned other = 0; other < MAX_LEVELS; other++) begin
           key_not_above[level][other] <= (KEY_W'(next_row[level]) << level) <=
               (KEY_W'(next_row[other]) << other);
@@ -110,10 +129,13 @@ module dof_sched_ready
         logic j_ok;
         logic coarse_ok;
         logic free_ok;
+        logic prior_ok;
         i_ok = i_have[level] >= min_need(i_sum[level], level_heights[level]);
         j_ok = j_have[level] >= min_need(j_sum[level], level_heights[level]);
         coarse_ok = 1'b1;
         free_ok = 1'b1;
+        prior_ok = !prior_missing[level] &&
+            !(prior_enable && LEVEL_W'(level) == coarsest && prior_credits == '0);
         if (level + 1 < MAX_LEVELS) begin
           if (level + 1 < int'(levels)) begin
             coarse_ok = need_t'(done_rows[level+1]) >=
@@ -122,12 +144,12 @@ module dof_sched_ready
         end
         if (level == 0) begin
           free_ok = credit > CREDIT_W'(AHEAD_ROWS);
-          ahead <= pending[0] && i_ok && j_ok && coarse_ok && credit != '0;
+          ahead <= pending[0] && i_ok && j_ok && coarse_ok && prior_ok && credit != '0;
         end else begin
           free_ok = need_t'(done_rows[level-1]) >=
               min_need(free_sum[level], level_heights[level-1]);
         end
-        ready[level] <= pending[level] && i_ok && j_ok && coarse_ok && free_ok;
+        ready[level] <= pending[level] && i_ok && j_ok && coarse_ok && free_ok && prior_ok;
       end
     end
   end
@@ -228,6 +250,34 @@ module dof_sched_ready
     end
   end
 
+  assign prior_take = grant && pick == coarsest && prior_enable;
+
+  // prior row buffer credits
+  // A coarsest row of a frame with prior_enable set takes one as it is
+  // chosen. An aborted frame gets back the credits of the rows whose results
+  // did not all reach post, because post drops a partial prior row without one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_credits <= PRIOR_CREDIT_W'(PRIOR_ROW_BUFFERS);
+    end else begin
+      logic [PRIOR_CREDIT_W-1:0] returned;
+      returned = (credit_restore && prior_enable) ?
+          PRIOR_CREDIT_W'(next_row[coarsest] - prior_sent) : '0;
+      prior_credits <= prior_credits + returned + PRIOR_CREDIT_W'(prior_credit)
+          - PRIOR_CREDIT_W'(prior_take);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_sent <= '0;
+    end else if (frame_start) begin
+      prior_sent <= '0;
+    end else if (prior_row_sent) begin
+      prior_sent <= prior_sent + 1'b1;
+    end
+  end
+
   // frame completion
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,6 +340,28 @@ module dof_sched_ready
   assert property (@(posedge clk) disable iff (!rst_n)
       flow_credit |-> credit < CREDIT_W'(FLOW_GRANT_ROWS) || (grant && pick == '0));
 
+  a_prior_credit_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_credits <= PRIOR_CREDIT_W'(PRIOR_ROW_BUFFERS));
+
+  a_prior_credit_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_credit |-> prior_credits < PRIOR_CREDIT_W'(PRIOR_ROW_BUFFERS) || prior_take);
+
+  a_prior_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) prior_take |-> prior_credits != '0);
+
+  a_prior_sent_behind_choice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_enable && !frame_start |-> prior_sent <= next_row[coarsest]);
+
+  a_prior_row_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant && pick == coarsest && prior_use |-> prior_rows > next_row[coarsest]);
+
+  a_prior_sent_in_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) prior_row_sent |-> prior_enable);
+
   a_level_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) row_valid |-> LEVELS_W'(row_level) < levels);
 
@@ -328,6 +400,10 @@ module dof_sched_ready
           rules = rules && need_t'(done_rows[level+1]) >=
               min_need((row + 1'b1) / 2 + 1'b1, level_heights[level+1]);
         end
+      end
+      if (LEVEL_W'(level) == coarsest) begin
+        rules = rules && !(prior_use && prior_rows <= next_row[level]) &&
+            !(prior_enable && prior_credits == '0);
       end
       if (level == 0) begin
         rules = rules && credit != '0;
