@@ -18,6 +18,9 @@ module dof_sched_issue
     input  logic        [             ITER_W-1:0]                  iterations,
     input  logic        [         MAX_LEVELS-1:0][    WIDTH_W-1:0] level_widths,
     input  logic        [           HEIGHT_W-1:0]                  height,
+    input  logic                                                   prior_enable,
+    input  logic        [            LEVEL_W-1:0]                  prior_level,
+    input  logic        [           HEIGHT_W-1:0]                  prior_height,
     input  logic                                                   group_accept,
     input  dof_group_t                                             group_in,
     input  logic        [         TABLE_ROWS-1:0][     SLOT_W-1:0] group_i_slot,
@@ -41,6 +44,8 @@ module dof_sched_issue
     input  dof_update_t                                            update,
     output logic                                                   result_valid,
     output dof_result_t                                            result,
+    output logic                                                   prior_result_valid,
+    output dof_result_t                                            prior_result,
     output logic                                                   coarse_valid,
     output logic        [            LEVEL_W-1:0]                  coarse_level,
     output logic        [                    1:0]                  coarse_row_mod,
@@ -404,6 +409,24 @@ module dof_sched_issue
     end
   end
 
+  // coarsest-level results for the prior map
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_result_valid <= 1'b0;
+      prior_result       <= '0;
+    end else begin
+      prior_result_valid <= 1'b0;
+      if (update_valid && update_final && !flush && prior_enable && owner.level == prior_level) begin
+        prior_result_valid     <= 1'b1;
+        prior_result.flow      <= update.flow;
+        prior_result.valid     <= update.valid;
+        prior_result.conf      <= update.conf;
+        prior_result.line_end  <= update_row_last;
+        prior_result.frame_end <= update_row_last && owner.row == Y_W'(prior_height - 1'b1);
+      end
+    end
+  end
+
   assign busy = current_valid || next_valid || pending != '0;
 
 `ifndef SYNTHESIS
@@ -470,6 +493,13 @@ module dof_sched_issue
   a_update_single :
   assert property (@(posedge clk) disable iff (!rst_n)
       update_valid |=> !update_valid || slot_length == SLOT_COUNT_W'(1));
+
+  a_prior_result_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) prior_result_valid |-> prior_enable);
+
+  a_prior_result_with_level0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_result_valid && prior_level == '0 |-> result_valid && result.flow == prior_result.flow);
 
   a_idle_at_frame_start :
   assert property (@(posedge clk) disable iff (!rst_n) frame_start |-> !busy);
