@@ -139,6 +139,8 @@ module dof_sched
   logic                           tail_final;
   logic                           head_cut;
   logic                           tail_cut;
+  logic                           head_prior;
+  logic                           tail_prior;
   logic                           front_cut;
   logic         [            1:0] queued;
   dof_outcome_e                   back_outcome;
@@ -148,6 +150,7 @@ module dof_sched
   logic                           drop_newest;
   logic         [FRAME_CNT_W-1:0] newest_frame;
   logic                           newest_final;
+  logic                           newest_prior;
 
   typedef enum logic [2:0] {
     BACK_IDLE,
@@ -175,10 +178,8 @@ module dof_sched
   end
 
   // tag of the frame on the front end
-  // the front frame takes its coarsest-level guesses from the prior map
-  logic front_prior;
-  // the back frame does
-  logic back_prior;
+  logic                front_prior;
+  logic                back_prior;
   logic [HEIGHT_W-1:0] prior_rows;
 
   dof_sched_frame u_frame (
@@ -207,6 +208,7 @@ module dof_sched
   assign pending = queued == 2'd2 || queued == 2'd1 && state == BACK_IDLE;
   assign newest_frame = (queued == 2'd2) ? tail.frame.frame : head.frame.frame;
   assign newest_final = (queued == 2'd2) ? tail_final : head_final;
+  assign newest_prior = (queued == 2'd2) ? tail_prior : head_prior;
   assign frame_drop = start_accept && pending && !frame_abort;
   assign front_ready = running && queued != 2'd2;
   assign push = front_valid && front_ready;
@@ -220,15 +222,18 @@ module dof_sched
   // older frame. Starts are at least two cycles apart, so one is held at most.
   logic                   drop_held;
   logic [FRAME_CNT_W-1:0] drop_held_frame;
+  logic                   drop_held_prior;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop_held       <= 1'b0;
       drop_held_frame <= '0;
+      drop_held_prior <= 1'b0;
     end else begin
       drop_held <= frame_drop && back_end;
       if (frame_drop) begin
         drop_held_frame <= newest_frame;
+        drop_held_prior <= newest_prior;
       end
     end
   end
@@ -272,12 +277,13 @@ module dof_sched
   // aborted head ahead of it has ended, so that records stay in frame order.
   localparam int unsigned ABORT_RECORDS = 2;
 
-  logic                   abort_tail;
-  logic                   abort_release;
-  logic                   head_ahead;
-  logic [FRAME_CNT_W-1:0] abort_age;
-  logic [            1:0] abort_count;
-  logic [FRAME_CNT_W-1:0] abort_frames  [ABORT_RECORDS];
+  logic                     abort_tail;
+  logic                     abort_release;
+  logic                     head_ahead;
+  logic [  FRAME_CNT_W-1:0] abort_age;
+  logic [              1:0] abort_count;
+  logic [  FRAME_CNT_W-1:0] abort_frames  [ABORT_RECORDS];
+  logic [ABORT_RECORDS-1:0] abort_priors;
 
   assign abort_tail = drop_newest && !frame_drop;
   assign abort_age = abort_frames[0] - head.frame.frame;
@@ -289,21 +295,26 @@ module dof_sched
     if (!rst_n) begin
       abort_count  <= '0;
       abort_frames <= '{default: '0};
+      abort_priors <= '0;
     end else begin
       logic [1:0] count;
       count = abort_count;
       if (abort_release) begin
         abort_frames[0] <= abort_frames[1];
+        abort_priors[0] <= abort_priors[1];
         count = count - 1'b1;
       end
       if (abort_tail) begin
         abort_frames[1'(count)] <= newest_frame;
+        abort_priors[1'(count)] <= newest_prior;
         count = count + 1'b1;
       end else if (abort_push) begin
         abort_frames[1'(count)] <= front.frame.frame;
+        abort_priors[1'(count)] <= front_prior;
         count = count + 1'b1;
       end else if (front_lost) begin
         abort_frames[1'(count)] <= front_tag.frame;
+        abort_priors[1'(count)] <= front_prior;
         count = count + 1'b1;
       end
       abort_count <= count;
@@ -314,15 +325,19 @@ module dof_sched
     if (back_end) begin
       report_outcome = back_outcome;
       report_frame   = head.frame.frame;
+      report_prior   = head_prior;
     end else if (frame_drop) begin
       report_outcome = OUTCOME_DROPPED;
       report_frame   = newest_frame;
+      report_prior   = newest_prior;
     end else if (drop_held) begin
       report_outcome = OUTCOME_DROPPED;
       report_frame   = drop_held_frame;
+      report_prior   = drop_held_prior;
     end else begin
       report_outcome = OUTCOME_ABORTED;
       report_frame   = abort_frames[0];
+      report_prior   = abort_priors[0];
     end
   end
 
@@ -336,6 +351,8 @@ module dof_sched
       tail_final <= 1'b0;
       head_cut   <= 1'b0;
       tail_cut   <= 1'b0;
+      head_prior <= 1'b0;
+      tail_prior <= 1'b0;
       queued     <= '0;
     end else begin
       dof_front_t next_head;
@@ -344,6 +361,8 @@ module dof_sched
       logic next_tail_final;
       logic next_head_cut;
       logic next_tail_cut;
+      logic next_head_prior;
+      logic next_tail_prior;
       logic [1:0] next_queued;
       next_head       = head;
       next_tail       = tail;
@@ -351,6 +370,8 @@ module dof_sched
       next_tail_final = tail_final;
       next_head_cut   = head_cut;
       next_tail_cut   = tail_cut;
+      next_head_prior = head_prior;
+      next_tail_prior = tail_prior;
       next_queued     = queued;
 
       // final row count of the newest frame
@@ -374,6 +395,7 @@ module dof_sched
         next_head       = next_tail;
         next_head_final = next_tail_final;
         next_head_cut   = next_tail_cut;
+        next_head_prior = next_tail_prior;
         next_queued     = next_queued - 1'b1;
       end
 
@@ -387,10 +409,12 @@ module dof_sched
           next_head       = entry;
           next_head_final = rows_queued;
           next_head_cut   = rows_queued && front_cut;
+          next_head_prior = front_prior;
         end else begin
           next_tail       = entry;
           next_tail_final = rows_queued;
           next_tail_cut   = rows_queued && front_cut;
+          next_tail_prior = front_prior;
         end
         next_queued = next_queued + 1'b1;
       end
@@ -401,6 +425,8 @@ module dof_sched
       tail_final <= next_tail_final;
       head_cut   <= next_head_cut;
       tail_cut   <= next_tail_cut;
+      head_prior <= next_head_prior;
+      tail_prior <= next_tail_prior;
       queued     <= next_queued;
     end
   end
@@ -427,6 +453,11 @@ module dof_sched
   logic                busy;
   logic                flush;
   logic [HEIGHT_W-1:0] flow_rows;
+  logic [HEIGHT_W-1:0] prior_written_rows;
+  logic                prior_enable;
+  logic                prior_written;
+  logic [ LEVEL_W-1:0] coarsest;
+  logic [HEIGHT_W-1:0] prior_height;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -480,7 +511,7 @@ module dof_sched
             state        <= BACK_ABORT;
             back_aborted <= 1'b1;
           end else if (frame_done && !busy && head_final && !frame_start
-              && flow_rows == head.rows && stats_done) begin
+              && flow_rows == head.rows && prior_written && stats_done) begin
             state <= BACK_END;
           end
         end
@@ -508,11 +539,26 @@ module dof_sched
     end
   end
 
+  // and, with prior_enable set, once those of every prior map row are back
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_written_rows <= '0;
+    end else if (back_start) begin
+      prior_written_rows <= '0;
+    end else if (prior_row_done) begin
+      prior_written_rows <= prior_written_rows + 1'b1;
+    end
+  end
+
+  assign prior_written = !prior_enable || prior_written_rows == prior_height;
+
   // An abort that reaches the back end in or after the cycle of the frame's
   // last flow row write response leaves the frame to end complete. Its band
-  // entry is still dropped at the abort, and its statistics are kept.
+  // entry is still dropped at the abort, and its statistics are kept. The
+  // prior map rows count among the flow writes here.
   assign back_written = state == BACK_RUN && head_final
-      && (flow_rows == head.rows || flow_row_done && flow_rows + 1'b1 == head.rows);
+      && (flow_rows == head.rows || flow_row_done && flow_rows + 1'b1 == head.rows)
+      && (prior_written || prior_row_done && prior_written_rows + 1'b1 == prior_height);
   assign back_flushed = back_aborted || committed;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -595,14 +641,16 @@ module dof_sched
       iterations   <= ITER_W'(1);
       level_widths <= '0;
       i_base       <= '0;
+      prior_enable <= 1'b0;
     end else if (state == BACK_CONFIG && wait_count == '0) begin
-      levels     <= cfg.levels;
-      half       <= 3'(window_size(cfg.window_sel) >> 1);
-      slot_count <= SLOT_LENGTHS[cfg.window_sel];
-      loop_slots <= LOOP_SLOTS[cfg.window_sel];
-      pass_slots <= PASS_SLOTS[cfg.window_sel];
-      iterations <= cfg.iterations;
-      i_base     <= head.base;
+      levels       <= cfg.levels;
+      prior_enable <= cfg.prior_enable;
+      half         <= 3'(window_size(cfg.window_sel) >> 1);
+      slot_count   <= SLOT_LENGTHS[cfg.window_sel];
+      loop_slots   <= LOOP_SLOTS[cfg.window_sel];
+      pass_slots   <= PASS_SLOTS[cfg.window_sel];
+      iterations   <= cfg.iterations;
+      i_base       <= head.base;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
         level_widths[level] <= WIDTH_W'(level_size(32'(cfg.width), level));
       end
@@ -610,8 +658,29 @@ module dof_sched
   end
 
   // level heights follow the final row count of a truncated frame
-  assign height    = head.rows;
-  assign back_rows = height;
+  assign height       = head.rows;
+  assign back_rows    = height;
+  assign coarsest     = LEVEL_W'(levels - 1'b1);
+  assign prior_height = level_heights[coarsest];
+
+  // The band reads the map of the frame before, from the other buffer, once
+  // the back end has taken a frame that uses it.
+  logic prior_due;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_due    <= 1'b0;
+      prior_buffer <= 1'b0;
+    end else begin
+      prior_due <= back_start && head_prior && !frame_abort;
+      if (back_start) begin
+        prior_buffer <= !head.frame.buffer;
+      end
+    end
+  end
+
+  assign prior_start = prior_due && !frame_abort;
+  assign back_prior  = head_prior;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -726,6 +795,11 @@ module dof_sched
       .frame_start   (frame_start),
       .hold          (state != BACK_RUN || flush),
       .credit_restore(state == BACK_END && back_aborted && launched),
+      .prior_enable  (prior_enable),
+      .prior_use     (back_prior),
+      .prior_rows    (prior_rows),
+      .prior_credit  (prior_credit),
+      .prior_row_sent(prior_result_valid && prior_result.line_end),
       .levels        (levels),
       .half          (half),
       .level_heights (level_heights),
@@ -793,49 +867,54 @@ module dof_sched
   end
 
   dof_sched_issue u_issue (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .frame_start    (frame_start),
-      .flush          (flush),
-      .abort          (frame_abort),
-      .slot_length    (slot_count),
-      .loop_slots     (loop_slots),
-      .pass_slots     (pass_slots),
-      .iterations     (iterations),
-      .level_widths   (level_widths),
-      .height         (height),
-      .group_accept   (group_accept),
-      .group_in       (generated),
-      .group_i_slot   (table_i_slot),
-      .group_grad_slot(table_grad_slot),
-      .next_free      (next_free),
-      .prepare_valid  (prepare_valid),
-      .prepare_buffer (prepare_buffer),
-      .prepare_group  (prepare_group),
-      .prepare_ready  (prepare_ready),
-      .guess_ready    (guess_ready),
-      .guess_buffer   (guess_buffer),
-      .guess_index    (guess_index),
-      .guess_flow     (guess_flow),
-      .context_ready  (context_ready),
-      .buffer_free    (buffer_free),
-      .buffer_take    (buffer_take),
-      .issue_valid    (issue_valid),
-      .issue_first    (issue_first),
-      .issue          (issue),
-      .update_valid   (update_valid),
-      .update         (update),
-      .result_valid   (result_valid),
-      .result         (result),
-      .coarse_valid   (coarse_valid),
-      .coarse_level   (coarse_level),
-      .coarse_row_mod (coarse_row_mod),
-      .coarse_x       (coarse_x),
-      .coarse_row_last(coarse_row_last),
-      .coarse_flow    (coarse_flow),
-      .row_done       (level0_row_done),
-      .busy           (busy),
-      .fill_allowed   (fill_allowed)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .frame_start       (frame_start),
+      .flush             (flush),
+      .abort             (frame_abort),
+      .slot_length       (slot_count),
+      .loop_slots        (loop_slots),
+      .pass_slots        (pass_slots),
+      .iterations        (iterations),
+      .level_widths      (level_widths),
+      .height            (height),
+      .prior_enable      (prior_enable),
+      .prior_level       (coarsest),
+      .prior_height      (prior_height),
+      .group_accept      (group_accept),
+      .group_in          (generated),
+      .group_i_slot      (table_i_slot),
+      .group_grad_slot   (table_grad_slot),
+      .next_free         (next_free),
+      .prepare_valid     (prepare_valid),
+      .prepare_buffer    (prepare_buffer),
+      .prepare_group     (prepare_group),
+      .prepare_ready     (prepare_ready),
+      .guess_ready       (guess_ready),
+      .guess_buffer      (guess_buffer),
+      .guess_index       (guess_index),
+      .guess_flow        (guess_flow),
+      .context_ready     (context_ready),
+      .buffer_free       (buffer_free),
+      .buffer_take       (buffer_take),
+      .issue_valid       (issue_valid),
+      .issue_first       (issue_first),
+      .issue             (issue),
+      .update_valid      (update_valid),
+      .update            (update),
+      .result_valid      (result_valid),
+      .result            (result),
+      .prior_result_valid(prior_result_valid),
+      .prior_result      (prior_result),
+      .coarse_valid      (coarse_valid),
+      .coarse_level      (coarse_level),
+      .coarse_row_mod    (coarse_row_mod),
+      .coarse_x          (coarse_x),
+      .coarse_row_last   (coarse_row_last),
+      .coarse_flow       (coarse_flow),
+      .row_done          (level0_row_done),
+      .busy              (busy),
+      .fill_allowed      (fill_allowed)
   );
 
   dof_sched_coarse u_coarse (
@@ -1231,6 +1310,104 @@ module dof_sched
       check_buffers_counted |-> check_buffers <= CHECK_BUFFERS_W'(POST_ROW_BUFFERS))
   else $error("%0d level-0 rows started and not freed by post", check_buffers);
 
+  // Prior rows started and not yet freed by post, counted up to the first
+  // abort for the same reason.
+  logic                       check_prior_started;
+  logic                       check_prior_counted;
+  logic [CHECK_BUFFERS_W-1:0] check_prior_buffers;
+
+  assign check_prior_started = check_first_pass && prior_enable && issue.level == coarsest &&
+      issue.x == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_prior_counted <= 1'b1;
+      check_prior_buffers <= '0;
+    end else begin
+      if (flush || state == BACK_END && back_aborted && launched) begin
+        check_prior_counted <= 1'b0;
+      end
+      check_prior_buffers <= check_prior_buffers + CHECK_BUFFERS_W'(check_prior_started) -
+          CHECK_BUFFERS_W'(prior_credit);
+    end
+  end
+
+  a_prior_row_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_prior_counted |-> check_prior_buffers <= CHECK_BUFFERS_W'(PRIOR_ROW_BUFFERS))
+  else $error("%0d prior rows started and not freed by post", check_prior_buffers);
+
+  // coarsest-level results to post in raster order
+  logic [X_W-1:0] check_prior_x;
+  logic [Y_W-1:0] check_prior_y;
+  logic           check_prior_result;
+  logic [X_W-1:0] check_prior_result_x;
+  logic [Y_W-1:0] check_prior_result_y;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_prior_x      <= '0;
+      check_prior_y      <= '0;
+      check_prior_result <= 1'b0;
+    end else if (frame_start) begin
+      check_prior_x      <= '0;
+      check_prior_y      <= '0;
+      check_prior_result <= 1'b0;
+    end else begin
+      check_prior_result   <= check_final && prior_enable && check_final_level == coarsest;
+      check_prior_result_x <= check_ctx_x[update.ctx];
+      check_prior_result_y <= check_ctx_y[update.ctx];
+      if (prior_result_valid) begin
+        if (WIDTH_W'(check_prior_x) == level_widths[coarsest] - 1'b1) begin
+          check_prior_x <= '0;
+          check_prior_y <= check_prior_y + 1'b1;
+        end else begin
+          check_prior_x <= check_prior_x + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_prior_result_after_final :
+  assert property (@(posedge clk) disable iff (!rst_n) prior_result_valid == check_prior_result);
+
+  a_prior_result_raster :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_result_valid |-> check_prior_result_x == check_prior_x &&
+      check_prior_result_y == check_prior_y);
+
+  a_prior_result_line_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_result_valid |-> prior_result.line_end ==
+      (WIDTH_W'(check_prior_x) == level_widths[coarsest] - 1'b1));
+
+  a_prior_result_frame_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_result_valid |-> prior_result.frame_end == (prior_result.line_end
+      && HEIGHT_W'(check_prior_y) == prior_height - 1'b1));
+
+  a_prior_frame_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      back_end && !back_aborted && launched && prior_enable |->
+      HEIGHT_W'(check_prior_y) == prior_height && check_prior_x == '0 &&
+      prior_written_rows == prior_height);
+
+  a_prior_written_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state == BACK_RUN && prior_enable |-> prior_written_rows <= prior_height);
+
+  a_prior_start_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) prior_start |-> $past(
+      back_start
+  ) && head_prior && state != BACK_IDLE);
+
+  a_prior_start_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_start |-> prior_buffer == !head.frame.buffer);
+
+  a_prior_use_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) frame_start && back_prior |-> prior_enable);
+
   // rows taken by the group unit
   localparam int unsigned CHECK_FRONT_WAIT = 10;
   localparam int unsigned CHECK_WAIT_W = 8;
@@ -1337,6 +1514,8 @@ module dof_sched
   logic       cover_coarse_full;
   logic       cover_short_slot;
   logic       cover_ring_wrap;
+  logic       cover_prior_rows;
+  logic       cover_prior_buffer;
 
   always_comb begin
     cover_interlock   = '0;
@@ -1376,6 +1555,11 @@ module dof_sched
     end
   end
 
+  assign cover_prior_rows = state == BACK_RUN && u_ready.pending[coarsest] &&
+      u_ready.prior_missing[coarsest];
+  assign cover_prior_buffer = state == BACK_RUN && u_ready.pending[coarsest] && prior_enable &&
+      u_ready.prior_credits == '0;
+
   assign cover_short_slot = u_issue.selected_valid && !u_issue.do_issue &&
       slot_count == SLOT_COUNT_W'(2) && iterations != ITER_W'(1);
 
@@ -1393,6 +1577,10 @@ module dof_sched
   cover property (@(posedge clk) disable iff (!rst_n) cover_short_slot);
   cp_ring_wrap :
   cover property (@(posedge clk) disable iff (!rst_n) cover_ring_wrap);
+  cp_interlock_prior_rows :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_prior_rows);
+  cp_interlock_prior_buffer :
+  cover property (@(posedge clk) disable iff (!rst_n) cover_prior_buffer);
 `endif
 
   // row bound
@@ -1417,6 +1605,7 @@ module dof_sched
 
   int unsigned                bound_cycles;
   logic                       bound_inputs;
+  logic                       bound_prior_wait;
   logic        [HEIGHT_W-1:0] bound_row;
   int unsigned                bound_count;
 
@@ -1437,6 +1626,7 @@ module dof_sched
     preload = 0;
     needed = int'(bound_row);
     bound_inputs = buffer_free || started_rows > bound_row;
+    bound_prior_wait = 1'b0;
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
       count = (level == 0) ? 1 : (level == 1) ? BOUND_FIRST_ROWS : BOUND_ROWS;
       width = int'(level_widths[level]);
@@ -1450,6 +1640,10 @@ module dof_sched
         groups += count * bound_groups(width);
         rows += count;
         if (needed == 0) preload += int'(half) * width * BOUND_PRELOAD_CYCLES;
+        if (LEVEL_W'(level) == coarsest && prior_enable && int'(u_ready.next_row[level]) <= needed &&
+            (u_ready.prior_credits == '0 || back_prior && prior_rows <= u_ready.next_row[level])) begin
+          bound_prior_wait = 1'b1;
+        end
         if (past_base(
                 i_write_ptr[level], i_base[level]
             ) < smaller(
@@ -1482,6 +1676,8 @@ module dof_sched
       if (result_valid && result.line_end) begin
         bound_row   <= bound_row + 1'b1;
         bound_count <= 0;
+      end else if (bound_prior_wait) begin
+        bound_count <= 0;
       end else if (bound_count != 0 || bound_inputs && bound_row < height) begin
         bound_count <= bound_count + 1;
       end
@@ -1491,18 +1687,6 @@ module dof_sched
   a_row_bound :
   assert property (@(posedge clk) disable iff (!rst_n) bound_count <= bound_cycles);
 `endif
-
-  // prior map
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic prior_unused;
-  assign prior_unused = prior_credit ^ prior_row_done ^ front_prior ^ (^prior_rows);
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign back_prior = 1'b0;
-  assign report_prior = 1'b0;
-  assign prior_start = 1'b0;
-  assign prior_buffer = 1'b0;
-  assign prior_result_valid = 1'b0;
-  assign prior_result = '0;
 
   // no result between the frame end flag and the next frame
 `ifndef SYNTHESIS
