@@ -9,7 +9,8 @@ module tb;
   localparam int unsigned LOOP_CYCLES = DATAPATH_LATENCY + 2 - 1;
   localparam int unsigned CONTEXTS = 1 << CTX_W;
   localparam int unsigned ROWS_MAX = 128;
-  localparam int unsigned COLUMNS_MAX = 128;
+  localparam int unsigned COLUMNS_MAX = 160;
+  localparam int unsigned FRAMES_MAX = 8;
   localparam int unsigned SHADOW_ROWS = 4;
 
   logic clk = 1'b0;
@@ -43,6 +44,16 @@ module tb;
   logic start_accept;
   logic start_taken;
   logic dropping_next;
+
+  // prior map settings
+  int unsigned prior_enable = 0;
+  string prior_case = "";
+  string prior_used_list = "";
+  logic prior_used[FRAMES_MAX];
+  int unsigned prior_credit_delay = 100;
+  int unsigned prior_done_delay = 60;
+  int unsigned prior_latency = 80;
+  int unsigned prior_hold = 0;
 
   int unsigned errors = 0;
   longint unsigned cycle = 0;
@@ -93,6 +104,23 @@ module tb;
   logic                            report_valid;
   dof_outcome_e                    report_outcome;
   logic          [FRAME_CNT_W-1:0] report_frame;
+  logic                            report_prior;
+  logic                            prior_start;
+  logic                            prior_buffer;
+  logic                            prior_release;
+  logic                            prior_beat_valid;
+  dof_prior_beat_t                 prior_beat;
+  logic                            prior_result_valid;
+  dof_result_t                     prior_result;
+  logic                            prior_credit;
+  logic                            prior_row_done;
+
+  // The frame flag logic of the scheduler decides from register writes and
+  // front-end outcomes that this testbench does not drive, so the decision of
+  // each frame is forced from the frame list instead.
+  logic front_prior_drive;
+
+  initial force dut.front_prior = front_prior_drive;
 
   // the outcome of a frame end is the report of its cycle
   assign back_outcome = report_outcome;
@@ -153,17 +181,17 @@ module tb;
       .result          (result),
       .flow_credit     (flow_credit),
       .flow_row_done   (flow_credit),
-      .report_prior      (),
+      .report_prior      (report_prior),
       .prior_valid       (),
-      .prior_start       (),
-      .prior_buffer      (),
-      .prior_release     (),
-      .prior_beat_valid  (1'b0),
-      .prior_beat        ('0),
-      .prior_result_valid(),
-      .prior_result      (),
-      .prior_credit      (1'b0),
-      .prior_row_done    (1'b0),
+      .prior_start       (prior_start),
+      .prior_buffer      (prior_buffer),
+      .prior_release     (prior_release),
+      .prior_beat_valid  (prior_beat_valid),
+      .prior_beat        (prior_beat),
+      .prior_result_valid(prior_result_valid),
+      .prior_result      (prior_result),
+      .prior_credit      (prior_credit),
+      .prior_row_done    (prior_row_done),
       .stats_done      (1'b1),
       .line_cycles     (line_cycles)
   );
@@ -250,6 +278,18 @@ module tb;
   int flow_x[MAX_LEVELS][ROWS_MAX][COLUMNS_MAX];
   int flow_y[MAX_LEVELS][ROWS_MAX][COLUMNS_MAX];
   logic finished[MAX_LEVELS][ROWS_MAX][COLUMNS_MAX];
+  logic final_valid[MAX_LEVELS][ROWS_MAX][COLUMNS_MAX];
+
+  // expected words and prior words of a generated case
+  localparam int unsigned CASE_WORDS = ROWS_MAX * COLUMNS_MAX;
+  logic [31:0] case_words[FRAMES_MAX][CASE_WORDS];
+  logic [31:0] case_prior[FRAMES_MAX][CASE_WORDS];
+  logic [31:0] load_buffer[CASE_WORDS];
+
+  // prior maps in the two pyramid buffers, with the frame and rows written
+  logic [31:0] prior_map[2][ROWS_MAX][COLUMNS_MAX];
+  int prior_map_frame[2] = '{-1, -1};
+  int unsigned prior_map_rows[2] = '{0, 0};
   int unsigned row_finished[MAX_LEVELS][ROWS_MAX];
   int unsigned done_prefix[MAX_LEVELS];
   int shadow[MAX_LEVELS][SHADOW_ROWS][COLUMNS_MAX];
@@ -258,6 +298,27 @@ module tb;
   int unsigned granted0 = 0;
   int unsigned rows_issued0 = 0;
   int unsigned credits_returned = 0;
+  int unsigned prior_granted = 0;
+  int unsigned prior_credits_returned = 0;
+  int unsigned frame_prior_grants;
+  int unsigned frame_prior_lines;
+  int unsigned frame_prior_results;
+  int unsigned frame_prior_done;
+  int unsigned prior_x;
+  int unsigned prior_y;
+  logic prior_buffer_stalled = 1'b0;
+  logic prior_rows_stalled = 1'b0;
+
+  // band stand-in for the prior map
+  logic band_prior_active;
+  logic band_prior_buffer;
+  int unsigned band_prior_rows;
+  int unsigned band_prior_released;
+  int unsigned band_prior_height;
+  int unsigned band_prior_beat;
+  int unsigned band_prior_wait;
+  logic band_prior_sending;
+  int unsigned band_prior_starts;
   int unsigned results_seen;
   int unsigned backs_done;
 
@@ -307,6 +368,54 @@ module tb;
     end
   endfunction
 
+  // The final answers of level 0 and of the coarsest level are taken from
+  // the case, so that the results carry the model's words. A flow word holds
+  // the rounded -d, which -2 times the word gives back exactly.
+  function automatic void case_answer(input dof_issue_t item, inout dof_update_t answer);
+    int unsigned x;
+    int unsigned y;
+    int unsigned level;
+    logic [31:0] word;
+    logic [31:0] prior;
+    x = int'(item.x);
+    y = int'(item.y);
+    level = int'(item.level);
+    prior = case_prior[back_index][y*level_w[levels-1]+x];
+    if (level == 0) begin
+      word = case_words[back_index][y*level_w[0]+x];
+      answer.conf = word[31:24];
+      answer.valid = word[31:24] != '0;
+      if (levels == 1 && answer.valid) begin
+        answer.flow.x = FLOW_X_W'($signed(prior[15:0]));
+        answer.flow.y = FLOW_Y_W'($signed(prior[31:16]));
+      end else begin
+        answer.flow.x = FLOW_X_W'(-2 * int'($signed(word[12:0])));
+        answer.flow.y = FLOW_Y_W'(-2 * int'($signed(word[23:13])));
+      end
+    end else if (level == levels - 1) begin
+      answer.valid = prior != '0;
+      answer.conf = answer.valid ? CONF_W'(1) : '0;
+      answer.flow = item.flow;
+      if (answer.valid) begin
+        answer.flow.x = FLOW_X_W'($signed(prior[15:0]));
+        answer.flow.y = FLOW_Y_W'($signed(prior[31:16]));
+      end
+    end
+  endfunction
+
+  // flow word and prior word of a result
+  function automatic logic [31:0] word_of(dof_result_t item);
+    int x;
+    int y;
+    x = (-int'(item.flow.x) + 1) >>> 1;
+    y = (-int'(item.flow.y) + 1) >>> 1;
+    return {item.conf, 11'(y), 13'(x)};
+  endfunction
+
+  function automatic logic [31:0] prior_word_of(logic valid, int x, int y);
+    return valid ? {16'(y), 16'(x)} : '0;
+  endfunction
+
   // upsampled guess from the finished coarse level
   function automatic void expected_guess(int unsigned level, int unsigned x, int unsigned y,
                                          output int gx, output int gy);
@@ -314,6 +423,10 @@ module tb;
     if (level + 1 >= levels) begin
       gx = 0;
       gy = 0;
+      if (prior_enable != 0 && prior_used[back_index]) begin
+        gx = int'($signed(prior_map[band_prior_buffer][y][x][15:0]));
+        gy = int'($signed(prior_map[band_prior_buffer][y][x][31:16]));
+      end
       return;
     end
     x0 = x >> 1;
@@ -346,6 +459,10 @@ module tb;
       int unsigned c1;
       c1 = clamp((int'(row) + 1) >> 1, 0, int'(level_h[level+1]) - 1);
       if (done_prefix[level+1] <= c1) return 1'b0;
+    end
+    if (level == levels - 1 && prior_enable != 0) begin
+      if (prior_granted - prior_credits_returned >= PRIOR_ROW_BUFFERS) return 1'b0;
+      if (prior_used[back_index] && band_prior_rows <= row) return 1'b0;
     end
     if (level == 0) begin
       if (granted0 - credits_returned >= buffers) return 1'b0;
@@ -451,6 +568,13 @@ module tb;
     void'($value$plusargs("ring_skip=%d", ring_skip));
     void'($value$plusargs("drop_frame=%d", drop_frame));
     void'($value$plusargs("drop_at_end=%d", drop_at_end));
+    void'($value$plusargs("prior_enable=%d", prior_enable));
+    void'($value$plusargs("prior_case=%s", prior_case));
+    void'($value$plusargs("prior_used=%s", prior_used_list));
+    void'($value$plusargs("prior_credit_delay=%d", prior_credit_delay));
+    void'($value$plusargs("prior_done_delay=%d", prior_done_delay));
+    void'($value$plusargs("prior_latency=%d", prior_latency));
+    void'($value$plusargs("prior_hold=%d", prior_hold));
     void'($urandom(seed));
     half = (window - 1) / 2;
     slot = slot_cycles(2'((window - 5) / 2));
@@ -481,7 +605,94 @@ module tb;
     end
     $display("sched test: %0dx%0d L=%0d W=%0d K=%0d frames=%0d slow_j=%0d seed=%0d", width, height,
              levels, window, iterations, frames, slow_j, seed);
+    if (frames > FRAMES_MAX || height > ROWS_MAX || width > COLUMNS_MAX)
+      $fatal(1, "%0d frames of %0dx%0d exceed the testbench arrays", frames, width, height);
+    for (int unsigned frame = 0; frame < FRAMES_MAX; frame++) prior_used[frame] = 1'b0;
+    if (prior_case != "") load_case();
+    // a list given on the command line overrides the case
+    if (prior_used_list != "") begin
+      if (prior_used_list.len() < int'(frames))
+        $fatal(1, "prior_used lists %0d frames of %0d", prior_used_list.len(), frames);
+      for (int unsigned frame = 0; frame < frames; frame++)
+      prior_used[frame] = prior_used_list[frame] == "1";
+    end
+    if (prior_enable != 0) begin
+      string list;
+      list = "";
+      for (int unsigned frame = 0; frame < frames; frame++)
+      list = {list, prior_used[frame] ? "1" : "0"};
+      $display("prior map on, frames using it %s, case %s", list, prior_case);
+    end
   end
+
+  // The case must match the geometry given on the command line. A missing or
+  // short file stops the test.
+  function automatic int unsigned case_value(string key);
+    int file;
+    string line;
+    string name;
+    int value;
+    file = $fopen({prior_case, "/cfg"}, "r");
+    if (file == 0) $fatal(1, "no cfg in %s", prior_case);
+    while ($fgets(line, file) != 0) begin
+      for (int index = 0; index < line.len(); index++) begin
+        if (line[index] == "=") begin
+          name = line.substr(0, index - 1);
+          if (name == key && $sscanf(line.substr(index + 1, line.len() - 1), "%d", value) == 1) begin
+            $fclose(file);
+            return value;
+          end
+        end
+      end
+    end
+    $fclose(file);
+    return '1;
+  endfunction
+
+  task automatic load_file(string name, int unsigned count);
+    int file;
+    int unsigned lines;
+    string line;
+    file = $fopen({prior_case, "/", name}, "r");
+    if (file == 0) $fatal(1, "no %s in %s", name, prior_case);
+    lines = 0;
+    while ($fgets(line, file) != 0) begin
+      if (line.len() > 1 && line.substr(0, 1) != "//") lines++;
+    end
+    $fclose(file);
+    if (lines != count) $fatal(1, "%s holds %0d words, expected %0d", name, lines, count);
+    $readmemh({prior_case, "/", name}, load_buffer, 0, count - 1);
+  endtask
+
+  task automatic load_case();
+    int unsigned cut_frame;
+    cut_frame = (truncate != 0) ? truncate_frame : FRAMES_MAX;
+    if (case_value("width") != width || case_value("height") != height ||
+        case_value("levels") != levels || case_value("window_sel") != (window - 5) / 2 ||
+        case_value("iterations") != iterations || case_value("median_en") != 0 ||
+        case_value("frames") < frames || case_value("prior_enable") != 1 ||
+        case_value("v_range") != V_RANGE)
+      $fatal(1, "case %s does not match the test settings", prior_case);
+    if (truncate != 0 && (case_value("cut_frame") != truncate_frame ||
+                          case_value("cut_rows") != truncate))
+      $fatal(1, "case %s is cut elsewhere", prior_case);
+    for (int unsigned frame = 0; frame < frames; frame++) begin
+      int unsigned rows;
+      int used;
+      rows = frame_h[frame][0];
+      used = case_value($sformatf("prior_used%0d", frame));
+      if (used != 0 && used != 1) $fatal(1, "no prior_used%0d in %s", frame, prior_case);
+      prior_used[frame] = used == 1;
+      load_file(frame == cut_frame ? "cut_words.hex" : $sformatf("words%0d.hex", frame),
+                width * rows);
+      for (int unsigned index = 0; index < width * rows; index++)
+      case_words[frame][index] = load_buffer[index];
+      load_file(frame == cut_frame ? "cut_prior.hex" : $sformatf("prior%0d.hex", frame),
+                level_w[levels-1] * frame_h[frame][levels-1]);
+      for (int unsigned index = 0; index < level_w[levels-1] * frame_h[frame][levels-1]; index++)
+      case_prior[frame][index] = load_buffer[index];
+    end
+  endtask
 
   // cycles per input line of the full-size configuration, L=4, W=11, K=1
   localparam int unsigned FULL_WIDTH = 1920;
@@ -547,6 +758,7 @@ module tb;
       cfg.levels     = LEVELS_W'(levels);
       cfg.window_sel = 2'((window - 5) / 2);
       cfg.iterations = ITER_W'(iterations);
+      cfg.prior_enable = prior_enable != 0;
     end
   end
 
@@ -592,6 +804,7 @@ module tb;
       start_taken      <= 1'b0;
       blank_wait       <= 10;
       front_stall      <= 0;
+      front_prior_drive <= 1'b0;
       i_write_ptr      <= '0;
       i_saved_ptr      <= '0;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
@@ -636,6 +849,7 @@ module tb;
           front.frame.frame <= FRAME_CNT_W'(front_index);
           front.frame.buffer <= front_index[0];
           front.frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1;
+          front_prior_drive <= prior_enable != 0 && prior_used[front_index];
           front.rows <= HEIGHT_W'(height);
           for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
             front.base[level] <= RING_W'(i_base_of[front_index][level]);
@@ -1026,9 +1240,11 @@ module tb;
           end
 
           datapath(issue, answer);
+          if (prior_case != "" && issue.last_iteration) case_answer(issue, answer);
           if (level < MAX_LEVELS && y < ROWS_MAX && x < COLUMNS_MAX) begin
             flow_x[level][y][x] = int'(answer.flow.x);
             flow_y[level][y][x] = int'(answer.flow.y);
+            final_valid[level][y][x] = answer.valid;
           end
           item.due = cycle + slot - 1 + DATAPATH_LATENCY;
           if (!context_ready[issue.ctx]) fail("issue before the G side of its context");
@@ -1186,6 +1402,15 @@ module tb;
                flow_x[0][result_y][result_x],
                flow_y[0][result_y][result_x]
                ));
+        if (prior_case != "" && word_of(result) != case_words[back_index][result_y*level_w[0]+result_x])
+          fail($sformatf(
+               "frame %0d word (%0d,%0d) %08x expected %08x",
+               back_index,
+               result_x,
+               result_y,
+               word_of(result),
+               case_words[back_index][result_y*level_w[0]+result_x]
+               ));
         if (result.line_end != (result_x == level_w[0] - 1)) fail("result line_end");
         if (result.frame_end != (result_x == level_w[0] - 1 && result_y == level_h[0] - 1))
           fail("result frame_end");
@@ -1195,6 +1420,182 @@ module tb;
           credit_due.push_back(cycle + $urandom % buffer_delay);
         end else begin
           result_x <= result_x + 1;
+        end
+      end
+    end
+  end
+
+  // Band stand-in for the prior map. After prior_start it reads the rows of
+  // the back frame's own coarsest height from the other buffer, each after a
+  // random latency and with random gaps between beats, and keeps at most
+  // PRIOR_STORE_ROWS rows delivered and not released.
+  localparam int unsigned PRIOR_ROW_BEATS_MAX = (COLUMNS_MAX + PRIOR_BEAT_WORDS - 1) / PRIOR_BEAT_WORDS;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      band_prior_active   <= 1'b0;
+      band_prior_buffer   <= 1'b0;
+      band_prior_rows     <= 0;
+      band_prior_released <= 0;
+      band_prior_height   <= 0;
+      band_prior_beat     <= 0;
+      band_prior_wait     <= 0;
+      band_prior_sending  <= 1'b0;
+      band_prior_starts   <= 0;
+      prior_beat_valid    <= 1'b0;
+      prior_beat          <= '0;
+    end else begin
+      int unsigned beats;
+      beats = (level_w[levels-1] + PRIOR_BEAT_WORDS - 1) / PRIOR_BEAT_WORDS;
+      prior_beat_valid <= 1'b0;
+      if (prior_release) begin
+        if (!band_prior_active && !frame_abort) fail("prior row released with no prior read");
+        else if (band_prior_released >= band_prior_rows) fail("prior row released before delivery");
+        band_prior_released <= band_prior_released + 1;
+      end
+      if (prior_start) begin
+        int unsigned rows;
+        rows = frame_h[back_index][levels-1];
+        band_prior_starts <= band_prior_starts + 1;
+        if (!back_active || !prior_used[back_index])
+          fail($sformatf("prior read started for frame %0d, which does not use the map", back_index));
+        if (prior_buffer != !back_frame.buffer) fail("prior read from the frame's own buffer");
+        if (prior_map_frame[prior_buffer] != int'(back_index) - 1 ||
+            prior_map_rows[prior_buffer] < rows)
+          fail($sformatf(
+               "frame %0d reads a prior map of frame %0d with %0d rows written",
+               back_index,
+               prior_map_frame[prior_buffer],
+               prior_map_rows[prior_buffer]
+               ));
+        band_prior_active   <= 1'b1;
+        band_prior_buffer   <= prior_buffer;
+        band_prior_rows     <= 0;
+        band_prior_released <= 0;
+        band_prior_height   <= rows;
+        band_prior_beat     <= 0;
+        band_prior_sending  <= 1'b0;
+      end else if (frame_abort) begin
+        band_prior_active  <= 1'b0;
+        band_prior_sending <= 1'b0;
+      end else if (band_prior_active && band_prior_sending) begin
+        if (band_prior_wait != 0) begin
+          band_prior_wait <= band_prior_wait - 1;
+        end else if ($urandom % 4 != 0) begin
+          prior_beat_valid <= 1'b1;
+          prior_beat.last  <= band_prior_beat + 1 == beats;
+          for (int unsigned word = 0; word < PRIOR_BEAT_WORDS; word++) begin
+            int unsigned x;
+            x = band_prior_beat * PRIOR_BEAT_WORDS + word;
+            prior_beat.words[word] <= (x < level_w[levels-1]) ?
+                prior_map[band_prior_buffer][band_prior_rows][x] : 32'hdead_0000 | x;
+          end
+          if (band_prior_beat + 1 == beats) begin
+            band_prior_beat    <= 0;
+            band_prior_sending <= 1'b0;
+            band_prior_rows    <= band_prior_rows + 1;
+          end else begin
+            band_prior_beat <= band_prior_beat + 1;
+          end
+        end
+      end else if (band_prior_active && band_prior_rows < band_prior_height &&
+                   int'(band_prior_rows) - int'(band_prior_released) - (prior_release ? 1 : 0) <
+                   int'(PRIOR_STORE_ROWS)) begin
+        band_prior_sending <= 1'b1;
+        band_prior_wait    <= $urandom % (prior_latency + 1);
+      end
+    end
+  end
+
+  // Post stand-in for the prior map. It checks each coarsest-level result,
+  // writes the prior word into the buffer of the frame, returns the row's
+  // credit after a random delay and its write response later still.
+  typedef struct {
+    longint unsigned due;
+    int unsigned     frame;
+  } prior_due_t;
+
+  prior_due_t prior_credit_due[$];
+  prior_due_t prior_done_due[$];
+  int unsigned prior_rows_written;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_credit   <= 1'b0;
+      prior_row_done <= 1'b0;
+      prior_x        <= 0;
+      prior_y        <= 0;
+    end else begin
+      prior_credit   <= 1'b0;
+      prior_row_done <= 1'b0;
+      if (prior_credit_due.size() != 0 && prior_credit_due[0].due <= cycle) begin
+        prior_due_t item;
+        item = prior_credit_due.pop_front();
+        prior_credit <= 1'b1;
+        prior_credits_returned++;
+        item.due = cycle + 1 + $urandom % (prior_done_delay + 1);
+        prior_done_due.push_back(item);
+      end
+      // write responses of an aborted frame are discarded in the drain
+      if (prior_done_due.size() != 0 && prior_done_due[0].due <= cycle) begin
+        prior_due_t item;
+        item = prior_done_due.pop_front();
+        if (back_active && item.frame == back_index && !aborting) begin
+          int unsigned buffer;
+          buffer = back_frame.buffer;
+          prior_row_done <= 1'b1;
+          frame_prior_done++;
+          if (prior_map_frame[buffer] != int'(back_index)) fail("prior row response of no map");
+          prior_map_rows[buffer]++;
+        end
+      end
+      if (back_start) begin
+        prior_x <= 0;
+        prior_y <= 0;
+      end
+      if (prior_result_valid) begin
+        int unsigned coarsest;
+        int unsigned buffer;
+        logic [31:0] expected;
+        logic [31:0] packed_word;
+        coarsest = levels - 1;
+        buffer = back_frame.buffer;
+        if (prior_enable == 0) fail("prior result with the prior map off");
+        if (prior_x == 0 && prior_y == 0) begin
+          prior_map_frame[buffer] = back_index;
+          prior_map_rows[buffer] = 0;
+        end
+        frame_prior_results++;
+        packed_word = prior_word_of(prior_result.valid, prior_result.flow.x, prior_result.flow.y);
+        expected = (prior_case != "") ? case_prior[back_index][prior_y*level_w[coarsest]+prior_x] :
+            prior_word_of(final_valid[coarsest][prior_y][prior_x], flow_x[coarsest][prior_y][prior_x],
+                          flow_y[coarsest][prior_y][prior_x]);
+        if (!finished[coarsest][prior_y][prior_x])
+          fail($sformatf("prior result (%0d,%0d) before its last update", prior_x, prior_y));
+        if (packed_word != expected)
+          fail($sformatf(
+               "frame %0d prior word (%0d,%0d) %08x expected %08x",
+               back_index,
+               prior_x,
+               prior_y,
+               packed_word,
+               expected
+               ));
+        prior_map[buffer][prior_y][prior_x] = packed_word;
+        if (prior_result.line_end != (prior_x == level_w[coarsest] - 1)) fail("prior result line_end");
+        if (prior_result.frame_end != (prior_x == level_w[coarsest] - 1 &&
+                                       prior_y == level_h[coarsest] - 1))
+          fail("prior result frame_end");
+        if (prior_x == level_w[coarsest] - 1) begin
+          prior_due_t item;
+          prior_x <= 0;
+          prior_y <= prior_y + 1;
+          frame_prior_lines++;
+          item.frame = back_index;
+          item.due = cycle + $urandom % (prior_credit_delay + 1) + prior_hold;
+          prior_credit_due.push_back(item);
+        end else begin
+          prior_x <= prior_x + 1;
         end
       end
     end
@@ -1244,6 +1645,10 @@ module tb;
           granted0++;
           frame_grants0++;
         end
+        if (chosen == levels - 1 && prior_enable != 0) begin
+          prior_granted++;
+          frame_prior_grants++;
+        end
       end
     end
   end
@@ -1251,6 +1656,12 @@ module tb;
   function automatic int unsigned rows_started_or_granted(int unsigned level);
     return dut.u_ready.next_row[level];
   endfunction
+
+  // prior interlocks seen holding a pending coarsest row
+  always @(posedge clk) begin
+    if (rst_n && dut.cover_prior_buffer === 1'b1) prior_buffer_stalled <= 1'b1;
+    if (rst_n && dut.cover_prior_rows === 1'b1) prior_rows_stalled <= 1'b1;
+  end
 
   // release never passes the frame
   always @(posedge clk) begin
@@ -1286,6 +1697,10 @@ module tb;
         frame_lines0 = 0;
         frame_issued0 = 0;
         results_frame = 0;
+        frame_prior_grants = 0;
+        frame_prior_lines = 0;
+        frame_prior_results = 0;
+        frame_prior_done = 0;
         for (int unsigned level = 0; level < MAX_LEVELS; level++)
         level_h[level] = frame_h[back_index][level];
         back_active <= 1'b1;
@@ -1316,6 +1731,7 @@ module tb;
           if (!back_aborted || back_outcome != OUTCOME_ABORTED) fail("aborted frame outcome");
           granted0 -= frame_grants0 - frame_lines0;
           rows_issued0 -= frame_issued0 - frame_lines0;
+          prior_granted -= frame_prior_grants - frame_prior_lines;
           announced.delete();
         end else begin
           if (back_aborted) fail("frame aborted");
@@ -1341,6 +1757,26 @@ module tb;
           if (line_rate != 0) check_line_rate();
           if (results_frame != level_h[0] * level_w[0])
             fail($sformatf("%0d results in the frame", results_frame));
+          if (prior_enable != 0) begin
+            int unsigned coarsest;
+            coarsest = levels - 1;
+            if (frame_prior_results != level_h[coarsest] * level_w[coarsest] ||
+                frame_prior_done != level_h[coarsest])
+              fail($sformatf(
+                   "frame %0d ended with %0d prior results and %0d prior rows written",
+                   back_index,
+                   frame_prior_results,
+                   frame_prior_done
+                   ));
+            if (prior_used[back_index] && (band_prior_rows != level_h[coarsest] ||
+                                           band_prior_released != level_h[coarsest]))
+              fail($sformatf(
+                   "frame %0d ended with %0d prior rows read and %0d released",
+                   back_index,
+                   band_prior_rows,
+                   band_prior_released
+                   ));
+          end
         end
         back_active <= 1'b0;
         aborting = 1'b0;
@@ -1348,12 +1784,24 @@ module tb;
         $display("cycle %0d: back frame %0d done, %0d cycles per line", cycle, back_index,
                  line_cycles);
         if (back_index + 1 == frames) begin
+          int unsigned starts;
+          starts = 0;
+          for (int unsigned frame = 0; frame < frames; frame++) begin
+            if (prior_enable != 0 && prior_used[frame] && started_frames.exists(frame)) starts++;
+          end
+          if (band_prior_starts + (prior_start ? 1 : 0) != starts)
+            fail($sformatf("%0d prior reads started, expected %0d", band_prior_starts, starts));
+          if (prior_hold != 0 && !prior_buffer_stalled)
+            fail("no coarsest row waited for a prior row buffer");
           if (drop_frame >= 0 && drops_seen != 1) fail($sformatf("%0d drops", drops_seen));
           if (abort_frame >= 0 && !abort_applied) fail("the abort never found its frame");
           for (int number = 0; number + 1 < int'(frames); number++)
           if (!reported.exists(number)) fail($sformatf("frame %0d never reported", number));
           $display("%0d frames reported, %0d aborted off the queue, %0d aborted unstarted",
                    reported.num(), queue_aborts, unlaunched_seen);
+          if (prior_enable != 0)
+            $display("%0d prior reads, waits seen: prior rows %0b, prior row buffers %0b",
+                     band_prior_starts, prior_rows_stalled, prior_buffer_stalled);
           if (errors == 0) $display("PASS");
           else $fatal(1, "FAIL: %0d errors", errors);
           $finish;
@@ -1376,6 +1824,8 @@ module tb;
       number = int'(report_frame);
       if (reported.exists(number)) fail($sformatf("frame %0d reported twice", number));
       reported[number] = report_outcome;
+      if (report_prior !== (prior_enable != 0 && number < int'(FRAMES_MAX) && prior_used[number]))
+        fail($sformatf("frame %0d reported with prior flag %0b", number, report_prior));
       if (report_outcome == OUTCOME_DROPPED) begin
         $display("cycle %0d: frame %0d dropped", cycle, number);
         if (number != drop_frame) fail($sformatf("frame %0d dropped", number));
