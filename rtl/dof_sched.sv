@@ -1518,9 +1518,11 @@ module dof_sched
   logic       cover_prior_buffer;
 
   always_comb begin
-    cover_interlock   = '0;
-    cover_coarse_full = 1'b0;
-    cover_ring_wrap   = 1'b0;
+    cover_interlock    = '0;
+    cover_coarse_full  = 1'b0;
+    cover_ring_wrap    = 1'b0;
+    cover_prior_rows   = 1'b0;
+    cover_prior_buffer = 1'b0;
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
       logic i_ok;
       logic j_ok;
@@ -1548,17 +1550,16 @@ module dof_sched
         if (!coarse_ok) cover_interlock[2] = 1'b1;
         if (level == 0 && !free_ok) cover_interlock[3] = 1'b1;
         if (level != 0 && i_ok && j_ok && coarse_ok && !free_ok) cover_coarse_full = 1'b1;
+        if (LEVEL_W'(level) == coarsest && i_ok && j_ok && coarse_ok && free_ok) begin
+          if (u_ready.prior_missing[level]) cover_prior_rows = 1'b1;
+          if (prior_enable && u_ready.prior_credits == '0) cover_prior_buffer = 1'b1;
+        end
       end
       if (state == BACK_RUN && level < int'(levels) && i_write_ptr[level] < i_base[level]) begin
         cover_ring_wrap = 1'b1;
       end
     end
   end
-
-  assign cover_prior_rows = state == BACK_RUN && u_ready.pending[coarsest] &&
-      u_ready.prior_missing[coarsest];
-  assign cover_prior_buffer = state == BACK_RUN && u_ready.pending[coarsest] && prior_enable &&
-      u_ready.prior_credits == '0;
 
   assign cover_short_slot = u_issue.selected_valid && !u_issue.do_issue &&
       slot_count == SLOT_COUNT_W'(2) && iterations != ITER_W'(1);
