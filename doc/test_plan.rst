@@ -1360,7 +1360,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        their range (2^14 and 2^15), tensors at the full rate with no wait for
        a divider, and aborts
    * - dof_sched
-     - sched_* (103 tests)
+     - sched_* (110 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
@@ -1370,7 +1370,15 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        flow row buffers up to 299 cycles late, and pass with buffers back within
        199 cycles in sched_line_rate_buffer_*),
        truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
-       and MAX_WIDTH builds
+       and MAX_WIDTH builds. With the prior map (sched_prior_*): the flow words
+       and prior words of four prior cases frame by frame, among them one level
+       and a cut frame, the coarsest-level guesses of every frame that uses the
+       map against the map that the post stand-in wrote, readiness terms 6 and 7
+       at every row choice, the prior flag of every frame report, and frame ends
+       only after every prior write response. sched_prior_buffer_wait frees the
+       prior row buffers 1,500 cycles late and fails unless a coarsest row waits
+       on one, and sched_prior_abort aborts a frame that uses the map and
+       follows it with a frame without the map and one with the new map
    * - dof_post
      - post_* (5 tests)
      - flow words and row writes, an abort in mid-frame
