@@ -65,6 +65,7 @@ module tb;
 
   // design under test
   dof_cfg_t                        cfg;
+  dof_cfg_t                        cfg_front;
   logic                            front_valid;
   logic                            front_ready;
   dof_front_t                      front;
@@ -115,12 +116,22 @@ module tb;
   logic                            prior_credit;
   logic                            prior_row_done;
 
-  // The frame flag logic of the scheduler decides from register writes and
-  // front-end outcomes that this testbench does not drive, so the decision of
-  // each frame is forced from the frame list instead.
-  logic front_prior_drive;
+  // With the prior map on, ENABLE is set, every frame start is accepted and
+  // the front end reports its outcome, so that the scheduler's own flags
+  // decide which frames use the map. The other tests leave them idle.
+  dof_cmd_t     cmd;
+  dof_outcome_e front_outcome;
+  logic         start_sent;
+  int unsigned  start_wait;
 
-  initial force dut.front_prior = front_prior_drive;
+  always_comb begin
+    cmd = '0;
+    cmd.source_memory = 1'b1;
+    if (prior_enable != 0) begin
+      cmd.enable = 1'b1;
+      cmd.source_memory = 1'b0;
+    end
+  end
 
   // the outcome of a frame end is the report of its cycle
   assign back_outcome = report_outcome;
@@ -130,8 +141,8 @@ module tb;
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg),
-      .cmd             (4'b1000),
-      .cfg_front       (cfg),
+      .cmd             (cmd),
+      .cfg_front       ((prior_enable != 0) ? cfg_front : cfg),
       .start_accept    (start_accept),
       .start_reject    (1'b0),
       .front_busy      (),
@@ -143,7 +154,7 @@ module tb;
       .front           (front),
       .front_rows_valid(front_rows_valid),
       .front_rows      (front_rows),
-      .front_outcome   (OUTCOME_COMPLETE),
+      .front_outcome   (front_outcome),
       .frame_abort     (frame_abort),
       .frame_drop      (frame_drop),
       .report_valid    (report_valid),
@@ -751,15 +762,14 @@ module tb;
   end
 
   always_comb begin
-    cfg = '0;
-    if (cfg_loaded) begin
-      cfg.width      = WIDTH_W'(width);
-      cfg.height     = HEIGHT_W'(height);
-      cfg.levels     = LEVELS_W'(levels);
-      cfg.window_sel = 2'((window - 5) / 2);
-      cfg.iterations = ITER_W'(iterations);
-      cfg.prior_enable = prior_enable != 0;
-    end
+    cfg_front              = '0;
+    cfg_front.width        = WIDTH_W'(width);
+    cfg_front.height       = HEIGHT_W'(height);
+    cfg_front.levels       = LEVELS_W'(levels);
+    cfg_front.window_sel   = 2'((window - 5) / 2);
+    cfg_front.iterations   = ITER_W'(iterations);
+    cfg_front.prior_enable = prior_enable != 0;
+    cfg                    = cfg_loaded ? cfg_front : '0;
   end
 
   // reset
@@ -804,7 +814,9 @@ module tb;
       start_taken      <= 1'b0;
       blank_wait       <= 10;
       front_stall      <= 0;
-      front_prior_drive <= 1'b0;
+      front_outcome    <= OUTCOME_COMPLETE;
+      start_sent       <= 1'b0;
+      start_wait       <= 0;
       i_write_ptr      <= '0;
       i_saved_ptr      <= '0;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
@@ -826,6 +838,7 @@ module tb;
         front_active     <= 1'b0;
         front_rows_valid <= 1'b1;
         front_rows       <= HEIGHT_W'(front_written[0] == 0 ? 1 : front_written[0]);
+        front_outcome    <= (prior_enable != 0) ? OUTCOME_ABORTED : OUTCOME_COMPLETE;
         front_index      <= front_index + 1;
         blank_wait       <= 10;
       end else if (!front_active && front_index < frames && !front_valid && !frame_abort) begin
@@ -843,13 +856,23 @@ module tb;
             fail($sformatf("frame %0d reached the back end before the next start", drop_frame));
             start_taken <= 1'b1;
           end
+        end else if (prior_enable != 0 && !start_sent) begin
+          // the start waits for the frame before it to leave the queue, so
+          // that no frame is dropped, and the tag is ready before the push
+          if (!back_pending && !frame_drop) begin
+            start_accept <= 1'b1;
+            start_sent   <= 1'b1;
+            start_wait   <= 4;
+          end
+        end else if (prior_enable != 0 && start_wait != 0) begin
+          start_wait <= start_wait - 1;
         end else begin
           front_active <= 1'b1;
           front_valid <= 1'b1;
           front.frame.frame <= FRAME_CNT_W'(front_index);
           front.frame.buffer <= front_index[0];
           front.frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1;
-          front_prior_drive <= prior_enable != 0 && prior_used[front_index];
+          start_sent <= 1'b0;
           front.rows <= HEIGHT_W'(height);
           for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
             front.base[level] <= RING_W'(i_base_of[front_index][level]);
@@ -885,6 +908,8 @@ module tb;
           front_active     <= 1'b0;
           front_rows_valid <= 1'b1;
           front_rows       <= HEIGHT_W'(frame_h[front_index][0]);
+          front_outcome    <= (prior_enable != 0 && frame_h[front_index][0] != height) ?
+              OUTCOME_TRUNCATED : OUTCOME_COMPLETE;
           front_index      <= front_index + 1;
           blank_wait       <= $urandom % 200;
         end
