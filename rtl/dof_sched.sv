@@ -1408,6 +1408,34 @@ module dof_sched
   a_prior_use_enabled :
   assert property (@(posedge clk) disable iff (!rst_n) frame_start && back_prior |-> prior_enable);
 
+  a_prior_head_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      state != BACK_IDLE && state != BACK_END |=> $stable(
+      head_prior
+  ));
+
+  // prior beats and releases only between the prior start of the back frame
+  // and its end or abort
+  logic check_prior_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_prior_open <= 1'b0;
+    end else if (prior_start) begin
+      check_prior_open <= 1'b1;
+    end else if (frame_abort || back_end) begin
+      check_prior_open <= 1'b0;
+    end
+  end
+
+  a_prior_beat_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_beat_valid && !frame_abort |-> check_prior_open);
+
+  a_prior_release_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_release |-> check_prior_open && back_prior);
+
   // rows taken by the group unit
   localparam int unsigned CHECK_FRONT_WAIT = 10;
   localparam int unsigned CHECK_WAIT_W = 8;
