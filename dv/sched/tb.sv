@@ -852,6 +852,8 @@ module tb;
               back_busy && back_pending && !back_end)) begin
             start_accept <= 1'b1;
             start_taken  <= 1'b1;
+            start_sent   <= 1'b1;
+            start_wait   <= 4;
           end else if (back_busy && int'(back_frame.frame) == drop_frame) begin
             fail($sformatf("frame %0d reached the back end before the next start", drop_frame));
             start_taken <= 1'b1;
