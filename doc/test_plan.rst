@@ -1360,7 +1360,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        their range (2^14 and 2^15), tensors at the full rate with no wait for
        a divider, and aborts
    * - dof_sched
-     - sched_* (110 tests)
+     - sched_* (112 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
@@ -1374,11 +1374,16 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        and prior words of four prior cases frame by frame, among them one level
        and a cut frame, the coarsest-level guesses of every frame that uses the
        map against the map that the post stand-in wrote, readiness terms 6 and 7
-       at every row choice, the prior flag of every frame report, and frame ends
-       only after every prior write response. sched_prior_buffer_wait frees the
-       prior row buffers 1,500 cycles late and fails unless a coarsest row waits
-       on one, and sched_prior_abort aborts a frame that uses the map and
-       follows it with a frame without the map and one with the new map
+       at every row choice, the prior flag of every frame report (a dropped
+       frame in sched_prior_drop), and frame ends only after every prior write
+       response (late ones in sched_prior_write_wait). sched_prior_buffer_wait
+       frees the prior row buffers 1,500 cycles late and fails unless a
+       coarsest row waits on one, and sched_prior_abort aborts a frame that uses
+       the map and follows it with a frame without a reference, one without the
+       map and one with the new map. With the map on, the testbench drives ENABLE,
+       every frame start and the front outcome, so that the scheduler's own
+       flags choose the frames that use the map, and these are compared with the
+       case
    * - dof_post
      - post_* (5 tests)
      - flow words and row writes, an abort in mid-frame
