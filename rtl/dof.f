@@ -21,6 +21,7 @@ rtl/dof_band_fill.sv
 rtl/dof_band_written.sv
 rtl/dof_band_entries.sv
 rtl/dof_band_store.sv
+rtl/dof_band_prior.sv
 rtl/dof_band.sv
 rtl/dof_warp_bilinear.sv
 rtl/dof_warp_tree.sv

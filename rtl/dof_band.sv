@@ -250,6 +250,9 @@ module dof_band
 
   // one read a cycle, levels in rotation
   logic [LEVEL_W-1:0] rotate;
+  logic j_wanted;
+  logic j_eligible;
+  logic request_free;
   logic load_request;
   logic [LEVEL_W-1:0] chosen;
   logic flight_full;
@@ -260,8 +263,8 @@ module dof_band
   assign flight_full = 32'(flight_count) >= BAND_OUTSTANDING;
 
   always_comb begin
-    load_request = 1'b0;
-    chosen = '0;
+    j_wanted = 1'b0;
+    chosen   = '0;
     for (int offset = MAX_LEVELS - 1; offset >= 0; offset--) begin
       int unsigned level;
       level = 32'(rotate) + 32'(offset);
@@ -269,11 +272,32 @@ module dof_band
         level -= MAX_LEVELS;
       end
       if (level < MAX_LEVELS && read_wanted[level]) begin
-        load_request = 1'b1;
-        chosen = LEVEL_W'(level);
+        j_wanted = 1'b1;
+        chosen   = LEVEL_W'(level);
       end
     end
-    load_request = load_request && !flight_full && (!request_valid || band_req_ready);
+  end
+
+  // J rows and prior rows take turns when both wait, so neither waits for
+  // more than one read of the other
+  logic prior_wanted;
+  logic prior_grant;
+  logic prior_turn;
+  read_req_t prior_request;
+
+  assign j_eligible   = j_wanted && !flight_full;
+  assign request_free = !request_valid || band_req_ready;
+  assign load_request = j_eligible && request_free && !(prior_wanted && prior_turn);
+  assign prior_grant  = prior_wanted && request_free && !(j_eligible && !prior_turn);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_turn <= 1'b0;
+    end else if (prior_grant) begin
+      prior_turn <= 1'b0;
+    end else if (load_request) begin
+      prior_turn <= 1'b1;
+    end
   end
 
   always_comb begin
@@ -302,6 +326,8 @@ module dof_band
       if (load_request) begin
         request_valid <= 1'b1;
         rotate <= (32'(chosen) + 1 == MAX_LEVELS) ? '0 : chosen + 1'b1;
+      end else if (prior_grant) begin
+        request_valid <= 1'b1;
       end else if (band_req_ready) begin
         request_valid <= 1'b0;
       end
@@ -349,6 +375,8 @@ module dof_band
       band_req.prior <= 1'b0;
       band_req.level <= chosen;
       band_req.row   <= Y_W'(request_row[chosen]);
+    end else if (prior_grant) begin
+      band_req <= prior_request;
     end
   end
 
@@ -373,6 +401,61 @@ module dof_band
     flight_in.end_word = level_end_word[chosen];
   end
 
+  // prior beats bypass the store and are never held back
+  logic store_rsp_valid;
+  logic store_rsp_ready;
+  logic prior_rsp_valid;
+
+  assign prior_rsp_valid = band_rsp_valid && band_rsp_tag.prior;
+  assign store_rsp_valid = band_rsp_valid && !band_rsp_tag.prior;
+  assign band_rsp_ready  = prior_rsp_valid || store_rsp_ready;
+
+  // prior map of the back-end frame, whose entry is the oldest at its start
+  seq_t prior_seq;
+  logic prior_present;
+  row_t prior_rows;
+  logic front_rows_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_seq    <= '0;
+      front_rows_q <= 1'b0;
+    end else begin
+      if (prior_start) begin
+        prior_seq <= retire_seq;
+      end
+      front_rows_q <= front_rows_valid;
+    end
+  end
+
+  assign prior_present = present(prior_seq);
+  assign prior_rows = level_rows(prior_seq[0], 32'(cfg.levels) - 1);
+
+  dof_band_prior #(
+      .read_req_t  (read_req_t),
+      .read_rsp_t  (read_rsp_t),
+      .prior_beat_t(prior_beat_t)
+  ) u_prior (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .flush           (flushing),
+      .frame_done      (frame_done),
+      .prior_start     (prior_start),
+      .prior_buffer    (prior_buffer),
+      .prior_release   (prior_release),
+      .frame_present   (prior_present),
+      .frame_rows      (prior_rows),
+      .rows_changing   (front_rows_valid || front_rows_q),
+      .request_valid   (prior_wanted),
+      .request_grant   (prior_grant),
+      .request         (prior_request),
+      .rsp_valid       (prior_rsp_valid),
+      .rsp             (band_rsp),
+      .prior_beat_valid(prior_beat_valid),
+      .prior_beat      (prior_beat)
+  );
+
   dof_band_store #(
       .read_rsp_t  (read_rsp_t),
       .row_done_t  (row_done_t),
@@ -385,8 +468,8 @@ module dof_band
       .flight_push     (load_request),
       .flight_in       (flight_in),
       .flight_count    (flight_count),
-      .rsp_valid       (band_rsp_valid),
-      .rsp_ready       (band_rsp_ready),
+      .rsp_valid       (store_rsp_valid),
+      .rsp_ready       (store_rsp_ready),
       .rsp             (band_rsp),
       .rsp_tag         (band_rsp_tag),
       .received_valid  (received_valid),
@@ -809,7 +892,7 @@ module dof_band
   logic [  HEIGHT_W-1:0]                  check_height;
   logic [MAX_LEVELS-1:0][   HEIGHT_W-1:0] check_end;
 
-  assign check_fresh = band_req_valid && !check_held;
+  assign check_fresh = band_req_valid && !check_held && !band_req.prior;
   assign check_height = HEIGHT_W'(level_size(32'(cfg.height), 32'(band_req.level)));
   assign check_cut_frame = front_rows_valid && front_rows != cfg.height || frame_drop;
   assign check_early = check_fresh && band_req.row == '0 && check_next[band_req.level] != '0
@@ -857,15 +940,78 @@ module dof_band
   assert property (@(posedge clk) disable iff (!rst_n)
       load_request |-> entry[request_seq[chosen][0]].reference_ok)
   else $error("band read for a frame without a reference");
-`endif
 
-  // prior map reads
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic prior_unused;
-  assign prior_unused = prior_start ^ prior_buffer ^ prior_release;
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign prior_beat_valid = 1'b0;
-  assign prior_beat = '0;
+  // Prior reads go from row 0 in order, at the address of the map, only in a
+  // frame that had a prior_start and within its rows.
+  logic check_prior_open;
+  logic check_prior_buffer;
+  logic check_prior_source;
+  logic check_prior_fresh;
+  logic [Y_W:0] check_prior_next;
+  logic [AXI_ADDR_W-1:0] check_prior_addr;
+  int unsigned check_prior_bytes;
+
+  assign check_prior_fresh = band_req_valid && !check_held && band_req.prior;
+  assign check_prior_addr = AXI_ADDR_W'(64'(cfg.pyr_base[check_prior_buffer]) + 64'(cfg.prior_offset)
+      + 64'(band_req.row) * 64'(cfg.prior_pitch));
+  assign check_prior_bytes = (level_size(32'(cfg.width), 32'(cfg.levels) - 1) + 3) / 4 * 16;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_prior_open   <= 1'b0;
+      check_prior_next   <= '0;
+      check_prior_buffer <= 1'b0;
+      check_prior_source <= 1'b0;
+    end else begin
+      if (load_request) begin
+        check_prior_source <= 1'b0;
+      end else if (prior_grant) begin
+        check_prior_source <= 1'b1;
+      end
+      if (frame_abort) begin
+        check_prior_open <= 1'b0;
+      end else if (prior_start) begin
+        check_prior_open   <= 1'b1;
+        check_prior_next   <= '0;
+        check_prior_buffer <= prior_buffer;
+      end else begin
+        if (frame_done) begin
+          check_prior_open <= 1'b0;
+        end
+        if (check_prior_fresh) begin
+          check_prior_next <= check_prior_next + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_prior_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_req_valid |-> band_req.prior == check_prior_source)
+  else $error("band read with the prior flag of the other kind of row");
+
+  a_prior_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_prior_fresh |-> check_prior_open && (Y_W + 1)'(band_req.row) == check_prior_next
+      && (Y_W + 1)'(band_req.row) < prior_rows)
+  else $error("prior read of row %0d out of order or outside its frame", band_req.row);
+
+  a_prior_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      check_prior_fresh |-> band_req.addr == check_prior_addr
+      && 32'(band_req.bytes) == check_prior_bytes)
+  else
+    $error("prior read of row %0d at %h, %0d bytes", band_req.row, band_req.addr, band_req.bytes);
+
+  a_prior_turn :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (prior_grant && j_eligible |-> prior_turn) and (load_request && prior_wanted |-> !prior_turn))
+  else $error("J and prior reads did not take turns");
+
+  a_prior_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) !(prior_grant && load_request))
+  else $error("J and prior reads granted in one cycle");
+`endif
 
   // ownership of J slots
 `ifndef SYNTHESIS

@@ -262,6 +262,10 @@ module dof_band_store
       (!word_valid[0] || word_ready[0]) && (!word_valid[1] || word_ready[1]))
   else $error("fill word refused in a free cycle");
 
+  a_no_prior_beat :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !rsp_tag.prior)
+  else $error("prior beat offered to the J store");
+
   a_dropped_not_stored :
   assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> !flight_dropped)
   else $error("beat of a dropped frame sent to the store");

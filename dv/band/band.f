@@ -14,5 +14,6 @@ rtl/dof_band_fill.sv
 rtl/dof_band_written.sv
 rtl/dof_band_entries.sv
 rtl/dof_band_store.sv
+rtl/dof_band_prior.sv
 rtl/dof_band.sv
 dv/band/tb_band.sv

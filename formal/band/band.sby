@@ -28,6 +28,7 @@ read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D DOF_V_RANGE=1
   dof_band_written.sv \
   dof_band_entries.sv \
   dof_band_store.sv \
+  dof_band_prior.sv \
   dof_band.sv \
   dof_formal_band_check.sv \
   dof_formal_band.sv
@@ -59,6 +60,7 @@ setundef -anyseq
 ../../rtl/dof_band_written.sv
 ../../rtl/dof_band_entries.sv
 ../../rtl/dof_band_store.sv
+../../rtl/dof_band_prior.sv
 ../../rtl/dof_band.sv
 dof_formal_band_check.sv
 dof_formal_band.sv

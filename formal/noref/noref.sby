@@ -38,7 +38,8 @@ rows: chformal -remove -cover
 band_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D DOF_V_RANGE=1 --top dof_formal_noref_band \
 band_unit:   dof_pkg.sv dof_ram.sv dof_fifo_flop.sv fakeram_512x8.sv fakeram7_256x32.sv fakeram7_128x64.sv \
 band_unit:   fakeram_256x64.sv fakeram_256x128.sv fakeram7_256x256.sv fakeram7_2048x39.sv dof_line_store.sv \
-band_unit:   dof_band_pkg.sv dof_band_fill.sv dof_band_written.sv dof_band_entries.sv dof_band_store.sv dof_band.sv \
+band_unit:   dof_band_pkg.sv dof_band_fill.sv dof_band_written.sv dof_band_entries.sv dof_band_store.sv dof_band_prior.sv \
+band_unit:   dof_band.sv \
 band_unit:   dof_formal_noref_band.sv
 band_unit: prep -top dof_formal_noref_band
 flag_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_noref_flag \
@@ -74,6 +75,7 @@ dof_formal_noref_rows.sv
 ../../rtl/dof_band_written.sv
 ../../rtl/dof_band_entries.sv
 ../../rtl/dof_band_store.sv
+../../rtl/dof_band_prior.sv
 ../../rtl/dof_band.sv
 dof_formal_noref_band.sv
 ../../rtl/dof_pkg.sv
