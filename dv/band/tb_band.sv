@@ -9,6 +9,9 @@ module tb;
   localparam logic [MAX_FRAMES-1:0] REFERENCE = 8'b1111_1010;
   localparam logic [AXI_ADDR_W-1:0] BUFFER_BASE0 = 40'h00_0010_0000;
   localparam logic [AXI_ADDR_W-1:0] BUFFER_BASE1 = 40'h00_0080_0000;
+  // below and above 4 GB, so that level and map addresses carry into bit 32
+  localparam logic [AXI_ADDR_W-1:0] HIGH_BASE0 = 40'h00_ffff_8000;
+  localparam logic [AXI_ADDR_W-1:0] HIGH_BASE1 = 40'h01_0070_0000;
 
   typedef struct {
     logic [LEVEL_W-1:0] level;
@@ -58,6 +61,11 @@ module tb;
   dof_window_req_t j_window_req;
   logic j_window_rsp_valid;
   logic [WIN_READ_ROWS-1:0][READ_LANES-1:0][PIX_W-1:0] j_window_rsp;
+  logic prior_start;
+  logic prior_buffer;
+  logic prior_release;
+  logic prior_beat_valid;
+  dof_prior_beat_t prior_beat;
 
   dof_band dut (
       .clk               (clk),
@@ -90,11 +98,11 @@ module tb;
       .band_rsp_ready    (band_rsp_ready),
       .band_rsp          (band_rsp),
       .band_rsp_tag      (band_rsp_tag),
-      .prior_start       (1'b0),
-      .prior_buffer      (1'b0),
-      .prior_release     (1'b0),
-      .prior_beat_valid  (),
-      .prior_beat        (),
+      .prior_start       (prior_start),
+      .prior_buffer      (prior_buffer),
+      .prior_release     (prior_release),
+      .prior_beat_valid  (prior_beat_valid),
+      .prior_beat        (prior_beat),
       .j_window_valid    (j_window_valid),
       .j_window_req      (j_window_req),
       .j_window_rsp_valid(j_window_rsp_valid),
@@ -157,6 +165,41 @@ module tb;
   // before the back end has taken it. Its reads may still be in flight.
   int drop_frame;
 
+  // With prior, every frame with a reference reads the prior map that the
+  // frame before it left in the other buffer, written here just before its
+  // prior_start. The scheduler side releases each row a random 0 to
+  // release_late cycles after its last beat. Reads of rows past the end of a
+  // cut frame answer after stale_latency cycles, so that they can still be in
+  // flight when a later frame starts on the map. With abort_prior the abort or
+  // the failed beat hits a prior read of row abort_prior_row or later.
+  bit prior_on;
+  bit high_base;
+  int unsigned release_late;
+  int unsigned stale_latency;
+  bit abort_prior;
+  int unsigned abort_prior_row;
+  logic [AXI_ADDR_W-1:0] buffer_base[2];
+  bit prior_use[MAX_FRAMES];
+  int unsigned prior_offset;
+  int unsigned prior_pitch;
+  int prior_frame;
+  bit prior_open;
+  int unsigned prior_next_read;
+  int unsigned prior_received;
+  int unsigned prior_released;
+  int unsigned prior_beat_index;
+  int unsigned prior_due[$];
+  int unsigned prior_reads;
+  int unsigned prior_rows_checked;
+  int unsigned prior_beats_checked;
+  int unsigned prior_most_held;
+  int unsigned prior_stale_reads;
+  int unsigned prior_rows_answered;
+  int unsigned prior_rows_late;
+  int unsigned prior_rows_between;
+  int prior_read_frame[$];
+  int unsigned prior_next_frame_reads;
+
   // rows received of a frame, fewer for one cut short or aborted
   function automatic int unsigned rows_of(int unsigned frame_number);
     if (int'(frame_number) == cut_frame) return cut_rows;
@@ -173,8 +216,24 @@ module tb;
 
   function automatic logic [AXI_ADDR_W-1:0] row_addr(int unsigned buffer, int unsigned level,
                                                      int unsigned row);
-    return ((buffer != 0) ? BUFFER_BASE1 : BUFFER_BASE0) + AXI_ADDR_W'(level_offset[level])
-        + AXI_ADDR_W'(row * pitch(level));
+    return buffer_base[buffer] + AXI_ADDR_W'(level_offset[level]) + AXI_ADDR_W'(row * pitch(level));
+  endfunction
+
+  // prior map of the coarsest level
+  function automatic int unsigned map_width();
+    return level_size(width, levels - 1);
+  endfunction
+
+  function automatic int unsigned map_beats();
+    return (map_width() + PRIOR_BEAT_WORDS - 1) / PRIOR_BEAT_WORDS;
+  endfunction
+
+  function automatic int unsigned map_rows(int unsigned frame_number);
+    return level_size(rows_of(frame_number), levels - 1);
+  endfunction
+
+  function automatic logic [AXI_ADDR_W-1:0] map_addr(int unsigned buffer, int unsigned row);
+    return buffer_base[buffer] + AXI_ADDR_W'(prior_offset) + AXI_ADDR_W'(row * prior_pitch);
   endfunction
 
   function automatic int unsigned pixel(int unsigned frame_number, int unsigned level,
@@ -359,21 +418,67 @@ module tb;
       axi_drained <= 1'b1;
       band_rsp_valid <= 1'b0;
     end else begin
-      if (request_taken) begin
+      if (request_taken && taken_request.prior) begin
+        int unsigned row;
+        int unsigned due;
+        row = taken_request.row;
+        prior_reads++;
+        due = cycle + $urandom_range(150, 8);
+        if (!prior_open) begin
+          fail($sformatf("prior read of row %0d outside a frame that reads the map", row));
+        end else begin
+          if (row != prior_next_read)
+            fail($sformatf("prior read of row %0d, expected row %0d", row, prior_next_read));
+          if (row >= map_rows(prior_frame) && int'(prior_frame) != cut_frame)
+            fail($sformatf("prior read of row %0d past the end of frame %0d", row, prior_frame));
+          if (taken_request.addr != map_addr((prior_frame + 1) % 2, row))
+            fail($sformatf("prior read of row %0d at %h", row, taken_request.addr));
+          if (32'(taken_request.bytes) != map_beats() * BEAT_BYTES)
+            fail($sformatf("prior read of row %0d of %0d bytes", row, taken_request.bytes));
+          if (prior_next_read - prior_released >= PRIOR_STORE_ROWS)
+            fail($sformatf(
+                 "prior read of row %0d with %0d rows not released",
+                 row,
+                 prior_next_read - prior_released
+                 ));
+          prior_next_read++;
+          if (prior_next_read - prior_released > prior_most_held) begin
+            prior_most_held = prior_next_read - prior_released;
+          end
+          if (row >= map_rows(prior_frame)) begin
+            prior_stale_reads++;
+            due = cycle + stale_latency;
+          end
+        end
+        read_queue.push_back('{request: taken_request, due: due});
+        prior_read_frame.push_back(prior_frame);
+        if (abort_prior && !abort_armed && !abort_seen && prior_frame == abort_frame
+            && front_frame > abort_frame && row >= abort_prior_row) begin
+          abort_armed   = 1'b1;
+          armed_request = taken_request;
+        end
+      end else if (request_taken) begin
         int unsigned buffer;
         int unsigned level;
         int unsigned row;
         level = taken_request.level;
         row = taken_request.row;
-        buffer = (taken_request.addr >= BUFFER_BASE1) ? 1 : 0;
+        buffer = (taken_request.addr >= buffer_base[1]) ? 1 : 0;
         reads++;
+        // J rows of the next frame come from the pyramid of the frame on the map
+        if (prior_open && prior_next_read < map_rows(
+                prior_frame
+            ) && buffer == int'(prior_frame) % 2) begin
+          prior_next_frame_reads++;
+        end
         if (taken_request.addr != row_addr(buffer, level, row))
           fail($sformatf("read of level %0d row %0d at %h", level, row, taken_request.addr));
         if (row >= row_done_flag[buffer][level].size() || !row_done_flag[buffer][level][row])
           fail($sformatf("level %0d row %0d read before its write completed", level, row));
         read_queue.push_back('{request: taken_request, due: cycle + $urandom_range(150, 8)});
-        if (abort_error && !abort_armed && !abort_seen && front_frame > abort_frame
-            && level == 0 && row >= abort_rows && buffer == (abort_frame + 1) % 2) begin
+        if (abort_error && !abort_prior && !abort_armed && !abort_seen
+            && front_frame > abort_frame && level == 0 && row >= abort_rows
+            && buffer == (abort_frame + 1) % 2) begin
           abort_armed   = 1'b1;
           armed_request = taken_request;
         end
@@ -419,6 +524,104 @@ module tb;
       end
     end
   end
+
+  // Scheduler side of the prior map: every beat against the map in DRAM, rows
+  // in order from row 0, released late. An abort clears it.
+  always @(posedge clk) begin
+    if (rst_n && band_rsp_valid && band_rsp_tag.prior && !band_rsp_ready) begin
+      fail("prior beat held back by the band");
+    end
+    if (rst_n && band_rsp_valid && band_rsp_tag.prior && band_rsp.last) begin
+      prior_rows_answered++;
+      if (prior_read_frame.size() == 0) begin
+        fail("prior row answered with none read");
+      end else begin
+        int frame_number;
+        frame_number = prior_read_frame.pop_front();
+        if (!prior_open) prior_rows_between++;
+        else if (frame_number != prior_frame) prior_rows_late++;
+      end
+    end
+    if (frame_abort) prior_read_frame.delete();
+    if (rst_n && prior_beat_valid) begin
+      if (!prior_open) begin
+        fail("prior beat outside a frame that reads the map");
+      end else if (prior_received >= prior_next_read) begin
+        fail($sformatf("prior beat of row %0d, which was not read", prior_received));
+      end else begin
+        logic [AXI_ADDR_W-1:0] address;
+        address = map_addr((prior_frame + 1) % 2, prior_received) +
+            AXI_ADDR_W'(prior_beat_index * BEAT_BYTES);
+        for (int unsigned word = 0; word < PRIOR_BEAT_WORDS; word++) begin
+          logic [PRIOR_WORD_W-1:0] expected;
+          expected = {memory[address+4*word+2], memory[address+4*word]};
+          if (prior_beat.words[word] !== expected) begin
+            fail($sformatf(
+                 "frame %0d prior row %0d beat %0d word %0d: %h, map %h",
+                 prior_frame,
+                 prior_received,
+                 prior_beat_index,
+                 word,
+                 prior_beat.words[word],
+                 expected
+                 ));
+          end
+        end
+        if (prior_beat.last != (prior_beat_index + 1 == map_beats()))
+          fail($sformatf(
+               "prior row %0d: last %0d on beat %0d of %0d",
+               prior_received,
+               prior_beat.last,
+               prior_beat_index,
+               map_beats()
+               ));
+        prior_beats_checked++;
+        if (prior_beat_index + 1 == map_beats()) begin
+          prior_beat_index = 0;
+          prior_received++;
+          prior_rows_checked++;
+          prior_due.push_back(cycle + $urandom_range(release_late));
+        end else begin
+          prior_beat_index++;
+        end
+      end
+    end
+    if (frame_abort) prior_open = 1'b0;
+  end
+
+  always @(negedge clk) begin
+    prior_release <= 1'b0;
+    if (rst_n && prior_open && !frame_abort && prior_released < prior_received
+        && prior_released < map_rows(
+            prior_frame
+        ) && prior_due[prior_released] <= cycle) begin
+      prior_release <= 1'b1;
+      prior_released++;
+    end
+  end
+
+  // map of the frame before, then the start pulse
+  task automatic start_prior(int unsigned frame_number);
+    int unsigned buffer;
+    buffer = (frame_number + 1) % 2;
+    for (int unsigned row = 0; row < level_size(height, levels - 1); row++) begin
+      for (int unsigned half = 0; half < prior_pitch / 2; half++) begin
+        memory[map_addr(buffer, row)+2*half] = 16'($urandom());
+      end
+    end
+    @(negedge clk);
+    prior_frame = frame_number;
+    prior_open = 1'b1;
+    prior_next_read = 0;
+    prior_received = 0;
+    prior_released = 0;
+    prior_beat_index = 0;
+    prior_due.delete();
+    prior_start  = 1'b1;
+    prior_buffer = buffer[0];
+    @(negedge clk);
+    prior_start = 1'b0;
+  endtask
 
   // window port: row checks first, otherwise random reads that keep fills waiting
   always @(negedge clk) begin
@@ -490,6 +693,7 @@ module tb;
   task automatic run_frame(int unsigned frame_number);
     int unsigned next_row [LEVELS];
     int unsigned finished;
+    if (prior_use[frame_number]) start_prior(frame_number);
     // the base slot of a frame is ready once the band has taken it as its oldest
     while (!(dut.present(
         dut.retire_seq
@@ -530,7 +734,7 @@ module tb;
           break;
         end
         if (int'(frame_number) == abort_frame && level == 0 && row >= abort_rows && !abort_armed
-            && !abort_error && front_frame > abort_frame) begin
+            && !abort_error && !abort_prior && front_frame > abort_frame) begin
           abort_armed = 1'b1;
         end
         resident = RING_W'(j_resident_ptr[level] - RING_W'(base_of(frame_number, level)));
@@ -557,11 +761,25 @@ module tb;
     while (front_ended < int'(frame_number) + (aborted_frame[frame_number] ? 1 : 0)) begin
       @(negedge clk);
     end
+    // a frame on the map ends once its own prior rows are released
+    if (prior_use[frame_number] && !aborted_frame[frame_number]) begin
+      while (prior_released < map_rows(frame_number)) @(negedge clk);
+      if (prior_received > map_rows(frame_number) && int'(frame_number) != cut_frame)
+        fail($sformatf(
+             "frame %0d: %0d prior rows, expected %0d",
+             frame_number,
+             prior_received,
+             map_rows(
+                 frame_number
+             )
+             ));
+    end
     @(negedge clk);
     for (int unsigned level = 0; level < levels; level++) begin
       j_release_ptr[level] =
           RING_W'(base_of(frame_number + (aborted_frame[frame_number] ? 2 : 1), level));
     end
+    prior_open = 1'b0;
     frame_done = 1'b1;
     frame_aborted = aborted_frame[frame_number];
     @(negedge clk);
@@ -621,6 +839,7 @@ module tb;
   initial begin
     int unsigned expected_reads;
     int unsigned most_reads;
+    int unsigned extra_frames;
     string vectors;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("vectors=%s", vectors)) vectors = "dv/tests/cases/band/pyramids.hex";
@@ -634,6 +853,12 @@ module tb;
     if (!$value$plusargs("drop_frame=%d", drop_frame)) drop_frame = -1;
     abort_error   = $test$plusargs("abort_error");
     abort_at_read = $test$plusargs("abort_at_read");
+    prior_on      = $test$plusargs("prior");
+    high_base     = $test$plusargs("high_base");
+    abort_prior   = $test$plusargs("abort_prior");
+    if (!$value$plusargs("release_late=%d", release_late)) release_late = 0;
+    if (!$value$plusargs("stale_latency=%d", stale_latency)) stale_latency = 150;
+    if (!$value$plusargs("abort_prior_row=%d", abort_prior_row)) abort_prior_row = 0;
     abort_armed   = 1'b0;
     aborted_reads = 0;
 
@@ -682,6 +907,16 @@ module tb;
       end
       reference[drop_frame+1] = 1'b0;
     end
+    // with cut_unreferenced the frame after the cut one loses its reference, as
+    // the engine decides, and extra_frames adds frames that reuse the pictures
+    if (cut_frame >= 0 && cut_frame + 1 < MAX_FRAMES && $test$plusargs("cut_unreferenced")) begin
+      reference[cut_frame+1] = 1'b0;
+    end
+    if ($value$plusargs("extra_frames=%d", extra_frames)) total += extra_frames;
+    if (total > MAX_FRAMES) begin
+      $error("%0d frames, at most %0d", total, MAX_FRAMES);
+      $finish;
+    end
     if (cut_frame >= 0 && (cut_frame + 1 >= MAX_FRAMES || reference[cut_frame+1]
         || cut_rows == 0)) begin
       $error("frame %0d cannot be cut: the frame after it must have no reference", cut_frame);
@@ -692,6 +927,32 @@ module tb;
       level_offset[level] = level_offset[level-1] +
           level_size(height, level - 1) * pitch(level - 1);
     end
+    buffer_base[0] = high_base ? HIGH_BASE0 : BUFFER_BASE0;
+    buffer_base[1] = high_base ? HIGH_BASE1 : BUFFER_BASE1;
+
+    // the map lies past the pyramid, with a pitch of up to two spare blocks
+    prior_offset = (level_offset[LEVELS-1] + level_size(height, LEVELS - 1) * pitch(LEVELS - 1) +
+                    63) / 64 * 64 + 4096;
+    prior_pitch = (4 * map_width() + 63) / 64 * 64 + 64 * $urandom_range(2);
+    for (int unsigned frame_number = 0; frame_number < MAX_FRAMES; frame_number++) begin
+      prior_use[frame_number] = prior_on && reference[frame_number];
+    end
+    prior_frame = -1;
+    prior_open = 1'b0;
+    prior_reads = 0;
+    prior_rows_checked = 0;
+    prior_beats_checked = 0;
+    prior_most_held = 0;
+    prior_stale_reads = 0;
+    prior_rows_answered = 0;
+    prior_rows_late = 0;
+    prior_rows_between = 0;
+    prior_next_frame_reads = 0;
+    prior_next_read = 0;
+    prior_received = 0;
+    prior_released = 0;
+    prior_start = 1'b0;
+    prior_buffer = 1'b0;
     for (int unsigned buffer = 0; buffer < 2; buffer++) begin
       for (int unsigned level = 0; level < LEVELS; level++) begin
         for (int unsigned row = 0; row < level_size(height, level); row++) begin
@@ -705,8 +966,11 @@ module tb;
     cfg.width = WIDTH_W'(width);
     cfg.height = HEIGHT_W'(height);
     cfg.levels = LEVELS_W'(levels);
-    cfg.pyr_base[0] = BUFFER_BASE0;
-    cfg.pyr_base[1] = BUFFER_BASE1;
+    cfg.pyr_base[0] = buffer_base[0];
+    cfg.pyr_base[1] = buffer_base[1];
+    cfg.prior_enable = prior_on;
+    cfg.prior_offset = OFFSET_W'(prior_offset);
+    cfg.prior_pitch = PITCH_W'(prior_pitch);
     for (int unsigned level = 0; level < LEVELS; level++) begin
       cfg.pyr_level_offset[level] = OFFSET_W'(level_offset[level]);
       cfg.pyr_pitch[level] = PITCH_W'(pitch(level));
@@ -760,6 +1024,22 @@ module tb;
         "band test: %0d frames, %0d rows checked, %0d row reads, %0d rows prefilled, %0d errors",
         total, rows_checked, reads, prefilled, errors);
     if (abort_frame >= 0) $display("%0d reads dropped during the abort", aborted_reads);
+    if (prior_on) begin
+      $display(
+          "prior map: %0d row reads, %0d rows answered, %0d rows and %0d beats checked, at most %0d rows held",
+          prior_reads, prior_rows_answered, prior_rows_checked, prior_beats_checked,
+          prior_most_held);
+      $display(
+          "%0d reads past a cut, rows answered after their frame: %0d between frames, %0d in a later frame",
+          prior_stale_reads, prior_rows_between, prior_rows_late);
+      $display("%0d J reads of the next frame while prior rows were left to read",
+               prior_next_frame_reads);
+      if (prior_rows_checked == 0) fail("no prior row was checked");
+      if (release_late != 0 && prior_most_held < PRIOR_STORE_ROWS)
+        fail("the prior row limit never held a read");
+      if ($test$plusargs("expect_interleave") && prior_next_frame_reads == 0)
+        fail("no J read of a next frame came between the prior reads");
+    end
     if (prefilled == 0) fail("no row of a next frame was filled ahead of its start");
     if (errors == 0) $display("band test passed");
     else $error("band test failed");
