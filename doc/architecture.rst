@@ -50,7 +50,8 @@ parameters.
        determinant, trace and confidence
      - Ix/Iy stores, column sums
    * - dof_band
-     - J prefetch per level into row bands, fill and release bookkeeping
+     - J prefetch per level into row bands, fill and release bookkeeping,
+       prior map reads forwarded to dof_sched
      - J stores, fill buffer
    * - dof_warp
      - template reads of I, Ix and Iy, bilinear J reads at 1/64 px for
@@ -898,6 +899,28 @@ use bursts of up to 256 bytes with 16 outstanding, and source reads have their
 own limit of 8. No burst crosses a 4 KB boundary. A flow row completes when
 all its write responses have returned, and rows complete in order. The exact
 burst rules are in doc/interface.rst.
+
+The prior map rows of a frame that uses the map share the band reads with the
+J rows, one row per request. dof_band issues them from ``prior_start`` in row
+order, at most PRIOR_STORE_ROWS rows ahead of the releases of dof_sched, and
+stops at the coarsest height of the frame once a cut is known. When a J row
+and a prior row both wait, the two kinds take turns, so a waiting read never
+waits for more than one read of the other kind to be taken. Each read is a
+whole row, and both kinds share the master's request queue and the in-order
+responses of one ID. A prior row can therefore wait behind the bursts of up to
+three J rows that the master already holds. At level 0 of a 1920-pixel frame
+that is 180 bursts, which at 16 outstanding and 2 us of latency computes to
+about 1.5 line periods. A J row waits behind at most one prior row of up to 15
+bursts for each J read.
+
+Responses of the band ID return in request order, and a beat whose tag has the
+prior flag goes to dof_sched in the next cycle without backpressure. The
+padding beats of the last 64-byte block of a row are dropped, so a row reaches
+dof_sched as ceil(W(L-1) / 4) beats with ``last`` on the final one. Rows still
+in flight at a ``prior_start`` belong to an earlier frame (a cut frame may
+have read past its end before the cut was known), so they are counted and
+their beats dropped. Beats that arrive after the frame end or during an abort
+are dropped as well.
 
 Budgets
 -------
