@@ -1340,20 +1340,20 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        cycle after the tensor, while window reads of the slot being written
        hold the store's write port for up to 40 cycles
    * - dof_band
-     - band_* (25 tests)
+     - band_* (27 tests)
      - J rows read back through the window port, no read of a row before its
        write has completed, rows of the next frame filled ahead of its start,
        the wrap of the ring counter, cut, dropped and aborted frames, and read
        errors in the middle, near the end and on the last row of a frame.
-       The band_prior_* tests (8) check every prior beat against the map that
+       The band_prior_* tests (10) check every prior beat against the map that
        the testbench wrote to DRAM before ``prior_start``, rows read in order
        from row 0 at the map address with PRIOR_STORE_ROWS (4) reached under
        releases up to 500 cycles late, J reads of the next frame between the
-       prior reads, the padding beats of the last block dropped, L = 4 and 2,
+       prior reads, the padding beats of the last block dropped, L = 4, 2 and 1,
        addresses that carry past 4 GB, a cut frame whose reads past the cut
        answer after the frame end and after the next frame on the map has
-       started, a dropped frame, an abort with a prior read outstanding and a
-       read error on a prior row
+       started, a dropped frame, an abort with a prior read outstanding, an
+       abort in the cycle a read is presented, and a read error on a prior row
    * - dof_warp
      - warp_* (9 tests)
      - bx and by of every pixel-iteration against the model, due exactly
