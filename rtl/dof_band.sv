@@ -1003,10 +1003,35 @@ module dof_band
   else
     $error("prior read of row %0d at %h, %0d bytes", band_req.row, band_req.addr, band_req.bytes);
 
-  a_prior_turn :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (prior_grant && j_eligible |-> prior_turn) and (load_request && prior_wanted |-> !prior_turn))
-  else $error("J and prior reads did not take turns");
+  // A read that waits is taken before a second read of the other kind.
+  logic [1:0] check_j_ahead;
+  logic [1:0] check_prior_ahead;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_j_ahead     <= '0;
+      check_prior_ahead <= '0;
+    end else begin
+      if (!prior_wanted || prior_grant) begin
+        check_j_ahead <= '0;
+      end else if (load_request && check_j_ahead != '1) begin
+        check_j_ahead <= check_j_ahead + 1'b1;
+      end
+      if (!j_eligible || load_request) begin
+        check_prior_ahead <= '0;
+      end else if (prior_grant && check_prior_ahead != '1) begin
+        check_prior_ahead <= check_prior_ahead + 1'b1;
+      end
+    end
+  end
+
+  a_prior_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) check_j_ahead <= 2'd1)
+  else $error("prior read passed over by two J reads");
+
+  a_j_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) check_prior_ahead <= 2'd1)
+  else $error("J read passed over by two prior reads");
 
   a_prior_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) !(prior_grant && load_request))
