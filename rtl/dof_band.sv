@@ -428,8 +428,15 @@ module dof_band
     end
   end
 
-  assign prior_present = present(prior_seq);
-  assign prior_rows = level_rows(prior_seq[0], 32'(cfg.levels) - 1);
+  always_comb begin
+    prior_present = present(prior_seq);
+    prior_rows = '0;
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      if (level + 1 == int'(cfg.levels)) begin
+        prior_rows = entry[prior_seq[0]].height[level];
+      end
+    end
+  end
 
   dof_band_prior #(
       .read_req_t  (read_req_t),
