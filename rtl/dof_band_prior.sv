@@ -134,29 +134,45 @@ module dof_band_prior
     end
   end
 
-  // row address, the carry into the upper bits a cycle after each add
+  // Row address, the carry into the upper bits a cycle after each add. The
+  // start is registered first, because prior_start comes from a port and the
+  // base and offset add would not fit behind it.
+  logic start_q;
+  logic buffer_q;
   logic [OFFSET_W-1:0] addr_low;
   logic [AXI_ADDR_W-OFFSET_W-1:0] addr_high;
   logic [OFFSET_W:0] low_sum;
   logic carry;
 
-  assign low_sum = prior_start ? {1'b0, cfg.pyr_base[prior_buffer][OFFSET_W-1:0]}
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_q  <= 1'b0;
+      buffer_q <= 1'b0;
+    end else begin
+      start_q <= prior_start && !flush;
+      if (prior_start) begin
+        buffer_q <= prior_buffer;
+      end
+    end
+  end
+
+  assign low_sum = start_q ? {1'b0, cfg.pyr_base[buffer_q][OFFSET_W-1:0]}
       + {1'b0, cfg.prior_offset} : {1'b0, addr_low} + (OFFSET_W + 1)'(cfg.prior_pitch);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carry <= 1'b0;
     end else begin
-      carry <= (prior_start || request_grant) && low_sum[OFFSET_W];
+      carry <= (start_q || request_grant) && low_sum[OFFSET_W];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (prior_start || request_grant) begin
+    if (start_q || request_grant) begin
       addr_low <= low_sum[OFFSET_W-1:0];
     end
-    if (prior_start) begin
-      addr_high <= cfg.pyr_base[prior_buffer][AXI_ADDR_W-1:OFFSET_W];
+    if (start_q) begin
+      addr_high <= cfg.pyr_base[buffer_q][AXI_ADDR_W-1:OFFSET_W];
     end else if (carry) begin
       addr_high <= addr_high + 1'b1;
     end
