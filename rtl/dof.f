@@ -41,5 +41,6 @@ rtl/dof_sched.sv
 rtl/dof_post_stats.sv
 rtl/dof_post_rank.sv
 rtl/dof_post_median.sv
+rtl/dof_post_prior.sv
 rtl/dof_post.sv
 rtl/dof_top.sv

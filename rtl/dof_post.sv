@@ -124,10 +124,11 @@ module dof_post
   logic row_free;
   logic row_push;
   logic [$clog2(POST_ROW_BUFFERS + 1)-1:0] row_count;
+  logic prior_busy;
 
   assign aborting = frame_abort || abort_held;
   assign discard = aborting && !result_valid && !packed_valid && !bypass_valid && !median_busy
-      && !row_push;
+      && !row_push && !prior_result_valid && !prior_busy;
   assign row_free = 32'(row_count) < POST_ROW_BUFFERS && !row_push;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -283,6 +284,7 @@ module dof_post
           row_in.credit <= median_credit;
           row_in.request.addr <= row_address;
           row_in.request.bytes <= ROW_BYTES_W'({cfg.width, 2'b00});
+          row_in.request.prior <= 1'b0;
           row_in.request.level <= '0;
           row_in.request.row <= fill_row;
         end else begin
@@ -316,11 +318,79 @@ module dof_post
       .count    (row_count)
   );
 
+  // prior map rows
+  localparam int unsigned PRIOR_IDX_W = $clog2(PRIOR_BEATS + 1);
+  localparam int unsigned PRIOR_COUNT_W = $clog2(PRIOR_ROW_BUFFERS + 1);
+
+  logic                           prior_row_valid;
+  logic                           prior_pop;
+  row_write_t                     prior_request;
+  logic       [  PRIOR_IDX_W-1:0] prior_beats;
+  logic       [PRIOR_COUNT_W-1:0] prior_count;
+  logic                           prior_write_busy;
+  logic                           prior_read;
+  logic       [   AXI_DATA_W-1:0] prior_rdata;
+  logic       [   BEAT_IDX_W-1:0] read_index;
+
+  dof_post_prior #(
+      .result_t   (result_t),
+      .row_write_t(row_write_t)
+  ) u_prior (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .frame_buffer(frame_buffer),
+      .discard     (discard),
+      .in_valid    (prior_result_valid),
+      .in_result   (prior_result),
+      .busy        (prior_busy),
+      .row_valid   (prior_row_valid),
+      .row_pop     (prior_pop),
+      .row_request (prior_request),
+      .row_beats   (prior_beats),
+      .row_count   (prior_count),
+      .write_busy  (prior_write_busy),
+      .read_enable (prior_read),
+      .read_index  (PRIOR_IDX_W'(read_index)),
+      .read_data   (prior_rdata)
+  );
+
+  // Flow and prior rows share the write port a whole row at a time. After a
+  // row of one kind a waiting row of the other kind goes first, and a request
+  // once offered keeps its kind until it is taken.
+  logic                  requested;
+  logic                  offer_held;
+  logic                  serving_prior;
+  logic                  prior_turn;
+  logic                  select_prior;
+  logic                  head_valid;
+  logic [BEAT_IDX_W-1:0] head_beats;
+  logic                  head_write_busy;
+
+  assign select_prior = (requested || offer_held) ? serving_prior :
+      prior_row_valid && (!row_valid || prior_turn);
+  assign head_valid = select_prior ? prior_row_valid : row_valid;
+  assign head_beats = select_prior ? BEAT_IDX_W'(prior_beats) : row_head.beats;
+  assign head_write_busy = select_prior ? prior_write_busy : beat_write;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_held    <= 1'b0;
+      serving_prior <= 1'b0;
+      prior_turn    <= 1'b0;
+    end else begin
+      offer_held    <= flow_req_valid && !flow_req_ready && !discard;
+      serving_prior <= select_prior && !discard;
+      if (flow_req_valid && flow_req_ready) begin
+        prior_turn <= !select_prior;
+      end
+    end
+  end
+
   // row request, then its beats
-  logic                   requested;
-  logic [ BEAT_IDX_W-1:0] read_index;
   logic                   read_issue;
   logic                   read_returned;
+  logic                   returned_prior;
   logic                   read_last;
   logic                   returned_last;
   logic [ AXI_DATA_W-1:0] ram_rdata;
@@ -329,13 +399,15 @@ module dof_post
   logic                   last_beat_sent;
   logic                   beats_valid;
 
-  assign flow_req_valid = row_valid && !requested && !held_back;
-  assign flow_req = row_head.request;
-  assign read_last = read_index + 1'b1 == row_head.beats;
-  assign read_issue     = row_valid && requested && read_index != row_head.beats && !beat_write &&
+  assign flow_req_valid = head_valid && !requested && !held_back;
+  assign flow_req = select_prior ? prior_request : row_head.request;
+  assign read_last = read_index + 1'b1 == head_beats;
+  assign read_issue     = head_valid && requested && read_index != head_beats && !head_write_busy &&
       !aborting && 32'(out_count) + 32'(read_returned) < OUT_DEPTH;
+  assign prior_read = read_issue && select_prior;
   assign last_beat_sent = flow_beat_valid && flow_beat_ready && flow_beat.last;
-  assign row_pop = last_beat_sent;
+  assign row_pop = last_beat_sent && !select_prior;
+  assign prior_pop = last_beat_sent && select_prior;
 
   // A median frame returns the credit of its first row when that row enters
   // the median rows, and none for its last row, which comes from the sweep.
@@ -349,7 +421,7 @@ module dof_post
   logic [  OWED_W-1:0] credits_due;
   logic [  OWED_W-1:0] credits_owed;
 
-  assign row_credit = last_beat_sent && row_head.credit;
+  assign row_credit = row_pop && row_head.credit;
   assign dropped_credits = discard ? queued_credits - QUEUED_W'(row_credit) : '0;
   assign credits_due = credits_owed + OWED_W'(row_credit) + OWED_W'(first_row_done)
       + OWED_W'(dropped_credits);
@@ -367,24 +439,26 @@ module dof_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      requested     <= 1'b0;
-      read_index    <= '0;
-      read_returned <= 1'b0;
-      returned_last <= 1'b0;
-      flow_credit   <= 1'b0;
-      credits_owed  <= '0;
+      requested      <= 1'b0;
+      read_index     <= '0;
+      read_returned  <= 1'b0;
+      returned_prior <= 1'b0;
+      returned_last  <= 1'b0;
+      flow_credit    <= 1'b0;
+      credits_owed   <= '0;
     end else begin
       read_returned <= read_issue;
+      returned_prior <= prior_read;
       returned_last <= read_issue && read_last;
-      flow_credit   <= credits_due != '0;
-      credits_owed  <= credits_due - OWED_W'(credits_due != '0);
+      flow_credit <= credits_due != '0;
+      credits_owed <= credits_due - OWED_W'(credits_due != '0);
       if (flow_req_valid && flow_req_ready) begin
         requested <= 1'b1;
       end
       if (read_issue) begin
         read_index <= read_index + 1'b1;
       end
-      if (row_pop || discard) begin
+      if (last_beat_sent || discard) begin
         requested  <= 1'b0;
         read_index <= '0;
       end
@@ -397,7 +471,7 @@ module dof_post
   ) u_buffers (
       .clk   (clk),
       .rst_n (rst_n),
-      .enable(beat_write || read_issue),
+      .enable(beat_write || read_issue && !select_prior),
       .write (beat_write),
       .addr  (beat_write ? beat_address : buffer_base(row_head.buffer) + addr_t'(read_index)),
       .wdata (assembly),
@@ -408,7 +482,7 @@ module dof_post
 
   always_comb begin
     beat_in      = '0;
-    beat_in.data = ram_rdata;
+    beat_in.data = returned_prior ? prior_rdata : ram_rdata;
     beat_in.last = returned_last;
   end
 
@@ -430,12 +504,24 @@ module dof_post
 
   assign flow_beat_valid = beats_valid && !held_back;
 
-  // prior map writes
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic prior_unused;
-  assign prior_unused = frame_buffer ^ prior_result_valid ^ (^prior_result);
-  /* verilator lint_on UNUSEDSIGNAL */
-  assign prior_credit = 1'b0;
+  // Every prior row holds a credit, returned when its last beat is taken or
+  // when an abort drops it. At most one credit leaves per cycle.
+  localparam int unsigned PRIOR_OWED_W = $clog2(PRIOR_ROW_BUFFERS + 1);
+
+  logic [PRIOR_OWED_W-1:0] prior_owed;
+  logic [PRIOR_OWED_W-1:0] prior_due;
+
+  assign prior_due = prior_owed + (discard ? PRIOR_OWED_W'(prior_count) : PRIOR_OWED_W'(prior_pop));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_credit <= 1'b0;
+      prior_owed   <= '0;
+    end else begin
+      prior_credit <= prior_due != '0;
+      prior_owed   <= prior_due - PRIOR_OWED_W'(prior_due != '0);
+    end
+  end
 
 `ifndef SYNTHESIS
   initial begin
@@ -493,6 +579,82 @@ module dof_post
 
   a_abort_drains :
   assert property (@(posedge clk) disable iff (!rst_n) frame_abort |-> ##[0:16] discard);
+
+  // prior rows and their credits
+  logic [PRIOR_OWED_W:0] prior_held;
+  logic [       Y_W-1:0] prior_next_row;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_held     <= '0;
+      prior_next_row <= '0;
+    end else begin
+      prior_held <= prior_held + (PRIOR_OWED_W + 1)'(u_prior.row_push)
+          - (PRIOR_OWED_W + 1)'(prior_credit);
+      if (discard) begin
+        prior_next_row <= '0;
+      end else if (flow_req_valid && flow_req_ready && select_prior) begin
+        prior_next_row <= flow_req.row + 1'b1;
+      end
+    end
+  end
+
+  a_prior_credits_conserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(prior_held) == 32'(prior_count) + 32'(prior_owed) + 32'(prior_credit))
+  else
+    $error(
+        "%0d prior rows held, %0d queued and %0d credits owed",
+        prior_held,
+        prior_count,
+        32'(prior_owed) + 32'(prior_credit)
+    );
+
+  a_prior_rows_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(prior_held) <= PRIOR_ROW_BUFFERS)
+  else $error("more prior rows held than prior row buffers");
+
+  a_prior_credit_for_row :
+  assert property (@(posedge clk) disable iff (!rst_n) prior_credit |-> $past(prior_due != '0));
+
+  a_prior_rows_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_req_valid && select_prior |-> flow_req.row == '0 || flow_req.row == prior_next_row)
+  else $error("prior row %0d requested after row %0d", flow_req.row, prior_next_row - 1'b1);
+
+  a_row_kind_held :
+  assert property (@(posedge clk) disable iff (!rst_n) offer_held || requested && $past(
+      requested
+  ) |-> $stable(
+      select_prior
+  ));
+
+  a_request_kind :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_req_valid |-> flow_req.prior == select_prior && flow_req.level == '0);
+
+  // The expected addresses are products, which only simulation can afford.
+  a_prior_request_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_req_valid && flow_req.prior |->
+      flow_req.addr == AXI_ADDR_W'(64'(cfg.pyr_base[frame_buffer]) + 64'(cfg.prior_offset)
+      + 64'(flow_req.row) * 64'(cfg.prior_pitch))
+      && 32'(flow_req.bytes) == 4 * level_size(
+      32'(cfg.width), 32'(cfg.levels) - 1
+  ))
+  else $error("prior row %0d at %h, %0d bytes", flow_req.row, flow_req.addr, flow_req.bytes);
+
+  a_flow_request_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      flow_req_valid && !flow_req.prior |->
+      flow_req.addr == AXI_ADDR_W'(64'(cfg.flow_base) + 64'(flow_req.row) * 64'(cfg.flow_pitch))
+      && 32'(flow_req.bytes) == 4 * 32'(cfg.width))
+  else $error("flow row %0d at %h, %0d bytes", flow_req.row, flow_req.addr, flow_req.bytes);
+
+  a_prior_abort_leaves_nothing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      discard |=> prior_count == '0 && !serving_prior && !offer_held && !returned_prior)
+  else $error("prior row of an aborted frame left after the discard");
 `endif
 
 endmodule

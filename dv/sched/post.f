@@ -10,5 +10,6 @@ rtl/macros/fakeram7_2048x39.sv
 rtl/dof_post_stats.sv
 rtl/dof_post_rank.sv
 rtl/dof_post_median.sv
+rtl/dof_post_prior.sv
 rtl/dof_post.sv
 dv/sched/tb_post.sv
