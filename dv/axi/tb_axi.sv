@@ -6,6 +6,8 @@ module tb;
 
   localparam int unsigned PYRAMID = 0;
   localparam int unsigned FLOW = 1;
+  localparam int unsigned BAND = 2;
+  localparam int unsigned SOURCE = 3;
 
   logic                             clk;
   logic                             rst_pin;
@@ -42,6 +44,10 @@ module tb;
   logic                             source_req_valid;
   logic                             source_req_ready;
   dof_read_req_t                    source_req;
+  dof_row_write_t                   pyr_req_client;
+  dof_row_write_t                   flow_req_client;
+  dof_read_req_t                    band_req_client;
+  dof_read_req_t                    source_req_client;
   logic                             source_rsp_valid;
   logic                             source_rsp_ready;
   dof_read_rsp_t                    source_rsp;
@@ -104,6 +110,8 @@ module tb;
   int unsigned                      expect_peak;
   int unsigned                      error_write;
   int unsigned                      error_read;
+  int unsigned                      prior_flags;
+  int unsigned                      prior_tags      [         2];
   longint unsigned                  cycle;
   int unsigned                      errors;
   int unsigned                      done_count       [         2];
@@ -255,7 +263,7 @@ module tb;
       .rows_per_phase(rows),
       .req_valid     (pyr_req_valid),
       .req_ready     (pyr_req_ready),
-      .req           (pyr_req),
+      .req           (pyr_req_client),
       .beat_valid    (pyr_beat_valid),
       .beat_ready    (pyr_beat_ready),
       .beat          (pyr_beat),
@@ -276,7 +284,7 @@ module tb;
       .rows_per_phase(rows),
       .req_valid     (flow_req_valid),
       .req_ready     (flow_req_ready),
-      .req           (flow_req),
+      .req           (flow_req_client),
       .beat_valid    (flow_beat_valid),
       .beat_ready    (flow_beat_ready),
       .beat          (flow_beat),
@@ -296,7 +304,7 @@ module tb;
       .requests_per_phase(reads),
       .req_valid         (band_req_valid),
       .req_ready         (band_req_ready),
-      .req               (band_req),
+      .req               (band_req_client),
       .rsp_valid         (band_rsp_valid),
       .rsp_ready         (band_rsp_ready),
       .rsp               (band_rsp),
@@ -317,7 +325,7 @@ module tb;
       .requests_per_phase(reads / 8),
       .req_valid         (source_req_valid),
       .req_ready         (source_req_ready),
-      .req               (source_req),
+      .req               (source_req_client),
       .rsp_valid         (source_rsp_valid),
       .rsp_ready         (source_rsp_ready),
       .rsp               (source_rsp),
@@ -329,6 +337,43 @@ module tb;
     clk = 1'b0;
     forever #1 clk = !clk;
   end
+
+  // With prior_flags set, the prior flag of every request is a function of
+  // its client, level and row, and every response tag must return it.
+  // Without it every flag is 0.
+  function automatic logic prior_flag(int unsigned client, logic [LEVEL_W-1:0] level,
+                                      logic [Y_W-1:0] row);
+    int unsigned mix;
+    if (prior_flags == 0) return 1'b0;
+    mix = 32'(row) * 7 + 32'(level) * 3 + client;
+    return mix[0] ^ mix[2];
+  endfunction
+
+  always_comb begin
+    pyr_req          = pyr_req_client;
+    pyr_req.prior    = prior_flag(PYRAMID, pyr_req_client.level, pyr_req_client.row);
+    flow_req         = flow_req_client;
+    flow_req.prior   = prior_flag(FLOW, flow_req_client.level, flow_req_client.row);
+    band_req         = band_req_client;
+    band_req.prior   = prior_flag(BAND, band_req_client.level, band_req_client.row);
+    source_req       = source_req_client;
+    source_req.prior = prior_flag(SOURCE, source_req_client.level, source_req_client.row);
+  end
+
+  function automatic void check_tag(int unsigned client, dof_row_done_t tag);
+    logic want;
+    want = prior_flag(client, tag.level, tag.row);
+    if (tag.prior !== want)
+      fail($sformatf(
+           "client %0d response of row %0d/%0d has prior flag %b, expected %b",
+           client,
+           tag.level,
+           tag.row,
+           tag.prior,
+           want
+           ));
+    if (tag.prior === 1'b1) prior_tags[client/2]++;
+  endfunction
 
   function automatic void fail(string message);
     errors++;
@@ -374,6 +419,7 @@ module tb;
     end
     row = (client == PYRAMID) ? u_pyramid.rows[done_count[client]] : u_flow.rows[done_count[client]];
     done_count[client]++;
+    check_tag(client, done);
     if (done.level !== row.level || done.row !== row.row) begin
       fail($sformatf(
            "client %0d completed row %0d/%0d, expected %0d/%0d",
@@ -411,6 +457,8 @@ module tb;
       cycle++;
       if (pyr_done_valid) check_done(PYRAMID, pyr_done);
       if (flow_done_valid) check_done(FLOW, flow_done);
+      if (band_rsp_valid && band_rsp_ready) check_tag(BAND, band_rsp_tag);
+      if (source_rsp_valid && source_rsp_ready) check_tag(SOURCE, source_rsp_tag);
       for (int level = 0; level < MAX_LEVELS; level++) begin
         if (pyr_accepted[level]) begin
           accepted_count[level]++;
@@ -538,6 +586,8 @@ module tb;
     if (!$value$plusargs("expect_peak=%d", expect_peak)) expect_peak = 0;
     if (!$value$plusargs("error_write=%d", error_write)) error_write = 0;
     if (!$value$plusargs("error_read=%d", error_read)) error_read = 0;
+    if (!$value$plusargs("prior_flags=%d", prior_flags)) prior_flags = 0;
+    prior_tags = '{default: 0};
     errors = 0;
     cycle = 0;
     rows_checked = 0;
@@ -625,6 +675,10 @@ module tb;
              u_memory.write_total_peak, u_memory.write_peak[AXI_ID_PYRAMID],
              u_memory.write_peak[AXI_ID_FLOW], u_memory.read_peak[AXI_ID_BAND],
              u_memory.read_peak[AXI_ID_SOURCE]);
+    $display("tb: prior flag set in %0d write completions and %0d read beats", prior_tags[0],
+             prior_tags[1]);
+    if (prior_flags != 0 && (prior_tags[0] == 0 || prior_tags[1] == 0))
+      fail("no response carried a prior flag");
     errors += u_memory.errors + u_band.errors + u_source.errors + u_pyramid.errors + u_flow.errors;
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "FAIL: %0d errors", errors);
