@@ -665,6 +665,47 @@ only part of the row.
        read beats counted through aborts in every top-level test, and formal_sva_axi, formal_sva_axi_abort and
        formal_sva_axi_errors bind the whole checker into the unit testbench
      - DR-17, DR-18
+   * - post_prior_rows
+     - Unit: prior results at L = 1 (the level-0 stream itself), 2, 3 and 4,
+       coarsest widths of 3 to 240 words (3, 5 and 17 among them), both
+       pyramid buffers, map origins whose sum carries between the address
+       halves, random write backpressure
+     - Every prior word against the word that the testbench builds from the
+       result it drove (X and Y sign-extended to 16 bits, zero when
+       invalid), the address, byte count, row and prior flag of every
+       request, the rows of each kind in order, flow words and statistics as
+       without the map, and no waiting prior row passed over by two flow rows
+     - post_prior_l1_17x5, post_prior_l3_20x6, post_prior_l3_96x64,
+       post_prior_l4_96x64, post_prior_l4_1920x3
+     -
+   * - post_prior_backpressure
+     - Unit: both write channels held low for 20,000 cycles in the middle of
+       a flow row while the map is still arriving, and the last beat of
+       every prior row held for 300 cycles
+     - Both prior row buffers fill and the scheduler stand-in waits on its
+       credits, every prior word after the stall, no prior credit before the
+       last beat of its row is taken, every credit back at the end
+     - post_prior_stall_96x64, post_prior_hold_last_32x12. The top-level case
+       of the review row is not written
+     - DR-28
+   * - post_prior_abort
+     - Unit: aborts with prior rows queued behind a held write port, aborts
+       in mid-row and at a row end, at L = 1, 2 and 3
+     - Queued prior rows dropped and their credits returned, the credit of a
+       row cut short restored by the stand-in as the scheduler does, nothing
+       of the aborted map written after the abort, the words of the next
+       frames
+     - post_prior_abort_20x6, post_prior_abort_17x5,
+       post_prior_l1_abort_17x5
+     -
+   * - axi_prior_tags
+     - Unit: the prior flag of every request of every client set from its
+       client, level and row, with random latency, backpressure and an abort
+     - Every write completion and every read response beat returns the flag
+       of its request
+     - axi_prior_flags, axi_prior_flags_abort. The other axi tests check
+       that the flag stays 0
+     -
    * - top_abort_at_frame_end
      - ABORT timed to the last write response of a frame, one cycle before,
        in and after
@@ -1262,10 +1303,11 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        first cycle after a reset, an aborted frame's record across
        ``presetn`` and STATUS.PENDING
    * - dof_axi
-     - axi_* (9 tests)
+     - axi_* (13 tests)
      - row writes and reads against a memory model that checks the AXI rules,
        random latency, backpressure, the outstanding limits, SLVERR, DECERR,
-       abort and reset in mid-traffic, full-width flow rows
+       abort and reset in mid-traffic, full-width flow rows, the prior flag
+       in every response tag
    * - dof_ingest
      - ingest_* (27 tests)
      - 12-bit, 8-bit and mixed input, short and long lines, cut frames, extra
@@ -1329,8 +1371,11 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
        and MAX_WIDTH builds
    * - dof_post
-     - post_* (5 tests)
-     - flow words and row writes, an abort in mid-frame
+     - post_* (25 tests)
+     - flow words and row writes, an abort in mid-frame, prior map rows at
+       one to four levels beside the flow rows, a long write stall while the
+       map arrives, aborts with prior rows queued, prior credits only after
+       the last beat
    * - reference model
      - model_selftest, model_cases_match, model_accuracy_320x180
      - the model's own checks (the row schedule and the issue trace check among
