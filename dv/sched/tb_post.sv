@@ -479,7 +479,7 @@ module tb_post;
   logic stall_done = 1'b0;
   logic stalled_full = 1'b0;
   logic last_prior = 1'b0;
-  longint unsigned last_accept = 0;
+  longint unsigned last_row_end = 0;
   logic holding;
   logic port_hold;
 
@@ -584,16 +584,18 @@ module tb_post;
               fail($sformatf("row number %0d, expected %0d", flow_req.row, expected[0].row));
           end
           if (flow_req.bytes != ROW_BYTES_W'(4 * width)) fail("row bytes");
-          // a prior row waiting since before the previous request goes next
+          // after a flow row, a prior row that waited for the port goes first
           if (!last_prior && expected_prior.size() != 0 &&
-              expected_prior[0].complete + 8 < last_accept)
-            fail($sformatf("prior row %0d, complete at cycle %0d, passed over twice",
-                           expected_prior[0].row, expected_prior[0].complete));
+              expected_prior[0].complete + 8 < last_row_end)
+            fail($sformatf(
+                 "prior row %0d, complete at cycle %0d, passed over by a second flow row",
+                 expected_prior[0].row,
+                 expected_prior[0].complete
+                 ));
         end
         requested = 1'b1;
         requested_prior = flow_req.prior;
         last_prior = flow_req.prior;
-        last_accept = cycle;
         beat_count = 0;
         hold_pending = flow_req.prior && hold_last != 0;
         held_cycles = 0;
@@ -639,6 +641,7 @@ module tb_post;
             rows_written++;
           end
           requested = 1'b0;
+          last_row_end = cycle;
         end
       end
     end
