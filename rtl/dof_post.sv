@@ -390,7 +390,7 @@ module dof_post
   // row request, then its beats
   logic                   read_issue;
   logic                   read_returned;
-  logic                   returned_prior;
+  logic                   read_prior;
   logic                   read_last;
   logic                   returned_last;
   logic [ AXI_DATA_W-1:0] ram_rdata;
@@ -439,16 +439,16 @@ module dof_post
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      requested      <= 1'b0;
-      read_index     <= '0;
-      read_returned  <= 1'b0;
-      returned_prior <= 1'b0;
-      returned_last  <= 1'b0;
-      flow_credit    <= 1'b0;
-      credits_owed   <= '0;
+      requested     <= 1'b0;
+      read_index    <= '0;
+      read_returned <= 1'b0;
+      read_prior    <= 1'b0;
+      returned_last <= 1'b0;
+      flow_credit   <= 1'b0;
+      credits_owed  <= '0;
     end else begin
       read_returned <= read_issue;
-      returned_prior <= prior_read;
+      read_prior <= prior_read;
       returned_last <= read_issue && read_last;
       flow_credit <= credits_due != '0;
       credits_owed <= credits_due - OWED_W'(credits_due != '0);
@@ -482,7 +482,7 @@ module dof_post
 
   always_comb begin
     beat_in      = '0;
-    beat_in.data = returned_prior ? prior_rdata : ram_rdata;
+    beat_in.data = read_prior ? prior_rdata : ram_rdata;
     beat_in.last = returned_last;
   end
 
@@ -653,7 +653,7 @@ module dof_post
 
   a_prior_abort_leaves_nothing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      discard |=> prior_count == '0 && !serving_prior && !offer_held && !returned_prior)
+      discard |=> prior_count == '0 && !serving_prior && !offer_held && !read_prior)
   else $error("prior row of an aborted frame left after the discard");
 `endif
 
