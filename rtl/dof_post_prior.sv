@@ -63,23 +63,27 @@ module dof_post_prior
   logic [   WIDTH_W-1:0] coarse_width;
   logic [LOW_ADDR_W:0]   origin_low;
   logic [HIGH_ADDR_W-1:0] origin_high;
+  logic [ AXI_ADDR_W-1:0] selected_base;
   logic [ AXI_ADDR_W-1:0] frame_base;
   logic [ AXI_ADDR_W-1:0] origin;
 
-  assign top_level  = LEVEL_W'(cfg.levels - 1'b1);
+  assign top_level = LEVEL_W'(cfg.levels - 1'b1);
   assign level_mask = ~({WIDTH_W{1'b1}} << top_level);
-  assign frame_base = cfg.pyr_base[frame_buffer];
+  assign selected_base = cfg.pyr_base[frame_buffer];
 
-  // The 40-bit origin is added in halves, and the upper half takes the carry
-  // one cycle later. The back copy is loaded at least a slot before the first
-  // coarsest-level result, so the sum has settled by then.
+  // The buffer base is registered before the add, and the 40-bit origin is
+  // added in halves with the carry taken into the upper half a cycle later.
+  // The back copy is loaded at least a slot before the first coarsest-level
+  // result, so the sum has settled by then.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       coarse_width <= '0;
+      frame_base   <= '0;
       origin_low   <= '0;
       origin_high  <= '0;
     end else begin
       coarse_width <= WIDTH_W'(({1'b0, cfg.width} + {1'b0, level_mask}) >> top_level);
+      frame_base <= selected_base;
       origin_low <= {1'b0, frame_base[LOW_ADDR_W-1:0]} + (LOW_ADDR_W + 1)'(
           cfg.prior_offset[LOW_ADDR_W-1:0]);
       origin_high <= frame_base[AXI_ADDR_W-1:LOW_ADDR_W] + HIGH_ADDR_W'(
@@ -262,9 +266,12 @@ module dof_post_prior
 
   a_origin_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
-      packed_valid && packed_line_end && first_row |-> $stable(
-      {frame_base, cfg.prior_offset, cfg.width, cfg.levels}
-  ));
+      packed_valid && packed_line_end && first_row |->
+      $stable(
+      {selected_base, cfg.prior_offset, cfg.width, cfg.levels}
+  ) && $past(
+      {selected_base, cfg.prior_offset}, 2
+  ) == {selected_base, cfg.prior_offset});
 
   a_row_width :
   assert property (@(posedge clk) disable iff (!rst_n)
