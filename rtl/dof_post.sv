@@ -448,10 +448,10 @@ module dof_post
       credits_owed  <= '0;
     end else begin
       read_returned <= read_issue;
-      read_prior <= prior_read;
+      read_prior    <= prior_read;
       returned_last <= read_issue && read_last;
-      flow_credit <= credits_due != '0;
-      credits_owed <= credits_due - OWED_W'(credits_due != '0);
+      flow_credit   <= credits_due != '0;
+      credits_owed  <= credits_due - OWED_W'(credits_due != '0);
       if (flow_req_valid && flow_req_ready) begin
         requested <= 1'b1;
       end
