@@ -722,13 +722,15 @@ only part of the row.
      -
    * - post_prior_backpressure
      - Unit: both write channels held low for 20,000 cycles in the middle of
-       a flow row while the map is still arriving, and the last beat of
-       every prior row held for 300 cycles
-     - Both prior row buffers fill and the scheduler stand-in waits on its
-       credits, every prior word after the stall, no prior credit before the
-       last beat of its row is taken, every credit back at the end
-     - post_prior_stall_96x64, post_prior_hold_last_32x12. The top-level case
-       of the review row is not written
+       a flow row while the map is still arriving, the same in the middle of
+       a prior row while flow rows arrive, and the last beat of every prior
+       row held for 300 cycles
+     - The buffers of the rows that wait fill and the scheduler stand-in
+       waits on its credits, every word after the stall, no prior credit
+       before the last beat of its row is taken, every credit back at the end
+     - post_prior_stall_96x64, post_prior_stall_behind_prior_96x64,
+       post_prior_hold_last_32x12. The top-level case of the review row is
+       not written
      - DR-28
    * - post_prior_abort
      - Unit: aborts with prior rows queued behind a held write port, aborts
@@ -1414,7 +1416,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
        and MAX_WIDTH builds
    * - dof_post
-     - post_* (25 tests)
+     - post_* (26 tests)
      - flow words and row writes, an abort in mid-frame, prior map rows at
        one to four levels beside the flow rows, a long write stall while the
        map arrives, aborts with prior rows queued, prior credits only after

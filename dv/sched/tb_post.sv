@@ -108,6 +108,7 @@ module tb_post;
   int unsigned prior_abort = 0;
   int unsigned stall_frame = NONE;
   int unsigned stall_cycles = 0;
+  int unsigned stall_prior = 0;
   int unsigned hold_last = 0;
   row_t expected_prior[$];
   row_t prior_open;
@@ -293,6 +294,7 @@ module tb_post;
     void'($value$plusargs("prior_abort=%d", prior_abort));
     void'($value$plusargs("stall_frame=%d", stall_frame));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
+    void'($value$plusargs("stall_prior=%d", stall_prior));
     void'($value$plusargs("hold_last=%d", hold_last));
     void'($urandom(seed));
     $readmemh({case_path, "/case.hex"}, header);
@@ -455,7 +457,8 @@ module tb_post;
       if (prior_credits_returned != prior_rows_written + prior_rows_dropped)
         fail($sformatf("%0d prior credits returned for %0d rows written and %0d dropped",
                        prior_credits_returned, prior_rows_written, prior_rows_dropped));
-      if (stall_frame != NONE && prior_stalls == 0) fail("no stall with the prior buffers full");
+      if (stall_frame != NONE && prior_stalls == 0)
+        fail($sformatf("no stall with the %0s buffers full", stall_prior != 0 ? "flow" : "prior"));
       if (hold_last != 0 && prior_holds == 0) fail("no last prior beat held");
       $display("%0d prior rows and %0d prior words written and checked, %0d rows dropped",
                prior_rows_written, prior_words_checked, prior_rows_dropped);
@@ -484,7 +487,8 @@ module tb_post;
   logic port_hold;
 
   // The last beat of a prior row can be held for hold_last cycles, and a
-  // stall of stall_cycles blocks both channels in the middle of a flow row.
+  // stall of stall_cycles blocks both channels in the middle of a flow row,
+  // or of a prior row with stall_prior set.
   assign holding = hold_pending && flow_beat_valid && flow_beat.last;
 
   // While frame_abort is high the stand-in takes and drops every request and
@@ -528,16 +532,20 @@ module tb_post;
       req_offer  <= ($urandom % 3) == 0;
       beat_offer <= ($urandom % 4) != 0;
 
-      // stall in the middle of a flow row while the map is still arriving
+      // Stall in the middle of a row while the other kind is still arriving.
+      // Behind a prior row the flow rows fill their buffers once the stand-in
+      // of the scheduler has no flow credit left.
       if (stall_left != 0) begin
         stall_left--;
-        if (expected_prior.size() >= PRIOR_ROW_BUFFERS) stalled_full = 1'b1;
+        if (stall_prior != 0 ? credits == 0 : expected_prior.size() >= PRIOR_ROW_BUFFERS)
+          stalled_full = 1'b1;
         if (stall_left == 0) begin
           if (stalled_full) prior_stalls++;
-          $display("stall of %0d cycles ends at cycle %0d, prior buffers %0s", stall_cycles, cycle,
-                   stalled_full ? "filled" : "not filled");
+          $display("stall of %0d cycles ends at cycle %0d, %0s buffers %0s", stall_cycles, cycle,
+                   stall_prior != 0 ? "flow" : "prior", stalled_full ? "filled" : "not filled");
         end
-      end else if (!stall_done && stall_cycles != 0 && requested && !requested_prior &&
+      end else if (!stall_done && stall_cycles != 0 && requested &&
+                   requested_prior == (stall_prior != 0) &&
                    beat_count != 0 && prior_busy) begin
         int unsigned frame_now;
         frame_now = prior_frames - 1;
@@ -545,8 +553,10 @@ module tb_post;
           stall_left = stall_cycles;
           stall_done = 1'b1;
           stalled_full = 1'b0;
-          $display("stall at cycle %0d, row %0d beat %0d, %0d prior rows sent", cycle,
-                   expected.size() != 0 ? expected[0].row : 0, beat_count, prior_rows_sent);
+          $display("stall at cycle %0d, %0s row %0d beat %0d, %0d prior rows sent", cycle,
+                   requested_prior ? "prior" : "flow",
+                   requested_prior ? expected_prior[0].row : expected[0].row, beat_count,
+                   prior_rows_sent);
         end
       end
 
