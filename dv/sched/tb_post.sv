@@ -484,19 +484,23 @@ module tb_post;
   logic last_prior = 1'b0;
   longint unsigned last_row_end = 0;
   logic holding;
-  logic port_hold;
+  logic port_hold = 1'b0;
+  logic stall_active = 1'b0;
+  logic hold_armed = 1'b0;
 
   // The last beat of a prior row can be held for hold_last cycles, and a
   // stall of stall_cycles blocks both channels in the middle of a flow row,
-  // or of a prior row with stall_prior set.
-  assign holding = hold_pending && flow_beat_valid && flow_beat.last;
+  // or of a prior row with stall_prior set. The readies follow registered
+  // copies of these states, so that they never change in the cycle of an edge.
+  assign holding = hold_armed && flow_beat_valid && flow_beat.last;
+
+  always @(posedge clk) port_hold <= prior_go && !prior_stop;
 
   // While frame_abort is high the stand-in takes and drops every request and
   // beat, as the master does while it is halted. Rows of the aborted frame
   // that are not complete by then are never written.
-  assign port_hold = prior_go && !prior_stop;
-  assign flow_req_ready = frame_abort || (req_offer && stall_left == 0 && !port_hold);
-  assign flow_beat_ready = frame_abort || (beat_offer && stall_left == 0 && !holding);
+  assign flow_req_ready = frame_abort || (req_offer && !stall_active && !port_hold);
+  assign flow_beat_ready = frame_abort || (beat_offer && !stall_active && !holding);
 
   // prior credits, each only after the last beat of a row is taken or the row
   // is dropped
@@ -655,6 +659,8 @@ module tb_post;
         end
       end
     end
+    stall_active <= rst_n && stall_left != 0;
+    hold_armed   <= rst_n && hold_pending;
   end
 
 endmodule
