@@ -455,15 +455,20 @@ module tb_post;
       if (prior_credits != PRIOR_ROW_BUFFERS)
         fail($sformatf("%0d prior credits at the end", prior_credits));
       if (prior_credits_returned != prior_rows_written + prior_rows_dropped)
-        fail($sformatf("%0d prior credits returned for %0d rows written and %0d dropped",
-                       prior_credits_returned, prior_rows_written, prior_rows_dropped));
+        fail($sformatf(
+             "%0d prior credits returned for %0d rows written and %0d dropped",
+             prior_credits_returned,
+             prior_rows_written,
+             prior_rows_dropped
+             ));
       if (stall_frame != NONE && prior_stalls == 0)
         fail($sformatf("no stall with the %0s buffers full", stall_prior != 0 ? "flow" : "prior"));
       if (hold_last != 0 && prior_holds == 0) fail("no last prior beat held");
       $display("%0d prior rows and %0d prior words written and checked, %0d rows dropped",
                prior_rows_written, prior_words_checked, prior_rows_dropped);
-      $display("%0d frames with a map of %0d rows in all, %0d stalls, %0d held last beats, %0d aborts with prior rows queued",
-               prior_frames, prior_rows_total, prior_stalls, prior_holds, prior_aborts_queued);
+      $display(
+          "%0d frames with a map of %0d rows in all, %0d stalls, %0d held last beats, %0d aborts with prior rows queued",
+          prior_frames, prior_rows_total, prior_stalls, prior_holds, prior_aborts_queued);
     end
     if (errors == 0) $display("PASS");
     else $fatal(1, "FAIL: %0d errors", errors);
@@ -499,7 +504,7 @@ module tb_post;
   // While frame_abort is high the stand-in takes and drops every request and
   // beat, as the master does while it is halted. Rows of the aborted frame
   // that are not complete by then are never written.
-  assign flow_req_ready = frame_abort || (req_offer && !stall_active && !port_hold);
+  assign flow_req_ready  = frame_abort || (req_offer && !stall_active && !port_hold);
   assign flow_beat_ready = frame_abort || (beat_offer && !stall_active && !holding);
 
   // prior credits, each only after the last beat of a row is taken or the row
@@ -554,8 +559,8 @@ module tb_post;
         int unsigned frame_now;
         frame_now = prior_frames - 1;
         if (frame_now == stall_frame) begin
-          stall_left = stall_cycles;
-          stall_done = 1'b1;
+          stall_left   = stall_cycles;
+          stall_done   = 1'b1;
           stalled_full = 1'b0;
           $display("stall at cycle %0d, %0s row %0d beat %0d, %0d prior rows sent", cycle,
                    requested_prior ? "prior" : "flow",
@@ -581,8 +586,7 @@ module tb_post;
           end else begin
             if (flow_req.addr != expected_prior[0].address)
               fail($sformatf(
-                   "prior row address %h, expected %h", flow_req.addr, expected_prior[0].address
-                   ));
+                   "prior row address %h, expected %h", flow_req.addr, expected_prior[0].address));
             if (flow_req.row != Y_W'(expected_prior[0].row))
               fail($sformatf(
                    "prior row number %0d, expected %0d", flow_req.row, expected_prior[0].row));
