@@ -122,6 +122,11 @@ CASES = {
     "prior_limit_480x16_l2": ("translate", 480, 16, 12, 2, 1, 1, False, 0, 406),
     "prior_l1_64x16": ("translate", 64, 16, 12, 1, 0, 2, False, 0, 407),
     "prior_cut_96x64_l3": ("translate", 96, 64, 12, 3, 2, 1, False, 0, 408),
+    "prior_run_32x16_l1_w7_k3": ("translate", 32, 16, 12, 1, 1, 3, False, 0, 411),
+    "prior_run_64x16_l2_w11_k1": ("translate", 64, 16, 12, 2, 3, 1, False, 0, 412),
+    "prior_run_48x32_l3_w5_k2": ("translate", 48, 32, 8, 3, 0, 2, False, 0, 413),
+    "prior_run_48x24_l4_w9_k3": ("two_object", 48, 24, 12, 4, 2, 3, True, 0, 414),
+    "prior_noref_64x32_l3": ("translate", 64, 32, 12, 3, 1, 1, False, 0, 415),
 }
 
 # full-size cases, written only when named and never committed
@@ -129,6 +134,8 @@ LARGE_CASES = {
     "translate_1920x1080": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
     "translate_1920x1080_pair": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
     "translate_1920x1080_first": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
+    "prior_translate_1920x1080": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
+    "prior_translate_1920x1080_pair": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
 }
 
 # the build that a case needs where it is not the default, and scene motion in the case's
@@ -219,6 +226,9 @@ OPTIONS = {
         {"conf_threshold": 240, "input_12bit": False, "median_en": True}]},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
+    # frame 2 is the first to start from the map
+    "prior_translate_1920x1080": {"prior_enable": True, "frames": 3},
+    "prior_translate_1920x1080_pair": {"prior_enable": True, "frames": 3},
     # prior flow: every frame writes its prior map, and from frame 2 on each frame starts its
     # coarsest level from the map of the frame before. The texture of the 60 px case has the
     # octaves of a 1920-wide frame, whose coarse structure lets the map close in on the motion
@@ -242,6 +252,16 @@ OPTIONS = {
     "prior_limit_480x16_l2": {"prior_enable": True, "frames": 4, "velocity": (6.0, 2.0)},
     "prior_l1_64x16": {"prior_enable": True, "frames": 4, "velocity": (2.0, 1.0)},
     "prior_cut_96x64_l3": {"prior_enable": True, "frames": 4, "velocity": (10.0, 3.0)},
+    # small seeded runs across the level counts, windows and iteration counts
+    "prior_run_32x16_l1_w7_k3": {"prior_enable": True, "frames": 4, "velocity": (1.5, -0.5)},
+    "prior_run_64x16_l2_w11_k1": {"prior_enable": True, "frames": 4, "velocity": (5.0, 2.0)},
+    "prior_run_48x32_l3_w5_k2": {"prior_enable": True, "frames": 4, "velocity": (-7.0, 3.0)},
+    "prior_run_48x24_l4_w9_k3": {"prior_enable": True, "frames": 4, "scene_options": {
+        "background": (-80.0, 40.0), "foreground": (200.0, -60.0)}},
+    # frame 3 has no usable reference (ENABLE cleared, or the prior map moved, while idle), so
+    # frame 4 runs without the map and frame 5 uses it again
+    "prior_noref_64x32_l3": {"prior_enable": True, "frames": 6, "velocity": (8.0, -3.0),
+                             "no_reference_frames": (3,)},
 }
 
 # stream faults of a case. A short line is padded with its last pixel before the model runs,
@@ -387,10 +407,21 @@ def class_rates(seed):
     return rates
 
 
-for _seed in RANDOM_SEEDS + CLASS_RATE_SEEDS:
+# Seeds of the third list also draw PRIOR_ENABLE for the whole run, from a generator of their
+# own, so that their other settings follow the same rules as the first list.
+PRIOR_SEEDS = (61, 62, 63, 64)
+
+
+def prior_draw(seed):
+    return bool(np.random.default_rng(7600 + seed).random() < 0.5)
+
+
+for _seed in RANDOM_SEEDS + CLASS_RATE_SEEDS + PRIOR_SEEDS:
     CASES[f"random_{_seed}"], OPTIONS[f"random_{_seed}"] = random_case(_seed)
 for _seed in CLASS_RATE_SEEDS:
     OPTIONS[f"random_{_seed}"]["run"].update(class_rates(_seed))
+for _seed in PRIOR_SEEDS:
+    OPTIONS[f"random_{_seed}"]["prior_enable"] = prior_draw(_seed)
 
 
 def config(entry, v_range, options=None):
@@ -444,9 +475,10 @@ def generate(name, entry, out_dir, v_range):
     reference = None
     previous = None
     previous_levels = None
-    for frame, frame_cfg in zip(tdata, frame_configs):
+    no_reference_frames = options.get("no_reference_frames", ())
+    for index, (frame, frame_cfg) in enumerate(zip(tdata, frame_configs)):
         # a frame whose level count differs from the frame before has no usable reference
-        if frame_cfg.levels != previous_levels:
+        if frame_cfg.levels != previous_levels or index in no_reference_frames:
             reference = None
             previous = None
         prior = previous if model.uses_prior(frame_cfg, reference is not None, previous) else None
@@ -473,6 +505,7 @@ def generate(name, entry, out_dir, v_range):
         "seed": seed,
         **faults,
         **options.get("run", {}),
+        **{f"no_reference{index}": 1 for index in no_reference_frames},
     }
     if "frame_configs" in options:
         per_frame_levels = any("levels" in overrides for overrides in options["frame_configs"])
