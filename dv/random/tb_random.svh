@@ -107,7 +107,6 @@ task automatic test_random();
   wait_idle();
   check_pyramids_and_log();
   check_counters(test_case.frames, test_case.frames - 1, 1);
-  reg_expect(DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK | field(
-             test_case.frames, DOF_STATUS_NEXT_FRAME_SHIFT), "STATUS after the last frame");
+  check_prior_end();
   check_rate_registers(last_stream);
 endtask

@@ -51,6 +51,7 @@ package dof_tb_pkg;
     logic [15:0] pixels[$];
     logic [31:0] words [$];
     logic [31:0] stats [$];
+    logic [31:0] prior [$];
   endclass
 
   class dof_tb_case;
@@ -78,6 +79,11 @@ package dof_tb_pkg;
     /* verilator lint_on UNUSEDSIGNAL */
     logic [31:0] cut_words[$];
     logic [31:0] cut_stats[$];
+
+    // prior maps, loaded where the case has them
+    int prior_enable = 0;
+    bit prior_used[int];
+    logic [31:0] cut_prior[$];
 
     function automatic bit load(string root, string case_name);
       int file;
@@ -124,7 +130,12 @@ package dof_tb_pkg;
           "short_frame": short_frame = value.atoi();
           "short_row": short_row = value.atoi();
           "short_length": short_length = value.atoi();
-          default: ;
+          "prior_enable": prior_enable = value.atoi();
+          default: begin
+            if (key.len() > 10 && key.substr(0, 9) == "prior_used") begin
+              prior_used[key.substr(10, key.len() - 1).atoi()] = value.atoi() != 0;
+            end
+          end
         endcase
       end
       $fclose(file);
@@ -150,6 +161,7 @@ package dof_tb_pkg;
           $error("case %s: stats%0d.hex missing or not 65 values", name, index);
           return 1'b0;
         end
+        void'(read_hex($sformatf("%s/prior%0d.hex", dir, index), data.prior));
         frame.push_back(data);
       end
 
@@ -162,6 +174,7 @@ package dof_tb_pkg;
           $error("case %s: cut_words.hex or cut_stats.hex missing or of the wrong size", name);
           return 1'b0;
         end
+        void'(read_hex({dir, "/cut_prior.hex"}, cut_prior));
       end
       return 1'b1;
     endfunction
@@ -276,6 +289,13 @@ package dof_tb_pkg;
     int unsigned flow_pitch;
     addr_t src_base;
     int unsigned src_pitch;
+    addr_t extent;
+
+    // prior map of the coarsest level, placed by place_prior; a pitch of 0 leaves it out
+    addr_t prior_offset;
+    int unsigned prior_pitch;
+    int prior_width;
+    int prior_height;
 
     // bases sit 64 bytes below a 4 KB boundary so that the first rows must be cut there
     function new(int frame_width, int frame_height, int frame_levels, int max_levels);
@@ -283,6 +303,10 @@ package dof_tb_pkg;
       width  = frame_width;
       height = frame_height;
       levels = frame_levels;
+      prior_offset = 0;
+      prior_pitch = 0;
+      prior_width = 0;
+      prior_height = 0;
       offset = 0;
       for (int level = 0; level < MAX_TB_LEVELS; level++) begin
         pyr_offset[level] = 0;
@@ -293,8 +317,9 @@ package dof_tb_pkg;
         pyr_pitch[level]  = round_up64(2 * level_size(width, level)) + 64;
         offset += addr_t'(pyr_pitch[level]) * addr_t'(level_size(height, level)) + 'h1000;
       end
+      extent = offset;
       pyr_base[0] = 40'h01_2345_0fc0;
-      pyr_base[1] = pyr_base[0] + ((offset + 'hfff) & ~addr_t'('hfff)) + 'h2000;
+      pyr_base[1] = pyr_base[0] + ((extent + 'hfff) & ~addr_t'('hfff)) + 'h2000;
       flow_base = 40'h80_0010_0fc0;
       flow_pitch = round_up64(4 * width) + 64;
       src_base = 40'h40_0001_0fc0;
@@ -315,6 +340,40 @@ package dof_tb_pkg;
       return src_base + addr_t'(y) * addr_t'(src_pitch) + addr_t'(2 * x);
     endfunction
 
+    // The map follows the levels inside each buffer, and buffer 1 moves up to make room. The
+    // pitch leaves 64 bytes past the row, so a read or write past the row end shows.
+    // Room for a second place of the map is kept, which move_prior takes.
+    function automatic void place_prior(int coarsest_levels);
+      prior_width = level_size(width, coarsest_levels - 1);
+      prior_height = level_size(height, coarsest_levels - 1);
+      prior_pitch = round_up64(4 * prior_width) + 64;
+      prior_offset = (extent + 'h3f) & ~addr_t'('h3f);
+      extent = prior_offset + 2 * prior_size() + 'h1000;
+      pyr_base[1] = pyr_base[0] + ((extent + 'hfff) & ~addr_t'('hfff)) + 'h2000;
+    endfunction
+
+    function automatic addr_t prior_size();
+      return ((addr_t'(prior_pitch) * addr_t'(prior_height)) + 'h103f) & ~addr_t'('h3f);
+    endfunction
+
+    function automatic void move_prior();
+      prior_offset += prior_size();
+    endfunction
+
+    function automatic addr_t prior_addr(int buffer, int x, int y);
+      if (buffer < 0 || buffer > 1) return '0;
+      return pyr_base[buffer] + prior_offset + addr_t'(y) * addr_t'(prior_pitch) + addr_t'(4 * x);
+    endfunction
+
+    function automatic void add_prior_regions(dof_dram_memory memory);
+      for (int buffer = 0; buffer < 2; buffer++) begin
+        for (int y = 0; y < prior_height; y++) begin
+          memory.add_region(prior_addr(buffer, 0, y), prior_addr(buffer, prior_width, y),
+                            $sformatf("prior %0d row %0d", buffer, y));
+        end
+      end
+    endfunction
+
     // written bytes of every row, so that a write past a row end is caught
     function automatic void add_regions(dof_dram_memory memory, bit keep = 1'b0);
       if (!keep) memory.clear_regions();
@@ -330,6 +389,7 @@ package dof_tb_pkg;
           end
         end
       end
+      if (prior_pitch != 0) add_prior_regions(memory);
     endfunction
   endclass
 
@@ -398,6 +458,25 @@ package dof_tb_pkg;
     longint unsigned done[$];
   } row_record_t;
 
+  // one place of the prior map in both buffers
+  typedef struct {
+    addr_t base0;
+    addr_t base1;
+    int unsigned pitch;
+    int width;
+    int height;
+  } prior_map_t;
+
+  // prior reads of one map from row 0 on, in row order
+  typedef struct {
+    int map;
+    int buffer;
+    int row;
+    longint unsigned blocks;
+    int rows;
+    longint unsigned first;
+  } prior_sweep_t;
+
   class dof_tb_scoreboard;
     dof_dram_memory memory;
     dof_tb_layout layout;
@@ -413,12 +492,226 @@ package dof_tb_pkg;
     int unsigned row_interval;
     longint unsigned row_events[$];
 
+    // prior rows by map, buffer and row: bytes acknowledged and the cycle of the last response
+    prior_map_t prior_maps[$];
+    int unsigned prior_bytes[longint];
+    longint unsigned prior_done[longint];
+    int prior_write_row[int];
+    prior_sweep_t prior_sweeps[$];
+
     function new(dof_dram_memory dram_memory, dof_tb_layout frame_layout);
       memory = dram_memory;
       layout = frame_layout;
       errors = 0;
       next_row = 0;
       row_interval = 0;
+    endfunction
+
+    function automatic void reset_prior();
+      prior_bytes.delete();
+      prior_done.delete();
+      prior_write_row.delete();
+      prior_sweeps.delete();
+    endfunction
+
+    // the map as the layout places it now, returning its index
+    function automatic int add_prior_map(dof_tb_layout place);
+      prior_map_t map;
+      map.base0 = place.prior_addr(0, 0, 0);
+      map.base1 = place.prior_addr(1, 0, 0);
+      map.pitch = place.prior_pitch;
+      map.width = place.prior_width;
+      map.height = place.prior_height;
+      prior_maps.push_back(map);
+      return prior_maps.size() - 1;
+    endfunction
+
+    function automatic int unsigned prior_read_bytes(int map);
+      return 16 * ((prior_maps[map].width + 3) / 4);
+    endfunction
+
+    function automatic longint prior_key(int map, int buffer, int row);
+      return (longint'(map) * 2 + longint'(buffer)) * 65536 + longint'(row);
+    endfunction
+
+    function automatic bit find_prior(addr_t addr, output int map, output int buffer,
+                                      output int row, output int unsigned column);
+      addr_t base;
+      addr_t offset;
+      map = -1;
+      buffer = -1;
+      row = -1;
+      column = 0;
+      foreach (prior_maps[index]) begin
+        for (int side = 0; side < 2; side++) begin
+          base = (side == 0) ? prior_maps[index].base0 : prior_maps[index].base1;
+          if (addr < base ||
+              addr >= base + addr_t'(prior_maps[index].pitch) * addr_t'(prior_maps[index].height)) begin
+            continue;
+          end
+          offset = addr - base;
+          map = index;
+          buffer = side;
+          row = int'(offset / addr_t'(prior_maps[index].pitch));
+          column = int'(offset % addr_t'(prior_maps[index].pitch));
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function automatic bit is_prior(addr_t addr);
+      int map;
+      int buffer;
+      int row;
+      int unsigned column;
+      return find_prior(addr, map, buffer, row, column);
+    endfunction
+
+    // A prior row write in progress makes the row unreadable until its last response. Rows
+    // are written in row order, and a map starts again at row 0.
+    function automatic void note_prior_request(addr_t addr, longint unsigned cycle);
+      int map;
+      int buffer;
+      int row;
+      int unsigned column;
+      int last;
+      if (!find_prior(addr, map, buffer, row, column)) return;
+      last = prior_write_row.exists(map * 2 + buffer) ? prior_write_row[map*2+buffer] : -1;
+      if (row != last && row != last + 1 && row != 0) begin
+        fail($sformatf("prior row %0d of buffer %0d written after row %0d, at cycle %0d", row,
+                       buffer, last, cycle));
+      end
+      prior_write_row[map*2+buffer] = row;
+      prior_done.delete(prior_key(map, buffer, row));
+    endfunction
+
+    function automatic void note_prior(addr_t addr, int unsigned bytes, longint unsigned cycle);
+      int map;
+      int buffer;
+      int row;
+      int unsigned column;
+      longint key;
+      if (!find_prior(addr, map, buffer, row, column)) return;
+      key = prior_key(map, buffer, row);
+      prior_bytes[key] = (prior_bytes.exists(key) ? prior_bytes[key] : 0) + bytes;
+      if (prior_bytes[key] > 4 * prior_maps[map].width) begin
+        fail($sformatf("prior row %0d of buffer %0d written with %0d bytes", row, buffer,
+                       prior_bytes[key]));
+        prior_bytes[key] = 0;
+      end else if (prior_bytes[key] == 4 * prior_maps[map].width) begin
+        prior_done[key] = cycle;
+        prior_bytes[key] = 0;
+      end
+    endfunction
+
+    // A prior read needs the write response of its row, and the reads of one map run from
+    // row 0 in row order, every block of a row before the next row.
+    function automatic void note_prior_read(addr_t addr, longint unsigned cycle);
+      int map;
+      int buffer;
+      int row;
+      int unsigned column;
+      int block;
+      int blocks;
+      prior_sweep_t sweep;
+      bit row_full;
+      if (!find_prior(addr, map, buffer, row, column)) return;
+      if (column >= prior_read_bytes(map)) begin
+        fail($sformatf("prior read at 0x%010h past the %0d bytes of row %0d", addr,
+                       prior_read_bytes(map), row));
+        return;
+      end
+      if (!prior_done.exists(prior_key(map, buffer, row))) begin
+        fail($sformatf("prior read of row %0d of buffer %0d at cycle %0d before its write response",
+                       row, buffer, cycle));
+      end
+      block = int'(column / 64);
+      blocks = int'((prior_read_bytes(map) + 63) / 64);
+      row_full = 1'b0;
+      if (prior_sweeps.size() != 0) begin
+        sweep = prior_sweeps[$];
+        row_full = sweep.blocks == (64'(1) << blocks) - 1;
+      end
+      if (prior_sweeps.size() != 0 && sweep.map == map && sweep.buffer == buffer &&
+          row == sweep.row && !sweep.blocks[block]) begin
+        prior_sweeps[$].blocks[block] = 1'b1;
+      end else if (prior_sweeps.size() != 0 && sweep.map == map && sweep.buffer == buffer &&
+                   row == sweep.row + 1 && row_full) begin
+        prior_sweeps[$].row = row;
+        prior_sweeps[$].blocks = 64'(1) << block;
+      end else if (row == 0 && (prior_sweeps.size() == 0 || row_full || sweep.map != map ||
+                                sweep.buffer != buffer)) begin
+        sweep.map = map;
+        sweep.buffer = buffer;
+        sweep.row = 0;
+        sweep.blocks = 64'(1) << block;
+        sweep.rows = 0;
+        sweep.first = cycle;
+        prior_sweeps.push_back(sweep);
+      end else begin
+        fail($sformatf("prior read of row %0d block %0d of buffer %0d at cycle %0d out of row order",
+                       row, block, buffer, cycle));
+        return;
+      end
+      if (prior_sweeps[$].blocks == (64'(1) << blocks) - 1) prior_sweeps[$].rows = row + 1;
+    endfunction
+
+    // every prior word of one frame against the model, popped from the write log, and every
+    // row acknowledged by the frame end
+    function automatic int check_prior(string case_name, int frame_index, int number, int map,
+                                       const ref logic [31:0] expected[$], input int rows,
+                                       input bit expect_zero);
+      logic [31:0] actual;
+      logic [31:0] want;
+      addr_t base;
+      int width;
+      int buffer;
+      int mismatches;
+      int missing;
+      int unacknowledged;
+      width = prior_maps[map].width;
+      buffer = number % 2;
+      base = (buffer == 0) ? prior_maps[map].base0 : prior_maps[map].base1;
+      mismatches = 0;
+      missing = 0;
+      unacknowledged = 0;
+      if (!expect_zero && expected.size() != width * rows) begin
+        fail($sformatf("prior case %s frame %0d: %0d expected words for %0d rows of %0d",
+                       case_name, frame_index, expected.size(), rows, width));
+        return 1;
+      end
+      for (int y = 0; y < rows; y++) begin
+        if (!prior_done.exists(prior_key(map, buffer, y))) unacknowledged++;
+        for (int x = 0; x < width; x++) begin
+          want = expect_zero ? 32'h0 : expected[y*width+x];
+          if (!memory.pop32(base + addr_t'(y) * addr_t'(prior_maps[map].pitch) + addr_t'(4 * x),
+                            actual)) begin
+            missing++;
+            if (missing == 1) begin
+              $display("prior case %s frame %0d (number %0d): word x %0d y %0d never written",
+                       case_name, frame_index, number, x, y);
+            end
+          end else if (actual !== want) begin
+            mismatches++;
+            if (mismatches == 1) begin
+              $display(
+                  "prior case %s frame %0d (number %0d): first mismatch x %0d y %0d at 0x%010h expected %08h actual %08h",
+                  case_name, frame_index, number, x, y,
+                  base + addr_t'(y) * addr_t'(prior_maps[map].pitch) + addr_t'(4 * x), want, actual);
+            end
+          end
+        end
+      end
+      if (mismatches != 0 || missing != 0 || unacknowledged != 0) begin
+        fail($sformatf(
+             "prior case %s frame %0d: %0d mismatching and %0d missing words of %0d, %0d rows without their write responses",
+             case_name, frame_index, mismatches, missing, width * rows, unacknowledged));
+      end else begin
+        $display("prior case %s frame %0d (number %0d, buffer %0d): %0d words match", case_name,
+                 frame_index, number, buffer, width * rows);
+      end
+      return mismatches + missing + unacknowledged;
     endfunction
 
     function automatic void fail(string message);
@@ -428,14 +721,16 @@ package dof_tb_pkg;
 
     // every flow word of one frame against the model, popped from the write log
     function automatic int check_flow(string case_name, int frame_index, int number,
-                                      const ref logic [31:0] expected[$], input bit expect_zero);
+                                      const ref logic [31:0] expected[$], input bit expect_zero,
+                                      input int rows = -1);
       logic [31:0] actual;
       logic [31:0] want;
       int mismatches;
       int missing;
       mismatches = 0;
       missing = 0;
-      for (int y = 0; y < layout.height; y++) begin
+      if (rows < 0) rows = layout.height;
+      for (int y = 0; y < rows; y++) begin
         for (int x = 0; x < layout.width; x++) begin
           want = expect_zero ? 32'h0 : expected[y*layout.width+x];
           if (!memory.pop32(layout.flow_addr(x, y), actual)) begin
@@ -461,11 +756,11 @@ package dof_tb_pkg;
              frame_index,
              mismatches,
              missing,
-             layout.width * layout.height
+             layout.width * rows
              ));
       end else begin
         $display("flow case %s frame %0d (number %0d): %0d words match", case_name, frame_index,
-                 number, layout.width * layout.height);
+                 number, layout.width * rows);
       end
       return mismatches + missing;
     endfunction

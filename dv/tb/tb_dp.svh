@@ -65,7 +65,7 @@ function automatic logic [31:0] dp_field_mask(logic [31:0] offset);
   if (offset == DOF_FLOW_CFG_OFFSET) begin
     return DOF_FLOW_CFG_LEVELS_MASK | DOF_FLOW_CFG_WINDOW_MASK | DOF_FLOW_CFG_ITERATIONS_MASK |
         DOF_FLOW_CFG_INPUT_12BIT_MASK | DOF_FLOW_CFG_MEDIAN_EN_MASK |
-        DOF_FLOW_CFG_CONF_THRESHOLD_MASK;
+        DOF_FLOW_CFG_PRIOR_ENABLE_MASK | DOF_FLOW_CFG_CONF_THRESHOLD_MASK;
   end
   if (offset == DOF_ROW_IRQ_OFFSET) return DOF_ROW_IRQ_INTERVAL_MASK;
   if (offset == DOF_INT_ENABLE_OFFSET) return DOF_INT_ALL_MASK;
@@ -73,6 +73,7 @@ function automatic logic [31:0] dp_field_mask(logic [31:0] offset);
     return DOF_CTRL_ENABLE_MASK | DOF_CTRL_SOURCE_MEMORY_MASK | DOF_CTRL_CFG_HOLD_MASK;
   end
   if (offset == DOF_FLOW_PITCH_OFFSET || offset == DOF_SRC_PITCH_OFFSET ||
+      offset == DOF_PRIOR_PITCH_OFFSET ||
       (offset >= DOF_PYR_PITCH_OFFSET(0) && offset < DOF_PYR_PITCH_OFFSET(dof_pkg::MAX_LEVELS))) begin
     return DOF_PITCH_MASK;
   end

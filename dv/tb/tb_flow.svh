@@ -6,6 +6,10 @@ typedef struct {
   int number;
   bit expect_zero;
   bit check_words;
+  bit cut;
+  bit prior_enable;
+  bit prior_used;
+  int prior_map;
 } expected_frame_t;
 
 expected_frame_t expected_frames[$];
@@ -55,8 +59,15 @@ task automatic setup_case();
   end
   layout = new(test_case.width, test_case.height, test_case.levels, dof_pkg::MAX_LEVELS);
   if ($test$plusargs("far_layout")) dp_place_far(layout, dof_pkg::MAX_LEVELS);
+  if (test_case.prior_enable != 0) layout.place_prior(test_case.levels);
   layout.add_regions(u_dram.memory);
   scoreboard = new(u_dram.memory, layout);
+  if (test_case.prior_enable != 0) begin
+    void'(scoreboard.add_prior_map(layout));
+    $display("prior map at offset 0x%0h, pitch %0d, %0dx%0d words, pyramid bases 0x%010h and 0x%010h",
+             layout.prior_offset, layout.prior_pitch, layout.prior_width, layout.prior_height,
+             layout.pyr_base[0], layout.pyr_base[1]);
+  end
   if (line_period == 0) line_period = default_line_period();
   $display("%s", test_case.summary());
   $display("line period %0d cycles, vertical blanking %0d lines (%0d before the last frame)",
@@ -72,6 +83,7 @@ function automatic logic [31:0] flow_cfg_value();
       field(test_case.iterations, DOF_FLOW_CFG_ITERATIONS_SHIFT) |
       field(test_case.input_12bit, DOF_FLOW_CFG_INPUT_12BIT_SHIFT) |
       field(test_case.median_en, DOF_FLOW_CFG_MEDIAN_EN_SHIFT) |
+      field(test_case.prior_enable, DOF_FLOW_CFG_PRIOR_ENABLE_SHIFT) |
       field(test_case.conf_threshold, DOF_FLOW_CFG_CONF_THRESHOLD_SHIFT);
 endfunction
 
@@ -101,6 +113,10 @@ task automatic program_registers(bit memory_source);
   for (int level = 0; level < int'(dof_pkg::MAX_LEVELS); level++) begin
     dp_config_write(DOF_PYR_OFFSET_OFFSET(level), layout.pyr_offset[level][31:0]);
     dp_config_write(DOF_PYR_PITCH_OFFSET(level), layout.pyr_pitch[level]);
+  end
+  if (layout.prior_pitch != 0) begin
+    dp_config_write(DOF_PRIOR_OFFSET_OFFSET, layout.prior_offset[31:0]);
+    dp_config_write(DOF_PRIOR_PITCH_OFFSET, layout.prior_pitch);
   end
   reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
   dp_config_write(DOF_INT_ENABLE_OFFSET, DOF_INT_ALL_MASK);
@@ -138,8 +154,16 @@ function automatic void expect_frame(int stream, int case_frame, int number, bit
   frame.number = number;
   frame.expect_zero = expect_zero;
   frame.check_words = 1'b1;
+  frame.cut = 1'b0;
+  frame.prior_enable = test_case.prior_enable != 0;
+  frame.prior_used = test_case.prior_used.exists(case_frame) && test_case.prior_used[case_frame];
+  frame.prior_map = 0;
   expected_frames.push_back(frame);
   scoreboard.expect_rows(stream, number, test_case.width, test_case.height);
+endfunction
+
+function automatic int frame_rows(expected_frame_t frame);
+  return frame.cut ? test_case.cut_rows : test_case.height;
 endfunction
 
 // wait for irq_frame, return LAST_FRAME and INT_STATUS, clear FRAME and ROW
@@ -155,7 +179,7 @@ task automatic check_statistics(expected_frame_t frame);
   logic [31:0] stats[$];
   logic [31:0] value;
   int mismatches;
-  stats = test_case.frame[frame.case_frame].stats;
+  stats = frame.cut ? test_case.cut_stats : test_case.frame[frame.case_frame].stats;
   reg_expect(DOF_VALID_COUNT_OFFSET, frame.expect_zero ? 32'h0 : stats[0], $sformatf(
              "VALID_COUNT of frame %0d", frame.number));
   reg_expect(DOF_STATS_FRAME_OFFSET, DOF_STATS_FRAME_VALID_MASK | 32'(frame.number[15:0]),
@@ -404,15 +428,23 @@ task automatic check_frame_end(expected_frame_t frame);
   logic [31:0] last_frame;
   logic [31:0] status;
   logic [31:0] outcome;
-  outcome = frame.expect_zero ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE;
+  logic [31:0] prior;
+  outcome = frame.cut ? DOF_OUTCOME_TRUNCATED :
+      frame.expect_zero ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE;
+  prior = frame.prior_used ? DOF_LAST_FRAME_PRIOR_MASK : 32'h0;
   wait_frame_interrupt(last_frame, status);
   $display("frame %0d ended at cycle %0d, LAST_FRAME 0x%08h, INT_STATUS 0x%08h", frame.number,
            cycle, last_frame, status);
-  check_row_progress(frame.stream, frame.number, test_case.height, $sformatf(
+  check_row_progress(frame.stream, frame.number, frame_rows(frame), $sformatf(
                      "frame %0d", frame.number));
-  if (last_frame !== (field(frame.number, DOF_LAST_FRAME_FRAME_SHIFT) | outcome)) begin
+  if (last_frame !== (field(frame.number, DOF_LAST_FRAME_FRAME_SHIFT) | prior | outcome)) begin
     fail($sformatf(
-         "LAST_FRAME 0x%08h, expected frame %0d outcome %0d", last_frame, frame.number, outcome));
+         "LAST_FRAME 0x%08h, expected frame %0d outcome %0d prior %0d",
+         last_frame,
+         frame.number,
+         outcome,
+         frame.prior_used
+         ));
   end
   if ((status & DOF_INT_FRAME_MASK) == 0) fail("irq_frame high without INT_STATUS.FRAME");
   if (!row_irq_clearing && row_irq != 0 && test_case.height >= int'(row_irq) &&
@@ -423,7 +455,11 @@ task automatic check_frame_end(expected_frame_t frame);
     fail($sformatf("error status 0x%08h after frame %0d", status & DOF_INT_ERROR_MASK, frame.number
          ));
   end
-  if (frame.check_words) begin
+  if (frame.check_words && frame.cut) begin
+    void'(scoreboard.check_flow(case_name, frame.case_frame, frame.number, test_case.cut_words,
+                                frame.expect_zero, test_case.cut_rows));
+    check_statistics(frame);
+  end else if (frame.check_words) begin
     if (scoreboard.check_flow(
             case_name,
             frame.case_frame,
@@ -434,6 +470,15 @@ task automatic check_frame_end(expected_frame_t frame);
       cover_words(test_case.frame[frame.case_frame].words, test_case.conf_threshold);
     end
     check_statistics(frame);
+  end
+  if (frame.check_words && frame.prior_enable && frame.cut) begin
+    void'(scoreboard.check_prior(case_name, frame.case_frame, frame.number, frame.prior_map,
+                                 test_case.cut_prior, level_size(
+                                 test_case.cut_rows, test_case.levels - 1), frame.expect_zero));
+  end else if (frame.check_words && frame.prior_enable) begin
+    void'(scoreboard.check_prior(case_name, frame.case_frame, frame.number, frame.prior_map,
+                                 test_case.frame[frame.case_frame].prior, level_size(
+                                 test_case.height, test_case.levels - 1), frame.expect_zero));
   end
   report_timing(frame.stream, frame.number);
   ended_frames.push_back(frame);

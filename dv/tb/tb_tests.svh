@@ -27,8 +27,7 @@ task automatic test_flow();
   wait_idle();
   check_pyramids_and_log();
   check_counters(test_case.frames, test_case.frames - 1, 1);
-  reg_expect(DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK | field(
-             test_case.frames, DOF_STATUS_NEXT_FRAME_SHIFT), "STATUS after the last frame");
+  check_prior_end();
   check_rate_registers(last_stream);
 endtask
 
@@ -61,6 +60,7 @@ task automatic test_schedule();
     u_dram.memory.clear_log();
     scoreboard.reset_rows();
     scoreboard.finished.delete();
+    scoreboard.reset_prior();
     expected_frames.delete();
     ended_frames.delete();
     program_registers(1'b0);
@@ -73,6 +73,7 @@ task automatic test_schedule();
     foreach (expected_frames[index]) check_frame_end(expected_frames[index]);
     wait_idle();
     if (pass == 0) check_pyramids_and_log();
+    if (test_case.prior_enable != 0) prior_check_reads();
 
     mismatches = 0;
     foreach (scoreboard.finished[index]) begin

@@ -315,7 +315,22 @@ module tb;
       end
       if (scoreboard != null && !rows_paused && completion.id == 2'(DOF_AXI_ID_FLOW) &&
           completion.resp == 2'b00) begin
-        scoreboard.note_flow(completion.addr, completion.bytes, completion.cycle);
+        if (scoreboard.is_prior(completion.addr)) begin
+          scoreboard.note_prior(completion.addr, completion.bytes, completion.cycle);
+        end else begin
+          scoreboard.note_flow(completion.addr, completion.bytes, completion.cycle);
+        end
+      end
+    end
+
+    // Prior requests are taken after the responses above, so that a read in the cycle after
+    // the last write response of its row finds that response.
+    if (rst_n && scoreboard != null && scoreboard.prior_maps.size() != 0 && !rows_paused) begin
+      if (m_axi_awvalid && m_axi_awready && m_axi_awid == 2'(DOF_AXI_ID_FLOW)) begin
+        scoreboard.note_prior_request(m_axi_awaddr, cycle);
+      end
+      if (m_axi_arvalid && m_axi_arready && m_axi_arid == 2'(DOF_AXI_ID_BAND)) begin
+        scoreboard.note_prior_read(m_axi_araddr, cycle);
       end
     end
   end
@@ -391,6 +406,7 @@ module tb;
   `include "tb_if.svh"
   `include "tb_reset.svh"
   `include "tb_abort_sweep.svh"
+  `include "tb_prior.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -491,6 +507,7 @@ module tb;
       "issue_times": test_issue_times();
       "stream_rate": test_stream_rate();
       "abort_sweep": test_abort_sweep();
+      "prior": test_prior();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
