@@ -17,6 +17,12 @@ RUNS = (
     ("measure_1080p_first_schedule", "schedule", 1),
 )
 
+# the runs of make measure-1080p-prior
+PRIOR_RUNS = (
+    ("measure_1080p_prior_random", "random", 3),
+    ("measure_1080p_prior_schedule", "images", 3),
+)
+
 LATENCY = re.compile(r"^frame (\d+) latency in line periods: worst (-?[\d.]+) at row (\d+)", re.M)
 BACKPRESSURE = re.compile(r"^frame (\d+) backpressure cycles (\d+)", re.M)
 VERDICT = re.compile(r"TEST (\w+) (PASSED|FAILED)")
@@ -137,10 +143,11 @@ def image_runs(figures, run, logs, frames):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("logs", type=Path, help="log folder of dv/run_tests.py")
+    parser.add_argument("--prior", action="store_true", help="read the runs with the prior map")
     arguments = parser.parse_args()
 
     figures = Figures()
-    for run, kind, frames in RUNS:
+    for run, kind, frames in (PRIOR_RUNS if arguments.prior else RUNS):
         if kind == "images":
             logs = []
             for image in range(2):
@@ -167,7 +174,8 @@ def main():
         ending(figures, run, log)
 
     figures.print()
-    print("measure-1080p: " + ("FAILED" if figures.failed else "all figures met"))
+    target = "measure-1080p-prior" if arguments.prior else "measure-1080p"
+    print(f"{target}: " + ("FAILED" if figures.failed else "all figures met"))
     return 1 if figures.failed else 0
 
 

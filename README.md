@@ -95,6 +95,7 @@ calls `make ci`.
 | `make accuracy-prior` | The fixed-point and float64 models with and without the prior map, frame by frame, on 60 px per frame of translation at 960x540, outside CI |
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, with the capacity and fill of every store, outside CI |
 | `make measure-1080p` | Three 1920x1080 frames at L=4, W=11, K=1 with the figures of the latency and throughput targets, in the simulator, outside CI |
+| `make measure-1080p-prior` | The same figures with PRIOR_ENABLE set in three 1920x1080 frames, of which the third starts from the map, in the simulator, outside CI |
 | `make pnr`, `make equivalence`, `make gate-sim` | Layout of the MAX_WIDTH 640, V_RANGE 15 build (or of one unit with `PNR_TOP=`), equivalence of its netlist with the RTL, and the synthesized netlist in the simulator from unknown values, outside CI |
 
 `make test TESTS=regex` runs the tests whose names match. Verilator builds the
