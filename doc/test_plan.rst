@@ -715,10 +715,12 @@ only part of the row.
      - Random legal configurations, blanking, latency and backpressure, one
        generated case per seed
      - Every word, outcome and counter against the model
-     - top_random_1 to top_random_10, and top_random_18, one of 40 further
+     - top_random_1 to top_random_10, top_random_18, and top_random_61 to top_random_64,
+       which draw PRIOR_ENABLE per seed (on for 61 to 63) and then check the map as
+       top_prior_cases. Seed 18 is one of 40 further
        seeds run once outside CI (11 to 50), whose other 39 passed. Seed 18
        found the warp reading an Ix/Iy word of the entering row before grad
-       had written it (see the grad_entering tests of dof_grad). Eleven seeds
+       had written it (see the grad_entering tests of dof_grad). Fifteen seeds
        rather than twenty keep the CI time within its budget
      -
    * - top_hunt_shapes
@@ -1075,6 +1077,44 @@ only part of the row.
      - As top_random
      - not in CI. Seeds 53 to 202 ran once in the simulator on the release RTL and all 150
        passed
+     -
+   * - top_prior_cases
+     - Every frame of each ``prior_`` case with PRIOR_ENABLE set: translation beyond the
+       capture range, rotation, two objects, the 240-word map, one level, and a frame cut
+       after 21 rows followed by the same frame whole
+     - Every flow word, prior word, statistic and pyramid row, LAST_FRAME.PRIOR of every
+       frame, FRAMES_PRIOR and STATUS.PRIOR_VALID at the end, every prior read after the
+       write response of its row and in row order, one pass of prior reads for each frame
+       that uses the map and none for the others
+     - top_prior_translate60_160x96_l3_w7, top_prior_translate8_128x64_l2_w5,
+       top_prior_rotate_160x96_l4_w11, top_prior_two_object_160x96_l3_w9,
+       top_prior_limit_480x16_l2, top_prior_l1_64x16, top_prior_cut_96x64_l3
+     -
+   * - top_prior_runs
+     - Four-frame runs with the map at L = 1 to 4, W = 5 to 11 and K = 1 to 3 on small frames
+     - As top_prior_cases
+     - top_prior_run_32x16_l1_w7_k3, top_prior_run_64x16_l2_w11_k1,
+       top_prior_run_48x32_l3_w5_k2, top_prior_run_48x24_l4_w9_k3
+     -
+   * - top_prior_switch
+     - PRIOR_ENABLE cleared in frame 3 of six and set again, WINDOW and ITERATIONS changed
+       under the map
+     - As top_prior_cases. Frame 3 writes no map, frame 4 runs without one and frame 5
+       uses the map of frame 4
+     - top_prior_switch
+     -
+   * - top_prior_no_reference
+     - ENABLE cleared and set while idle before frame 3 of six, or PRIOR_OFFSET moved while
+       idle before it
+     - As top_prior_cases. Frame 3 has no reference and writes a zero map at its own
+       offset, frame 4 runs without the map and frame 5 reads the map of frame 4 at the
+       new offset
+     - top_prior_no_reference, top_prior_layout_change
+     -
+   * - top_prior_memory_source
+     - Four frames with the map in memory-source mode, started by START
+     - As top_prior_cases
+     - top_prior_memory_source
      -
    * - cp_pending_frame
      - Cover point
