@@ -272,7 +272,7 @@ task automatic hunt_wait_stream();
 endtask
 
 localparam logic [31:0] HUNT_UNMAPPED[8] = '{
-    32'h02c, 32'h04c, 32'h06c, 32'h078, 32'h08c, 32'h0ac, 32'h0bc, 32'hffc
+    32'h02c, 32'h06c, 32'h078, 32'h08c, 32'h0ac, 32'h0bc, 32'h208, 32'hffc
 };
 
 // byte address bits, pprot and strobes of the command and write-one-to-clear registers

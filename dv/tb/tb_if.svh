@@ -20,16 +20,17 @@ function automatic logic [31:0] if_defined_bits(logic [11:0] offset, output bit 
     DOF_CTRL_OFFSET:
     return DOF_CTRL_ENABLE_MASK | DOF_CTRL_SOURCE_MEMORY_MASK | DOF_CTRL_CFG_HOLD_MASK;
     DOF_CMD_OFFSET: return 32'h0;
-    DOF_STATUS_OFFSET: return 32'hffff_00ff;
+    DOF_STATUS_OFFSET: return 32'hffff_01ff;
     DOF_ROW_PROGRESS_OFFSET: return DOF_ROW_PROGRESS_ROWS_MASK | DOF_ROW_PROGRESS_FRAME_MASK;
     DOF_LINE_CYCLES_OFFSET: return DOF_LINE_CYCLES_CYCLES_MASK;
     DOF_BP_CYCLES_OFFSET: return 32'hffff_ffff;
-    DOF_LAST_FRAME_OFFSET: return DOF_LAST_FRAME_OUTCOME_MASK | DOF_LAST_FRAME_FRAME_MASK;
+    DOF_LAST_FRAME_OFFSET:
+    return DOF_LAST_FRAME_OUTCOME_MASK | DOF_LAST_FRAME_PRIOR_MASK | DOF_LAST_FRAME_FRAME_MASK;
     DOF_VALID_COUNT_OFFSET: return 32'hffff_ffff;
     DOF_STATS_FRAME_OFFSET: return DOF_STATS_FRAME_FRAME_MASK | DOF_STATS_FRAME_VALID_MASK;
     DOF_FRAMES_STARTED_OFFSET, DOF_FRAMES_COMPLETE_OFFSET, DOF_FRAMES_TRUNCATED_OFFSET,
         DOF_FRAMES_ABORTED_OFFSET, DOF_FRAMES_DROPPED_OFFSET, DOF_FRAMES_NO_REF_OFFSET,
-        DOF_FRAMES_REJECTED_OFFSET:
+        DOF_FRAMES_REJECTED_OFFSET, DOF_FRAMES_PRIOR_OFFSET:
     return DOF_FRAMES_COUNT_MASK;
     DOF_SHORT_LINES_OFFSET, DOF_LONG_LINES_OFFSET, DOF_EXTRA_ROWS_OFFSET:
     return DOF_STREAM_COUNT_MASK;
@@ -44,7 +45,7 @@ function automatic logic [31:0] if_defined_bits(logic [11:0] offset, output bit 
     DOF_FLOW_CFG_OFFSET:
     return DOF_FLOW_CFG_LEVELS_MASK | DOF_FLOW_CFG_WINDOW_MASK | DOF_FLOW_CFG_ITERATIONS_MASK |
         DOF_FLOW_CFG_INPUT_12BIT_MASK | DOF_FLOW_CFG_MEDIAN_EN_MASK |
-        DOF_FLOW_CFG_CONF_THRESHOLD_MASK;
+        DOF_FLOW_CFG_PRIOR_ENABLE_MASK | DOF_FLOW_CFG_CONF_THRESHOLD_MASK;
     DOF_ROW_IRQ_OFFSET: return DOF_ROW_IRQ_INTERVAL_MASK;
     DOF_PYR_BASE_LO_OFFSET(0), DOF_PYR_BASE_LO_OFFSET(1), DOF_FLOW_BASE_LO_OFFSET,
         DOF_SRC_BASE_LO_OFFSET:
@@ -52,7 +53,8 @@ function automatic logic [31:0] if_defined_bits(logic [11:0] offset, output bit 
     DOF_PYR_BASE_HI_OFFSET(0), DOF_PYR_BASE_HI_OFFSET(1), DOF_FLOW_BASE_HI_OFFSET,
         DOF_SRC_BASE_HI_OFFSET:
     return DOF_BASE_HI_MASK;
-    DOF_FLOW_PITCH_OFFSET, DOF_SRC_PITCH_OFFSET: return DOF_PITCH_MASK;
+    DOF_FLOW_PITCH_OFFSET, DOF_SRC_PITCH_OFFSET, DOF_PRIOR_PITCH_OFFSET: return DOF_PITCH_MASK;
+    DOF_PRIOR_OFFSET_OFFSET: return DOF_PRIOR_OFFSET_MASK;
     default: begin
       mapped = 1'b0;
       return 32'h0;
@@ -85,6 +87,9 @@ function automatic void if_check_status(logic [31:0] status);
   end
   if (status[3] && status[1]) begin
     if_field_fail($sformatf("STATUS 0x%08h shows PENDING with FRONT_BUSY", status));
+  end
+  if (status[8] && !status[5]) begin
+    if_field_fail($sformatf("STATUS 0x%08h shows PRIOR_VALID without REF_VALID", status));
   end
   if (status[31:16] < if_next_frame) begin
     if_field_fail($sformatf("STATUS.NEXT_FRAME went back from %0d to %0d without rst_n",
