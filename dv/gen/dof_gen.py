@@ -135,7 +135,6 @@ LARGE_CASES = {
     "translate_1920x1080_pair": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
     "translate_1920x1080_first": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
     "prior_translate_1920x1080": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
-    "prior_translate_1920x1080_pair": ("translate", 1920, 1080, 12, 4, 3, 1, False, 0, 71),
 }
 
 # the build that a case needs where it is not the default, and scene motion in the case's
@@ -226,9 +225,8 @@ OPTIONS = {
         {"conf_threshold": 240, "input_12bit": False, "median_en": True}]},
     "translate_1920x1080_pair": {"frames": 2},
     "translate_1920x1080_first": {"frames": 1},
-    # frame 2 is the first to start from the map
+    # frame 2 is the first to start from the map; the random and the schedule runs share it
     "prior_translate_1920x1080": {"prior_enable": True, "frames": 3},
-    "prior_translate_1920x1080_pair": {"prior_enable": True, "frames": 3},
     # prior flow: every frame writes its prior map, and from frame 2 on each frame starts its
     # coarsest level from the map of the frame before. The texture of the 60 px case has the
     # octaves of a 1920-wide frame, whose coarse structure lets the map close in on the motion

@@ -2,7 +2,7 @@ MEASURE_BUILD ?= $(BUILD)/measure-1080p
 MEASURE_CASES := $(MEASURE_BUILD)/cases
 MEASURE_CASE_NAMES := translate_1920x1080 translate_1920x1080_pair translate_1920x1080_first
 MEASURE_PRIOR_BUILD ?= $(BUILD)/measure-1080p-prior
-MEASURE_PRIOR_CASE_NAMES := prior_translate_1920x1080 prior_translate_1920x1080_pair
+MEASURE_PRIOR_CASE_NAMES := prior_translate_1920x1080
 MEASURE_INPUTS := dv/gen/dof_gen.py dv/gen/dof_scenes.py dv/model/dof_model.py
 
 .PHONY: measure-1080p measure-1080p-prior
