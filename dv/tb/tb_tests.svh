@@ -144,7 +144,8 @@ function automatic void build_register_map();
   logic [31:0] flow_cfg_mask;
   flow_cfg_mask = DOF_FLOW_CFG_LEVELS_MASK | DOF_FLOW_CFG_WINDOW_MASK |
       DOF_FLOW_CFG_ITERATIONS_MASK | DOF_FLOW_CFG_INPUT_12BIT_MASK |
-      DOF_FLOW_CFG_MEDIAN_EN_MASK | DOF_FLOW_CFG_CONF_THRESHOLD_MASK;
+      DOF_FLOW_CFG_MEDIAN_EN_MASK | DOF_FLOW_CFG_PRIOR_ENABLE_MASK |
+      DOF_FLOW_CFG_CONF_THRESHOLD_MASK;
   registers.delete();
   add_register(DOF_ID_OFFSET, ACCESS_RO, DOF_ID_RESET, '0, 1'b0, "ID");
   add_register(DOF_BUILD_OFFSET, ACCESS_RO, build_value(), '0, 1'b0, "BUILD");
@@ -166,6 +167,7 @@ function automatic void build_register_map();
   add_register(DOF_FRAMES_DROPPED_OFFSET, ACCESS_RO, '0, '0, 1'b0, "FRAMES_DROPPED");
   add_register(DOF_FRAMES_NO_REF_OFFSET, ACCESS_RO, '0, '0, 1'b0, "FRAMES_NO_REF");
   add_register(DOF_FRAMES_REJECTED_OFFSET, ACCESS_RO, '0, '0, 1'b0, "FRAMES_REJECTED");
+  add_register(DOF_FRAMES_PRIOR_OFFSET, ACCESS_RO, '0, '0, 1'b0, "FRAMES_PRIOR");
   add_register(DOF_SHORT_LINES_OFFSET, ACCESS_RO, '0, '0, 1'b0, "SHORT_LINES");
   add_register(DOF_LONG_LINES_OFFSET, ACCESS_RO, '0, '0, 1'b0, "LONG_LINES");
   add_register(DOF_EXTRA_ROWS_OFFSET, ACCESS_RO, '0, '0, 1'b0, "EXTRA_ROWS");
@@ -197,6 +199,8 @@ function automatic void build_register_map();
     add_register(DOF_PYR_PITCH_OFFSET(level), ACCESS_RW, '0, DOF_PITCH_MASK, 1'b0, $sformatf(
                  "PYR_PITCH%0d", level));
   end
+  add_register(DOF_PRIOR_OFFSET_OFFSET, ACCESS_RW, '0, DOF_PRIOR_OFFSET_MASK, 1'b0, "PRIOR_OFFSET");
+  add_register(DOF_PRIOR_PITCH_OFFSET, ACCESS_RW, '0, DOF_PITCH_MASK, 1'b0, "PRIOR_PITCH");
   for (int tile = 0; tile < int'(DOF_TILES); tile++) begin
     add_register(DOF_TILE_MEAN_OFFSET(tile), ACCESS_RO, '0, '0, 1'b0, $sformatf("TILE_MEAN%0d", tile
                  ));
