@@ -236,9 +236,58 @@ task automatic sweep_after_start(int offset, bit with_reference);
 endtask
 
 // ABORT offset cycles before the first beat of a frame that follows one still in the back end.
-// The new frame starts only if its first beat comes after the drain has ended. The drain cannot
-// end before the AXI port falls quiet, but it may end any number of cycles later, so a first
-// beat after that point is judged by FRAMES_STARTED.
+// The new frame starts only if its first beat is accepted after the drain has ended, which
+// STATUS.DRAINING shows. STATUS is read back to back from the abort until DRAINING reads 0:
+// the drain was still running at the setup cycle of the last read that showed it, and had
+// ended by the completion of the first read that did not. A first beat between the two may
+// go either way and is judged by FRAMES_STARTED.
+
+// the timed write of write_near_frame_start, without waiting for the frame start
+task automatic sweep_timed_abort(int offset, output longint unsigned abort_cycle);
+  logic [31:0] unused;
+  logic error;
+  longint unsigned target;
+  longint unsigned wait_states;
+  @(negedge clk);
+  u_apb.access(DOF_CMD_OFFSET[11:0], 1'b0, '0, 4'h0, 1'b1, unused, error);
+  wait_states = u_apb.done_cycle - u_apb.setup_cycle - 1;
+  forever begin
+    @(negedge clk);
+    if (!s_axis_tvalid && u_stream.beats.size() != 0 && u_stream.beats[0].user &&
+        64'(u_stream.gap_left) > wait_states + 6) begin
+      break;
+    end
+  end
+  target = longint'(cycle) + longint'(u_stream.gap_left) + 1 - longint'(offset);
+  while (cycle + 1 + wait_states < target) @(negedge clk);
+  u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, DOF_CMD_ABORT_MASK, 4'hf, 1'b1, unused, error);
+  if (error) fail("ABORT write returned pslverr");
+  abort_cycle = u_apb.done_cycle;
+endtask
+
+task automatic sweep_poll_drain(longint unsigned abort_cycle, string when,
+                                output longint unsigned draining_at,
+                                output longint unsigned ended_by);
+  logic [31:0] status;
+  longint unsigned limit;
+  int unsigned reads;
+  draining_at = abort_cycle;
+  reads = 0;
+  limit = cycle + frame_limit(test_case.height);
+  forever begin
+    reg_read(DOF_STATUS_OFFSET, status);
+    reads++;
+    if ((status & DOF_STATUS_DRAINING_MASK) == 0) break;
+    draining_at = u_apb.setup_cycle;
+    if (cycle > limit) begin
+      fail($sformatf("STATUS 0x%08h still shows DRAINING long after the abort %s", status, when));
+      finish_test();
+    end
+  end
+  ended_by = u_apb.done_cycle;
+  $display("DRAINING after the abort %s: running at cycle %0d, ended by cycle %0d (%0d reads)",
+           when, draining_at, ended_by, reads);
+endtask
 
 task automatic sweep_before_start(int offset, bit with_reference);
   logic [31:0] status;
@@ -247,9 +296,13 @@ task automatic sweep_before_start(int offset, bit with_reference);
   longint unsigned abort_cycle;
   longint unsigned quiet;
   longint unsigned beat;
+  longint unsigned draining_at;
+  longint unsigned ended_by;
   longint unsigned limit;
   int unsigned stray;
+  int unsigned starts_before;
   string when;
+  string judged;
   int before_stream;
   int after_stream;
   bit after_started;
@@ -267,9 +320,22 @@ task automatic sweep_before_start(int offset, bit with_reference);
     fail($sformatf("STATUS 0x%08h shows no frame in the back end before the abort %s", status,
                    when));
   end
-  write_near_frame_start(DOF_CMD_OFFSET[11:0], DOF_CMD_ABORT_MASK, -offset);
-  abort_cycle = u_apb.done_cycle;
-  beat = abort_cycle + 64'(offset);
+  starts_before = tuser_cycles.size();
+  sweep_timed_abort(offset, abort_cycle);
+  sweep_poll_drain(abort_cycle, when, draining_at, ended_by);
+
+  // the first beat of the next frame
+  limit = cycle + 4 * line_period;
+  while (tuser_cycles.size() == starts_before && cycle < limit) @(posedge clk);
+  if (tuser_cycles.size() == starts_before) begin
+    fail($sformatf("the next frame's first beat was never accepted after the abort %s", when));
+    finish_test();
+  end
+  beat = tuser_cycles[starts_before];
+  if (longint'(beat) - longint'(abort_cycle) != longint'(offset)) begin
+    fail($sformatf("the first beat came %0d cycles after the ABORT, wanted %0d",
+                   longint'(beat) - longint'(abort_cycle), offset));
+  end
   wait_abort_interrupt(when);
   u_dram.memory.clear_log();
   scoreboard.reset_rows();
@@ -278,15 +344,27 @@ task automatic sweep_before_start(int offset, bit with_reference);
   sweep.last_frame = record(sweep.started, DOF_OUTCOME_ABORTED);
   sweep.started++;
   sweep.aborted++;
+
+  // the drain cannot end while a burst is outstanding or a request or write beat is offered
   quiet = first_quiet(abort_cycle);
-  if (beat < quiet) begin
+  if (quiet > ended_by) begin
+    fail($sformatf("STATUS read 0 for DRAINING by cycle %0d, but the AXI port was quiet only from cycle %0d",
+                   ended_by, quiet));
+  end
+  if (beat <= draining_at) begin
     after_started = 1'b0;
+    judged = "during the drain";
+  end else if (beat > ended_by) begin
+    after_started = 1'b1;
+    judged = "after the drain";
   end else begin
+    repeat (4) @(posedge clk);
     reg_read(DOF_FRAMES_STARTED_OFFSET, started);
     after_started = started == 32'(sweep.started + 1);
-    $display("first beat %0d cycles after the AXI port fell quiet, frame %sstarted", beat - quiet,
-             after_started ? "" : "not ");
+    judged = "near the end of the drain, judged by FRAMES_STARTED";
   end
+  $display("first beat at cycle %0d %s, frame %sexpected to start", beat, judged,
+           after_started ? "" : "not ");
   if (after_started) begin
     sweep.started++;
   end else begin
