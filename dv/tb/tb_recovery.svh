@@ -127,8 +127,40 @@ function automatic logic [31:0] case_flow_cfg(dof_tb_case frame_case);
       field(frame_case.iterations, DOF_FLOW_CFG_ITERATIONS_SHIFT) |
       field(frame_case.input_12bit, DOF_FLOW_CFG_INPUT_12BIT_SHIFT) |
       field(frame_case.median_en, DOF_FLOW_CFG_MEDIAN_EN_SHIFT) |
+      field(frame_case.prior_enable, DOF_FLOW_CFG_PRIOR_ENABLE_SHIFT) |
       field(frame_case.conf_threshold, DOF_FLOW_CFG_CONF_THRESHOLD_SHIFT);
 endfunction
+
+// Expected prior words and LAST_FRAME.PRIOR of the recovery tests, by frame number. The map
+// is placed by the layout (place_prior) and registered with the scoreboard as map 0.
+logic [31:0] prior_expected[int][$];
+bit prior_used_expected[int];
+int prior_case_frame[int];
+
+// The map that a frame must write: the case's words of the frame, or zeros for a frame
+// without a usable reference. used is the expected LAST_FRAME.PRIOR.
+function automatic void expect_prior(dof_tb_expect frame, int case_frame, bit used,
+                                     bit cut = 1'b0);
+  prior_used_expected[frame.number] = used;
+  if (frame.source.prior_enable == 0 || frame.layout.prior_pitch == 0) return;
+  prior_case_frame[frame.number] = case_frame;
+  prior_expected[frame.number] = cut ? frame.source.cut_prior :
+      frame.source.frame[case_frame].prior;
+endfunction
+
+function automatic logic [31:0] prior_record(int number, logic [31:0] outcome);
+  return record(number, outcome) |
+      ((prior_used_expected.exists(number) && prior_used_expected[number]) ?
+       DOF_LAST_FRAME_PRIOR_MASK : 32'h0);
+endfunction
+
+task automatic check_prior_words(dof_tb_expect frame);
+  logic [31:0] expected[$];
+  expected = prior_expected[frame.number];
+  void'(scoreboard.check_prior(frame.source.name, prior_case_frame[frame.number], frame.number, 0,
+                               expected, int'(level_size(frame.rows, frame.source.levels - 1)),
+                               frame.zero));
+endtask
 
 // the whole configuration of one case and layout, CTRL last
 task automatic program_config(dof_tb_case frame_case, dof_tb_layout frame_layout,
@@ -149,6 +181,10 @@ task automatic program_config(dof_tb_case frame_case, dof_tb_layout frame_layout
   for (int level = 0; level < int'(dof_pkg::MAX_LEVELS); level++) begin
     reg_write(DOF_PYR_OFFSET_OFFSET(level), frame_layout.pyr_offset[level][31:0]);
     reg_write(DOF_PYR_PITCH_OFFSET(level), frame_layout.pyr_pitch[level]);
+  end
+  if (frame_layout.prior_pitch != 0) begin
+    reg_write(DOF_PRIOR_OFFSET_OFFSET, frame_layout.prior_offset[31:0]);
+    reg_write(DOF_PRIOR_PITCH_OFFSET, frame_layout.prior_pitch);
   end
   reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
   reg_write(DOF_INT_ENABLE_OFFSET, DOF_INT_ALL_MASK);
@@ -344,7 +380,7 @@ task automatic check_end(dof_tb_expect frame);
   end_status = status;
   $display("%s ended at cycle %0d, LAST_FRAME 0x%08h, INT_STATUS 0x%08h", frame.name, cycle,
            last_frame, status);
-  if (last_frame !== (field(frame.number, DOF_LAST_FRAME_FRAME_SHIFT) | 32'(frame.outcome))) begin
+  if (last_frame !== prior_record(frame.number, 32'(frame.outcome))) begin
     fail($sformatf(
          "LAST_FRAME 0x%08h at the end of %s, expected outcome %0d",
          last_frame,
@@ -355,6 +391,7 @@ task automatic check_end(dof_tb_expect frame);
   if (frame.outcome == int'(DOF_OUTCOME_ABORTED)) return;
   check_row_progress(frame.stream, frame.number, frame.rows, frame.name);
   check_words(frame);
+  if (prior_expected.exists(frame.number)) check_prior_words(frame);
   check_frame_statistics(frame);
   report_timing(frame.stream, frame.number);
   check_frame_pyramid(frame);
