@@ -6,11 +6,12 @@ SBY ?= sby
 
 # proof folder and task, one entry each; the long tasks run outside make formal
 FORMAL_TASKS := \
-  sched.ready sched.order sched.reach sched.watch_bmc \
+  sched.ready sched.order sched.reach sched.watch_bmc sched.prior sched.prior_reach \
   rate.slots rate.wait rate.gap_bmc \
   row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
   coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
-  band.own \
+  band.own band.prior band.prior_reach \
+  post.prior post.prior_bmc post.prior_any post.prior_abort post.prior_reach \
   noref.flag noref.flag_reach noref.rows noref.rows_reach noref.pace noref.pace_reach \
   ring.release ring.release_v1 ring.release_reach ring.slots_reach ring.pyr_bmc ring.pyr_reach \
   axi.bmc axi.data axi.abort axi.watch axi.rules axi.watch_cover axi.limits_cover \
@@ -27,7 +28,7 @@ FORMAL_FIRST := sched.reach band.own sched.watch_bmc sched.ready row.lemmas
 FORMAL_ORDER = $(foreach task,$(FORMAL_FIRST),$(filter $(task),$(FORMAL_TASKS))) \
   $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
 
-.PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-noref formal-ring formal-sva
+.PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-post formal-noref formal-ring formal-sva
 
 formal:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_ORDER))
@@ -42,6 +43,7 @@ formal-rate: $(addprefix formal-task-,$(filter rate.%,$(FORMAL_TASKS)))
 formal-row: $(addprefix formal-task-,$(filter row.%,$(FORMAL_TASKS)))
 formal-coarse: $(addprefix formal-task-,$(filter coarse.%,$(FORMAL_TASKS)))
 formal-band: $(addprefix formal-task-,$(filter band.%,$(FORMAL_TASKS)))
+formal-post: $(addprefix formal-task-,$(filter post.%,$(FORMAL_TASKS)))
 formal-noref: $(addprefix formal-task-,$(filter noref.%,$(FORMAL_TASKS)))
 formal-ring: $(addprefix formal-task-,$(filter ring.%,$(FORMAL_TASKS)))
 

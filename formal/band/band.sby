@@ -1,17 +1,26 @@
 [tasks]
-own
-wrap
+own j_unit
+wrap j_unit
+prior prior_unit
+prior_reach prior_unit
 
 [options]
-mode bmc
+j_unit: mode bmc
 own: depth 36
 wrap: depth 48
+prior: mode bmc
+prior: depth 40
+prior_reach: mode cover
+prior_reach: depth 40
+prior_reach: vcd off
 
 [engines]
-abc bmc3
+j_unit: abc bmc3
+prior_unit: smtbmc yices
 
 [script]
-read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D DOF_V_RANGE=1 --top dof_formal_band \
+j_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D DOF_V_RANGE=1 --top dof_formal_band \
+prior_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D DOF_V_RANGE=1 --top dof_formal_band_prior \
   dof_pkg.sv \
   dof_ram.sv \
   dof_fifo_flop.sv \
@@ -30,8 +39,11 @@ read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D DOF_V_RANGE=1
   dof_band_store.sv \
   dof_band.sv \
   dof_formal_band_check.sv \
-  dof_formal_band.sv
-prep -top dof_formal_band
+  dof_formal_band.sv \
+  dof_formal_band_prior.sv
+j_unit: prep -top dof_formal_band
+prior_unit: prep -top dof_formal_band_prior
+prior: chformal -remove -cover
 flatten
 opt -full
 memory_map
@@ -62,3 +74,4 @@ setundef -anyseq
 ../../rtl/dof_band.sv
 dof_formal_band_check.sv
 dof_formal_band.sv
+dof_formal_band_prior.sv

@@ -3,6 +3,7 @@ module dof_formal_sched
 #(
     parameter  int unsigned LATENCY_MAX = 6,
     parameter  int unsigned FRAMES      = 0,
+    parameter  int unsigned PRIOR       = 0,
     localparam int unsigned LATENCY_W   = $clog2(LATENCY_MAX + 1)
 ) (
     input logic                           clk,
@@ -24,6 +25,10 @@ module dof_formal_sched
     input logic                           flow_credit,
     input logic                           flow_row_done,
     input logic                           stats_done,
+    input logic                           prior_offered,
+    input dof_prior_beat_t                prior_payload,
+    input logic                           prior_credit,
+    input logic                           prior_row_done,
     input logic          [ LATENCY_W-1:0] latency,
     input logic          [   LEVEL_W-1:0] watch_level,
     input logic          [       X_W-1:0] watch_x,
@@ -72,6 +77,15 @@ module dof_formal_sched
   logic                            result_valid;
   dof_result_t                     result;
   logic          [           23:0] line_cycles;
+  logic                            report_prior;
+  logic                            prior_valid;
+  logic                            prior_start;
+  logic                            prior_buffer;
+  logic                            prior_release;
+  logic                            prior_beat_valid;
+  dof_prior_beat_t                 prior_beat;
+  logic                            prior_result_valid;
+  dof_result_t                     prior_result;
 
   // reset in the first cycle; the proof starts from the declared value, and
   // this top is never built
@@ -247,6 +261,74 @@ module dof_formal_sched
     assume (!flow_row_done || writes_owed != '0);
   end
 
+  // Without PRIOR the map is off and its ports are idle. With it, band
+  // reads the map of the back frame from prior_start in row order, at most
+  // PRIOR_STORE_ROWS rows ahead of the releases, and post frees and writes
+  // only prior rows that it has received. The memory reads whole 64-byte
+  // blocks, so a row arrives as a multiple of four beats.
+  localparam int unsigned PRIOR_COUNT_W = HEIGHT_W + 1;
+
+  typedef logic [PRIOR_COUNT_W-1:0] prior_count_t;
+
+  logic [LEVEL_W-1:0] prior_level;
+  prior_count_t prior_height;
+  logic [WIDTH_W-1:0] prior_beats;
+  logic prior_reading;
+  prior_count_t prior_sent;
+  prior_count_t prior_released;
+  logic [WIDTH_W-1:0] prior_beat_index;
+  prior_count_t prior_credits_owed;
+  prior_count_t prior_writes_owed;
+  logic prior_row_emitted;
+
+  assign prior_level = LEVEL_W'(cfg.levels - 1'b1);
+  assign prior_height = PRIOR_COUNT_W'(level_size(32'(cfg.height), 32'(prior_level)));
+  assign prior_beats = WIDTH_W'((level_size(32'(cfg.width), 32'(prior_level)) + 15) / 16 * 4);
+  assign prior_row_emitted = prior_result_valid && prior_result.line_end;
+  assign prior_beat_valid = prior_offered && prior_reading && prior_sent < prior_height
+      && prior_sent < prior_released + PRIOR_COUNT_W'(PRIOR_STORE_ROWS);
+  assign prior_beat.words = prior_payload.words;
+  assign prior_beat.last = prior_beat_index == prior_beats - 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prior_reading      <= 1'b0;
+      prior_sent         <= '0;
+      prior_released     <= '0;
+      prior_beat_index   <= '0;
+      prior_credits_owed <= '0;
+      prior_writes_owed  <= '0;
+    end else begin
+      if (prior_start) begin
+        prior_reading <= 1'b1;
+      end
+      if (prior_beat_valid) begin
+        prior_beat_index <= prior_beat.last ? '0 : prior_beat_index + 1'b1;
+        if (prior_beat.last) begin
+          prior_sent <= prior_sent + 1'b1;
+        end
+      end
+      if (prior_release) begin
+        prior_released <= prior_released + 1'b1;
+      end
+      prior_credits_owed <= prior_credits_owed + PRIOR_COUNT_W'(prior_row_emitted)
+          - PRIOR_COUNT_W'(prior_credit);
+      prior_writes_owed <= prior_writes_owed + PRIOR_COUNT_W'(prior_row_emitted)
+          - PRIOR_COUNT_W'(prior_row_done);
+    end
+  end
+
+  always_comb begin
+    if (PRIOR == 0) begin
+      assume (!cfg.prior_enable && !prior_offered && !prior_credit && !prior_row_done);
+    end else begin
+      assume (cfg.prior_enable || !u_sched.u_frame.front_prior);
+      assume (32'(level_size(32'(cfg.width), 32'(prior_level))) <= PRIOR_MAX_WIDTH);
+      assume (!prior_credit || prior_credits_owed != '0);
+      assume (!prior_row_done || prior_writes_owed != '0);
+    end
+  end
+
   dof_sched u_sched (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -302,17 +384,17 @@ module dof_formal_sched
       .result          (result),
       .flow_credit     (flow_credit),
       .flow_row_done   (flow_row_done),
-      .report_prior      (),
-      .prior_valid       (),
-      .prior_start       (),
-      .prior_buffer      (),
-      .prior_release     (),
-      .prior_beat_valid  (1'b0),
-      .prior_beat        ('0),
-      .prior_result_valid(),
-      .prior_result      (),
-      .prior_credit      (1'b0),
-      .prior_row_done    (1'b0),
+      .report_prior      (report_prior),
+      .prior_valid       (prior_valid),
+      .prior_start       (prior_start),
+      .prior_buffer      (prior_buffer),
+      .prior_release     (prior_release),
+      .prior_beat_valid  (prior_beat_valid),
+      .prior_beat        (prior_beat),
+      .prior_result_valid(prior_result_valid),
+      .prior_result      (prior_result),
+      .prior_credit      (prior_credit),
+      .prior_row_done    (prior_row_done),
       .stats_done      (stats_done),
       .line_cycles     (line_cycles)
   );
@@ -338,6 +420,31 @@ module dof_formal_sched
       .back_end      (back_end),
       .back_aborted  (back_aborted)
   );
+
+  if (PRIOR != 0) begin : g_prior
+    dof_formal_sched_prior u_prior (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cfg               (cfg),
+        .back_frame        (back_frame),
+        .issue             (issue),
+        .prior_beat        (prior_beat),
+        .prior_result      (prior_result),
+        .uses_prior        (u_sched.u_frame.front_prior),
+        .back_start        (back_start),
+        .back_end          (back_end),
+        .back_aborted      (back_aborted),
+        .prior_start       (prior_start),
+        .prior_buffer      (prior_buffer),
+        .prior_release     (prior_release),
+        .prior_beat_valid  (prior_beat_valid),
+        .issue_valid       (issue_valid),
+        .issue_first       (issue_first),
+        .prior_result_valid(prior_result_valid),
+        .prior_credit      (prior_credit),
+        .prior_row_done    (prior_row_done)
+    );
+  end
 
   // watched pixels, held for the trace and inside the frame
   if (FRAMES != 0) begin : g_watch

@@ -5,6 +5,8 @@ reach cover_task one_frame
 watch watch_unit
 watch_pdr watch_unit
 watch_bmc watch_unit
+prior prior_unit
+prior_reach prior_unit
 
 
 [options]
@@ -20,6 +22,11 @@ watch: vcd off
 watch_pdr: mode prove
 watch_bmc: mode bmc
 watch_bmc: depth 41
+prior: mode bmc
+prior: depth 44
+prior_reach: mode cover
+prior_reach: depth 44
+prior_reach: vcd off
 
 [engines]
 ready: smtbmc yices
@@ -28,6 +35,7 @@ cover_task: smtbmc yices
 watch: smtbmc bitwuzla
 watch_pdr: abc pdr
 watch_bmc: smtbmc yices
+prior_unit: smtbmc yices
 
 [script]
 one_frame: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_sched \
@@ -52,6 +60,28 @@ watch_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G F
   dof_formal_sched_check.sv \
   dof_formal_sched_watch.sv \
   dof_formal_sched.sv
+prior_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G PRIOR=1 --top dof_formal_sched \
+  dof_pkg.sv \
+  dof_ram.sv \
+  fakeram_512x8.sv \
+  fakeram7_256x32.sv \
+  fakeram7_128x64.sv \
+  fakeram_256x64.sv \
+  fakeram_256x128.sv \
+  fakeram7_256x256.sv \
+  fakeram7_2048x39.sv \
+  dof_sched_ready.sv \
+  dof_sched_group.sv \
+  dof_sched_issue.sv \
+  dof_sched_coarse.sv \
+  dof_sched_release.sv \
+  dof_sched_rate.sv \
+  dof_formal_sched_frame.sv \
+  dof_sched.sv \
+  dof_formal_sched_check.sv \
+  dof_formal_sched_watch.sv \
+  dof_formal_sched_prior.sv \
+  dof_formal_sched.sv
 prep -top dof_formal_sched
 flatten
 ready: chformal -remove c:u_check.p_* c:*p_i_present %d c:*p_j_present %d c:*p_coarse_complete %d c:*p_i_held %d c:*p_j_held %d c:*p_row_buffer %d
@@ -59,6 +89,8 @@ order: chformal -remove c:*p_i_present c:*p_j_present c:*p_coarse_complete c:*p_
 prove_task: chformal -remove -cover
 watch_unit: chformal -remove -cover
 watch_unit: chformal -remove c:u_check.*
+prior: chformal -remove -cover
+prior_unit: chformal -remove c:u_check.*
 opt -full
 memory_map
 opt -full
@@ -90,3 +122,5 @@ setundef -anyseq
 dof_formal_sched_check.sv
 dof_formal_sched_watch.sv
 dof_formal_sched.sv
+dof_formal_sched_frame.sv
+dof_formal_sched_prior.sv
