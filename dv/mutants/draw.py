@@ -3,7 +3,8 @@
 
 Rows already in the table are never redrawn or changed. A unit's share of the
 total is fixed in the first draw that finds its RTL, and a later draw adds rows
-only where a unit holds fewer rows than that share.
+only where a unit holds fewer rows than that share. A draw with --since adds a
+given number of rows over the lines that a revision of the tree did not have.
 """
 
 import argparse
@@ -607,7 +608,13 @@ def main():
     parser.add_argument("--date", default=datetime.date.today().isoformat())
     parser.add_argument("--list", action="store_true",
                         help="print every unit's logic and candidate lines and stop")
+    parser.add_argument("--since", metavar="REVISION",
+                        help="draw only over lines that the file did not hold at this revision")
+    parser.add_argument("--rows", type=int, default=5,
+                        help="rows drawn with --since, the larger half of them control")
     arguments = parser.parse_args()
+    if arguments.since:
+        return draw_new_lines(arguments)
 
     existing = read_table(arguments.table)
     taken = {(row["file"], row["old"]) for row in existing}
@@ -704,6 +711,86 @@ def main():
     write_rows(arguments.table, existing, new_rows, arguments.seed, arguments.date,
                {unit: shares[unit] for unit in sorted(plan)
                 if unit not in fixed and sum(shares[unit])})
+    print(f"{len(new_rows)} rows added to {arguments.table}")
+    return 0
+
+
+def old_lines(relative, revision):
+    """Stripped lines of a file at a revision, empty where it did not exist."""
+    completed = subprocess.run(["git", "-C", str(ROOT), "show", f"{revision}:{relative}"],
+                               stdout=subprocess.PIPE, stderr=subprocess.DEVNULL, text=True)
+    if completed.returncode != 0:
+        return set()
+    return {text.strip() for text in completed.stdout.splitlines()}
+
+
+def draw_new_lines(arguments):
+    """Rows over the candidate lines that are new since a revision, across all units."""
+    revision = subprocess.run(["git", "-C", str(ROOT), "rev-parse", "--short",
+                               arguments.since], stdout=subprocess.PIPE, text=True, check=True)
+    revision = revision.stdout.strip()
+    existing = read_table(arguments.table)
+    taken = {(row["file"], row["old"]) for row in existing}
+    candidates = {"control": [], "data": []}
+    owner = {}
+    scans = {}
+    for unit in UNITS:
+        for path in unit_files(unit):
+            relative = str(path.relative_to(ROOT))
+            before = old_lines(relative, revision)
+            scans[relative] = scan_file(path)
+            for line in scans[relative]:
+                text = line.text.strip()
+                if not line.logic or text in before or (relative, text) in taken:
+                    continue
+                if "\t" not in line.text and candidate(line):
+                    candidates[line.klass].append(f"{relative}:{line.number:05d}")
+                    owner[relative] = unit
+    control = min(arguments.rows - arguments.rows // 2, len(candidates["control"]))
+    data = min(arguments.rows - control, len(candidates["data"]))
+    print(f"new lines since {revision}: control {len(candidates['control'])}"
+          f"  data {len(candidates['data'])}  drawn {control}+{data}")
+    if arguments.list:
+        for klass in candidates:
+            for pick in candidates[klass]:
+                print(klass, pick)
+        return 0
+
+    used = re.findall(r"\bM(\d+)\b", arguments.table.read_text()) if arguments.table.exists() else []
+    next_id = 1 + max([int(number) for number in used] or [0])
+    new_rows = []
+    with tempfile.TemporaryDirectory() as folder:
+        for klass, count in (("control", control), ("data", data)):
+            key = f"{arguments.seed}:since:{revision}:{klass}"
+            for pick in sorted(shuffle(candidates[klass], count, key, folder)):
+                relative, number = pick.rsplit(":", 1)
+                line = scans[relative][int(number) - 1]
+                sites = operator_sites(line)
+                operator = shuffle([name for name in OPERATORS if name in sites], 1,
+                                   f"{arguments.seed}:{pick}:operator", folder)[0]
+                labels = [str(index) for index in range(len(sites[operator]))]
+                site = int(shuffle(labels, 1, f"{arguments.seed}:{pick}:site", folder)[0])
+                unit = owner[relative]
+                list_path, test = UNITS[unit]
+                if not test and (ROOT / list_path).exists():
+                    test = first_test(ROOT / list_path)
+                new_rows.append({
+                    "id": f"M{next_id:02d}", "unit": unit, "file": relative,
+                    "line": str(line.number), "class": klass, "operator": operator,
+                    "old": line.text.strip(),
+                    "new": apply_site(line.text, sites[operator][site]).strip(),
+                    "test": test or "-",
+                })
+                next_id += 1
+    if not new_rows:
+        print("no rows drawn")
+        return 0
+    text = arguments.table.read_text()
+    text += (f"# draw seed {arguments.seed}, {arguments.date}, {len(new_rows)} rows over the"
+             f" lines new since {revision}\n")
+    for row in new_rows:
+        text += "\t".join(row[column] for column in COLUMNS) + "\n"
+    arguments.table.write_text(text)
     print(f"{len(new_rows)} rows added to {arguments.table}")
     return 0
 

@@ -313,10 +313,22 @@ module dof_formal_band_prior
     end
   end
 
+  // The row offset is summed one pitch per request, because a multiply
+  // would dominate the solver's work.
+  logic [AXI_ADDR_W-1:0] row_offset;
   logic [AXI_ADDR_W-1:0] row_addr;
 
-  assign row_addr = cfg.pyr_base[held_buffer] + AXI_ADDR_W'(cfg.prior_offset)
-      + AXI_ADDR_W'(band_req.row) * AXI_ADDR_W'(cfg.prior_pitch);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_offset <= '0;
+    end else if (abort || prior_start) begin
+      row_offset <= '0;
+    end else if (band_req_valid && band_req_ready && band_req.prior) begin
+      row_offset <= row_offset + AXI_ADDR_W'(cfg.prior_pitch);
+    end
+  end
+
+  assign row_addr = cfg.pyr_base[held_buffer] + AXI_ADDR_W'(cfg.prior_offset) + row_offset;
 
   // every beat on the prior port was read for the frame that owns the map
   p_prior_owner :

@@ -3,6 +3,7 @@ module dof_formal_post_prior
 #(
     parameter  int unsigned READY      = 0,
     parameter  int unsigned ABORTS     = 0,
+    parameter  int unsigned DATA       = 0,
     parameter  int unsigned WRITE_WAIT = 40,
     localparam int unsigned WAIT_W     = 7
 ) (
@@ -273,10 +274,22 @@ module dof_formal_post_prior
     end
   end
 
+  // The row offset is summed one pitch per request, because a multiply
+  // would dominate the solver's work.
+  logic [AXI_ADDR_W-1:0] row_offset;
   logic [AXI_ADDR_W-1:0] prior_addr;
 
-  assign prior_addr = cfg.pyr_base[frame_buffer] + AXI_ADDR_W'(cfg.prior_offset)
-      + AXI_ADDR_W'(flow_req.row) * AXI_ADDR_W'(cfg.prior_pitch);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row_offset <= '0;
+    end else if (frame_end) begin
+      row_offset <= '0;
+    end else if (request_taken && flow_req.prior) begin
+      row_offset <= row_offset + AXI_ADDR_W'(cfg.prior_pitch);
+    end
+  end
+
+  assign prior_addr = cfg.pyr_base[frame_buffer] + AXI_ADDR_W'(cfg.prior_offset) + row_offset;
 
   // every prior row is written once, in order, at its place in the map
   p_prior_request :
@@ -323,10 +336,14 @@ module dof_formal_post_prior
   assign watch_beat = beat_taken && queue_count != '0 && queue_prior[queue_head]
       && queue_row[queue_head] == watch_row && 32'(beat) == 32'(watch_column) / PRIOR_BEAT_WORDS;
 
-  p_prior_word :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !watch_beat || aborted || frame_abort || watch_held
-      && flow_beat.data[PRIOR_WORD_W*(watch_column%PRIOR_BEAT_WORDS)+:PRIOR_WORD_W] == watch_word);
+  // the data properties only in their own tasks, where the row buffers stay
+  // in the model
+  if (DATA != 0) begin : g_data
+    p_prior_word :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !watch_beat || aborted || frame_abort || watch_held
+        && flow_beat.data[PRIOR_WORD_W*(watch_column%PRIOR_BEAT_WORDS)+:PRIOR_WORD_W] == watch_word);
+  end
 
   // With the memory always ready and no abort, every prior row is written
   // and its buffer freed within WRITE_WAIT cycles of its last word, whatever

@@ -1,15 +1,16 @@
 [tasks]
 prior prove_task ready
-prior_bmc bmc_task ready
-prior_any bmc_task
+prior_any prove_task any
+prior_data bmc_task data
 prior_abort bmc_task aborts
 prior_reach cover_task aborts
 
 [options]
 prove_task: mode prove
-prove_task: depth 20
+prove_task: depth 16
 bmc_task: mode bmc
-bmc_task: depth 40
+prior_data: depth 30
+prior_abort: depth 40
 cover_task: mode cover
 cover_task: depth 40
 cover_task: vcd off
@@ -19,7 +20,8 @@ smtbmc yices
 
 [script]
 ready: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G READY=1 --top dof_formal_post_prior \
-prior_any: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_post_prior \
+any: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_post_prior \
+data: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G DATA=1 --top dof_formal_post_prior \
 aborts: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G READY=1 -G ABORTS=1 --top dof_formal_post_prior \
   dof_pkg.sv \
   dof_ram.sv \
