@@ -129,7 +129,7 @@ module dof_formal_band_prior
   assign coarsest_height = COUNT_W'(level_size(32'(cfg.height), 32'(coarsest)));
   assign coarsest_width  = WIDTH_W'(level_size(32'(cfg.width), 32'(coarsest)));
   assign row_bytes       = ROW_BYTES_W'(16 * ((32'(coarsest_width) + 3) / 4));
-  assign row_beats       = BEATS_W'((32'(row_bytes) + 63) / 64 * 4);
+  assign row_beats       = BEATS_W'((32'(coarsest_width) + 3) / 4);
 
   mark_t beat_mark;
 
@@ -174,9 +174,22 @@ module dof_formal_band_prior
     end
   end
 
-  // The back end takes a frame only after the frame before has ended, which
-  // a frame that uses the map does only once every prior row has been used,
-  // or after a drain. Sched releases only rows that it holds.
+  // The back end takes the oldest frame of the band once the frame before
+  // has ended, and starts its map at most once. A frame that uses the map
+  // ends only once every prior row has been used, or after a drain. Sched
+  // releases only rows that it holds.
+  logic started_map;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_map <= 1'b0;
+    end else if (frame_done) begin
+      started_map <= 1'b0;
+    end else if (prior_start) begin
+      started_map <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (!started) begin
       assume (!rst_n);
@@ -192,10 +205,11 @@ module dof_formal_band_prior
     assume (32'(coarsest_width) <= PRIOR_MAX_WIDTH);
     assume (32'(cfg.prior_pitch) >= 4 * 32'(coarsest_width));
     assume (!frame_valid || in_band != 2'd2);
-    assume (!frame_done || in_band != '0 && !frame_drop);
+    assume (!frame_done || in_band != '0 && !frame_drop && (halted || !reading
+            || rows_received == coarsest_height && rows_released == coarsest_height));
     assume (!frame_drop || in_band == 2'd2 && !halted);
     assume (!abort || !prior_start);
-    assume (!prior_start || !halted
+    assume (!prior_start || !halted && in_band != '0 && !frame_done && !started_map
             && (!reading || rows_received == coarsest_height && rows_released == coarsest_height));
     assume (!prior_release || reading && !halted && rows_released < rows_received);
     for (int level = 0; level < MAX_LEVELS; level++) begin
@@ -270,7 +284,7 @@ module dof_formal_band_prior
       .frame_ready       (frame_ready),
       .frame             (front),
       .frame_done        (frame_done),
-      .frame_aborted     (1'b0),
+      .frame_aborted     (frame_done && halted),
       .frame_abort       (halted),
       .frame_drop        (frame_drop),
       .axi_drained       (drained),

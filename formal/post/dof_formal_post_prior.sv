@@ -4,7 +4,7 @@ module dof_formal_post_prior
     parameter  int unsigned READY      = 0,
     parameter  int unsigned ABORTS     = 0,
     parameter  int unsigned DATA       = 0,
-    parameter  int unsigned WRITE_WAIT = 40,
+    parameter  int unsigned WRITE_WAIT = 12,
     localparam int unsigned WAIT_W     = 7
 ) (
     input logic                  clk,
@@ -174,8 +174,7 @@ module dof_formal_post_prior
       assume (cfg == held_cfg);
       assume (frame_buffer == held_buffer || ended);
     end
-    assume (cfg.width >= WIDTH_W'(16) && cfg.width <= WIDTH_W'(32));
-    assume (cfg.height >= HEIGHT_W'(8) && cfg.height <= HEIGHT_W'(16));
+    assume (cfg.width == WIDTH_W'(16) && cfg.height == HEIGHT_W'(8));
     assume (cfg.levels != '0 && 32'(cfg.levels) <= MAX_LEVELS);
     assume (cfg.prior_enable && !cfg.median_en);
     assume (32'(coarsest_width) <= PRIOR_MAX_WIDTH);

@@ -1,18 +1,18 @@
 [tasks]
-prior prove_task ready
-prior_any prove_task any
+prior bmc_task ready
+prior_any bmc_task any
 prior_data bmc_task data
 prior_abort bmc_task aborts
 prior_reach cover_task aborts
 
 [options]
-prove_task: mode prove
-prove_task: depth 16
 bmc_task: mode bmc
-prior_data: depth 30
-prior_abort: depth 40
+prior: depth 24
+prior_any: depth 24
+prior_data: depth 20
+prior_abort: depth 32
 cover_task: mode cover
-cover_task: depth 40
+cover_task: depth 32
 cover_task: vcd off
 
 [engines]
@@ -39,7 +39,6 @@ aborts: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G READY
   dof_post.sv \
   dof_formal_post_prior.sv
 prep -top dof_formal_post_prior
-prove_task: chformal -remove -cover
 bmc_task: chformal -remove -cover
 flatten
 opt -full

@@ -264,8 +264,8 @@ module dof_formal_sched
   // Without PRIOR the map is off and its ports are idle. With it, band
   // reads the map of the back frame from prior_start in row order, at most
   // PRIOR_STORE_ROWS rows ahead of the releases, and post frees and writes
-  // only prior rows that it has received. The memory reads whole 64-byte
-  // blocks, so a row arrives as a multiple of four beats.
+  // only prior rows that it has received. Band drops the padding beats of
+  // the last 64-byte block of a row.
   localparam int unsigned PRIOR_COUNT_W = HEIGHT_W + 1;
 
   typedef logic [PRIOR_COUNT_W-1:0] prior_count_t;
@@ -283,7 +283,8 @@ module dof_formal_sched
 
   assign prior_level = LEVEL_W'(cfg.levels - 1'b1);
   assign prior_height = PRIOR_COUNT_W'(level_size(32'(cfg.height), 32'(prior_level)));
-  assign prior_beats = WIDTH_W'((level_size(32'(cfg.width), 32'(prior_level)) + 15) / 16 * 4);
+  assign prior_beats = WIDTH_W'((level_size(32'(cfg.width), 32'(prior_level))
+      + PRIOR_BEAT_WORDS - 1) / PRIOR_BEAT_WORDS);
   assign prior_row_emitted = prior_result_valid && prior_result.line_end;
   assign prior_beat_valid = prior_offered && prior_reading && prior_sent < prior_height
       && prior_sent < prior_released + PRIOR_COUNT_W'(PRIOR_STORE_ROWS);

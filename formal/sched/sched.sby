@@ -40,26 +40,6 @@ prior_unit: smtbmc yices
 [script]
 one_frame: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_sched \
 watch_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G FRAMES=1 --top dof_formal_sched \
-  dof_pkg.sv \
-  dof_ram.sv \
-  fakeram_512x8.sv \
-  fakeram7_256x32.sv \
-  fakeram7_128x64.sv \
-  fakeram_256x64.sv \
-  fakeram_256x128.sv \
-  fakeram7_256x256.sv \
-  fakeram7_2048x39.sv \
-  dof_sched_ready.sv \
-  dof_sched_group.sv \
-  dof_sched_issue.sv \
-  dof_sched_coarse.sv \
-  dof_sched_release.sv \
-  dof_sched_rate.sv \
-  dof_sched_frame.sv \
-  dof_sched.sv \
-  dof_formal_sched_check.sv \
-  dof_formal_sched_watch.sv \
-  dof_formal_sched.sv
 prior_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G PRIOR=1 --top dof_formal_sched \
   dof_pkg.sv \
   dof_ram.sv \
@@ -76,7 +56,8 @@ prior_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G P
   dof_sched_coarse.sv \
   dof_sched_release.sv \
   dof_sched_rate.sv \
-  dof_formal_sched_frame.sv \
+~prior_unit: dof_sched_frame.sv \
+prior_unit: dof_formal_sched_frame.sv \
   dof_sched.sv \
   dof_formal_sched_check.sv \
   dof_formal_sched_watch.sv \
