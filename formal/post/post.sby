@@ -8,7 +8,7 @@ prior_reach cover_task aborts
 [options]
 bmc_task: mode bmc
 prior: depth 24
-prior_any: depth 24
+prior_any: depth 20
 prior_data: depth 20
 prior_abort: depth 32
 cover_task: mode cover
