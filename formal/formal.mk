@@ -11,14 +11,14 @@ FORMAL_TASKS := \
   row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
   coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
   band.own band.prior band.prior_reach \
-  post.prior post.prior_any post.prior_data post.prior_abort post.prior_reach \
+  post.prior post.prior_any post.prior_data post.prior_reach \
   noref.flag noref.flag_reach noref.rows noref.rows_reach noref.pace noref.pace_reach \
   ring.release ring.release_v1 ring.release_reach ring.slots_reach ring.pyr_bmc ring.pyr_reach \
   axi.bmc axi.data axi.abort axi.watch axi.rules axi.watch_cover axi.limits_cover \
   line_store.image line_store.search line_store.gradient
 FORMAL_LONG_TASKS := \
   sched.watch sched.watch_pdr \
-  rate.gap rate.reach band.wrap noref.pace_deep ring.slots ring.pyr \
+  rate.gap rate.reach band.wrap noref.pace_deep ring.slots ring.pyr post.prior_abort \
   axi.full \
   line_store.image_data line_store.search_data line_store.gradient_data
 

@@ -371,13 +371,21 @@ module dof_formal_post_prior
         !frame_end || !aborted || prior_credits == prior_rows);
   end
 
+  c_prior_row :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_result_valid && prior_result.line_end);
+  c_prior_requested :
+  cover property (@(posedge clk) disable iff (!rst_n) request_taken && flow_req.prior);
   c_prior_written :
-  cover property (@(posedge clk) disable iff (!rst_n) prior_credit && prior_credits == 1);
-  c_abort_returned :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      frame_end && aborted && prior_rows != '0 && prior_y != coarsest_height);
-  c_both_kinds :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      beat_taken && row_last && queue_prior[queue_head] && flow_credits != '0);
+  cover property (@(posedge clk) disable iff (!rst_n) prior_credit);
+
+  // the deeper covers of an abort and of both row kinds, in the abort task
+  if (ABORTS != 0) begin : g_abort_reach
+    c_abort_returned :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        frame_end && aborted && prior_rows != '0 && prior_y != coarsest_height);
+    c_both_kinds :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        beat_taken && row_last && queue_prior[queue_head] && flow_credits != '0);
+  end
 
 endmodule

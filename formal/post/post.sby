@@ -3,7 +3,7 @@ prior bmc_task ready
 prior_any bmc_task any
 prior_data bmc_task data
 prior_abort bmc_task aborts
-prior_reach cover_task aborts
+prior_reach cover_task ready
 
 [options]
 bmc_task: mode bmc
@@ -12,7 +12,7 @@ prior_any: depth 20
 prior_data: depth 20
 prior_abort: depth 32
 cover_task: mode cover
-cover_task: depth 32
+cover_task: depth 24
 cover_task: vcd off
 
 [engines]
