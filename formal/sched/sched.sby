@@ -5,6 +5,8 @@ reach cover_task one_frame
 watch watch_unit
 watch_pdr watch_unit
 watch_bmc watch_unit
+prior prior_unit
+prior_reach prior_unit
 
 
 [options]
@@ -20,6 +22,11 @@ watch: vcd off
 watch_pdr: mode prove
 watch_bmc: mode bmc
 watch_bmc: depth 41
+prior: mode bmc
+prior: depth 44
+prior_reach: mode cover
+prior_reach: depth 44
+prior_reach: vcd off
 
 [engines]
 ready: smtbmc yices
@@ -28,10 +35,12 @@ cover_task: smtbmc yices
 watch: smtbmc bitwuzla
 watch_pdr: abc pdr
 watch_bmc: smtbmc yices
+prior_unit: smtbmc yices
 
 [script]
 one_frame: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_sched \
 watch_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G FRAMES=1 --top dof_formal_sched \
+prior_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G PRIOR=1 --top dof_formal_sched \
   dof_pkg.sv \
   dof_ram.sv \
   fakeram_512x8.sv \
@@ -44,13 +53,16 @@ watch_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G F
   dof_sched_ready.sv \
   dof_sched_group.sv \
   dof_sched_issue.sv \
+  dof_sched_prior.sv \
   dof_sched_coarse.sv \
   dof_sched_release.sv \
   dof_sched_rate.sv \
-  dof_sched_frame.sv \
+~prior_unit: dof_sched_frame.sv \
+prior_unit: dof_formal_sched_frame.sv \
   dof_sched.sv \
   dof_formal_sched_check.sv \
   dof_formal_sched_watch.sv \
+  dof_formal_sched_prior.sv \
   dof_formal_sched.sv
 prep -top dof_formal_sched
 flatten
@@ -59,6 +71,8 @@ order: chformal -remove c:*p_i_present c:*p_j_present c:*p_coarse_complete c:*p_
 prove_task: chformal -remove -cover
 watch_unit: chformal -remove -cover
 watch_unit: chformal -remove c:u_check.*
+prior: chformal -remove -cover
+prior_unit: chformal -remove c:u_check.*
 opt -full
 memory_map
 opt -full
@@ -81,6 +95,7 @@ setundef -anyseq
 ../../rtl/dof_sched_ready.sv
 ../../rtl/dof_sched_group.sv
 ../../rtl/dof_sched_issue.sv
+../../rtl/dof_sched_prior.sv
 ../../rtl/dof_sched_coarse.sv
 ../../rtl/dof_sched_release.sv
 ../../rtl/dof_sched_rate.sv
@@ -90,3 +105,5 @@ setundef -anyseq
 dof_formal_sched_check.sv
 dof_formal_sched_watch.sv
 dof_formal_sched.sv
+dof_formal_sched_frame.sv
+dof_formal_sched_prior.sv
