@@ -9,7 +9,7 @@ FORMAL_TASKS := \
   sched.ready sched.order sched.reach sched.watch_bmc \
   rate.slots rate.wait rate.gap_bmc \
   row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
-  coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
+  coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 coarse.prior coarse.prior_l2 coarse.prior_reach \
   band.own \
   noref.flag noref.flag_reach noref.rows noref.rows_reach noref.pace noref.pace_reach \
   ring.release ring.release_v1 ring.release_reach ring.slots_reach ring.pyr_bmc ring.pyr_reach \
