@@ -538,6 +538,13 @@ module dof_sched_coarse
       frame_start && !flush && !prior_use |-> u_prior.held == '0 && u_prior.write_beat == '0
       && !prior_beat_valid);
 
+  // Rows kept at a frame start must be the next frame's own, so no row past the
+  // frame's own height may arrive before its last row is released.
+  a_last_release_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_release && prior_frame && 32'(u_prior.released) + 1 == 32'(level_heights[levels-1'b1])
+      |-> u_prior.held == HEIGHT_W'(1) && u_prior.write_beat == '0 && !prior_beat_valid);
+
   a_prior_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
       fetch_state != FETCH_IDLE && fetch_prior |-> prior_frame);
