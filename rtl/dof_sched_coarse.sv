@@ -462,27 +462,6 @@ module dof_sched_coarse
     end
   end
 
-`ifndef SYNTHESIS
-  a_prepare_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prepare_valid && !flush && !frame_start |-> fetch_state == FETCH_IDLE);
-
-  a_write_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) store_pending |-> !write_valid);
-
-  a_write_coarse_level :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid |-> write_level != '0 && LEVELS_W'(write_level) < levels);
-
-  a_write_row_mod :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write_valid |-> write_x < X_W'(level_widths[write_level]));
-
-  a_store_address :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      store_pending |-> 32'(store_address) < WORDS);
-`endif
-
   // prior map
   // A word outside the clamps of the level is clamped, so that the guess never
   // reaches a J row that the band does not hold.
@@ -532,23 +511,26 @@ module dof_sched_coarse
   end
 
 `ifndef SYNTHESIS
-  // a frame without the map starts with no prior row held or in transfer
-  a_start_empty :
+  a_prepare_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_start && !flush && !prior_use |-> u_prior.held == '0 && u_prior.write_beat == '0
-      && !prior_beat_valid);
+      prepare_valid && !flush && !frame_start |-> fetch_state == FETCH_IDLE);
 
-  // Rows kept at a frame start must be the next frame's own, so no row past the
-  // frame's own height may arrive before its last row is released.
-  a_last_release_alone :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      prior_release && prior_frame && 32'(u_prior.released) + 1 == 32'(level_heights[levels-1'b1])
-      |-> u_prior.held == HEIGHT_W'(1) && u_prior.write_beat == '0 && !prior_beat_valid);
+  a_write_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) store_pending |-> !write_valid);
 
-  a_prior_fetch :
+  a_write_coarse_level :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fetch_state != FETCH_IDLE && fetch_prior |-> prior_frame);
+      write_valid |-> write_level != '0 && LEVELS_W'(write_level) < levels);
+
+  a_write_row_mod :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_valid |-> write_x < X_W'(level_widths[write_level]));
+
+  a_store_address :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      store_pending |-> 32'(store_address) < WORDS);
 `endif
+
 
   // coarse rows held in the store
 `ifndef SYNTHESIS
@@ -600,6 +582,23 @@ module dof_sched_coarse
   assert property (@(posedge clk) disable iff (!rst_n)
       read_issue |-> check_slot_row[check_fetch_level][check_read_row[1:0]] == check_read_row &&
       check_slot_full[check_fetch_level][check_read_row[1:0]]);
+
+  // a frame without the map starts with no prior row held or in transfer
+  a_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_start && !flush && !prior_use |-> u_prior.held == '0 && u_prior.write_beat == '0
+      && !prior_beat_valid);
+
+  // Rows kept at a frame start must be the next frame's own, so no row past the
+  // frame's own height may arrive before its last row is released.
+  a_last_release_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prior_release && prior_frame && 32'(u_prior.released) + 1 == 32'(level_heights[levels-1'b1])
+      |-> u_prior.held == HEIGHT_W'(1) && u_prior.write_beat == '0 && !prior_beat_valid);
+
+  a_prior_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_state != FETCH_IDLE && fetch_prior |-> prior_frame);
 `endif
 
 endmodule
