@@ -9,7 +9,7 @@ FORMAL_TASKS := \
   sched.ready sched.order sched.reach sched.watch_bmc sched.prior sched.prior_reach \
   rate.slots rate.wait rate.gap_bmc \
   row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
-  coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 \
+  coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 coarse.prior coarse.prior_l2 coarse.prior_reach \
   band.own band.prior band.prior_reach \
   post.prior post.prior_any post.prior_data post.prior_reach \
   noref.flag noref.flag_reach noref.rows noref.rows_reach noref.pace noref.pace_reach \
