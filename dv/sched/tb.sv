@@ -1718,6 +1718,15 @@ module tb;
     end else begin
       if (back_start) begin
         if (back_active) fail("back frame start inside a frame");
+        // every prior row buffer is free or on its way back from post
+        if (32'(dut.u_ready.prior_credits) + prior_credit_due.size() + (prior_credit ? 1 : 0) !=
+            PRIOR_ROW_BUFFERS)
+          fail($sformatf(
+               "frame %0d taken with %0d prior row buffers free and %0d due from post",
+               back_frame.frame,
+               dut.u_ready.prior_credits,
+               prior_credit_due.size() + (prior_credit ? 1 : 0)
+               ));
         back_started = cycle;
         back_index = back_frame.frame;
         frame_grants0 = 0;
