@@ -1360,7 +1360,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        their range (2^14 and 2^15), tensors at the full rate with no wait for
        a divider, and aborts
    * - dof_sched
-     - sched_* (116 tests)
+     - sched_* (117 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
@@ -1380,7 +1380,10 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        frees the prior row buffers 1,500 cycles late and fails unless a
        coarsest row waits on one, and sched_prior_abort aborts a frame that uses
        the map and follows it with a frame without a reference, one without the
-       map and one with the new map. sched_prior_line_rate_* measure the cycles
+       map and one with the new map (sched_prior_abort_early aborts while
+       coarsest rows are chosen and unfinished). Every prior row buffer must be
+       free or due from the post stand-in when the back end takes a frame.
+       sched_prior_line_rate_* measure the cycles
        per input line against LINE_CYCLES at L of 1 to 4 with a frame that uses
        the map. With the map on, the testbench drives ENABLE,
        every frame start and the front outcome, so that the scheduler's own
