@@ -21,6 +21,7 @@ rtl/dof_band_fill.sv
 rtl/dof_band_written.sv
 rtl/dof_band_entries.sv
 rtl/dof_band_store.sv
+rtl/dof_band_prior.sv
 rtl/dof_band.sv
 rtl/dof_warp_bilinear.sv
 rtl/dof_warp_tree.sv
@@ -42,5 +43,6 @@ rtl/dof_sched.sv
 rtl/dof_post_stats.sv
 rtl/dof_post_rank.sv
 rtl/dof_post_median.sv
+rtl/dof_post_prior.sv
 rtl/dof_post.sv
 rtl/dof_top.sv
