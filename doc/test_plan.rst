@@ -707,6 +707,49 @@ only part of the row.
        read beats counted through aborts in every top-level test, and formal_sva_axi, formal_sva_axi_abort and
        formal_sva_axi_errors bind the whole checker into the unit testbench
      - DR-17, DR-18
+   * - post_prior_rows
+     - Unit: prior results at L = 1 (the level-0 stream itself), 2, 3 and 4,
+       coarsest widths of 3 to 240 words (3, 5 and 17 among them), both
+       pyramid buffers, map origins whose sum carries between the address
+       halves, random write backpressure
+     - Every prior word against the word that the testbench builds from the
+       result it drove (X and Y sign-extended to 16 bits, zero when
+       invalid), the address, byte count, row and prior flag of every
+       request, the rows of each kind in order, flow words and statistics as
+       without the map, and no waiting prior row passed over by two flow rows
+     - post_prior_l1_17x5, post_prior_l3_20x6, post_prior_l3_96x64,
+       post_prior_l4_96x64, post_prior_l4_1920x3
+     -
+   * - post_prior_backpressure
+     - Unit: both write channels held low for 20,000 cycles in the middle of
+       a flow row while the map is still arriving, the same in the middle of
+       a prior row while flow rows arrive, and the last beat of every prior
+       row held for 300 cycles
+     - The buffers of the rows that wait fill and the scheduler stand-in
+       waits on its credits, every word after the stall, no prior credit
+       before the last beat of its row is taken, every credit back at the end
+     - post_prior_stall_96x64, post_prior_stall_behind_prior_96x64,
+       post_prior_hold_last_32x12. The top-level case of the review row is
+       not written
+     - DR-28
+   * - post_prior_abort
+     - Unit: aborts with prior rows queued behind a held write port, aborts
+       in mid-row and at a row end, at L = 1, 2 and 3
+     - Queued prior rows dropped and their credits returned, the credit of a
+       row cut short restored by the stand-in as the scheduler does, nothing
+       of the aborted map written after the abort, the words of the next
+       frames
+     - post_prior_abort_20x6, post_prior_abort_17x5,
+       post_prior_l1_abort_17x5
+     -
+   * - axi_prior_tags
+     - Unit: the prior flag of every request of every client set from its
+       client, level and row, with random latency, backpressure and an abort
+     - Every write completion and every read response beat returns the flag
+       of its request
+     - axi_prior_flags, axi_prior_flags_abort. The other axi tests check
+       that the flag stays 0
+     -
    * - top_abort_at_frame_end
      - ABORT timed to the last write response of a frame, one cycle before,
        in and after
@@ -757,10 +800,12 @@ only part of the row.
      - Random legal configurations, blanking, latency and backpressure, one
        generated case per seed
      - Every word, outcome and counter against the model
-     - top_random_1 to top_random_10, and top_random_18, one of 40 further
+     - top_random_1 to top_random_10, top_random_18, and top_random_61 to top_random_64,
+       which draw PRIOR_ENABLE per seed (on for 61 to 63) and then check the map as
+       top_prior_cases. Seed 18 is one of 40 further
        seeds run once outside CI (11 to 50), whose other 39 passed. Seed 18
        found the warp reading an Ix/Iy word of the entering row before grad
-       had written it (see the grad_entering tests of dof_grad). Eleven seeds
+       had written it (see the grad_entering tests of dof_grad). Fifteen seeds
        rather than twenty keep the CI time within its budget
      -
    * - top_hunt_shapes
@@ -1118,6 +1163,44 @@ only part of the row.
      - not in CI. Seeds 53 to 202 ran once in the simulator on the release RTL and all 150
        passed
      -
+   * - top_prior_cases
+     - Every frame of each ``prior_`` case with PRIOR_ENABLE set: translation beyond the
+       capture range, rotation, two objects, the 240-word map, one level, and a frame cut
+       after 21 rows followed by the same frame whole
+     - Every flow word, prior word, statistic and pyramid row, LAST_FRAME.PRIOR of every
+       frame, FRAMES_PRIOR and STATUS.PRIOR_VALID at the end, every prior read after the
+       write response of its row and in row order, one pass of prior reads for each frame
+       that uses the map and none for the others
+     - top_prior_translate60_160x96_l3_w7, top_prior_translate8_128x64_l2_w5,
+       top_prior_rotate_160x96_l4_w11, top_prior_two_object_160x96_l3_w9,
+       top_prior_limit_480x16_l2, top_prior_l1_64x16, top_prior_cut_96x64_l3
+     -
+   * - top_prior_runs
+     - Four-frame runs with the map at L = 1 to 4, W = 5 to 11 and K = 1 to 3 on small frames
+     - As top_prior_cases
+     - top_prior_run_32x16_l1_w7_k3, top_prior_run_64x16_l2_w11_k1,
+       top_prior_run_48x32_l3_w5_k2, top_prior_run_48x24_l4_w9_k3
+     -
+   * - top_prior_switch
+     - PRIOR_ENABLE cleared in frame 3 of six and set again, WINDOW and ITERATIONS changed
+       under the map
+     - As top_prior_cases. Frame 3 writes no map, frame 4 runs without one and frame 5
+       uses the map of frame 4
+     - top_prior_switch
+     -
+   * - top_prior_no_reference
+     - ENABLE cleared and set while idle before frame 3 of six, or PRIOR_OFFSET moved while
+       idle before it
+     - As top_prior_cases. Frame 3 has no reference and writes a zero map at its own
+       offset, frame 4 runs without the map and frame 5 reads the map of frame 4 at the
+       new offset
+     - top_prior_no_reference, top_prior_layout_change
+     -
+   * - top_prior_memory_source
+     - Four frames with the map in memory-source mode, started by START
+     - As top_prior_cases
+     - top_prior_memory_source
+     -
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs
@@ -1305,10 +1388,11 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        ``presetn``, STATUS.PENDING, and the prior registers, their
        configuration check and frame records
    * - dof_axi
-     - axi_* (9 tests)
+     - axi_* (13 tests)
      - row writes and reads against a memory model that checks the AXI rules,
        random latency, backpressure, the outstanding limits, SLVERR, DECERR,
-       abort and reset in mid-traffic, full-width flow rows
+       abort and reset in mid-traffic, full-width flow rows, the prior flag
+       in every response tag
    * - dof_ingest
      - ingest_* (27 tests)
      - 12-bit, 8-bit and mixed input, short and long lines, cut frames, extra
@@ -1369,7 +1453,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        their range (2^14 and 2^15), tensors at the full rate with no wait for
        a divider, and aborts
    * - dof_sched
-     - sched_* (103 tests)
+     - sched_* (116 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
@@ -1379,10 +1463,37 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        flow row buffers up to 299 cycles late, and pass with buffers back within
        199 cycles in sched_line_rate_buffer_*),
        truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
-       and MAX_WIDTH builds
+       and MAX_WIDTH builds. With the prior map (sched_prior_*): the flow words
+       and prior words of four prior cases frame by frame, among them one level
+       and a cut frame, the coarsest-level guesses of every frame that uses the
+       map against the map that the post stand-in wrote, readiness terms 6 and 7
+       at every row choice, the prior flag of every frame report (a dropped
+       frame in sched_prior_drop), and frame ends only after every prior write
+       response (late ones in sched_prior_write_wait). sched_prior_buffer_wait
+       frees the prior row buffers 1,500 cycles late and fails unless a
+       coarsest row waits on one, and sched_prior_abort aborts a frame that uses
+       the map and follows it with a frame without a reference, one without the
+       map and one with the new map. sched_prior_line_rate_* measure the cycles
+       per input line against LINE_CYCLES at L of 1 to 4 with a frame that uses
+       the map. With the map on, the testbench drives ENABLE,
+       every frame start and the front outcome, so that the scheduler's own
+       flags choose the frames that use the map, and these are compared with the
+       case
    * - dof_post
-     - post_* (5 tests)
-     - flow words and row writes, an abort in mid-frame
+     - post_* (26 tests)
+     - flow words and row writes, an abort in mid-frame, prior map rows at
+       one to four levels beside the flow rows, a long write stall while the
+       map arrives, aborts with prior rows queued, prior credits only after
+       the last beat
+   * - dof_sched_coarse with its prior store
+     - coarse_prior_* (8 tests)
+     - the guess of every coarsest-level pixel against the map that the
+       testbench sent (random words, some outside the clamps, and the prior
+       maps of three model cases, at one, two and four levels and 240 words a
+       row), with random beat timing, rows delivered before the frame start and
+       a frame start in the cycle of a row's last beat, prior_rows in every
+       cycle, every release in its cycle, the build length, the zero guesses
+       of a frame without the map, and an abort in the middle of a row
    * - reference model
      - model_selftest, model_cases_match, model_accuracy_320x180
      - the model's own checks (the row schedule and the issue trace check among

@@ -34,6 +34,7 @@ rtl/dof_pyr.sv
 rtl/dof_sched_ready.sv
 rtl/dof_sched_group.sv
 rtl/dof_sched_issue.sv
+rtl/dof_sched_prior.sv
 rtl/dof_sched_coarse.sv
 rtl/dof_sched_release.sv
 rtl/dof_sched_rate.sv
@@ -42,5 +43,6 @@ rtl/dof_sched.sv
 rtl/dof_post_stats.sv
 rtl/dof_post_rank.sv
 rtl/dof_post_median.sv
+rtl/dof_post_prior.sv
 rtl/dof_post.sv
 rtl/dof_top.sv
