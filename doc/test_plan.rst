@@ -711,14 +711,16 @@ only part of the row.
      - Unit: prior results at L = 1 (the level-0 stream itself), 2, 3 and 4,
        coarsest widths of 3 to 240 words (3, 5 and 17 among them), both
        pyramid buffers, map origins whose sum carries between the address
-       halves, random write backpressure
+       halves, random write backpressure, results of a row in consecutive
+       cycles
      - Every prior word against the word that the testbench builds from the
        result it drove (X and Y sign-extended to 16 bits, zero when
        invalid), the address, byte count, row and prior flag of every
        request, the rows of each kind in order, flow words and statistics as
        without the map, and no waiting prior row passed over by two flow rows
      - post_prior_l1_17x5, post_prior_l3_20x6, post_prior_l3_96x64,
-       post_prior_l4_96x64, post_prior_l4_1920x3
+       post_prior_l4_96x64, post_prior_l4_1920x3, post_prior_dense_96x64,
+       post_prior_dense_abort_20x6
      -
    * - post_prior_backpressure
      - Unit: both write channels held low for 20,000 cycles in the middle of
@@ -1416,7 +1418,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
        and MAX_WIDTH builds
    * - dof_post
-     - post_* (26 tests)
+     - post_* (28 tests)
      - flow words and row writes, an abort in mid-frame, prior map rows at
        one to four levels beside the flow rows, a long write stall while the
        map arrives, aborts with prior rows queued, prior credits only after

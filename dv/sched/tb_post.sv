@@ -106,6 +106,7 @@ module tb_post;
   int unsigned prior_levels = 0;
   int unsigned prior_width = 0;
   int unsigned prior_abort = 0;
+  int unsigned prior_dense = 0;
   int unsigned stall_frame = NONE;
   int unsigned stall_cycles = 0;
   int unsigned stall_prior = 0;
@@ -252,6 +253,8 @@ module tb_post;
     prior_busy = 1'b1;
     if (wait_go) while (!prior_go && !prior_stop) @(posedge clk);
     for (int unsigned y = 0; y < rows && !prior_stop; y++) begin
+      logic held;
+      held = 1'b0;
       while (prior_credits == 0 && !prior_stop) @(posedge clk);
       if (prior_stop) break;
       prior_credits--;
@@ -264,10 +267,19 @@ module tb_post;
         prior_result_valid <= 1'b1;
         prior_result <= sample;
         prior_open.words.push_back(prior_expected(sample));
+        held = 1'b1;
+        // with prior_dense set the results of a row come in consecutive cycles
+        if (prior_dense == 0 || x == prior_width - 1) begin
+          @(posedge clk);
+          prior_result_valid <= 1'b0;
+          held = 1'b0;
+        end
+        if (x == prior_width - 1) prior_row_end();
+        else if (prior_dense == 0) repeat ($urandom % 3) @(posedge clk);
+      end
+      if (held) begin
         @(posedge clk);
         prior_result_valid <= 1'b0;
-        if (x == prior_width - 1) prior_row_end();
-        else repeat ($urandom % 3) @(posedge clk);
       end
       if (prior_open.words.size() != prior_width) prior_credits++;
     end
@@ -292,6 +304,7 @@ module tb_post;
     void'($value$plusargs("case=%s", case_path));
     void'($value$plusargs("prior_levels=%d", prior_levels));
     void'($value$plusargs("prior_abort=%d", prior_abort));
+    void'($value$plusargs("prior_dense=%d", prior_dense));
     void'($value$plusargs("stall_frame=%d", stall_frame));
     void'($value$plusargs("stall_cycles=%d", stall_cycles));
     void'($value$plusargs("stall_prior=%d", stall_prior));
