@@ -120,11 +120,30 @@ endtask
 // prior reads: one pass over the map of the frame before for every frame that uses it
 task automatic prior_check_reads();
   int sweeps;
+  longint unsigned previous_end;
   expected_frame_t frame;
   sweeps = 0;
   foreach (ended_frames[index]) begin
     frame = ended_frames[index];
     if (!frame.prior_used) continue;
+
+    // the back end takes a frame only after the frame before has its last flow row
+    previous_end = 0;
+    foreach (scoreboard.finished[record]) begin
+      if (scoreboard.finished[record].number != frame.number - 1) continue;
+      foreach (scoreboard.finished[record].done[row]) begin
+        if (scoreboard.finished[record].done[row] > previous_end) begin
+          previous_end = scoreboard.finished[record].done[row];
+        end
+      end
+    end
+    if (sweeps < scoreboard.prior_sweeps.size() &&
+        scoreboard.prior_sweeps[sweeps].first <= previous_end) begin
+      fail($sformatf("prior reads of frame %0d began at cycle %0d, before the last flow row of frame %0d completed at %0d",
+                     frame.number, scoreboard.prior_sweeps[sweeps].first, frame.number - 1,
+                     previous_end));
+    end
+
     if (sweeps >= scoreboard.prior_sweeps.size()) begin
       fail($sformatf("frame %0d used the prior map and read none of it", frame.number));
     end else if (scoreboard.prior_sweeps[sweeps].map != frame.prior_map ||
