@@ -508,6 +508,9 @@ module tb;
       "stream_rate": test_stream_rate();
       "abort_sweep": test_abort_sweep();
       "prior": test_prior();
+      "prior_recovery": test_prior_recovery();
+      "prior_write_stall": test_prior_write_stall();
+      "prior_config": test_prior_config();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
