@@ -4,16 +4,17 @@ Design review
 Each row below is a fault found in the plan before design started, worked
 through as a concrete failing case, and the change that removed it. DR-1 to
 DR-11 come from the review of the first plan. DR-12 to DR-16 come from a
-second pass over the revised plan and are settled in doc/interface.rst.
-DR-17 to DR-26 are the cases of error recovery, commands and resets that the
+second pass over the revised plan and are settled in doc/interface.rst. DR-17
+to DR-26 are the cases of error recovery, commands and resets that the
 top-level recovery tests exercise, also settled in doc/interface.rst. DR-27 to
 DR-30 come from the review of the prior flow, which is specified in
 doc/interface.rst and doc/algorithm.rst and implemented in the reference
-model but not yet in the RTL, so their testbench tests are not written. The
-last column names the registered tests that check each fix and what they
-check, and doc/test_plan.rst gives the full test list. A test named there
-passes unless the row says that it fails, in which case it is listed in
-dv/known_issues.txt. Where a part of a fix has no check, the row says so.
+model. The RTL does not yet read or write the prior map, so the testbench
+tests that need it fail and are listed in dv/known_issues.txt. The last column
+names the registered tests that check each fix and what they check, and
+doc/test_plan.rst gives the full test list. A test named there passes unless
+the row says that it fails, in which case it is listed in dv/known_issues.txt.
+Where a part of a fix has no check, the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -382,10 +383,14 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
      - No write interlock. The back end takes frame N+2 only after frame N+1
        has ended, and every coarsest row of frame N+1 had its prior words
        before it issued, so the order holds by construction.
-     - Not written. The model side is in the reference model tests
-       (``PriorFlow``); the testbench test, a prior run with an abort and
-       with a dropped pending frame followed by frames that use the map, and
-       a proof that prior writes never wait on another frame, are to come.
+     - Fails until the RTL has the prior flow: top_prior_abort,
+       top_prior_abort_l1 and top_prior_abort_l3 (an ABORT in the middle of a
+       frame that uses the map, at two, one and three levels),
+       top_prior_abort_pending (two frames aborted, one of them pending) and
+       top_prior_drop (a pending frame dropped), each followed by four frames
+       that must end with every flow and prior word of the model. The model
+       side is in the reference model tests (``PriorFlow``). No proof that
+       prior writes never wait on another frame was written.
    * - DR-28
      - high
      - Memory-source mode with AWREADY held low for 40 us at a frame end.
@@ -395,9 +400,12 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
      - A coarsest-level row is ready only when the post unit has a free prior
        row buffer, whose credit returns when the row's write data are
        accepted (readiness term 7).
-     - Not written. The test will hold write backpressure at a frame end
-       with coarsest rows ready and compare every prior word of
-       prior_translate8_128x64_l2_w5.
+     - Fails until the RTL has the prior flow: top_prior_write_stall holds the
+       ready of the flow-write ID low for 23,000 cycles (40 us) from the take
+       of the first frame that uses the map, in memory-source mode on
+       prior_cut_96x64_l3, and compares every flow and prior word. No proof
+       that the post unit never receives a prior row without a free buffer was
+       written.
    * - DR-29
      - high
      - Frame 6 is pending in a prior run and its band forwards rows 0 and 1
@@ -406,9 +414,13 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
        5 as its first two rows.
      - Prior words are used only by the frame that they were read for, and
        words read for a dropped or aborted frame are discarded.
-     - Not written. The test will drop a pending frame and abort in a prior
-       run at small frames with short blanking and compare every word over
-       the next three frames, of which the third is the first to use a map.
+     - Fails until the RTL has the prior flow: top_prior_drop, the three
+       top_prior_abort tests and top_prior_abort_pending, with two lines of
+       blanking, compare every flow and prior word and LAST_FRAME.PRIOR over
+       the four frames after the fault, of which the third is the first that
+       may use a map. top_prior_write_slverr and top_prior_read_decerr do the
+       same after an error response on a prior write (client 1) and on a prior
+       read (client 2).
    * - DR-30
      - medium
      - PRIOR_ENABLE at LEVELS 1 and 1920 pixels wide. 120 prior reads and 60
@@ -418,7 +430,10 @@ dv/known_issues.txt. Where a part of a fix has no check, the row says so.
      - A frame start with PRIOR_ENABLE whose coarsest level is wider than
        PRIOR_MAX_WIDTH (240 in the default build) is rejected as an invalid
        configuration.
-     - Not written for the RTL. The reference model refuses such a
-       configuration (``test_coarsest_width_limit``: LEVELS 1 to 3 at 1920
-       wide refused, LEVELS 4 accepted), and prior_limit_480x16_l2 holds a
-       coarsest level of exactly 240 pixels.
+     - Covered: top_prior_config starts memory-source frames at 1920 pixels
+       with PRIOR_ENABLE at LEVELS 1 to 4 (1 to 3 rejected with
+       FRAMES_REJECTED and INT_STATUS.INVALID_CONFIG, 4 accepted), the same
+       without PRIOR_ENABLE (all accepted), 960 and 961 pixels at LEVELS 3,
+       and PRIOR_PITCH at 960 (accepted) and 896 (rejected). The reference
+       model refuses such a configuration (``test_coarsest_width_limit``), and
+       prior_limit_480x16_l2 holds a coarsest level of exactly 240 pixels.

@@ -547,7 +547,10 @@ only part of the row.
        the start beat of a frame that follows idle, and
        top_abort_sweep_before at every cycle from 1 to 40 before the start
        beat of a frame that follows one in the back end, with a memory
-       latency of 20 to 60 cycles. Each checks the outcome counters,
+       latency of 20 to 60 cycles. There STATUS is read back to back from the
+       ABORT, and a first beat accepted while DRAINING still read 1 must be
+       dropped and one accepted after DRAINING read 0 must start a frame.
+       Each checks the outcome counters,
        LAST_FRAME, STRAY_PIXELS, INT_STATUS and the interrupt lines after the
        drain, and that no AXI request starts from the second cycle after the
        abort. A frame without a reference follows every abort, and every
@@ -1158,6 +1161,45 @@ only part of the row.
      - As top_prior_cases
      - top_prior_memory_source
      -
+   * - top_prior_fault
+     - A prior run of case frames 0 to 2 from the stream with two lines of blanking, a
+       fault in frame 3, which uses the map of frame 2, then case frames 0 to 3 again. The
+       faults are an ABORT at the middle row of frame 3, an ABORT with frame 4 pending behind
+       frame 3 (its last flow responses held), frame 4 cut to two rows while frame 3 holds the
+       back end and dropped by the next start, an SLVERR on the middle row of the map that
+       frame 3 writes and a DECERR on the middle row of the map that it reads
+     - Every flow and prior word of every frame that ends complete or without a reference,
+       LAST_FRAME.PRIOR of every frame (the dropped and aborted ones included), FRAMES_PRIOR,
+       STATUS.REF_VALID and PRIOR_VALID after the fault and at the end, and AXI_ERR_INFO with
+       client 1 or 2 and the address of the failed prior row. The first frame after the fault
+       has no reference, the second runs without the map and the third uses it
+     - top_prior_abort, top_prior_abort_pending, top_prior_drop and
+       top_prior_write_slverr (prior_run_64x16_l2_w11_k1), top_prior_abort_l1
+       (prior_l1_64x16), top_prior_abort_l3 and top_prior_read_decerr
+       (prior_run_48x32_l3_w5_k2). They fail on this RTL, which does not yet write or read
+       the prior map (dv/known_issues.txt)
+     - DR-27, DR-29
+   * - top_prior_write_stall
+     - Every frame of prior_cut_96x64_l3 from DRAM, with the ready of the flow-write ID held
+       at 0 for 23,000 cycles (40 us) from the first ROW_PROGRESS read that shows frame 2,
+       the first frame that uses the map
+     - Every flow and prior word, LAST_FRAME.PRIOR and FRAMES_PRIOR. Frame 2 must not end
+       during the stall. The prior reads and flow bursts accepted during the stall are
+       printed
+     - top_prior_write_stall. It fails on this RTL, which does not yet write or read the
+       prior map (dv/known_issues.txt)
+     - DR-28
+   * - top_prior_config
+     - Memory-source starts with the engine idle at MAX_WIDTH and every level count, with and
+       without PRIOR_ENABLE, at 960 and 961 pixels with LEVELS 3, and with PRIOR_PITCH at
+       4 x W(L-1) and one 64-byte step below, each accepted start aborted at once
+     - A start with PRIOR_ENABLE and W(L-1) above PRIOR_MAX_WIDTH, or PRIOR_PITCH below
+       4 x W(L-1), counts in FRAMES_REJECTED and sets INT_STATUS.INVALID_CONFIG. Every other
+       start counts in FRAMES_STARTED, leaves INVALID_CONFIG clear and ends with
+       LAST_FRAME.PRIOR clear. In the default build LEVELS 1 to 3 at 1920 pixels are
+       rejected and LEVELS 4 is accepted
+     - top_prior_config
+     - DR-30
    * - cp_pending_frame
      - Cover point
      - A frame is pending while the back end runs
