@@ -710,6 +710,49 @@ only part of the row.
        read beats counted through aborts in every top-level test, and formal_sva_axi, formal_sva_axi_abort and
        formal_sva_axi_errors bind the whole checker into the unit testbench
      - DR-17, DR-18
+   * - post_prior_rows
+     - Unit: prior results at L = 1 (the level-0 stream itself), 2, 3 and 4,
+       coarsest widths of 3 to 240 words (3, 5 and 17 among them), both
+       pyramid buffers, map origins whose sum carries between the address
+       halves, random write backpressure
+     - Every prior word against the word that the testbench builds from the
+       result it drove (X and Y sign-extended to 16 bits, zero when
+       invalid), the address, byte count, row and prior flag of every
+       request, the rows of each kind in order, flow words and statistics as
+       without the map, and no waiting prior row passed over by two flow rows
+     - post_prior_l1_17x5, post_prior_l3_20x6, post_prior_l3_96x64,
+       post_prior_l4_96x64, post_prior_l4_1920x3
+     -
+   * - post_prior_backpressure
+     - Unit: both write channels held low for 20,000 cycles in the middle of
+       a flow row while the map is still arriving, the same in the middle of
+       a prior row while flow rows arrive, and the last beat of every prior
+       row held for 300 cycles
+     - The buffers of the rows that wait fill and the scheduler stand-in
+       waits on its credits, every word after the stall, no prior credit
+       before the last beat of its row is taken, every credit back at the end
+     - post_prior_stall_96x64, post_prior_stall_behind_prior_96x64,
+       post_prior_hold_last_32x12. The top-level case of the review row is
+       not written
+     - DR-28
+   * - post_prior_abort
+     - Unit: aborts with prior rows queued behind a held write port, aborts
+       in mid-row and at a row end, at L = 1, 2 and 3
+     - Queued prior rows dropped and their credits returned, the credit of a
+       row cut short restored by the stand-in as the scheduler does, nothing
+       of the aborted map written after the abort, the words of the next
+       frames
+     - post_prior_abort_20x6, post_prior_abort_17x5,
+       post_prior_l1_abort_17x5
+     -
+   * - axi_prior_tags
+     - Unit: the prior flag of every request of every client set from its
+       client, level and row, with random latency, backpressure and an abort
+     - Every write completion and every read response beat returns the flag
+       of its request
+     - axi_prior_flags, axi_prior_flags_abort. The other axi tests check
+       that the flag stays 0
+     -
    * - top_abort_at_frame_end
      - ABORT timed to the last write response of a frame, one cycle before,
        in and after
@@ -1387,10 +1430,11 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        ``presetn``, STATUS.PENDING, and the prior registers, their
        configuration check and frame records
    * - dof_axi
-     - axi_* (9 tests)
+     - axi_* (13 tests)
      - row writes and reads against a memory model that checks the AXI rules,
        random latency, backpressure, the outstanding limits, SLVERR, DECERR,
-       abort and reset in mid-traffic, full-width flow rows
+       abort and reset in mid-traffic, full-width flow rows, the prior flag
+       in every response tag
    * - dof_ingest
      - ingest_* (27 tests)
      - 12-bit, 8-bit and mixed input, short and long lines, cut frames, extra
@@ -1422,11 +1466,20 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        cycle after the tensor, while window reads of the slot being written
        hold the store's write port for up to 40 cycles
    * - dof_band
-     - band_* (16 tests)
+     - band_* (27 tests)
      - J rows read back through the window port, no read of a row before its
        write has completed, rows of the next frame filled ahead of its start,
        the wrap of the ring counter, cut, dropped and aborted frames, and read
-       errors in the middle, near the end and on the last row of a frame
+       errors in the middle, near the end and on the last row of a frame.
+       The band_prior_* tests (10) check every prior beat against the map that
+       the testbench wrote to DRAM before ``prior_start``, rows read in order
+       from row 0 at the map address with PRIOR_STORE_ROWS (4) reached under
+       releases up to 500 cycles late, J reads of the next frame between the
+       prior reads, the padding beats of the last block dropped, L = 4, 2 and 1,
+       addresses that carry past 4 GB, a cut frame whose reads past the cut
+       answer after the frame end and after the next frame on the map has
+       started, a dropped frame, an abort with a prior read outstanding, an
+       abort in the cycle a read is presented, and a read error on a prior row
    * - dof_warp
      - warp_* (9 tests)
      - bx and by of every pixel-iteration against the model, due exactly
@@ -1442,7 +1495,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        their range (2^14 and 2^15), tensors at the full rate with no wait for
        a divider, and aborts
    * - dof_sched
-     - sched_* (103 tests)
+     - sched_* (116 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
@@ -1452,10 +1505,37 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        flow row buffers up to 299 cycles late, and pass with buffers back within
        199 cycles in sched_line_rate_buffer_*),
        truncated and aborted frames, and the WARP_ROWS, V_RANGE, MAX_LEVELS
-       and MAX_WIDTH builds
+       and MAX_WIDTH builds. With the prior map (sched_prior_*): the flow words
+       and prior words of four prior cases frame by frame, among them one level
+       and a cut frame, the coarsest-level guesses of every frame that uses the
+       map against the map that the post stand-in wrote, readiness terms 6 and 7
+       at every row choice, the prior flag of every frame report (a dropped
+       frame in sched_prior_drop), and frame ends only after every prior write
+       response (late ones in sched_prior_write_wait). sched_prior_buffer_wait
+       frees the prior row buffers 1,500 cycles late and fails unless a
+       coarsest row waits on one, and sched_prior_abort aborts a frame that uses
+       the map and follows it with a frame without a reference, one without the
+       map and one with the new map. sched_prior_line_rate_* measure the cycles
+       per input line against LINE_CYCLES at L of 1 to 4 with a frame that uses
+       the map. With the map on, the testbench drives ENABLE,
+       every frame start and the front outcome, so that the scheduler's own
+       flags choose the frames that use the map, and these are compared with the
+       case
    * - dof_post
-     - post_* (5 tests)
-     - flow words and row writes, an abort in mid-frame
+     - post_* (26 tests)
+     - flow words and row writes, an abort in mid-frame, prior map rows at
+       one to four levels beside the flow rows, a long write stall while the
+       map arrives, aborts with prior rows queued, prior credits only after
+       the last beat
+   * - dof_sched_coarse with its prior store
+     - coarse_prior_* (8 tests)
+     - the guess of every coarsest-level pixel against the map that the
+       testbench sent (random words, some outside the clamps, and the prior
+       maps of three model cases, at one, two and four levels and 240 words a
+       row), with random beat timing, rows delivered before the frame start and
+       a frame start in the cycle of a row's last beat, prior_rows in every
+       cycle, every release in its cycle, the build length, the zero guesses
+       of a frame without the map, and an abort in the middle of a row
    * - reference model
      - model_selftest, model_cases_match, model_accuracy_320x180
      - the model's own checks (the row schedule and the issue trace check among
