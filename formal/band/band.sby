@@ -37,6 +37,7 @@ prior_unit: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D D
   dof_band_written.sv \
   dof_band_entries.sv \
   dof_band_store.sv \
+  dof_band_prior.sv \
   dof_band.sv \
   dof_formal_band_check.sv \
   dof_formal_band.sv \
@@ -71,6 +72,7 @@ setundef -anyseq
 ../../rtl/dof_band_written.sv
 ../../rtl/dof_band_entries.sv
 ../../rtl/dof_band_store.sv
+../../rtl/dof_band_prior.sv
 ../../rtl/dof_band.sv
 dof_formal_band_check.sv
 dof_formal_band.sv
