@@ -41,6 +41,43 @@
     end
   end
 
+  // The prior terms are closed unless the including harness takes them as
+  // inputs, in builds with DOF_FORMAL_PRIOR.
+`ifndef DOF_FORMAL_PRIOR
+  logic prior_enable;
+  logic prior_use;
+  logic prior_arrive;
+  logic prior_credit;
+  logic prior_row_sent;
+
+  assign prior_enable   = 1'b0;
+  assign prior_use      = 1'b0;
+  assign prior_arrive   = 1'b0;
+  assign prior_credit   = 1'b0;
+  assign prior_row_sent = 1'b0;
+`endif
+
+  logic               held_prior_enable;
+  logic               held_prior_use;
+  logic [LEVEL_W-1:0] coarsest;
+
+  logic               frame_prior;
+  logic [LEVEL_W-1:0] frame_coarsest;
+
+  assign coarsest = LEVEL_W'(levels - 1'b1);
+
+  always_ff @(posedge clk) begin
+    if (!started || frame_start) begin
+      frame_prior    <= prior_enable;
+      frame_coarsest <= coarsest;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    held_prior_enable <= prior_enable;
+    held_prior_use    <= prior_use;
+  end
+
   // A frame runs from its frame start to the first cycle of hold, which ends
   // or aborts it. The configuration changes only while no frame runs and
   // before the next frame's rows arrive, and settles before the frame start.
@@ -52,7 +89,7 @@
 
   assign config_held = levels == held_levels && half == held_half && width == held_width
       && height == held_height && i_base == held_base && i_base_slot == held_base_slot
-      && frame == held_frame;
+      && frame == held_frame && prior_enable == held_prior_enable && prior_use == held_prior_use;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -101,6 +138,37 @@
     end
   end
 
+  // prior rows present since the frame start, sent to post and held there
+  rows_t prior_have;
+  rows_t prior_sent;
+  rows_t prior_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || running && hold || frame_start) begin
+      prior_have <= '0;
+    end else begin
+      prior_have <= prior_have + rows_t'(prior_arrive);
+    end
+    if (!rst_n || frame_start) begin
+      prior_sent <= '0;
+    end else begin
+      prior_sent <= prior_sent + rows_t'(prior_row_sent);
+    end
+    if (!rst_n) begin
+      prior_held <= '0;
+    end else begin
+      prior_held <= prior_held + rows_t'(prior_row_sent) - rows_t'(prior_credit);
+    end
+  end
+
+  // coarsest rows chosen and not yet freed by post
+  rows_t prior_open;
+  int unsigned prior_taken;
+
+  assign prior_open = (frame_prior && !restored) ?
+      rows_t'(u_ready.next_row[frame_coarsest]) - prior_sent : '0;
+  assign prior_taken = 32'(prior_open) + 32'(prior_held);
+
   // ready and group units of the scheduler
   logic                                         row_valid;
   logic                                         row_ready;
@@ -128,6 +196,11 @@
       .row_done      (row_done),
       .flow_credit   (flow_credit),
       .credit_restore(credit_restore),
+      .prior_enable  (prior_enable),
+      .prior_use     (prior_use),
+      .prior_rows    (HEIGHT_W'(prior_have)),
+      .prior_credit  (prior_credit),
+      .prior_row_sent(prior_row_sent),
       .row_valid     (row_valid),
       .row_ready     (row_ready),
       .row_level     (row_level),
@@ -242,6 +315,7 @@
     if (frame_start) begin
       assume (!running && !hold && hold_cycles == 2'd3 && config_age >= 2'd2);
       assume (restored || u_ready.next_row[0] == done_rows[0]);
+      assume (restored || prior_open == '0);
       assume (row_done == '0);
     end else if (!running) begin
       assume (hold);
@@ -258,6 +332,16 @@
       assume (!row_done[level] || rows_t'(done_rows[level]) < ended_rows[level]);
     end
     assume (!flow_credit || post_rows != '0);
+    assume (!prior_use || prior_enable);
+    assume (!prior_arrive || prior_use && !hold && prior_have < rows_t'(level_heights[coarsest]));
+    assume (!prior_row_sent || prior_enable && !hold && !frame_start
+            && prior_sent < ended_rows[coarsest]);
+    assume (!prior_credit || prior_held != '0);
+    // The map settings of a frame stay until its open prior rows are
+    // accounted for, at its end or by the restore after an abort.
+    if (started && (prior_enable != frame_prior || coarsest != frame_coarsest)) begin
+      assume (!credit_restore && prior_open == '0);
+    end
   end
 
   // inputs of each level's next row, from the current counts
@@ -276,6 +360,7 @@
       logic  j_ok;
       logic  coarse_ok;
       logic  free_ok;
+      logic  prior_ok;
       row = rows_t'(u_ready.next_row[level]);
       next_row[level] = row;
       i_ok = i_have[level] >= smaller(row + rows_t'(half) + 2'd2, level_heights[level]);
@@ -296,7 +381,9 @@
           level_heights[level-1]
         );
       end
-      rules_met[level] = i_ok && j_ok && coarse_ok && free_ok;
+      prior_ok = LEVEL_W'(level) != coarsest
+          || !(prior_use && prior_have <= row) && !(prior_enable && prior_taken >= PRIOR_ROW_BUFFERS);
+      rules_met[level] = i_ok && j_ok && coarse_ok && free_ok && prior_ok;
       open[level] = level < int'(levels) && row < rows_t'(level_heights[level]) && rules_met[level];
     end
   end
@@ -324,6 +411,12 @@
   // lemmas
   p_grant_rules :
   assert property (@(posedge clk) disable iff (!rst_n) !grant || open[u_ready.pick]);
+  p_prior_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !grant || u_ready.pick != coarsest || !prior_use || prior_have > next_row[coarsest]);
+  p_prior_buffer :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !grant || u_ready.pick != coarsest || !prior_enable || prior_taken < PRIOR_ROW_BUFFERS);
   p_grant_wait :
   assert property (@(posedge clk) disable iff (!rst_n) grant_wait <= COUNT_W'(GRANT_WAIT));
   p_front_wait :
@@ -401,6 +494,13 @@
       == rows_t'(FLOW_GRANT_ROWS) && rows_t'(done_rows[0]) <= next_row[0]
       && u_ready.credit <= FLOW_GRANT_ROWS && post_rows <= rows_t'(FLOW_GRANT_ROWS)
       && (FRAMES != 0 || post_rows <= rows_t'(done_rows[0])) && (!restored || !running));
+  p_prior_credit_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(u_ready.prior_credits) + prior_taken == PRIOR_ROW_BUFFERS
+      && rows_t'(u_ready.prior_sent) == prior_sent
+      && (!frame_prior || restored || prior_sent <= ended_rows[frame_coarsest])
+      && (!running || frame_prior == prior_enable && frame_coarsest == coarsest
+      && prior_have <= rows_t'(level_heights[coarsest])));
   p_active_age :
   assert property (@(posedge clk) disable iff (!rst_n)
       !active || u_group.settle == ((active_age >= COUNT_W'(4)) ? 3'd0 : 3'(4 - active_age)));

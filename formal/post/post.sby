@@ -36,6 +36,7 @@ aborts: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G READY
   dof_post_rank.sv \
   dof_post_median.sv \
   dof_post_stats.sv \
+  dof_post_prior.sv \
   dof_post.sv \
   dof_formal_post_prior.sv
 prep -top dof_formal_post_prior
@@ -64,5 +65,6 @@ setundef -anyseq
 ../../rtl/dof_post_rank.sv
 ../../rtl/dof_post_median.sv
 ../../rtl/dof_post_stats.sv
+../../rtl/dof_post_prior.sv
 ../../rtl/dof_post.sv
 dof_formal_post_prior.sv

@@ -24,6 +24,13 @@ module dof_formal_row
     input logic                                       group_ready,
     input logic                                       hold,
     input logic                                       frame_start,
+`ifdef DOF_FORMAL_PRIOR
+    input logic                                       prior_enable,
+    input logic                                       prior_use,
+    input logic                                       prior_arrive,
+    input logic                                       prior_credit,
+    input logic                                       prior_row_sent,
+`endif
     input logic                                       credit_restore
 );
 
@@ -56,5 +63,13 @@ module dof_formal_row
   c_row_end :
   cover property (@(posedge clk) disable iff (!rst_n)
       row_end && active_level == '0 && active_groups == COUNT_W'(3));
+
+`ifdef DOF_FORMAL_PRIOR
+  // reach: a third coarsest row of a frame that uses the map, which needs a
+  // prior row buffer back from post
+  c_prior_grant :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      grant && u_ready.pick == coarsest && prior_use && next_row[coarsest] == rows_t'(2));
+`endif
 
 endmodule

@@ -4,6 +4,9 @@ lemmas4 prove_task
 frames prove_task several_frames
 reach cover_task one_frame
 frames_reach cover_task several_frames
+prior prove_task prior_one
+prior_frames prove_task prior_several
+prior_reach cover_task prior_several
 
 [options]
 prove_task: mode prove
@@ -18,6 +21,8 @@ cover_task: smtbmc yices
 [script]
 one_frame: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 --top dof_formal_row \
 lemmas4: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=4 --top dof_formal_row \
+prior_one: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D DOF_FORMAL_PRIOR --top dof_formal_row \
+prior_several: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -D DOF_FORMAL_PRIOR -G FRAMES=1 -G GRANT_WAIT=4 -G FRONT_WAIT=10 --top dof_formal_row \
 several_frames: read_slang -D SYNTHESIS -D DOF_MAX_WIDTH=64 -D DOF_MAX_LEVELS=2 -G FRAMES=1 -G GRANT_WAIT=4 -G FRONT_WAIT=10 --top dof_formal_row \
   dof_pkg.sv \
   dof_sched_ready.sv \
