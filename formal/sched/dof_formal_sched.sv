@@ -280,6 +280,11 @@ module dof_formal_sched
   prior_count_t prior_credits_owed;
   prior_count_t prior_writes_owed;
   logic prior_row_emitted;
+  logic held_front_prior;
+
+  always_ff @(posedge clk) begin
+    held_front_prior <= cfg_front.prior_enable;
+  end
 
   assign prior_level = LEVEL_W'(cfg.levels - 1'b1);
   assign prior_height = PRIOR_COUNT_W'(level_size(32'(cfg.height), 32'(prior_level)));
@@ -323,7 +328,10 @@ module dof_formal_sched
     if (PRIOR == 0) begin
       assume (!cfg.prior_enable && !prior_offered && !prior_credit && !prior_row_done);
     end else begin
-      assume (cfg.prior_enable || !u_sched.u_frame.front_prior);
+      assume (cfg.prior_enable || !cfg_front.prior_enable);
+      if (started) begin
+        assume (cfg_front.prior_enable == held_front_prior);
+      end
       assume (32'(level_size(32'(cfg.width), 32'(prior_level))) <= PRIOR_MAX_WIDTH);
       assume (!prior_credit || prior_credits_owed != '0);
       assume (!prior_row_done || prior_writes_owed != '0);

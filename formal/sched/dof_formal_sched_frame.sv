@@ -1,6 +1,7 @@
 // Stand-in for dof_sched_frame in the prior tasks. With no accepted start the
-// unit keeps its reset outputs, and the prior flag is chosen by the solver at
-// the first cycle and held, because one frame of the harness cannot earn it.
+// unit keeps its reset outputs. The prior flag is taken from PRIOR_ENABLE of
+// cfg_front, which the harness holds for the trace, because one frame of the
+// harness cannot earn it.
 module dof_sched_frame
   import dof_pkg::*;
 #(
@@ -30,19 +31,12 @@ module dof_sched_frame
     output logic                     prior_valid
 );
 
-  // no reset and no initial value, so the first value is free
-  logic chosen;
-
-  always_ff @(posedge clk) begin
-    chosen <= chosen;
-  end
-
   assign front_busy  = 1'b0;
   assign front_tag   = '0;
   assign next_frame  = '0;
   assign ref_valid   = 1'b0;
-  assign front_prior = chosen;
-  assign prior_valid = chosen;
+  assign front_prior = cfg_front.prior_enable;
+  assign prior_valid = cfg_front.prior_enable;
 
   // rst_n is kept for the ports of the unit
   /* verilator lint_off UNUSEDSIGNAL */

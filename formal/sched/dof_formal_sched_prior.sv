@@ -123,6 +123,10 @@ module dof_formal_sched_prior
   assert property (@(posedge clk) disable iff (!rst_n)
       !back_end || back_aborted || !cfg.prior_enable || rows_written == coarsest_height);
 
+  c_prior_started :
+  cover property (@(posedge clk) disable iff (!rst_n) prior_start);
+  c_prior_row_present :
+  cover property (@(posedge clk) disable iff (!rst_n) uses_prior && rows_present != '0);
   c_prior_issue :
   cover property (@(posedge clk) disable iff (!rst_n) coarse_issue && uses_prior);
   c_prior_result :
