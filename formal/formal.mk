@@ -8,7 +8,7 @@ SBY ?= sby
 FORMAL_TASKS := \
   sched.ready sched.order sched.reach sched.watch_bmc sched.prior sched.prior_reach \
   rate.slots rate.wait rate.gap_bmc \
-  row.lemmas row.lemmas4 row.frames row.reach row.frames_reach \
+  row.lemmas row.lemmas4 row.frames row.reach row.frames_reach row.prior row.prior_frames row.prior_reach \
   coarse.store coarse.store_l1 coarse.store_l2 coarse.store_l3 coarse.prior coarse.prior_l2 coarse.prior_reach \
   band.own band.prior band.prior_reach \
   post.prior post.prior_any post.prior_data post.prior_reach \
@@ -22,16 +22,22 @@ FORMAL_LONG_TASKS := \
   axi.full \
   line_store.image_data line_store.search_data line_store.gradient_data
 
+# prior map tasks of more than about 2 minutes of processor time, which make
+# formal-ci leaves out
+FORMAL_CI_SKIP := sched.prior sched.prior_reach post.prior
+formal-ci: export FORMAL_CI := 1
+
 # the longest tasks start first, so that make -j does not leave one of them to
 # run alone at the end
 FORMAL_FIRST := sched.reach band.own sched.watch_bmc sched.ready row.lemmas
 FORMAL_ORDER = $(foreach task,$(FORMAL_FIRST),$(filter $(task),$(FORMAL_TASKS))) \
   $(filter-out $(FORMAL_FIRST),$(FORMAL_TASKS))
+FORMAL_RUN = $(if $(filter 1,$(FORMAL_CI)),$(filter-out $(FORMAL_CI_SKIP),$(FORMAL_ORDER)),$(FORMAL_ORDER))
 
 .PHONY: formal formal-long formal-axi formal-axi-full formal-line-store formal-sched formal-rate formal-row formal-coarse formal-band formal-post formal-noref formal-ring formal-sva
 
 formal:
-	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_ORDER))
+	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_RUN))
 
 formal-long:
 	@$(MAKE) --no-print-directory -k -j$(FORMAL_JOBS) $(addprefix formal-task-,$(FORMAL_LONG_TASKS))
