@@ -140,7 +140,9 @@ def flow_frame_prior(frame, search_pyramid, cfg, prior=None):
     for level in reversed(range(cfg.levels)):
         width, height = sizes[level]
         if guess is None and prior is not None:
-            guess = (prior[0][:height, :width], prior[1][:height, :width])
+            clamp_x, clamp_y = (c / 64.0 for c in fixed.flow_clamps(level, cfg.v_range))
+            guess = (np.clip(prior[0][:height, :width], -clamp_x, clamp_x),
+                     np.clip(prior[1][:height, :width], -clamp_y, clamp_y))
         elif guess is None:
             guess = (np.zeros((height, width)), np.zeros((height, width)))
         search = search_pyramid[level][:height, :width] if reference_ok else images[level]

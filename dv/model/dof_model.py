@@ -568,8 +568,11 @@ def flow_frame(frame, search_pyramid, cfg, prior=None):
     for level in reversed(range(cfg.levels)):
         width, height = sizes[level]
         if guess is None and prior is not None:
-            # a truncated frame reads only the rows of the map that it has itself
-            guess = (prior.prior_x[:height, :width], prior.prior_y[:height, :width])
+            # a truncated frame reads only the rows of the map that it has itself, and a
+            # word that the engine did not write is clamped to the level's range
+            clamp_x, clamp_y = flow_clamps(level, cfg.v_range)
+            guess = (np.clip(prior.prior_x[:height, :width], -clamp_x, clamp_x),
+                     np.clip(prior.prior_y[:height, :width], -clamp_y, clamp_y))
         elif guess is None:
             guess = (np.zeros((height, width), dtype=np.int64),) * 2
         # a truncated frame reads only the rows of the reference that it has itself
