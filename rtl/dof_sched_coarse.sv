@@ -485,12 +485,22 @@ module dof_sched_coarse
     end
   end
 
+  // width of the coarsest level, for the store's checks
+  logic [WIDTH_W-1:0] coarsest_width;
+
+  always_comb begin
+    coarsest_width = '0;
+    for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+      if (32'(level) + 1 == 32'(levels)) coarsest_width = level_widths[level];
+    end
+  end
+
   dof_sched_prior u_prior (
       .clk        (clk),
       .rst_n      (rst_n),
       .frame_start(frame_start),
       .flush      (flush),
-      .width      (level_widths[levels-1'b1]),
+      .width      (coarsest_width),
       .beat_valid (prior_beat_valid),
       .beat       (prior_beat),
       .read_valid (prior_read),
