@@ -8,13 +8,12 @@ second pass over the revised plan and are settled in doc/interface.rst. DR-17
 to DR-26 are the cases of error recovery, commands and resets that the
 top-level recovery tests exercise, also settled in doc/interface.rst. DR-27 to
 DR-30 come from the review of the prior flow, which is specified in
-doc/interface.rst and doc/algorithm.rst and implemented in the reference
-model. The RTL does not yet read or write the prior map, so the testbench
-tests that need it fail and are listed in dv/known_issues.txt. The last column
-names the registered tests that check each fix and what they check, and
-doc/test_plan.rst gives the full test list. A test named there passes unless
-the row says that it fails, in which case it is listed in dv/known_issues.txt.
-Where a part of a fix has no check, the row says so.
+doc/interface.rst and doc/algorithm.rst and implemented in the reference model
+and the RTL. The last column names the registered tests that check each fix
+and what they check, and doc/test_plan.rst gives the full test list. A test
+named there passes unless the row says that it fails, in which case it is
+listed in dv/known_issues.txt. Where a part of a fix has no check, the row
+says so.
 
 .. list-table::
    :header-rows: 1
@@ -383,14 +382,13 @@ Where a part of a fix has no check, the row says so.
      - No write interlock. The back end takes frame N+2 only after frame N+1
        has ended, and every coarsest row of frame N+1 had its prior words
        before it issued, so the order holds by construction.
-     - Fails until the RTL has the prior flow: top_prior_abort,
-       top_prior_abort_l1 and top_prior_abort_l3 (an ABORT in the middle of a
-       frame that uses the map, at two, one and three levels),
-       top_prior_abort_pending (two frames aborted, one of them pending) and
-       top_prior_drop (a pending frame dropped), each followed by four frames
-       that must end with every flow and prior word of the model. The model
-       side is in the reference model tests (``PriorFlow``). No proof that
-       prior writes never wait on another frame was written.
+     - Covered: top_prior_abort, top_prior_abort_l1 and top_prior_abort_l3 (an
+       ABORT in the middle of a frame that uses the map, at two, one and three
+       levels), top_prior_abort_pending (two frames aborted, one of them
+       pending) and top_prior_drop (a pending frame dropped), each followed by
+       four frames that must end with every flow and prior word of the model.
+       The model side is in the reference model tests (``PriorFlow``). The
+       prior map proofs are described in formal/README.rst (Prior map).
    * - DR-28
      - high
      - Memory-source mode with AWREADY held low for 40 us at a frame end.
@@ -400,12 +398,11 @@ Where a part of a fix has no check, the row says so.
      - A coarsest-level row is ready only when the post unit has a free prior
        row buffer, whose credit returns when the row's write data are
        accepted (readiness term 7).
-     - Fails until the RTL has the prior flow: top_prior_write_stall holds the
-       ready of the flow-write ID low for 23,000 cycles (40 us) from the take
-       of the first frame that uses the map, in memory-source mode on
-       prior_cut_96x64_l3, and compares every flow and prior word. No proof
-       that the post unit never receives a prior row without a free buffer was
-       written.
+     - Covered: top_prior_write_stall holds the ready of the flow-write ID low
+       for 23,000 cycles (40 us) from the take of the first frame that uses
+       the map, in memory-source mode on prior_cut_96x64_l3, and compares
+       every flow and prior word. The proofs of readiness term 7 are described
+       in formal/README.rst (Prior map).
    * - DR-29
      - high
      - Frame 6 is pending in a prior run and its band forwards rows 0 and 1
@@ -414,13 +411,13 @@ Where a part of a fix has no check, the row says so.
        5 as its first two rows.
      - Prior words are used only by the frame that they were read for, and
        words read for a dropped or aborted frame are discarded.
-     - Fails until the RTL has the prior flow: top_prior_drop, the three
-       top_prior_abort tests and top_prior_abort_pending, with two lines of
-       blanking, compare every flow and prior word and LAST_FRAME.PRIOR over
-       the four frames after the fault, of which the third is the first that
-       may use a map. top_prior_write_slverr and top_prior_read_decerr do the
-       same after an error response on a prior write (client 1) and on a prior
-       read (client 2).
+     - Covered: top_prior_drop, the three top_prior_abort tests and
+       top_prior_abort_pending, with two lines of blanking, compare every flow
+       and prior word and LAST_FRAME.PRIOR over the four frames after the
+       fault, of which the third is the first that may use a map.
+       top_prior_write_slverr and top_prior_read_decerr do the same after an
+       error response on a prior write (client 1) and on a prior read (client
+       2).
    * - DR-30
      - medium
      - PRIOR_ENABLE at LEVELS 1 and 1920 pixels wide. 120 prior reads and 60

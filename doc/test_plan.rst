@@ -1219,8 +1219,7 @@ only part of the row.
      - top_prior_abort, top_prior_abort_pending, top_prior_drop and
        top_prior_write_slverr (prior_run_64x16_l2_w11_k1), top_prior_abort_l1
        (prior_l1_64x16), top_prior_abort_l3 and top_prior_read_decerr
-       (prior_run_48x32_l3_w5_k2). They fail on this RTL, which does not yet write or read
-       the prior map (dv/known_issues.txt)
+       (prior_run_48x32_l3_w5_k2)
      - DR-27, DR-29
    * - top_prior_write_stall
      - Every frame of prior_cut_96x64_l3 from DRAM, with the ready of the flow-write ID held
@@ -1229,8 +1228,7 @@ only part of the row.
      - Every flow and prior word, LAST_FRAME.PRIOR and FRAMES_PRIOR. Frame 2 must not end
        during the stall. The prior reads and flow bursts accepted during the stall are
        printed
-     - top_prior_write_stall. It fails on this RTL, which does not yet write or read the
-       prior map (dv/known_issues.txt)
+     - top_prior_write_stall
      - DR-28
    * - top_prior_config
      - Memory-source starts with the engine idle at MAX_WIDTH and every level count, with and
