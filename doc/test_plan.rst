@@ -590,8 +590,9 @@ only part of the row.
        FRAMES_PRIOR read only. The three fields are copied at a frame start
        like every other field. The registers are kept by ``rst_n`` and cleared
        by ``presetn``
-     - csr_prior_registers. csr_registers reads 0x04C, 0x200 and 0x204 at
-       reset and writes both prior registers and FLOW_CFG with all strobes
+     - csr_prior_registers. csr_registers also reads 0x04C, 0x200 and 0x204
+       at reset and writes the two prior registers like every other
+       read-write register
      -
    * - csr_prior_check
      - Unit: frame starts with PRIOR_ENABLE at 1920 pixels wide and LEVELS 1 to
@@ -714,14 +715,16 @@ only part of the row.
      - Unit: prior results at L = 1 (the level-0 stream itself), 2, 3 and 4,
        coarsest widths of 3 to 240 words (3, 5 and 17 among them), both
        pyramid buffers, map origins whose sum carries between the address
-       halves, random write backpressure
+       halves, random write backpressure, results of a row in consecutive
+       cycles
      - Every prior word against the word that the testbench builds from the
        result it drove (X and Y sign-extended to 16 bits, zero when
        invalid), the address, byte count, row and prior flag of every
        request, the rows of each kind in order, flow words and statistics as
        without the map, and no waiting prior row passed over by two flow rows
      - post_prior_l1_17x5, post_prior_l3_20x6, post_prior_l3_96x64,
-       post_prior_l4_96x64, post_prior_l4_1920x3
+       post_prior_l4_96x64, post_prior_l4_1920x3, post_prior_dense_96x64,
+       post_prior_dense_abort_20x6
      -
    * - post_prior_backpressure
      - Unit: both write channels held low for 20,000 cycles in the middle of
@@ -1493,7 +1496,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        their range (2^14 and 2^15), tensors at the full rate with no wait for
        a divider, and aborts
    * - dof_sched
-     - sched_* (116 tests)
+     - sched_* (117 tests)
      - with stand-ins for the other units: readiness of every issued row,
        iteration order and interleave, the guess from the coarse store,
        releases, LINE_CYCLES against the formula, the rate of a paced frame,
@@ -1513,14 +1516,17 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        frees the prior row buffers 1,500 cycles late and fails unless a
        coarsest row waits on one, and sched_prior_abort aborts a frame that uses
        the map and follows it with a frame without a reference, one without the
-       map and one with the new map. sched_prior_line_rate_* measure the cycles
+       map and one with the new map (sched_prior_abort_early aborts while
+       coarsest rows are chosen and unfinished). Every prior row buffer must be
+       free or due from the post stand-in when the back end takes a frame.
+       sched_prior_line_rate_* measure the cycles
        per input line against LINE_CYCLES at L of 1 to 4 with a frame that uses
        the map. With the map on, the testbench drives ENABLE,
        every frame start and the front outcome, so that the scheduler's own
        flags choose the frames that use the map, and these are compared with the
        case
    * - dof_post
-     - post_* (26 tests)
+     - post_* (28 tests)
      - flow words and row writes, an abort in mid-frame, prior map rows at
        one to four levels beside the flow rows, a long write stall while the
        map arrives, aborts with prior rows queued, prior credits only after
