@@ -193,8 +193,9 @@ module dof_band_prior
   // beats of the frame's own rows, without the padding of the last block
   logic [BEAT_W-1:0] beat_index;
   logic              beat_own;
+  logic              beat_valid_q;
 
-  assign beat_own = active && stale == '0 && !prior_start;
+  assign beat_own = active && stale == '0 && !prior_start && !frame_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,13 +207,17 @@ module dof_band_prior
     end
   end
 
+  // A beat taken in the cycle before an abort is withdrawn in the abort's
+  // first cycle, so that the scheduler sees none once its flush has begun.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prior_beat_valid <= 1'b0;
+      beat_valid_q <= 1'b0;
     end else begin
-      prior_beat_valid <= rsp_valid && beat_own && beat_index < row_beats && !flush;
+      beat_valid_q <= rsp_valid && beat_own && beat_index < row_beats && !flush;
     end
   end
+
+  assign prior_beat_valid = beat_valid_q && !flush;
 
   always_ff @(posedge clk) begin
     if (rsp_valid) begin
@@ -264,7 +269,7 @@ module dof_band_prior
       check_own   <= 1'b0;
       check_beats <= '0;
     end else begin
-      check_own <= active && !flush && !prior_start;
+      check_own <= active && !flush && !prior_start && !frame_done;
       if (flush || prior_start) begin
         check_beats <= '0;
       end else if (prior_beat_valid) begin
@@ -278,8 +283,8 @@ module dof_band_prior
   else $error("prior beat outside the frame that read it");
 
   a_beat_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |=> !prior_beat_valid)
-  else $error("prior beat after an abort");
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !prior_beat_valid)
+  else $error("prior beat during an abort");
 
   a_beat_count :
   assert property (@(posedge clk) disable iff (!rst_n)

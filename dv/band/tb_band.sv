@@ -544,7 +544,9 @@ module tb;
     end
     if (frame_abort) prior_read_frame.delete();
     if (rst_n && prior_beat_valid) begin
-      if (!prior_open) begin
+      if (frame_abort) begin
+        fail("prior beat during an abort");
+      end else if (!prior_open) begin
         fail("prior beat outside a frame that reads the map");
       end else if (prior_received >= prior_next_read) begin
         fail($sformatf("prior beat of row %0d, which was not read", prior_received));
