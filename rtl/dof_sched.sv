@@ -922,6 +922,7 @@ module dof_sched
       .rst_n           (rst_n),
       .frame_start     (frame_start),
       .flush           (flush),
+      .frame_end       (back_end),
       .levels          (levels),
       .level_widths    (level_widths),
       .level_heights   (level_heights),

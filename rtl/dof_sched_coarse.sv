@@ -7,6 +7,7 @@ module dof_sched_coarse
     input  logic                                                    rst_n,
     input  logic                                                    frame_start,
     input  logic                                                    flush,
+    input  logic                                                    frame_end,
     input  logic            [           LEVELS_W-1:0]               levels,
     input  logic            [         MAX_LEVELS-1:0][ WIDTH_W-1:0] level_widths,
     input  logic            [         MAX_LEVELS-1:0][HEIGHT_W-1:0] level_heights,
@@ -495,11 +496,13 @@ module dof_sched_coarse
     end
   end
 
+  // Rows that a cut frame read past its own height are never released, so the
+  // store is emptied at every frame end rather than kept for the next frame.
   dof_sched_prior u_prior (
       .clk        (clk),
       .rst_n      (rst_n),
       .frame_start(frame_start),
-      .flush      (flush),
+      .flush      (flush || frame_end),
       .width      (coarsest_width),
       .beat_valid (prior_beat_valid),
       .beat       (prior_beat),

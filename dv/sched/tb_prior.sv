@@ -58,6 +58,7 @@ module tb_prior;
       .rst_n           (rst_n),
       .frame_start     (frame_start),
       .flush           (flush),
+      .frame_end       (1'b0),
       .levels          (levels),
       .level_widths    (level_widths),
       .level_heights   (level_heights),

@@ -190,6 +190,7 @@ module dof_formal_prior
       .rst_n           (rst_n),
       .frame_start     (frame_start),
       .flush           (flush),
+      .frame_end       (1'b0),
       .levels          (levels),
       .level_widths    (level_widths),
       .level_heights   (level_heights),

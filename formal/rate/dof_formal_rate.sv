@@ -208,6 +208,7 @@ module dof_formal_rate
       .rst_n         (rst_n),
       .frame_start   (1'b0),
       .flush         (1'b0),
+      .frame_end       (1'b0),
       .levels        (levels),
       .level_widths  (level_widths),
       .level_heights (level_heights),
