@@ -397,7 +397,7 @@ value and clamped::
     guess.y = min(max(M_N.y, -CY_(L-1)), CY_(L-1))
 
 The clamp keeps every J row that the guess samples inside the rows that the band holds.
-A truncated frame N+1 reads only the rows of its own ``H_(L-1)``. The guess is then solved, clamped and marked valid or invalid as any other
+A truncated frame N+1 uses only the rows of its own ``H_(L-1)``. The guess is then solved, clamped and marked valid or invalid as any other
 guess, and an invalid pixel keeps it as its final flow, which the finer levels upsample.
 
 Widths and ranges

@@ -1125,7 +1125,10 @@ and are cut into bursts like flow rows. A frame that uses the
 map reads the rows of the map of the frame before it, from that frame's
 buffer, through the band reads (AXI ID 2, 64-byte bursts within the same 16
 outstanding reads). It reads rows 0 to H(L-1) - 1 of its own level size, in
-row order. A frame that does not use the map issues no prior reads.
+row order, from the cycle after the back end takes it. A frame that is cut
+short can read up to 4 rows of the map past its own H(L-1) before the cut is
+known, as its J reads can. Their words are discarded at the end of the frame.
+A frame that does not use the map issues no prior reads.
 
 Two rules order the map in DRAM:
 
