@@ -370,6 +370,9 @@ Frame N+1 uses the map of frame N when all of the following hold:
    its front end ended with all its rows, and its geometry and pyramid layout (the
    prior map's offset and pitch included) equal those of frame N+1.
 3. Frame N had a usable reference itself.
+4. Nothing that clears the reference flag happened between the starts of frame N and
+   frame N+1 (doc/interface.rst, Reference validity), so ENABLE cleared while frame N's
+   front end still runs keeps frame N+1 from the map even when frame N ends complete.
 
 Otherwise the coarsest level starts from zero as before. The third condition keeps a
 frame from reading the all-zero map of a frame without a reference, which would give the
