@@ -370,6 +370,9 @@ Frame N+1 uses the map of frame N when all of the following hold:
    its front end ended with all its rows, and its geometry and pyramid layout (the
    prior map's offset and pitch included) equal those of frame N+1.
 3. Frame N had a usable reference itself.
+4. Nothing that clears the reference flag happened between the starts of frame N and
+   frame N+1 (doc/interface.rst, Reference validity), so ENABLE cleared while frame N's
+   front end still runs keeps frame N+1 from the map even when frame N ends complete.
 
 Otherwise the coarsest level starts from zero as before. The third condition keeps a
 frame from reading the all-zero map of a frame without a reference, which would give the
@@ -397,7 +400,7 @@ value and clamped::
     guess.y = min(max(M_N.y, -CY_(L-1)), CY_(L-1))
 
 The clamp keeps every J row that the guess samples inside the rows that the band holds.
-A truncated frame N+1 reads only the rows of its own ``H_(L-1)``. The guess is then solved, clamped and marked valid or invalid as any other
+A truncated frame N+1 uses only the rows of its own ``H_(L-1)``. The guess is then solved, clamped and marked valid or invalid as any other
 guess, and an invalid pixel keeps it as its final flow, which the finer levels upsample.
 
 Widths and ranges
