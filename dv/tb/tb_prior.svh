@@ -117,6 +117,16 @@ task automatic prior_feed(bit memory_source, int pause_frame, bit move);
   end
 endtask
 
+// A cut frame can read up to four rows past its own coarsest height before the cut is known.
+function automatic int prior_rows_allowed(expected_frame_t frame);
+  int rows;
+  rows = level_size(frame_rows(frame), test_case.levels - 1);
+  if (!frame.cut) return rows;
+  rows += 4;
+  return (rows > scoreboard.prior_maps[frame.prior_map].height) ?
+      scoreboard.prior_maps[frame.prior_map].height : rows;
+endfunction
+
 // prior reads: one pass over the map of the frame before for every frame that uses it
 task automatic prior_check_reads();
   int sweeps;
@@ -148,9 +158,9 @@ task automatic prior_check_reads();
       fail($sformatf("frame %0d used the prior map and read none of it", frame.number));
     end else if (scoreboard.prior_sweeps[sweeps].map != frame.prior_map ||
                  scoreboard.prior_sweeps[sweeps].buffer != (frame.number + 1) % 2 ||
-                 scoreboard.prior_sweeps[sweeps].rows != level_size(
+                 scoreboard.prior_sweeps[sweeps].rows < level_size(
                      frame_rows(frame), test_case.levels - 1
-                 )) begin
+                 ) || scoreboard.prior_sweeps[sweeps].rows > prior_rows_allowed(frame)) begin
       fail($sformatf(
            "prior reads of frame %0d: %0d rows of buffer %0d (place %0d), expected %0d rows of buffer %0d (place %0d)",
            frame.number, scoreboard.prior_sweeps[sweeps].rows,
