@@ -64,12 +64,13 @@ parameters.
      - divider bank
    * - dof_sched
      - wavefront over all levels, group issue, pixel contexts, 2x upsampling
-       of coarse flow as the guess, row release for every store
-     - pixel contexts, coarse flow stores
+       of coarse flow as the guess, prior map as the coarsest guess, row
+       release for every store
+     - pixel contexts, coarse flow stores, prior store
    * - dof_post
      - optional 3x3 component median, word packing, valid count and 8x8 tile
-       means
-     - median rows, flow row buffers
+       means, prior map rows
+     - median rows, flow row buffers, prior row buffers
    * - dof_axi
      - the AXI4 master, arbitration of the four clients, per-row write
        completion, error capture and abort
@@ -723,6 +724,20 @@ drop the fakeram prefix. The default build maps as follows.
      - none
      - 4
      - 8
+   * - prior store
+     - 1
+     - 256 x 128
+     - 1 x 256x128
+     - none
+     - 1
+     - 1
+   * - prior row buffers
+     - 1
+     - 120 x 128
+     - 1 x (128x64 two wide)
+     - none
+     - 2
+     - 2
    * - band read data FIFO (dof_axi)
      - 2
      - 32 x 143
@@ -921,6 +936,52 @@ in flight at a ``prior_start`` belong to an earlier frame (a cut frame may
 have read past its end before the cut was known), so they are counted and
 their beats dropped. Beats that arrive after the frame end or during an abort
 are dropped as well.
+
+Prior map
+---------
+
+With PRIOR_ENABLE set, dof_sched sends the final result of every
+coarsest-level pixel to dof_post on ``prior_result``, in raster order, beside
+the level-0 results (at one level both come from level 0). dof_post turns each
+into its prior word (X and Y sign-extended to 16 bits, zero for an invalid
+pixel), packs four words to a beat and fills one of the two prior row buffers
+(PRIOR_ROW_BUFFERS). A completed row is written through the flow-write port
+with the prior flag set, at PYR_BASE[b] + PRIOR_OFFSET + y PRIOR_PITCH of the
+frame's own buffer b. The buffer base is registered and the origin added in
+two halves, as the flow row address is. Flow rows and prior rows take the port
+a whole row at a time, the kind that did not send the previous row first, so
+a frame with PRIOR_ENABLE clear writes its flow rows in the same cycles as
+before. ``prior_credit`` returns a buffer in the cycle after the master takes
+the last beat of its row. An abort drops the queued prior rows and returns
+their credits one a cycle. dof_sched gives back the buffers of coarsest rows
+whose last result had not reached dof_post, as it does for level-0 rows.
+
+dof_sched_frame keeps the prior flag beside the reference flag and marks each
+frame tag with the decision of doc/interface.rst (Prior map). The decision
+travels with the frame to the back end. In the cycle after ``back_start`` of a
+frame that uses the map, dof_sched raises ``prior_start`` with the buffer that
+holds the map, and dof_band reads its rows (Memory traffic). Because the back
+end takes a frame only after the previous frame has ended, and a frame with
+PRIOR_ENABLE set ends only once every prior row has its write response, every
+prior read follows the write response of its row without an interlock of its
+own.
+
+dof_sched_coarse holds the rows in its prior store, PRIOR_STORE_ROWS (4) row
+slots of 64 beats behind ``dof_ram``, written from the band's beats without
+backpressure. Rows can arrive before the scheduler's frame start and are kept
+as the frame's first rows. The store is emptied at every frame end and at an
+abort, so rows that a cut frame read past its own height never reach the next
+frame. The guesses of a coarsest-level group are built from the held words of
+its row on the same cycles as the coarse guesses of a finer level (four beat
+reads, then one guess a cycle), with each field clamped to CX(L-1) and
+CY(L-1). The slot is released once the last group of the row has built its
+guesses. Readiness term 6 compares the row with the count of rows held, and
+term 7 counts the prior row buffers of dof_post, taken when a coarsest row is
+chosen and returned by ``prior_credit``. The back end ends a frame with
+PRIOR_ENABLE set only when ``prior_row_done`` has counted every prior row of
+the frame's own coarsest height. At top level the flow-write responses are
+split by their prior flag into ``flow_row_done`` and ``prior_row_done``, so
+ROW_PROGRESS and the row interrupt count flow rows only.
 
 Budgets
 -------
