@@ -38,10 +38,11 @@ present RTL, and the CI, test, coverage, proof and mutant rows say which run
 they come from. The accuracy rows come from an earlier run of the reference
 model, which is unchanged. The rows of `make measure-1080p` and `make synth`
 and the layout, equivalence and gate-level rows say which RTL they were
-measured on. The prior flow (the first item of the later work, which starts
-the coarsest level from the flow of the previous frame) is specified in
-`doc/interface.rst` and `doc/algorithm.rst` and implemented in the reference
-model with its generated cases, but it is not built in the RTL.
+measured on. The prior flow, the first item of the later work, is built:
+with FLOW_CFG.PRIOR_ENABLE set, every frame writes the final flow of its
+coarsest level to DRAM as its prior map, and the next frame starts its
+coarsest level from that map instead of the zero guess, so that steady motion
+beyond the capture range of the pyramid is tracked after the first frames.
 The known issues at the end are part of the state of the block.
 
 ## Features
@@ -67,6 +68,7 @@ aborts and resets under traffic are part of the top-level tests.
 | Registers, interrupts, configuration copies, CFG_HOLD, reset domains | built, unit and top-level tests |
 | Abort, AXI error recovery, frame drops and truncated frames | built, unit and top-level tests |
 | Parameter corners MAX_WIDTH 320 and 3840, MAX_LEVELS 2 and 5, V_RANGE 7, WARP_ROWS 1 and 2 | flow tests of every corner pass |
+| Prior flow: the prior map written by post, read back by the band, held in the scheduler's prior store, readiness terms 6 and 7, PRIOR_ENABLE, PRIOR_OFFSET, PRIOR_PITCH, STATUS.PRIOR_VALID, LAST_FRAME.PRIOR, FRAMES_PRIOR | built, unit and top-level tests with every flow and prior word against the model, bounded and unbounded proofs (`formal/README.rst`) |
 
 The specification is in `doc/interface.rst` (ports, registers, lifecycle,
 errors and resets) and `doc/algorithm.rst` (the fixed-point algorithm and the
@@ -85,7 +87,7 @@ calls `make ci`.
 |---|---|
 | `make lint` | Verilator and slang on the default build (MAX_WIDTH 1920, MAX_LEVELS 4, V_RANGE 31, WARP_ROWS 4) and on the corners MAX_WIDTH 320 and 3840, MAX_LEVELS 2 and 5, V_RANGE 7, WARP_ROWS 1 and 2, and the formatter's check of every RTL file |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
-| `make mutants-ci` | The 30 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
+| `make mutants-ci` | The 35 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test` | Every test of `dv/*/tests.list` and `formal/tests.list` (unit, top-level, reference-model and property-checker tests), closing with `N passed, N failed` |
 | `make formal` | The bounded and unbounded SymbiYosys proofs of the scheduler (sched, rate, row, coarse), the band, frames without a reference (noref), the rings across frames (ring), the AXI master and the line store (`formal/README.rst`); `make formal-ci` runs them in CI and fails unless every task ends in PASS |
 | `make coverage` | Line and branch coverage of `rtl/` under Verilator by the unit tests and the passing top-level tests; fails below 90 % of the lines or of the branches, or when a cover point of the test plan is neither hit nor excluded with a reason |
@@ -93,6 +95,7 @@ calls `make ci`.
 | `make formal-long`, `make formal-axi-full` | The deeper bounded tasks and the unbounded attempts on the scheduler's watched pixel and on the AXI master, outside CI because they do not finish in its time or do not close |
 | `make model`, `make accuracy` | Model tests and the check that every generated case is current; the fixed-point model against the float64 model at 1920x1080 |
 | `make accuracy-prior` | The fixed-point and float64 models with and without the prior map, frame by frame, on 60 px per frame of translation at 960x540, outside CI |
+| `make accuracy-prior-1080p` | The same at 1920x1080, L=4, W=11, K=1 for 21 frames, outside CI (about 175 s of processor time per frame) |
 | `make synth` | Synthesis of the default build at the ASAP7 slow corner, with the capacity and fill of every store, outside CI |
 | `make measure-1080p` | Three 1920x1080 frames at L=4, W=11, K=1 with the figures of the latency and throughput targets, in the simulator, outside CI |
 | `make measure-1080p-prior` | The same figures with PRIOR_ENABLE set in three 1920x1080 frames, of which the third starts from the map, in the simulator, outside CI |
@@ -345,8 +348,7 @@ logs.
 
 ### Prior flow accuracy
 
-The prior flow is built only in the reference models so far. `make
-accuracy-prior` runs the bit-exact and the float64 model over 20 frames of
+`make accuracy-prior` runs the bit-exact and the float64 model over 20 frames of
 textured noise moving 60 px per frame to the right at 960x540, L=3, W=7 and
 K=1, once with PRIOR_ENABLE clear and once with it set. 960 pixels is the
 widest frame whose coarsest level at L=3 fits the prior map of the default
@@ -390,10 +392,45 @@ frames (`python3 dv/model/dof_prior_accuracy.py --frames 32`) repeats frames 1
 to 19 exactly and continues the trend, to 17.43 degrees with the map against
 81.57 without it in frame 31, with 85.4 % within 1/8 px. The 60 columns at
 the left edge of every frame have no counterpart in the frame before, which
-bounds how low the mean can fall. The target of the
-requirements is stated for L=4, W=11 and K=1 at 1920x1080, where the prior map
-has not been measured, because at 1920 pixels wide the default build accepts
-PRIOR_ENABLE only at L=4 and the full-size float64 run takes far longer.
+bounds how low the mean can fall.
+
+The target of the requirements is stated for L=4, W=11 and K=1 at 1920x1080,
+where the default build accepts PRIOR_ENABLE (the coarsest level is 240
+pixels wide). `make accuracy-prior-1080p` runs the same comparison there on
+the same texture moving 60 px per frame, which is 7.5 px at level 3. The run
+below was stopped after frame 20, because each frame with a reference takes
+about 175 s of processor time on one core. Every frame depends only on the
+frames before it, so the 21 frames of the target print the same rows.
+
+| Frame | Without the map | With the map, fixed point | With the map, float64 | Within 1/8 px of float64 |
+|---|---|---|---|---|
+| 1 | 50.66 | 50.66 | 50.66 | 97.85 % |
+| 2 | 51.05 | 35.28 | 35.28 | 95.01 % |
+| 3 | 52.41 | 24.34 | 24.34 | 92.44 % |
+| 4 | 52.82 | 16.64 | 16.64 | 91.35 % |
+| 5 | 52.47 | 11.02 | 11.02 | 91.26 % |
+| 6 | 52.26 | 6.80 | 6.80 | 92.62 % |
+| 7 | 52.15 | 4.15 | 4.15 | 94.21 % |
+| 8 | 51.40 | 2.65 | 2.65 | 95.60 % |
+| 9 | 51.06 | 1.54 | 1.54 | 96.97 % |
+| 10 | 51.38 | 0.93 | 0.93 | 97.85 % |
+| 11 | 50.67 | 0.59 | 0.59 | 98.64 % |
+| 12 | 50.47 | 0.37 | 0.37 | 99.07 % |
+| 13 | 50.38 | 0.34 | 0.34 | 99.35 % |
+| 14 | 50.75 | 0.25 | 0.25 | 99.53 % |
+| 15 | 50.24 | 0.26 | 0.26 | 99.59 % |
+| 16 | 50.42 | 0.25 | 0.25 | 99.65 % |
+| 17 | 50.85 | 0.18 | 0.18 | 99.74 % |
+| 18 | 50.90 | 0.18 | 0.18 | 99.71 % |
+| 19 | 51.04 | 0.17 | 0.17 | 99.70 % |
+| 20 | 50.73 | 0.18 | 0.19 | 99.67 % |
+
+Without the map the error stays between 50 and 53 degrees. With it the motion
+is tracked from about frame 10 (below 1 degree) and the error settles near
+0.18 degrees from frame 17. The fixed-point model stays within 0.002 degrees of
+the float64 model in every frame, but in frames 3 to 7, while the flow is
+still catching up with the motion, 91.3 % to 94.2 % of its vectors lie within
+1/8 px of the float64 ones, below the 95 % of the target.
 
 ### Synthesis of the default build
 
@@ -444,8 +481,13 @@ Tests that are known to fail are listed, with a reason each, in
 `dv/known_issues.txt`. They still run in every `make test` and are reported
 there. Beyond the failing tests:
 
-- The prior flow is specified and built in the reference models only. The RTL, the shared definitions in `dof_pkg`, the testbench tests of the review findings DR-27 to DR-30 and the flow tests of the `prior_` cases are not written, and no proof includes readiness terms 6 and 7.
-- On 60 px per frame at 960x540, L=3, W=7, K=1, the fixed-point model with the prior map keeps fewer than 95 % of its vectors within 1/8 px of the float64 model from frame 5 on (80.6 % at the lowest), while its mean angular error stays within 0.03 degrees of it, and the motion is still not tracked after 19 frames (Prior flow accuracy).
+- The prior flow misses the 1/8 px half of the accuracy target while a motion beyond the capture range is being caught up. At 1920x1080, L=4, W=11, K=1 and 60 px per frame, 91.3 % to 94.2 % of the fixed-point vectors lie within 1/8 px of the float64 model in frames 3 to 7 (limit 95 %), and 95.0 % to 99.7 % in the other frames that use the map (`make accuracy-prior-1080p`, Prior flow accuracy). The mean angular error stays within 0.002 degrees of the float64 model.
+- Prior flow proofs: readiness terms 6 and 7 are proved unbounded at the ready unit (`row` `prior`, `prior_frames`), but the whole-scheduler task (`sched` `prior`, depth 44) reaches no coarsest-level issue of a frame that uses the map, so its term properties hold vacuously there, and it runs outside CI with `post` `prior` (each over two processor minutes). The post proofs are bounded (depths 20 and 24 at a 16 x 8 frame, memory always ready in one of them), the band ownership task is bounded at depth 40 on frames without a reference, so J and prior reads sharing the read port, a cut frame and a read error are not covered by it, and the credits that the scheduler and post give back after an abort are checked each on its own side but not together (`formal/README.rst`).
+- The band and the scheduler's prior store rely on each other's timing. The band reads a frame's prior rows from the cycle after the back end takes it, so rows can arrive before the scheduler's frame start, and the store keeps them as the frame's first rows; it is emptied at every frame end and at an abort, which discards the rows a cut frame read past its own height. A read error in the middle of a prior row passes the beats before the failed one without a last beat, and the abort that follows clears the store.
+- A prior row can wait behind up to three J rows already queued in the AXI master (at level 0 of a 1920-pixel frame about 180 bursts, 1.5 line periods at 2 us of latency, computed and not measured). The band alternates J and prior reads when both wait.
+- The scheduler counts a prior row buffer as taken when its coarsest row is chosen (readiness term 7), as it counts level-0 flow row buffers, while the events table of `doc/algorithm.rst` names the first slot. With the map in use a frame at L=4 takes about 50 more cycles per 96 input rows (522.0 against 521.5 cycles per line in `sched_prior_line_rate_128x96_l4_w11_k1`, LINE_CYCLES 521). `dof_sched.sv` holds about 844 lines of logic, past the point at which a file is split.
+- The sched unit testbench's band and post stand-ins are simpler than the units (no reads past a cut, no partial rows after a read error, credits returned on a random delay), and with the map on it avoids pending frames except in `sched_prior_drop`. The unit tests read the scheduler's internal credit counts, and the ready-unit prior proofs read `u_ready.prior_credits` and `u_ready.prior_sent`.
+- On 60 px per frame at 960x540, L=3, W=7, K=1 (a level-2 motion of 15 px), the motion is not tracked after 19 frames (28.6 degrees with the map), and from frame 5 on fewer than 95 % of the fixed-point vectors lie within 1/8 px of the float64 model (80.6 % at the lowest), while the mean angular error stays within 0.03 degrees of it (`make accuracy-prior`).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
 - dof_pyr misses setup at WC by 161.9 ps (TNS -214.7) on the path from its registered window request through the store's bank arbitration to the output `grad_word_ready` (window_req_q[10] to grad_word_ready). The register launches one clock-tree insertion (about 420 ps at WC) after the clock pin, and about 910 ps of arbitration and buffering follow before the output, which must leave 25 % of the period to the neighbour. The layout of dof_pyr before its inputs were registered met setup (+33.3 ps at WC on b9b40e6). `grad_word_ready` must come from registered state, or the grant to dof_grad be decided from the window request before its register, to close it, and either changes the fixed store latency by which dof_grad pairs each I word response with its request. One layout was made on the RTL of main, and the RTL was not changed.
