@@ -24,7 +24,7 @@ FORMAL_LONG_TASKS := \
 
 # prior map tasks of more than about 2 minutes of processor time, which make
 # formal-ci leaves out
-FORMAL_CI_SKIP := sched.prior sched.prior_reach post.prior
+FORMAL_CI_SKIP := sched.prior sched.prior_reach post.prior band.prior
 formal-ci: export FORMAL_CI := 1
 
 # the longest tasks start first, so that make -j does not leave one of them to
