@@ -236,7 +236,7 @@ and no router DRC violation. TNS is zero where it is not given.
 | dof_csr | d89a304 | 30,455 | 0 | +68.2 / +458.8 | +38.2 / +8.3 | passed | 10 min | 0.6 GB |
 | dof_sched | d89a304 | 53,701 | 7 | +133.5 / +585.3 | +39.8 / +9.1 | passed | 46 min | 0.9 GB |
 | dof_solve | 52e817d | 42,078 | 0 | +55.1 / +727.2 | +38.1 / +6.0 | passed | 49 min | 0.7 GB |
-| dof_post | d89a304 | POST_CELLS | 8 | POST_SETUP | POST_HOLD | POST_RESULT | POST_TIME | POST_MEM |
+| dof_post | d89a304 | 56,777 | 8 | +201.3 / +754.5 | +45.3 / +8.2 | passed | 3 min | 1.0 GB |
 | dof_axi | 52e817d | 63,558 | 12 | +349.6 / +697.1 | +36.4 / +8.0 | passed | 42 min | 1.0 GB |
 | dof_band | d89a304 | 103,160 | 32 | +53.8 / +560.9 | +73.3 / +25.6 | passed, hold margin 40 ps | 65 min | 2.2 GB |
 | dof_warp | 52e817d | 130,307 | 0 | +58.0 / +722.9 | +52.4 / +7.7 | passed | 68 min | 1.8 GB |
@@ -282,7 +282,7 @@ on the loaded machine described under Layout.
 | dof_csr | d89a304 | 1,012 | 0 | proved | 14 s | 16 s | 0.9 GB |
 | dof_sched | d89a304 | 686 | 711 | proved | 317 s | 49 s | 1.6 GB |
 | dof_solve | 52e817d | 73 | 0 | proved | 43 s | 34 s | 1.1 GB |
-| dof_post | d89a304 | POST_EQ_OUT | POST_EQ_MACRO | POST_EQ_RESULT | POST_EQ_TIME | POST_EQ_CPU | POST_EQ_MEM |
+| dof_post | d89a304 | 2,282 | 659 | proved | 24 s | 51 s | 1.5 GB |
 | dof_axi | 52e817d | 655 | 888 | proved | 363 s | 39 s | 1.5 GB |
 | dof_band | d89a304 | 1,141 | 3,424 | proved | 41 s | 117 s | 2.7 GB |
 | dof_warp | 52e817d | 250 | 0 | proved | 336 s | 146 s | 3.0 GB |
