@@ -35,8 +35,8 @@ has not sent. The AXI master's burst counts, outstanding limits and page and
 length rules are proved without a bound. CI runs each test once and the
 deliberate test bugs in the simulator. The rate figures were measured on the
 present RTL, and the CI, test, coverage, proof and mutant rows say which run
-they come from. The accuracy rows come from an earlier run of the reference
-model, which is unchanged. The rows of `make measure-1080p` and `make synth`
+they come from. The accuracy rows without the prior map come from an earlier run of
+the reference model, which is unchanged for frames with PRIOR_ENABLE clear. The rows of `make measure-1080p` and `make synth`
 and the layout, equivalence and gate-level rows say which RTL they were
 measured on. The prior flow, the first item of the later work, is built:
 with FLOW_CFG.PRIOR_ENABLE set, every frame writes the final flow of its
