@@ -623,12 +623,13 @@ reset has intervened.
    * - LONG_LINES
      - 15:0
      - COUNT
-     - Lines with more than WIDTH pixels before ``s_axis_tlast``.
+     - Lines whose WIDTH-th pixel does not carry ``s_axis_tlast``, counted
+       at that pixel.
    * - EXTRA_ROWS
      - 15:0
      - COUNT
-     - Beats with ``s_axis_tlast`` accepted after the frame's last row and
-       before the next frame start.
+     - Lines begun after the frame's last row and before the next frame
+       start, counted at their first beat.
    * - STRAY_PIXELS
      - 31:0
      - COUNT
@@ -1025,8 +1026,9 @@ In stream mode a beat with ``s_axis_tuser`` is a frame start when ENABLE is
 progress, and it then also ends a drop. The start is taken in the cycle in
 which the beat is accepted if the front end is idle. Otherwise the beat waits
 in the input buffer and the start is taken when the front end becomes idle.
-After a frame's last row the front end is idle, and beats up to the next
-``s_axis_tuser`` are extra rows.
+A frame's input ends with the WIDTH-th pixel of its last row, and the front
+end is then idle. Pixels after it up to ``s_axis_tlast`` belong to that line,
+and beats after that up to the next frame start are extra rows.
 
 In memory-source mode a held START is taken when ENABLE and SOURCE_MEMORY are
 1, the front end is idle, no frame is pending and no drain is in progress.
@@ -1064,15 +1066,16 @@ complete, truncated and no-reference frames the statistics are then replaced
 and INT_STATUS.FRAME is set, in the same cycle, no later than 8,192 cycles
 after the last write response. For an aborted frame INT_STATUS.FRAME is set
 when the drain ends, and frames aborted together are recorded one per cycle in
-the order of their numbers, so LAST_FRAME ends with the newest. A back-end
+the order of their numbers, so LAST_FRAME ends with the newest. A frame that
+ends complete during the drain is recorded before them. A back-end
 frame that is still waiting for the end of its interrupted input row when the
 drain ends is recorded when that row has ended, and the frames behind it
 follow. A dropped frame is recorded in the cycle in which it is dropped, unless
 the back end's frame ends in that cycle. The ended frame is then recorded
 first and the dropped frame in the next cycle. LAST_FRAME, the outcome counter
 and INT_STATUS.FRAME change in the same cycle. Precedence when several
-outcomes apply is aborted, truncated, no reference, complete, so a truncated
-frame without a usable reference ends truncated.
+outcomes apply is aborted, dropped, truncated, no reference, complete, so a
+truncated frame without a usable reference ends truncated.
 
 Pending and dropped frames
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1082,6 +1085,9 @@ frame is pending. It moves to the back end when the back end becomes free.
 An accepted stream frame start while a frame is pending drops the pending
 frame: its outcome is dropped, it counts in FRAMES_DROPPED, INT_STATUS.DROPPED
 is set, and the new frame takes its place without a usable reference. A
+pending frame that was truncated also ends dropped, and INT_STATUS.TRUNCATED
+is set at its cut. Band reads requested for a pending frame before it is
+dropped may still be issued, and their data are discarded. A
 rejected start does not drop it. Memory-source starts wait for the pending
 frame instead, so memory-source frames are never dropped.
 
@@ -1210,9 +1216,11 @@ issues no reads or writes.
 Outstanding transactions drain (DRAINING is 1) and their responses are
 accepted and discarded. Stream input is dropped and counted as stray up to the
 first ``s_axis_tuser`` accepted after the drain has ended, which starts the
-next frame. In memory-source mode the next frame is the next START, which may
+next frame. This includes beats accepted before the abort and still in the
+input buffer, and the lines that they end count in neither SHORT_LINES nor
+LONG_LINES. In memory-source mode the next frame is the next START, which may
 be written during the drain and is then taken when the drain ends. An ABORT
-with no frame in flight only discards a held start.
+with no frame in flight ends no frame but otherwise acts as above.
 
 An ABORT or error response during a drain joins that drain. It starts no
 second drain, and the frames of the first abort keep their outcomes and are
