@@ -923,6 +923,7 @@ module dof_sched
       .frame_start     (frame_start),
       .flush           (flush),
       .frame_end       (back_end),
+      .frame_cut       (head_cut || head.rows != cfg.height),
       .levels          (levels),
       .level_widths    (level_widths),
       .level_heights   (level_heights),

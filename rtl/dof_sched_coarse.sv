@@ -8,6 +8,8 @@ module dof_sched_coarse
     input  logic                                                    frame_start,
     input  logic                                                    flush,
     input  logic                                                    frame_end,
+    // the frame was cut, read by the checks only
+    input  logic                                                    frame_cut,
     input  logic            [           LEVELS_W-1:0]               levels,
     input  logic            [         MAX_LEVELS-1:0][ WIDTH_W-1:0] level_widths,
     input  logic            [         MAX_LEVELS-1:0][HEIGHT_W-1:0] level_heights,
@@ -602,12 +604,21 @@ module dof_sched_coarse
       frame_start && !flush && !prior_use |-> u_prior.held == '0 && u_prior.write_beat == '0
       && !prior_beat_valid);
 
-  // Rows kept at a frame start must be the next frame's own, so no row past the
-  // frame's own height may arrive before its last row is released.
+  // At the last release of a frame a whole frame holds only its last prior
+  // row. A cut frame can also hold up to PRIOR_CUT_ROWS rows read past its own
+  // height before the cut was known, which are emptied at the frame end.
+  localparam int unsigned PRIOR_CUT_ROWS = 4;
+
+  int check_past_rows;
+
+  assign check_past_rows = int'(u_prior.rows) + int'(u_prior.write_beat != '0 || prior_beat_valid)
+      - int'(level_heights[levels-1'b1]);
+
   a_last_release_alone :
   assert property (@(posedge clk) disable iff (!rst_n)
       prior_release && prior_frame && 32'(u_prior.released) + 1 == 32'(level_heights[levels-1'b1])
-      |-> u_prior.held == HEIGHT_W'(1) && u_prior.write_beat == '0 && !prior_beat_valid);
+      |-> check_past_rows <= (frame_cut ? PRIOR_CUT_ROWS : 0))
+  else $error("%0d prior rows past the frame height, cut %0b", check_past_rows, frame_cut);
 
   a_prior_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -351,9 +351,22 @@ module dof_sched_ready
   a_prior_take_free :
   assert property (@(posedge clk) disable iff (!rst_n) prior_take |-> prior_credits != '0);
 
+  // The row counters belong to the frame last started, and the next frame's
+  // configuration is taken before its start, so the coarsest level of the
+  // counted frame is kept from its start.
+  logic [LEVEL_W-1:0] check_sent_level;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_sent_level <= '0;
+    end else if (frame_start) begin
+      check_sent_level <= coarsest;
+    end
+  end
+
   a_prior_sent_behind_choice :
   assert property (@(posedge clk) disable iff (!rst_n)
-      prior_enable && !frame_start |-> prior_sent <= next_row[coarsest]);
+      !frame_start |-> prior_sent <= next_row[check_sent_level]);
 
   a_prior_row_present :
   assert property (@(posedge clk) disable iff (!rst_n)

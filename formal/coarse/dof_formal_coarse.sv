@@ -144,6 +144,7 @@ module dof_formal_coarse
       .frame_start   (1'b0),
       .flush         (1'b0),
       .frame_end       (1'b0),
+      .frame_cut     (1'b0),
       .levels        (levels),
       .level_widths  (level_widths),
       .level_heights (level_heights),

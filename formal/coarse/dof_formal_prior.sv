@@ -191,6 +191,7 @@ module dof_formal_prior
       .frame_start     (frame_start),
       .flush           (flush),
       .frame_end       (1'b0),
+      .frame_cut       (1'b0),
       .levels          (levels),
       .level_widths    (level_widths),
       .level_heights   (level_heights),
