@@ -54,6 +54,11 @@ module tb;
   int unsigned prior_done_delay = 60;
   int unsigned prior_latency = 80;
   int unsigned prior_hold = 0;
+  int unsigned prior_overread = 0;
+
+  // LEVELS of the frames from levels_from on, taken once the engine is idle
+  int levels_from = -1;
+  int unsigned levels_next = 0;
 
   int unsigned errors = 0;
   longint unsigned cycle = 0;
@@ -586,6 +591,9 @@ module tb;
     void'($value$plusargs("prior_done_delay=%d", prior_done_delay));
     void'($value$plusargs("prior_latency=%d", prior_latency));
     void'($value$plusargs("prior_hold=%d", prior_hold));
+    void'($value$plusargs("prior_overread=%d", prior_overread));
+    void'($value$plusargs("levels_from=%d", levels_from));
+    void'($value$plusargs("levels_next=%d", levels_next));
     void'($urandom(seed));
     half = (window - 1) / 2;
     slot = slot_cycles(2'((window - 5) / 2));
@@ -858,6 +866,8 @@ module tb;
             fail($sformatf("frame %0d reached the back end before the next start", drop_frame));
             start_taken <= 1'b1;
           end
+        end else if (int'(front_index) == levels_from && levels != levels_next) begin
+          if (!back_busy && !back_pending && band_index >= front_index) levels <= levels_next;
         end else if (prior_enable != 0 && !start_sent) begin
           // the start waits for the frame before it to leave the queue, so
           // that no frame is dropped, and the tag is ready before the push
@@ -873,7 +883,8 @@ module tb;
           front_valid <= 1'b1;
           front.frame.frame <= FRAME_CNT_W'(front_index);
           front.frame.buffer <= front_index[0];
-          front.frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1;
+          front.frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1 &&
+              int'(front_index) != levels_from;
           start_sent <= 1'b0;
           front.rows <= HEIGHT_W'(height);
           for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
@@ -930,7 +941,7 @@ module tb;
       j_stall        <= 0;
       band_stall     <= 0;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) band_filled[level] <= 0;
-    end else if (band_index < frames) begin
+    end else if (band_index < frames && !(int'(band_index) == levels_from && levels != levels_next)) begin
       logic complete;
       complete = 1'b1;
       if (j_stall != 0) j_stall <= j_stall - 1;
@@ -1455,7 +1466,10 @@ module tb;
   // Band stand-in for the prior map. After prior_start it reads the rows of
   // the back frame's own coarsest height from the other buffer, each after a
   // random latency and with random gaps between beats, and keeps at most
-  // PRIOR_STORE_ROWS rows delivered and not released.
+  // PRIOR_STORE_ROWS rows delivered and not released. With prior_overread set,
+  // a cut frame reads up to that many rows of the map past its own height, as
+  // the band does before it knows of the cut. Nothing is sent after the frame
+  // end.
   localparam int unsigned PRIOR_ROW_BEATS_MAX = (COLUMNS_MAX + PRIOR_BEAT_WORDS - 1) / PRIOR_BEAT_WORDS;
 
   always @(posedge clk or negedge rst_n) begin
@@ -1482,7 +1496,10 @@ module tb;
       end
       if (prior_start) begin
         int unsigned rows;
-        rows = frame_h[back_index][levels-1];
+        int unsigned whole;
+        rows  = frame_h[back_index][levels-1];
+        whole = level_size(height, levels - 1);
+        if (rows < whole) rows = (rows + prior_overread < whole) ? rows + prior_overread : whole;
         band_prior_starts <= band_prior_starts + 1;
         if (!back_active || !prior_used[back_index])
           fail($sformatf("prior read started for frame %0d, which does not use the map", back_index));
@@ -1502,7 +1519,7 @@ module tb;
         band_prior_height   <= rows;
         band_prior_beat     <= 0;
         band_prior_sending  <= 1'b0;
-      end else if (frame_abort) begin
+      end else if (frame_abort || back_end) begin
         band_prior_active  <= 1'b0;
         band_prior_sending <= 1'b0;
       end else if (band_prior_active && band_prior_sending) begin
@@ -1804,8 +1821,9 @@ module tb;
                    frame_prior_results,
                    frame_prior_done
                    ));
-            if (prior_used[back_index] && (band_prior_rows != level_h[coarsest] ||
-                                           band_prior_released != level_h[coarsest]))
+            if (prior_used[back_index] && (band_prior_rows < level_h[coarsest] ||
+                band_prior_rows > level_h[coarsest] + prior_overread ||
+                band_prior_released != level_h[coarsest]))
               fail($sformatf(
                    "frame %0d ended with %0d prior rows read and %0d released",
                    back_index,
