@@ -126,6 +126,8 @@ module dof_ingest
   logic                          cut_beat;
   logic                          active_beat;
   logic                          line_beat;
+  logic                          pad_abort;
+  logic                          pad_cut;
 
   logic                          port_user;
   logic                          port_start_fire;
@@ -284,6 +286,12 @@ module dof_ingest
 
   assign stage_ready = !pixel_valid || pixel_ready;
 
+  // An abort in the padding or at the end marker is taken there, because the
+  // drain can end before the padding does. A start beat that cut the frame is
+  // then dropped as stray input.
+  assign pad_abort = aborting || abort_request && (state == PAD || state == MARK);
+  assign pad_cut = truncating || pad_abort;
+
   // An abort that comes before the first pixel has left the head finds the
   // frame's own start beat still there. The beat is dropped with the frame,
   // because in DROP it would start a second frame once the drain has ended.
@@ -332,8 +340,8 @@ module dof_ingest
           emit = 1'b1;
           emit_pixel.pixel = pad_pixel;
           emit_pixel.line_end = last_column;
-          emit_pixel.frame_end = last_column && (truncating || last_row);
-          emit_pixel.truncated = last_column && truncating;
+          emit_pixel.frame_end = last_column && (pad_cut || last_row);
+          emit_pixel.truncated = last_column && pad_cut;
         end
       end
       MARK: begin
@@ -442,13 +450,17 @@ module dof_ingest
         end
 
         PAD: begin
+          if (abort_request) begin
+            aborting   <= 1'b1;
+            truncating <= 1'b1;
+          end
           if (stage_ready) begin
             if (last_column) begin
               x <= '0;
               y <= y + HEIGHT_W'(1);
-              if (truncating) begin
-                state <= aborting ? DROP : START;
-                start_late <= !aborting;
+              if (pad_cut) begin
+                state <= pad_abort ? DROP : START;
+                start_late <= !pad_abort;
               end else if (last_row) begin
                 state    <= TAIL;
                 row_open <= 1'b0;
@@ -462,9 +474,12 @@ module dof_ingest
         end
 
         MARK: begin
+          if (abort_request) begin
+            aborting <= 1'b1;
+          end
           if (stage_ready) begin
-            state <= aborting ? DROP : START;
-            start_late <= !aborting;
+            state <= pad_abort ? DROP : START;
+            start_late <= !pad_abort;
           end
         end
 
@@ -521,7 +536,7 @@ module dof_ingest
     end else begin
       frame_end <= frame_done;
       if (frame_done) begin
-        frame_outcome <= aborting ? OUTCOME_ABORTED :
+        frame_outcome <= pad_abort ? OUTCOME_ABORTED :
             emit_pixel.truncated ? OUTCOME_TRUNCATED : OUTCOME_COMPLETE;
         frame_rows <= emit_pixel.line_end ? y + HEIGHT_W'(1) : y;
       end
@@ -715,6 +730,10 @@ module dof_ingest
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_end && frame_outcome == OUTCOME_COMPLETE |-> frame_rows == height)
   else $error("complete frame short of its rows");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == PAD || state == MARK) && abort_request |=> aborting || state == DROP)
+  else $error("abort lost in the padding or at the end marker");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       blank_marker && stage_ready |=> frame_end && frame_outcome == OUTCOME_ABORTED && !pixel_valid)

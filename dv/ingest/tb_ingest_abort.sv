@@ -70,6 +70,10 @@ module tb;
   dof_outcome_e outcomes[$];
   logic [PIX_W-1:0] first_pixels[$];
   int unsigned rows[$];
+  int unsigned start_cycles[$];
+  int unsigned end_cycles[$];
+  int unsigned abort_cycle;
+  bit in_frame = 1'b0;
 
   // abort on the accepted start beat, or one cycle after it
   logic abort_on_beat;
@@ -128,17 +132,25 @@ module tb;
   // monitor
   always @(posedge clk) begin
     if (rst_n) begin
-      if (frame_start) starts++;
+      if (frame_start) begin
+        starts++;
+        start_cycles.push_back(cycle);
+      end
+      if (cmd.abort_frame) abort_cycle = cycle;
       if (pixel_valid && pixel_ready) begin
         pixels++;
         if (pixel.first) begin
           firsts++;
           first_pixels.push_back(pixel.pixel);
+          in_frame = 1'b1;
+        end else if (!in_frame) begin
+          fail($sformatf("pixel %03h outside a frame", pixel.pixel));
         end
-        if (firsts == 0) fail("pixel before the first pixel of a frame");
+        if (pixel.frame_end) in_frame = 1'b0;
       end
       if (frame_end) begin
         outcomes.push_back(frame_outcome);
+        end_cycles.push_back(cycle);
         rows.push_back(int'(frame_rows));
       end
     end
@@ -202,6 +214,60 @@ module tb;
     send_clean(2, settle);
   endtask
 
+  // Row 0, then row 1 ends early: a short line (tlast on its third beat), a
+  // start beat after its third beat, or a start beat after a full row. The
+  // abort follows after the given delay. Frames in flight at the abort must
+  // end aborted, and only the clean frame may start after it. A frame end
+  // event one cycle after the abort belongs to a frame that ended in the
+  // abort cycle.
+  task automatic abort_at_line_end(int unsigned kind, int unsigned delay);
+    int unsigned base = start_cycles.size();
+    int unsigned ends = outcomes.size();
+    int unsigned cleans = 0;
+    for (int unsigned x = 0; x < WIDTH; x++) send(IN_W'(12'h300 + x), x == 0, x == WIDTH - 1);
+    for (int unsigned x = 0; x < (kind == 3 ? WIDTH : 3); x++) begin
+      send(IN_W'(12'h310 + x), 1'b0, kind == 1 ? x == 2 : x == WIDTH - 1);
+    end
+    fork
+      pulse_abort(delay);
+      if (kind == 1) begin
+        for (int unsigned y = 2; y < HEIGHT; y++) begin
+          for (int unsigned x = 0; x < WIDTH; x++) begin
+            send(IN_W'(12'h400 + 16 * y + x), 1'b0, x == WIDTH - 1);
+          end
+        end
+      end else begin
+        send(IN_W'(12'h200), 1'b1, 1'b0);
+        send_line_rest();
+      end
+    join
+    send_clean(2, 100);
+
+    if (start_cycles.size() != outcomes.size()) begin
+      fail($sformatf("delay %0d: %0d frame starts and %0d ends", delay, start_cycles.size(),
+                     outcomes.size()));
+      return;
+    end
+    for (int unsigned index = base; index < start_cycles.size(); index++) begin
+      if (start_cycles[index] <= abort_cycle && end_cycles[index] > abort_cycle
+          && outcomes[index] != OUTCOME_ABORTED) begin
+        fail($sformatf("delay %0d: frame in flight at the abort ended with outcome %0d", delay,
+                       outcomes[index]));
+      end
+      if (start_cycles[index] > abort_cycle) begin
+        cleans++;
+        if (outcomes[index] != OUTCOME_COMPLETE || rows[index] != HEIGHT) begin
+          fail($sformatf("delay %0d: clean frame ended wrongly", delay));
+        end
+      end
+    end
+    if (cleans != 1) fail($sformatf("delay %0d: %0d frames started after the abort", delay, cleans));
+    if (first_pixels[first_pixels.size()-1] != PIX_W'(12'h100)) begin
+      fail($sformatf("delay %0d: last frame is not the clean one", delay));
+    end
+    if (ends == outcomes.size()) fail("no frame ended");
+  endtask
+
   task automatic finish_test();
     if (errors != 0) $fatal(1, "ingest abort test failed: %0d errors", errors);
     $display("TEST PASSED");
@@ -221,6 +287,13 @@ module tb;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+
+    if (edge_case >= 6) begin
+      for (int unsigned delay = 0; delay < 2 * OFFSETS; delay++) begin
+        abort_at_line_end(edge_case - 5, delay);
+      end
+      finish_test();
+    end
 
     if (edge_case == 5) begin
       // A start beat cuts the line short and is still in the line buffer when the abort
