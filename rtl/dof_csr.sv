@@ -266,6 +266,7 @@ module dof_csr
 
   event_t event_live;
   event_t event_stage;
+  word_t [TILES-1:0] tile_stage;
 
   // Flops of one domain that capture a command of the other are cleared by
   // either reset, because the other reset changes their inputs between edges.
@@ -594,6 +595,16 @@ module dof_csr
     end
   end
 
+  // The tiles enter the stage only with their event, so that 2,048 flops do
+  // not toggle in every cycle.
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
+      tile_stage <= '0;
+    end else if (event_live.stats) begin
+      tile_stage <= stats_tiles;
+    end
+  end
+
   // interrupt status; an event in the cycle of its clear wins
   assign outcome_valid = event_stage.record;
   assign frame_event = outcome_valid && event_stage.outcome != OUTCOME_DROPPED
@@ -705,9 +716,7 @@ module dof_csr
     return command_write && word == AXI_ERR_INFO && pstrb[0] && pwdata[0];
   endfunction
 
-  // Statistics, replaced together. The tiles are taken straight from the
-  // engine in the cycle after its event, because they stay in place until the
-  // next frame end.
+  // statistics, replaced together
   always_ff @(posedge clk or negedge presetn) begin
     if (!presetn) begin
       stats_held   <= 1'b0;
@@ -718,7 +727,7 @@ module dof_csr
       stats_held   <= 1'b1;
       stats_number <= event_stage.stats_frame;
       valid_count  <= event_stage.stats_count;
-      tile_mean    <= stats_tiles;
+      tile_mean    <= tile_stage;
     end
   end
 
@@ -871,6 +880,13 @@ module dof_csr
       {last_prior, frames_prior}
   ) && $stable(
       {extra_rows, stray_pixels, error_held, error_addr, error_total, stats_held, stats_number}
+  ) && $stable(
+      {valid_count, tile_mean}
+  ));
+
+  a_tiles_with_stats :
+  assert property (@(posedge clk) disable iff (!presetn) event_stage.stats |=> tile_mean == $past(
+      tile_stage
   ));
 
   // disable iff reads current values, so the release edge is excluded through the antecedent

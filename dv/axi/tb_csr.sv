@@ -49,6 +49,7 @@ module tb;
   dof_axi_error_t axi_error;
   logic stats_valid;
   logic [15:0] stats_frame;
+  logic [31:0] stats_count;
   logic [TILES-1:0][31:0] stats_tiles;
   logic draining;
   logic [FRAME_CNT_W-1:0] next_frame;
@@ -153,7 +154,7 @@ module tb;
       .axi_error_count  (axi_error_count),
       .axi_error        (axi_error),
       .stats_valid      (stats_valid),
-      .stats_count      (32'd1234),
+      .stats_count      (stats_count),
       .stats_frame      (stats_frame),
       .stats_tiles      (stats_tiles),
       .irq_frame        (irq_frame),
@@ -823,6 +824,53 @@ module tb;
     if (events == 0 || events == PHASES) fail("phases did not cover both outcomes of the event");
     $display("tb: %0d of %0d copies and %0d of %0d events went through", copies, PHASES, events,
              PHASES);
+  endtask
+
+  // Statistics event taken into the stage at one edge, and rst_n falling
+  // before the next. The engine clears its tiles at the fall, but the
+  // records still take the frame's number, count and tiles together.
+  task automatic test_stats_across_reset();
+    logic [31:0] value;
+    reset_both();
+    for (int unsigned phase = 0; phase < 4; phase++) begin
+      real fall;
+      logic [15:0] number;
+      fall = 0.2 + 0.5 * real'(phase);
+      number = 16'(40 + phase);
+      @(negedge clk);
+      stats_valid = 1'b1;
+      stats_frame = number;
+      stats_count = 32'(1000 + phase);
+      for (int tile = 0; tile < TILES; tile++) begin
+        stats_tiles[tile] = {8'(phase), 8'h5A, 16'(tile)};
+      end
+      @(posedge clk);
+      fork
+        begin
+          #(fall);
+          rst_pin = 1'b0;
+          wait (rst_n === 1'b0);
+          stats_tiles = '0;
+        end
+        begin
+          #(0.5);
+          stats_valid = 1'b0;
+        end
+      join
+      #(4.0);
+      rst_pin = 1'b1;
+      wait_released();
+      expect_reg(12'h028, {15'd0, 1'b1, number});
+      expect_reg(12'h024, 32'(1000 + phase));
+      for (int tile = 0; tile < TILES; tile++) begin
+        read_reg(12'h100 + 12'(4 * tile), value);
+        if (value !== {8'(phase), 8'h5A, 16'(tile)}) begin
+          fail($sformatf("rst_n falling %0.2f after the stage edge: TILE_MEAN %0d reads %h", fall,
+                         tile, value));
+          break;
+        end
+      end
+    end
   endtask
 
   // accesses whose setup phase starts in the first cycle after a pin rises,
@@ -1665,6 +1713,7 @@ module tb;
     axi_error = '0;
     stats_valid = 1'b0;
     stats_frame = '0;
+    stats_count = 32'd1234;
     for (int tile = 0; tile < TILES; tile++) stats_tiles[tile] = 32'h1000_0000 + 32'(tile);
 
     // a falling edge, because a pin that starts low clears nothing until a clock edge
@@ -1690,6 +1739,7 @@ module tb;
       "abort_records": test_abort_records();
       "drop_records": test_drop_records();
       "abort_across_reset": test_abort_across_reset();
+      "stats_across_reset": test_stats_across_reset();
       "prior_registers": test_prior_registers();
       "prior_check": test_prior_check();
       "prior_layout": test_prior_layout();
