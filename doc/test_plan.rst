@@ -555,7 +555,10 @@ only part of the row.
        drain, and that no AXI request starts from the second cycle after the
        abort. A frame without a reference follows every abort, and every
        tenth offset a frame against it, whose words are compared with the
-       model.
+       model. top_pad_abort completes an ABORT three cycles after the tlast
+       of a one-pixel line, so that the drain ends while the front end still
+       pads it. The rows after it must be counted as stray, REF_VALID must
+       read 0 and the next frame must have no reference.
        top_held_start_rules holds a START across
        ENABLE falling and rising while the front end is busy, discards one
        when SOURCE_MEMORY is 0 as the front end becomes idle, and writes
@@ -1429,7 +1432,10 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        each reset around a frame start and a frame-end event, accesses in the
        first cycle after a reset, an aborted frame's record across
        ``presetn``, STATUS.PENDING, and the prior registers, their
-       configuration check and frame records
+       configuration check and frame records. csr_stats_across_reset lets
+       ``rst_n`` fall between the stage edge and the record edge of a
+       statistics event, and every TILE_MEAN register must still hold the
+       frame's tiles
    * - dof_axi
      - axi_* (13 tests)
      - row writes and reads against a memory model that checks the AXI rules,
@@ -1447,7 +1453,13 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        ingest_abort_start_in_pad). With a one-cycle drain, an abort at each of the
        ten cycles after an accepted start beat, each followed by a clean frame
        (ingest_abort_first_cycle), and a start beat that cuts a line and is still
-       buffered at the abort, which is dropped as stray (ingest_abort_buffered_start)
+       buffered at the abort, which is dropped as stray (ingest_abort_buffered_start).
+       An abort at each of 20 cycles around the end of a short line, a cut in
+       mid-line and a cut at a line start, so that it lands in the padding
+       and at the end marker, where every frame in flight must end aborted
+       and only the clean frame after the drain may start
+       (ingest_abort_in_short_line_pad, ingest_abort_in_cut_pad,
+       ingest_abort_in_end_marker and ingest_abort_line_end_long_drain)
    * - dof_line_store
      - line_store_random, line_store_random_seed7
      - window and word ports against a reference array, with every read due
