@@ -6,13 +6,15 @@ set clock_period 1739
 set input_max [expr {$clock_period * 0.5}]
 set output_max [expr {$clock_period * 0.5}]
 
-# A register of the neighbour may drive the port directly, so an input may
-# change as soon as that register launches.
-set input_min 0
-
 # The registers of a neighbouring unit hang on the same clock tree and launch
-# one insertion delay after the clock pin (90 to 170 ps in the unit runs).
+# one insertion delay after the clock pin (90 ps and more in the unit layouts).
 set neighbour_insertion 100
+
+# Every output must hold for 5 % of the period after the neighbour's late
+# launch, and every input may count on it. A registered output first changes
+# at about that time at BC (150 ps of insertion in dof_warp, plus the clock to
+# output delay), so neither side needs many hold buffers.
+set input_min [expr {$clock_period * 0.05}]
 
 # Ports that are pins of dof_top face the system rather than a neighbour, so
 # their maximum delays are those of the block itself in syn/dof.sdc. The system
