@@ -19,6 +19,8 @@ module dof_grad
     input logic                            frame_base_valid,
     input dof_ring_ptr_t                   frame_base,
     input logic          [FRAME_CNT_W-1:0] frame_base_number,
+    input logic                            back_start,
+    input logic          [FRAME_CNT_W-1:0] back_frame,
 
     input  logic   group_valid,
     output logic   group_ready,

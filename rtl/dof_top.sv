@@ -399,6 +399,8 @@ module dof_top
       .frame_base_valid (pyr_front_valid),
       .frame_base       (pyr_front.base),
       .frame_base_number(pyr_front.frame.frame),
+      .back_start       (back_start),
+      .back_frame       (back_frame.frame),
       .group_valid      (group_valid),
       .group_ready      (group_ready),
       .group            (group),
