@@ -216,21 +216,64 @@ module dof_grad
   } plan_t;
 
   // The Ix/Iy rows of a frame share the ring counters of its I rows, whose
-  // base the pyramid announces at each frame start. Up to three frames can
-  // be in flight (back, pending, front), so four bases are kept.
-  localparam int unsigned BASES = 4;
-  localparam int unsigned BASE_IDX_W = $clog2(BASES);
+  // base the pyramid announces at each frame start. Any number of frames can
+  // start and be dropped while one frame stays in the back end, so the base is
+  // copied when the back end takes its frame. That frame is always one of the
+  // last two announced.
+  localparam int unsigned ANNOUNCED = 2;
 
-  dof_ring_ptr_t base_table[BASES];
-  logic [FRAME_CNT_W-1:0] base_number[BASES];
+  dof_ring_ptr_t [ANNOUNCED-1:0] announced_base;
+  logic [ANNOUNCED-1:0][FRAME_CNT_W-1:0] announced_number;
+  logic [ANNOUNCED-1:0] announced_valid;
+  logic back_start_q;
+  logic [FRAME_CNT_W-1:0] back_frame_q;
+  dof_ring_ptr_t back_base;
+  logic [FRAME_CNT_W-1:0] back_number;
+  logic back_found;
+  dof_ring_ptr_t found_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      base_table  <= '{default: '0};
-      base_number <= '{default: '0};
+      announced_base   <= '0;
+      announced_number <= '0;
+      announced_valid  <= '0;
     end else if (frame_base_valid) begin
-      base_table[frame_base_number[BASE_IDX_W-1:0]]  <= frame_base;
-      base_number[frame_base_number[BASE_IDX_W-1:0]] <= frame_base_number;
+      if (!(announced_valid[0] && announced_number[0] == frame_base_number)) begin
+        announced_base[1]   <= announced_base[0];
+        announced_number[1] <= announced_number[0];
+        announced_valid[1]  <= announced_valid[0];
+      end
+      announced_base[0]   <= frame_base;
+      announced_number[0] <= frame_base_number;
+      announced_valid[0]  <= 1'b1;
+    end
+  end
+
+  // newest first
+  always_comb begin
+    back_found = 1'b0;
+    found_base = '0;
+    for (int entry = ANNOUNCED - 1; entry >= 0; entry--) begin
+      if (announced_valid[entry] && announced_number[entry] == back_frame_q) begin
+        back_found = 1'b1;
+        found_base = announced_base[entry];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_start_q <= 1'b0;
+      back_frame_q <= '0;
+      back_base    <= '0;
+      back_number  <= '0;
+    end else begin
+      back_start_q <= back_start;
+      if (back_start) back_frame_q <= back_frame;
+      if (back_start_q) begin
+        back_base   <= found_base;
+        back_number <= back_frame_q;
+      end
     end
   end
 
@@ -252,7 +295,7 @@ module dof_grad
   logic leave_job_room;
   logic engine_job_room;
 
-  assign frame_start_base = base_table[intake.frame[BASE_IDX_W-1:0]][intake.level];
+  assign frame_start_base = back_base[intake.level];
   assign below_row = ROW_W'(intake.row) + ROW_W'(half);
   // used only where the entering row is clamped, at most h rows on
   assign rows_left = offset_t'(last_row - ROW_W'(intake.row));
@@ -714,8 +757,12 @@ module dof_grad
   assign base_lead = plan.base - written_next[intake.level];
 
   a_frame_base_announced :
+  assert property (@(posedge clk) disable iff (!rst_n) back_start_q |-> back_found)
+  else $error("back frame taken without its announced base");
+
+  a_frame_base_of_group :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_push && plan.first_pass |-> base_number[intake.frame[BASE_IDX_W-1:0]] == intake.frame);
+      job_push && plan.first_pass |-> back_number == intake.frame);
 
   a_frame_base_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)
