@@ -1459,10 +1459,12 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        frame of every row completion, and the MAX_LEVELS 2 and 5 and
        MAX_WIDTH 320 builds
    * - dof_grad
-     - grad_* (15 tests)
+     - grad_* (16 tests)
      - G, confidence and context of every pixel against the model at W = 5 to
        11, narrow and odd widths, stripes, the full-scale checkerboard, the
-       row rate at W = 11 and 5, a small build and aborts. The grad_entering
+       row rate at W = 11 and 5, a small build and aborts. In
+       grad_dropped_frames_w11 three frames start and are dropped while each
+       frame runs, and the next frame starts before them. The grad_entering
        tests read the entering Ix/Iy row of each tensor's window back in the
        cycle after the tensor, while window reads of the slot being written
        hold the store's write port for up to 40 cycles

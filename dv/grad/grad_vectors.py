@@ -103,6 +103,7 @@ CASES = (
     ("checker_w11", "checkerboard", 48, 16, 2, 3, 2, 6),
     ("rate_w11", "noise", 320, 8, 1, 3, 1, 7),
     ("rate_w5", "noise", 200, 6, 1, 0, 1, 8),
+    ("drop_w11", "noise", 32, 12, 4, 3, 2, 9),
 )
 
 

@@ -13,7 +13,8 @@ module tb;
   logic abort;
   dof_cfg_t cfg;
   logic frame_base_valid;
-  logic bases_sent;
+  logic back_start;
+  logic [FRAME_CNT_W-1:0] back_frame;
 
   // An abort at a chosen cycle, after which the run restarts from the first
   // group on ring bases past every row written before
@@ -55,6 +56,8 @@ module tb;
       .frame_base_valid (frame_base_valid),
       .frame_base       (frame_base),
       .frame_base_number(frame_base_number),
+      .back_start       (back_start),
+      .back_frame       (back_frame),
       .group_valid      (group_valid),
       .group_ready      (group_ready),
       .group            (group),
@@ -93,6 +96,10 @@ module tb;
   int unsigned image_base[MAX_FRAMES][MAX_LEVELS];
   int unsigned i_base[MAX_FRAMES][MAX_LEVELS];
   int unsigned grad_base[MAX_FRAMES][MAX_LEVELS];
+  int unsigned first_group[MAX_FRAMES];
+  int unsigned dropped;
+  int unsigned taken;
+  int unsigned restarts;
 
   int unsigned seed;
   int unsigned cycle;
@@ -127,6 +134,18 @@ module tb;
 
   function automatic int clamp(int value, int low, int high);
     return value < low ? low : (value > high ? high : value);
+  endfunction
+
+  // Each frame of the case is preceded by the given number of dropped frames,
+  // which start full height and take their own ring rows.
+  function automatic logic [FRAME_CNT_W-1:0] frame_number(int unsigned frame);
+    return FRAME_CNT_W'(frame * (dropped + 1));
+  endfunction
+
+  function automatic int unsigned dropped_base(int unsigned base, int unsigned level,
+                                               int unsigned steps);
+    for (int step = 0; step < steps; step++) base = round_up8(base + level_h[level]);
+    return base;
   endfunction
 
   // I store of the pyramid, slots decoded back to frame and row
@@ -191,7 +210,8 @@ module tb;
       group_valid <= 1'b0;
     end else if (!group_valid || group_ready) begin
       group_valid <= 1'b0;
-      if (bases_sent && groups_sent < group_total && (!group_gaps || $urandom_range(3) != 0)) begin
+      if (groups_sent < group_total && groups[groups_sent][47:44] < taken &&
+          (!group_gaps || $urandom_range(3) != 0)) begin
         logic [47:0] entry;
         int unsigned frame;
         int unsigned level;
@@ -208,7 +228,7 @@ module tb;
         group.row_first <= entry[4];
         group.row_last <= entry[0];
         group.level_last <= 1'b0;
-        group.frame <= '{frame: FRAME_CNT_W'(frame), buffer: frame[0], reference_ok: 1'b1};
+        group.frame <= '{frame: frame_number(frame), buffer: frame[0], reference_ok: 1'b1};
         group.height <= HEIGHT_W'(level_h[level]);
         group.i_slot <= SLOT_W'((i_base[frame][level] + row) % store_rows(STORE_I, level));
         groups_sent <= groups_sent + 1;
@@ -295,6 +315,63 @@ module tb;
           end
         end
       end
+    end
+  end
+
+  // Frame starts and back-end takes, as the pyramid and the scheduler make them.
+  // The next frame and the dropped frames ahead of it start while a frame runs,
+  // and a frame is taken once every tensor of the frame before it is out.
+  logic start_frames;
+
+  task automatic announce(logic [FRAME_CNT_W-1:0] number, int unsigned frame, int unsigned steps);
+    @(negedge clk);
+    frame_base_valid  = 1'b1;
+    frame_base_number = number;
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      frame_base[level] = RING_W'(level < levels ? dropped_base(grad_base[frame][level], level,
+                                                                steps) : 0);
+    end
+    @(negedge clk);
+    frame_base_valid = 1'b0;
+    @(negedge clk);
+  endtask
+
+  initial begin
+    int unsigned epoch;
+    frame_base_valid = 1'b0;
+    frame_base = '0;
+    frame_base_number = '0;
+    back_start = 1'b0;
+    back_frame = '0;
+    taken = 0;
+    restarts = 0;
+    start_frames = 1'b0;
+    wait (start_frames);
+    forever begin
+      epoch = restarts;
+      announce(frame_number(0), 0, 0);
+      for (int frame = 0; frame < frames && restarts == epoch; frame++) begin
+        wait (restarts != epoch || frame == 0 || tensor_group >= first_group[frame]);
+        if (restarts == epoch) begin
+          @(negedge clk);
+          back_start = 1'b1;
+          back_frame = frame_number(frame);
+          for (int level = 0; level < levels; level++) begin
+            release_ptr[level] = RING_W'(grad_base[frame][level]);
+          end
+          @(negedge clk);
+          back_start = 1'b0;
+          repeat (4) @(negedge clk);
+          if (restarts == epoch) taken = frame + 1;
+          if (frame + 1 < frames) begin
+            for (int step = 1; step <= dropped; step++) begin
+              announce(frame_number(frame) + FRAME_CNT_W'(step), frame, step);
+            end
+            announce(frame_number(frame + 1), frame + 1, 0);
+          end
+        end
+      end
+      wait (restarts != epoch);
     end
   end
 
@@ -463,6 +540,10 @@ module tb;
     $readmemh({path, ".ixy.hex"}, ixy, 0, header[7] - 1);
     $readmemh({path, ".groups.hex"}, groups, 0, group_total - 1);
     $readmemh({path, ".tensors.hex"}, tensors, 0, tensor_total - 1);
+    if (!$value$plusargs("dropped=%d", dropped)) dropped = 0;
+    for (int group_index = group_total - 1; group_index >= 0; group_index--) begin
+      first_group[groups[group_index][47:44]] = group_index;
+    end
     offset = 0;
     for (int level = 0; level < levels; level++) begin
       level_w[level] = level == 0 ? width : (level_w[level-1] + 1) / 2;
@@ -476,8 +557,9 @@ module tb;
         offset += level_w[level] * level_h[level];
         i_base[frame][level] = frame == 0 ? $urandom_range(depth - 1) :
             round_up8(i_base[frame-1][level] + level_h[level]) % depth;
-        grad_base[frame][level] = frame == 0 ? 0 :
-            round_up8(grad_base[frame-1][level] + level_h[level]);
+        grad_base[frame][level] = 0;
+        if (frame > 0) grad_base[frame][level] = dropped_base(grad_base[frame-1][level], level,
+                                                              dropped + 1);
       end
     end
     cfg = '0;
@@ -488,26 +570,10 @@ module tb;
     abort = 1'b0;
     stopped = 1'b0;
     parity_offset = 0;
-    frame_base_valid = 1'b0;
-    bases_sent = 1'b0;
-    frame_base = '0;
-    frame_base_number = '0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
-
-    // every frame's ring base, announced before its groups as the pyramid does
-    @(posedge clk);
-    for (int frame = 0; frame < frames; frame++) begin
-      frame_base_valid  <= 1'b1;
-      frame_base_number <= FRAME_CNT_W'(frame);
-      for (int level = 0; level < MAX_LEVELS; level++) begin
-        frame_base[level] <= RING_W'(level < levels ? grad_base[frame][level] : 0);
-      end
-      @(posedge clk);
-    end
-    frame_base_valid <= 1'b0;
-    bases_sent <= 1'b1;
+    start_frames = 1'b1;
     if (!$value$plusargs("abort_at=%d", abort_at)) abort_at = 0;
     if (abort_at != 0) begin
       int unsigned accepted;
@@ -536,21 +602,14 @@ module tb;
         for (int frame = 0; frame < frames; frame++) grad_base[frame][level] += shift;
         release_ptr[level] = RING_W'(grad_base[0][level]);
       end
-      for (int frame = 0; frame < frames; frame++) begin
-        frame_base_valid  = 1'b1;
-        frame_base_number = FRAME_CNT_W'(frame);
-        for (int level = 0; level < MAX_LEVELS; level++) begin
-          frame_base[level] = RING_W'(level < levels ? grad_base[frame][level] : 0);
-        end
-        @(negedge clk);
-      end
-      frame_base_valid = 1'b0;
+      taken = 0;
       parity_offset = accepted % 2;
       checked = 0;
       tensor_group = 0;
       tensor_in_group = 0;
       groups_sent = 0;
       stopped = 1'b0;
+      restarts++;
     end
     wait (checked == tensor_total);
     repeat (40) @(posedge clk);
