@@ -52,7 +52,7 @@ module dof_grad_fetch
 
   localparam int unsigned WORDS_W = WORD_IDX_W + 1;
   localparam int unsigned LATENCY = STORE_READ_LATENCY;
-  localparam int unsigned INFLIGHT_W = $clog2(LATENCY + 1);
+  localparam int unsigned PENDING_W = $clog2((MID_DEPTH > SIDE_DEPTH ? MID_DEPTH : SIDE_DEPTH) + 1);
 
   typedef enum logic [1:0] {
     STREAM_MID  = 2'd0,
@@ -76,25 +76,18 @@ module dof_grad_fetch
   logic i_accept;
   logic [2:0] stream_credit;
   logic i_word_credit;
-  logic [LATENCY-1:0] inflight_valid;
-  logic [LATENCY-1:0] inflight_drop;
   logic i_waiting;
   word_req_t i_waiting_req;
   word_req_t i_job_req;
-  stream_e inflight_stream[LATENCY];
-  logic [2:0][INFLIGHT_W-1:0] inflight_count;
+  stream_e request_stream;
+  stream_e waiting_stream;
+  stream_e response_stream;
+  logic [2:0][PENDING_W-1:0] pending;
 
   always_comb begin
-    for (int index = 0; index < 3; index++) begin
-      inflight_count[index] = '0;
-      for (int stage = 0; stage < LATENCY; stage++) begin
-        inflight_count[index] += INFLIGHT_W'(inflight_valid[stage] &&
-                                             inflight_stream[stage] == stream_e'(index));
-      end
-    end
-    stream_credit[STREAM_MID]  = 32'(mid_count) + 32'(inflight_count[STREAM_MID]) < MID_DEPTH;
-    stream_credit[STREAM_UP]   = 32'(up_count) + 32'(inflight_count[STREAM_UP]) < SIDE_DEPTH;
-    stream_credit[STREAM_DOWN] = 32'(down_count) + 32'(inflight_count[STREAM_DOWN]) < SIDE_DEPTH;
+    stream_credit[STREAM_MID]  = 32'(mid_count) + 32'(pending[STREAM_MID]) < MID_DEPTH;
+    stream_credit[STREAM_UP]   = 32'(up_count) + 32'(pending[STREAM_UP]) < SIDE_DEPTH;
+    stream_credit[STREAM_DOWN] = 32'(down_count) + 32'(pending[STREAM_DOWN]) < SIDE_DEPTH;
   end
 
   // the fourth stream code is never reached, and the guard gives it a defined read
@@ -103,6 +96,7 @@ module dof_grad_fetch
   // store's port must see it held until accepted. Its response is dropped.
   assign i_word_valid = clear ? i_waiting : i_job_valid && i_word_credit;
   assign i_word_req = clear ? i_waiting_req : i_job_req;
+  assign request_stream = clear ? waiting_stream : stream;
   assign i_accept = i_word_valid && i_word_ready;
   assign i_job_ready = !clear && i_accept && stream == STREAM_DOWN && i_word == words_of(
       i_job.width
@@ -124,9 +118,11 @@ module dof_grad_fetch
     if (!rst_n) begin
       i_waiting <= 1'b0;
       i_waiting_req <= '0;
+      waiting_stream <= STREAM_MID;
     end else begin
       i_waiting <= i_word_valid && !i_word_ready;
       i_waiting_req <= i_word_req;
+      waiting_stream <= request_stream;
     end
   end
 
@@ -134,11 +130,7 @@ module dof_grad_fetch
     if (!rst_n) begin
       stream <= STREAM_MID;
       i_word <= '0;
-      inflight_valid <= '0;
-      inflight_drop <= '0;
     end else begin
-      inflight_valid <= {inflight_valid[LATENCY-2:0], i_accept};
-      inflight_drop  <= {inflight_drop[LATENCY-2:0], clear};
       if (clear) begin
         stream <= STREAM_MID;
         i_word <= '0;
@@ -153,17 +145,33 @@ module dof_grad_fetch
     end
   end
 
-  always_ff @(posedge clk) begin
-    inflight_stream[0] <= stream;
-    for (int stage = 1; stage < LATENCY; stage++) begin
-      inflight_stream[stage] <= inflight_stream[stage-1];
+  // The pyramid queues accepted requests ahead of its store, so a response
+  // comes an unknown number of cycles after its request, in request order.
+  // Requests run through mid, up and down in turn, and so do the responses. A
+  // clear lasts until every request has been answered, and the responses that
+  // arrive during it are dropped. The turn restarts once nothing is pending.
+  logic i_word_push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      response_stream <= STREAM_MID;
+      pending <= '0;
+    end else begin
+      if (i_word_rsp_valid) begin
+        response_stream <= (response_stream == STREAM_DOWN) ? STREAM_MID :
+            stream_e'(response_stream + 2'd1);
+      end else if (clear && pending == '0) begin
+        response_stream <= STREAM_MID;
+      end
+      for (int index = 0; index < 3; index++) begin
+        pending[index] <= pending[index]
+            + PENDING_W'(i_accept && request_stream == stream_e'(index))
+            - PENDING_W'(i_word_rsp_valid && response_stream == stream_e'(index));
+      end
     end
   end
 
-  // responses to requests accepted during a clear are dropped
-  logic i_word_push;
-
-  assign i_word_push = i_word_rsp_valid && !inflight_drop[LATENCY-1] && !clear;
+  assign i_word_push = i_word_rsp_valid && !clear;
 
   dof_grad_stream #(
       .DEPTH(MID_DEPTH),
@@ -172,7 +180,7 @@ module dof_grad_fetch
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .push     (i_word_push && inflight_stream[LATENCY-1] == STREAM_MID),
+      .push     (i_word_push && response_stream == STREAM_MID),
       .push_data(i_word_rdata),
       .pop      (mid_pop),
       .head     (mid_head),
@@ -189,7 +197,7 @@ module dof_grad_fetch
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .push     (i_word_push && inflight_stream[LATENCY-1] == STREAM_UP),
+      .push     (i_word_push && response_stream == STREAM_UP),
       .push_data(i_word_rdata),
       .pop      (up_pop),
       .head     (up_head),
@@ -204,7 +212,7 @@ module dof_grad_fetch
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (clear),
-      .push     (i_word_push && inflight_stream[LATENCY-1] == STREAM_DOWN),
+      .push     (i_word_push && response_stream == STREAM_DOWN),
       .push_data(i_word_rdata),
       .pop      (down_pop),
       .head     (down_head),
@@ -257,7 +265,7 @@ module dof_grad_fetch
     end
   end
 
-  assign holding = i_waiting || leave_waiting;
+  assign holding = i_waiting || leave_waiting || pending != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,7 +315,12 @@ module dof_grad_fetch
   ));
 
   a_i_response_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) i_word_rsp_valid == inflight_valid[LATENCY-1]);
+  assert property (@(posedge clk) disable iff (!rst_n) i_word_rsp_valid |-> pending[response_stream] != '0);
+
+  a_i_pending_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(pending[STREAM_MID]) <= MID_DEPTH && 32'(pending[STREAM_UP]) <= SIDE_DEPTH
+      && 32'(pending[STREAM_DOWN]) <= SIDE_DEPTH);
 
   a_stream_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) stream <= STREAM_DOWN);

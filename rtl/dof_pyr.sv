@@ -55,6 +55,7 @@ module dof_pyr
   localparam int unsigned PORT_WRITE = 0;
   localparam int unsigned PORT_FILTER = 1;
   localparam int unsigned PORT_GRAD = 2;
+  localparam int unsigned GRAD_QUEUE_DEPTH = 2;
   localparam int unsigned PORT_PYRAMID = 3;
   localparam int unsigned WORD_W = WORD_PIX * PIX_W;
   localparam int unsigned LANE_W = $clog2(WORD_PIX);
@@ -688,11 +689,27 @@ module dof_pyr
   assign word_wdata[PORT_FILTER] = '0;
   assign word_wdata[PORT_PYRAMID] = '0;
 
-  // grad reads
-  assign word_valid[PORT_GRAD] = grad_word_valid;
-  assign word_req[PORT_GRAD] = grad_word_req;
+  // Grad reads are queued ahead of the store, and the room in the queue is the
+  // ready, so that no path runs from the request to the ready. A read then waits
+  // in the queue while the writes or the window hold its bank.
+  /* verilator lint_off PINCONNECTEMPTY */
+  dof_fifo #(
+      .DEPTH    (GRAD_QUEUE_DEPTH),
+      .payload_t(dof_word_req_t)
+  ) u_grad_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (grad_word_valid),
+      .in_ready (grad_word_ready),
+      .in_data  (grad_word_req),
+      .out_valid(word_valid[PORT_GRAD]),
+      .out_ready(word_ready[PORT_GRAD]),
+      .out_data (word_req[PORT_GRAD]),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   assign word_wdata[PORT_GRAD] = '0;
-  assign grad_word_ready = word_ready[PORT_GRAD];
   assign grad_word_rsp_valid = word_rsp_valid[PORT_GRAD];
   assign grad_word_rdata = word_rdata[PORT_GRAD];
 

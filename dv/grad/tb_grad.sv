@@ -178,24 +178,32 @@ module tb;
     return word;
   endfunction
 
-  // the I store answers STORE_READ_LATENCY cycles after acceptance
+  // The pyramid queues accepted requests two deep and hands the head to its
+  // store when the bank is free, here at random. The store answers
+  // STORE_READ_LATENCY cycles later.
+  localparam int unsigned I_QUEUE_DEPTH = 2;
   localparam int unsigned I_DELAY = STORE_READ_LATENCY - 1;
 
+  logic [I_WORD_W-1:0] i_queue[$];
   logic [I_DELAY-1:0] i_pending;
   logic [I_WORD_W-1:0] i_data[I_DELAY];
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      i_queue.delete();
       i_pending <= '0;
       i_word_rsp_valid <= 1'b0;
       i_word_ready <= 1'b0;
     end else begin
-      i_word_ready <= $urandom_range(99) < ready_percent;
-      i_pending <= I_DELAY'({i_pending, i_word_valid && i_word_ready});
-      if (i_word_valid && i_word_ready) i_data[0] <= i_word(i_word_req);
+      logic issue;
+      issue = i_queue.size() != 0 && $urandom_range(99) < ready_percent;
+      i_pending <= I_DELAY'({i_pending, issue});
+      if (issue) i_data[0] <= i_queue.pop_front();
       for (int stage = 1; stage < I_DELAY; stage++) i_data[stage] <= i_data[stage-1];
       i_word_rsp_valid <= i_pending[I_DELAY-1];
       i_word_rdata <= i_data[I_DELAY-1];
+      if (i_word_valid && i_word_ready) i_queue.push_back(i_word(i_word_req));
+      i_word_ready <= i_queue.size() < I_QUEUE_DEPTH && $urandom_range(99) < ready_percent;
     end
   end
 

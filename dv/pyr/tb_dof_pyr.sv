@@ -528,7 +528,10 @@ module tb;
               end
             end
             grad_word_valid <= 1'b0;
-            repeat (3) @(posedge clk);
+            // a read waits in the pyramid's queue, so the row is released once it is answered
+            @(posedge clk);
+            wait (read_queue.size() == 0);
+            @(posedge clk);
             rows_checked++;
             next[level] = RING_W'(count + 1);
             release_ptr[level] <= RING_W'(count + 1);
