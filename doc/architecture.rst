@@ -520,6 +520,18 @@ and the level widths and window half size from the configuration. The
 registered released rows and interlock positions lag by one cycle, which can
 only delay a write.
 
+No combinational path joins the I word ports of dof_grad and dof_pyr in
+either direction. dof_pyr takes each read into a two-entry queue, whose room is
+``grad_word_ready``, and the queue presents its head to word port 2. A read
+therefore waits in dof_pyr, not on the port, while the window or a lower port
+holds its bank, and it is answered STORE_READ_LATENCY cycles after the store
+accepts it, at least four cycles after dof_grad sent it. dof_grad pairs the
+responses with its reads by order. It reads the mid, up and down rows of each
+word in turn, so the responses come back in the same turn, and it counts the
+reads of each row that are still unanswered against the room of that row's
+FIFO. An abort in dof_grad lasts until every read has been answered, and the
+responses that arrive during it are dropped.
+
 The skid buffer delays the first pixel of a frame by one cycle, so a frame
 can be taken by dof_pyr in the cycle of an abort or after it. Its descriptor
 would then reach the scheduler one cycle later, when a drain with nothing

@@ -491,8 +491,8 @@ there. Beyond the failing tests:
 - On 60 px per frame at 960x540, L=3, W=7, K=1 (a level-2 motion of 15 px), the motion is not tracked after 19 frames (28.6 degrees with the map), and from frame 5 on fewer than 95 % of the fixed-point vectors lie within 1/8 px of the float64 model (80.6 % at the lowest), while the mean angular error stays within 0.03 degrees of it (`make accuracy-prior`).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- dof_pyr misses setup at WC by 86.6 ps (TNS -86.6) with the hold margin of 10 ps, where it also misses hold at BC by 5.7 ps (TNS -26.7), and by 141.7 ps (TNS -190.0) with the margin of 40 ps, which meets hold, on the path from its registered window request through the store's bank arbitration to the output `grad_word_ready` (window_req_q[15] to grad_word_ready). The register launches one clock-tree insertion after the clock pin, and the arbitration and buffering that follow leave too little of the period for the output, which must leave 25 % of it to the neighbour. The layout of dof_pyr before its inputs were registered met setup (+33.3 ps at WC on b9b40e6). `grad_word_ready` must come from registered state, or the grant to dof_grad be decided from the window request before its register, to close it, and either changes the fixed store latency by which dof_grad pairs each I word response with its request. Two attempts were made at the dof_pyr input paths, and the RTL was not changed for this path.
-- dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps). The margin added 40,496 cells to dof_grad in its earlier layouts and 21,507 cells to dof_pyr. dof_grad meets setup at both corners (+23.2 ps at WC on the RTL of main), because dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage). In dof_pyr the input `grad_word_req` still feeds the store's arbitration and address logic before the first register. It is not registered, because dof_grad pairs each I word response with its request by the fixed store latency from acceptance, and a register in dof_pyr would make that time depend on the store's arbitration.
+- The dof_pyr layouts in the table missed setup at WC by 86.6 ps (TNS -86.6) with the hold margin of 10 ps, where they also missed hold at BC by 5.7 ps (TNS -26.7), and by 141.7 ps (TNS -190.0) with the margin of 40 ps, on the path from the registered window request through the store's bank arbitration to the output `grad_word_ready` (window_req_q[15] to grad_word_ready). dof_pyr now queues the reads of dof_grad ahead of the store and drives `grad_word_ready` from the queue's own count, and dof_grad pairs each I word response with its read by order (`doc/architecture.rst`, Storage), so no path runs between the two units. With every input arriving 970 ps after the clock edge and every output required 870 ps before the next (50 ps of uncertainty), the synthesis estimate of dof_pyr alone meets the clock by 8.1 ps, on an internal path (level_seq[4] to source_slot_q[89]), where the RTL before the queue missed it by 169.3 ps from `grad_word_req` to `grad_word_ready`. No layout of the present dof_pyr has been run.
+- dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps). The margin added 40,496 cells to dof_grad in its earlier layouts and 21,507 cells to dof_pyr. dof_grad meets setup at both corners (+23.2 ps at WC on the RTL of main), because dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage).
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. In these two tests most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. The costs per frame do not explain that figure, and this test was not traced. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
