@@ -90,7 +90,7 @@ module dof_band
   logic [ENTRIES-1:0] entry_valid;
   logic [ENTRIES-1:0] entry_ready;
   logic [ENTRIES-1:0][MAX_LEVELS-1:0][SLOT_W-1:0] entry_slot;
-  logic [ENTRIES-1:0] generation;
+  logic [ENTRIES-1:0] entry_release;
   seq_t alloc_seq;
   seq_t retire_seq;
   seq_t newest_seq;
@@ -124,7 +124,7 @@ module dof_band
       .entry_valid     (entry_valid),
       .entry_ready     (entry_ready),
       .entry_slot      (entry_slot),
-      .generation      (generation),
+      .entry_release   (entry_release),
       .alloc_seq       (alloc_seq),
       .retire_seq      (retire_seq),
       .newest_seq      (newest_seq),
@@ -393,7 +393,6 @@ module dof_band
 
   always_comb begin
     flight_in.seq = request_seq[chosen];
-    flight_in.generation = generation[request_seq[chosen][0]];
     flight_in.level = chosen;
     flight_in.slot = request_slot[chosen];
     flight_in.row = Y_W'(request_row[chosen]);
@@ -471,7 +470,7 @@ module dof_band
       .clk             (clk),
       .rst_n           (rst_n),
       .flush           (flushing),
-      .generation      (generation),
+      .entry_release   (entry_release),
       .flight_push     (load_request),
       .flight_in       (flight_in),
       .flight_count    (flight_count),
@@ -522,6 +521,16 @@ module dof_band
       received_next[level] = received_here[level] && received_seq == receive_seq[level] + 1'b1;
       resident_next[level] = (live_here[level][0] && landed_seq[0] == resident_seq[level] + 1'b1)
           || (live_here[level][1] && landed_seq[1] == resident_seq[level] + 1'b1);
+    end
+  end
+
+  logic [MAX_LEVELS-1:0] receive_move;
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      receive_move[level] = !drop_entry && !received_event[level] &&
+          (!present(receive_seq[level]) || receive_row[level] >=
+           level_span(receive_seq[level][0], level)) && present(receive_seq[level] + 1'b1);
     end
   end
 
@@ -600,13 +609,7 @@ module dof_band
           receive_row[level] <= '0;
         end else if (received_event[level]) begin
           receive_row[level] <= receive_row[level] + 1'b1;
-        end else if ((!present(
-                receive_seq[level]
-            ) || receive_row[level] >= level_span(
-                receive_seq[level][0], level
-            )) && present(
-                receive_seq[level] + 1'b1
-            ) && !drop_entry) begin
+        end else if (receive_move[level]) begin
           receive_seq[level] <= receive_seq[level] + 1'b1;
           receive_row[level] <= row_t'(received_next[level]);
         end
@@ -721,6 +724,48 @@ module dof_band
     end
   end
 
+  // Newest frame dropped since a frame was last taken. Nothing reads the
+  // pyramids from the receive cursor's frame up to it, so a level that has
+  // received its frame and holds no later one names the dropped frame to the
+  // interlock. The cursor may never have stood on the dropped entry, which
+  // can leave before it is ready, and the pyramid writes of the dropped
+  // frames would otherwise wait for a frame that cannot start.
+  logic dropped_valid;
+  logic [FRAME_CNT_W-1:0] dropped_frame;
+  logic frame_taken;
+  logic [MAX_LEVELS-1:0] receive_done;
+  logic [MAX_LEVELS-1:0] later_held;
+  logic [MAX_LEVELS-1:0] skipped;
+
+  assign frame_taken = frame_valid && frame_ready && !flushing && !frame_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropped_valid <= 1'b0;
+      dropped_frame <= '0;
+    end else if (frame_abort) begin
+      dropped_valid <= 1'b0;
+    end else if (drop_entry) begin
+      dropped_valid <= 1'b1;
+      dropped_frame <= entry[newest_index].frame_number;
+    end else if (frame_drop && frame_valid) begin
+      dropped_valid <= 1'b1;
+      dropped_frame <= frame.frame.frame;
+    end else if (frame_taken) begin
+      dropped_valid <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    for (int level = 0; level < MAX_LEVELS; level++) begin
+      seq_t later;
+      later = receive_seq[level] + 1'b1;
+      later_held[level] = entry_valid[later[0]] && entry[later[0]].seq == later;
+      receive_done[level] = !present(receive_seq[level]) || receive_row[level] >=
+          level_rows(receive_seq[level][0], level) || !entry[receive_seq[level][0]].reference_ok;
+    end
+  end
+
   // Resident pointer of each entry, taken by the cursor's entry after the
   // adds and the end compare rather than ahead of them.
   logic [MAX_LEVELS-1:0][ENTRIES-1:0][RING_W-1:0] resident_row_ptr;
@@ -747,11 +792,13 @@ module dof_band
       received_frame <= '0;
       received_rows <= '0;
       j_base_slot <= '0;
+      skipped <= '0;
     end else if (frame_abort) begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
         received_frame[level] <= pyr_start ? pyr_frame : newest_pyramid;
         received_rows[level]  <= '0;
       end
+      skipped <= '0;
     end else begin
       for (int level = 0; level < MAX_LEVELS; level++) begin
         if (present(resident_seq[level])) begin
@@ -761,11 +808,19 @@ module dof_band
             j_resident_ptr[level] <= resident_row_ptr[level][resident_seq[level][0]];
           end
         end
+        // the cursor's next frame is newer than every frame dropped before it
+        if (receive_move[level] || frame_taken && alloc_seq == receive_seq[level]) begin
+          skipped[level] <= 1'b0;
+        end
         if (drop_entry && receive_seq[level] == newest_seq) begin
           // nothing reads the dropped frame's reference any more
           received_frame[level] <= entry[newest_index].frame_number;
           received_rows[level]  <= '0;
-        end else if (present(receive_seq[level])) begin
+        end else if (dropped_valid && receive_done[level] && !later_held[level]) begin
+          received_frame[level] <= dropped_frame;
+          received_rows[level] <= '0;
+          skipped[level] <= 1'b1;
+        end else if (present(receive_seq[level]) && !(skipped[level] && receive_done[level])) begin
           // a frame without a reference reads nothing, so it holds no writer
           if (receive_row[level] >= level_rows(
                   receive_seq[level][0], level

@@ -26,7 +26,7 @@ module dof_band_entries
     output logic          [BAND_ENTRIES-1:0]                             entry_valid,
     output logic          [BAND_ENTRIES-1:0]                             entry_ready,
     output logic          [BAND_ENTRIES-1:0][MAX_LEVELS-1:0][SLOT_W-1:0] entry_slot,
-    output logic          [BAND_ENTRIES-1:0]                             generation,
+    output logic          [BAND_ENTRIES-1:0]                             entry_release,
     output dof_band_seq_t                                                alloc_seq,
     output dof_band_seq_t                                                retire_seq,
     output dof_band_seq_t                                                newest_seq,
@@ -80,11 +80,21 @@ module dof_band_entries
 
   // A dropped frame is the newest, offered or held in an entry. It leaves its
   // entry at once, and the next frame takes the same sequence number. Reads
-  // of the dropped entry still in flight are told apart by a generation bit
-  // per entry that flips at every drop.
+  // of an entry still in flight when it is dropped or retired are marked dead
+  // where they wait, so a reused sequence number never takes them.
   assign drop_offered = frame_drop && !flush && frame_valid;
   assign drop_entry = frame_drop && !flush && !frame_valid && entry_valid[newest_index]
       && entry[newest_index].seq == newest_seq;
+
+  always_comb begin
+    entry_release = '0;
+    if (drop_entry) begin
+      entry_release[newest_index] = 1'b1;
+    end
+    if (frame_done && !frame_aborted && !flush) begin
+      entry_release[retire_seq[0]] = 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +116,6 @@ module dof_band_entries
       retire_seq <= '0;
       mod_busy <= 1'b0;
       mod_step <= '0;
-      generation <= '0;
     end else if (flush) begin
       entry_valid <= '0;
       entry_ready <= '0;
@@ -116,7 +125,6 @@ module dof_band_entries
       if (drop_entry) begin
         entry_valid[newest_index] <= 1'b0;
         entry_ready[newest_index] <= 1'b0;
-        generation[newest_index] <= !generation[newest_index];
         alloc_seq <= newest_seq;
         mod_busy <= 1'b0;
       end else if (accept_frame) begin
@@ -226,6 +234,10 @@ module dof_band_entries
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_drop && !flush |-> drop_offered || drop_entry)
   else $error("dropped frame neither offered nor held by the band");
+
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (entry_release & ~entry_valid) == '0)
+  else $error("band entry released while free");
 
   a_drop_not_started :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -22,7 +22,6 @@ package dof_band_pkg;
   // a row read in flight
   typedef struct packed {
     dof_band_seq_t         seq;
-    logic                  generation;
     logic [LEVEL_W-1:0]    level;
     logic [SLOT_W-1:0]     slot;
     logic [Y_W-1:0]        row;
@@ -33,7 +32,7 @@ package dof_band_pkg;
   // a word on its way to the store
   typedef struct packed {
     dof_band_seq_t          seq;
-    logic                   generation;
+    logic                   live;
     logic [LEVEL_W-1:0]     level;
     logic [SLOT_W-1:0]      slot;
     logic [WORD_IDX_W-1:0]  word;

@@ -13,8 +13,8 @@ module dof_band_store
     input logic rst_n,
     input logic flush,
 
-    // entry generations, which tell the reads of a dropped frame
-    input logic [BAND_ENTRIES-1:0] generation,
+    // entries dropped or retired in this cycle, whose reads are dead
+    input logic [BAND_ENTRIES-1:0] entry_release,
 
     // rows in flight, in request order
     input  logic                         flight_push,
@@ -55,26 +55,76 @@ module dof_band_store
   localparam int unsigned BLOCK_WORDS = ROW_ALIGN / (WORD_PIX * 2);
   localparam int unsigned ROW_BANK_W = $clog2(STORE_ROW_BANKS);
 
+  // Rows in flight, in request order. Every row keeps a live flag, cleared
+  // when its entry is dropped or retired, because the next frame can take the
+  // same sequence number before the beats arrive, any number of times over.
+  localparam int unsigned FLIGHT_PTR_W = $clog2(BAND_OUTSTANDING);
+
+  flight_t flights[BAND_OUTSTANDING];
+  logic [BAND_OUTSTANDING-1:0] flight_live;
+  logic [FLIGHT_PTR_W-1:0] flight_write;
+  logic [FLIGHT_PTR_W-1:0] flight_read;
   flight_t flight_head;
+  logic flight_head_live;
   logic flight_pop;
   logic flight_ready;
   logic flight_valid;
+  logic flight_fire;
+  logic flight_retire;
 
-  dof_fifo_flop #(
-      .DEPTH    (BAND_OUTSTANDING),
-      .payload_t(flight_t)
-  ) u_flight (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .in_valid (flight_push),
-      .in_ready (flight_ready),
-      .in_data  (flight_in),
-      .out_valid(flight_valid),
-      .out_ready(flight_pop),
-      .out_data (flight_head),
-      .count    (flight_count)
-  );
+  function automatic logic [FLIGHT_PTR_W-1:0] flight_next(logic [FLIGHT_PTR_W-1:0] pointer);
+    return (32'(pointer) + 1 == BAND_OUTSTANDING) ? '0 : pointer + 1'b1;
+  endfunction
+
+  assign flight_ready  = 32'(flight_count) < BAND_OUTSTANDING;
+  assign flight_valid  = flight_count != '0;
+  assign flight_fire   = flight_push && flight_ready && !flush;
+  assign flight_retire = flight_pop && flight_valid;
+
+  always_comb begin
+    flight_head = flights[0];
+    for (int unsigned index = 1; index < BAND_OUTSTANDING; index++) begin
+      if (flight_read == FLIGHT_PTR_W'(index)) begin
+        flight_head = flights[index];
+      end
+    end
+  end
+
+  assign flight_head_live = flight_live[flight_read] && !entry_release[flight_head.seq[0]];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_write <= '0;
+      flight_read  <= '0;
+      flight_count <= '0;
+      flight_live  <= '0;
+    end else if (flush) begin
+      flight_write <= '0;
+      flight_read  <= '0;
+      flight_count <= '0;
+      flight_live  <= '0;
+    end else begin
+      for (int unsigned index = 0; index < BAND_OUTSTANDING; index++) begin
+        if (entry_release[flights[index].seq[0]]) begin
+          flight_live[index] <= 1'b0;
+        end
+      end
+      if (flight_fire) begin
+        flight_write <= flight_next(flight_write);
+        flight_live[flight_write] <= !entry_release[flight_in.seq[0]];
+      end
+      if (flight_retire) begin
+        flight_read <= flight_next(flight_read);
+      end
+      flight_count <= flight_count + FLIGHT_COUNT_W'(flight_fire) - FLIGHT_COUNT_W'(flight_retire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (flight_fire) begin
+      flights[flight_write] <= flight_in;
+    end
+  end
 
   // beats to store words
   logic beat_half;
@@ -97,8 +147,8 @@ module dof_band_store
     end
   end
 
-  // beats of a dropped frame are taken and thrown away
-  assign flight_dropped = flight_head.generation != generation[flight_head.seq[0]];
+  // beats of a dropped or retired frame are taken and thrown away
+  assign flight_dropped = !flight_head_live;
   assign rsp_ready = flush || !beat_half || 32'(fill_count) < FILL_DEPTH;
   assign beat_fire = rsp_valid && rsp_ready && !flush;
   assign row_end_beat = beat_fire && beat_half && word_index == flight_head.last_word;
@@ -107,7 +157,7 @@ module dof_band_store
   assign flight_pop = beat_fire && beat_half && word_index == flight_head.end_word;
 
   assign fill_in.seq = flight_head.seq;
-  assign fill_in.generation = flight_head.generation;
+  assign fill_in.live = 1'b1;
   assign fill_in.level = flight_head.level;
   assign fill_in.slot = flight_head.slot;
   assign fill_in.word = word_index;
@@ -145,15 +195,16 @@ module dof_band_store
       .DEPTH    (FILL_DEPTH),
       .payload_t(fill_t)
   ) u_fill (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .flush    (flush),
-      .push     (fill_push),
-      .push_data(fill_in),
-      .pop      (fill_pop),
-      .head     (fill_head),
-      .second   (fill_second),
-      .count    (fill_count)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .flush        (flush),
+      .release_entry(entry_release),
+      .push         (fill_push),
+      .push_data    (fill_in),
+      .pop          (fill_pop),
+      .head         (fill_head),
+      .second       (fill_second),
+      .count        (fill_count)
   );
 
   logic [FILL_PORTS-1:0] word_valid;
@@ -214,8 +265,8 @@ module dof_band_store
   // live, so it counts for no cursor.
   assign landed_valid[0] = fill_pop != '0 && fill_head.row_end;
   assign landed_valid[1] = fill_pop == 2'd2 && fill_second.row_end;
-  assign landed_live[0]  = fill_head.generation == generation[fill_head.seq[0]];
-  assign landed_live[1]  = fill_second.generation == generation[fill_second.seq[0]];
+  assign landed_live[0]  = fill_head.live;
+  assign landed_live[1]  = fill_second.live;
   assign landed_level[0] = fill_head.level;
   assign landed_level[1] = fill_second.level;
   assign landed_seq[0]   = fill_head.seq;
@@ -265,6 +316,20 @@ module dof_band_store
   a_no_prior_beat :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !rsp_tag.prior)
   else $error("prior beat offered to the J store");
+
+  a_received_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      received_valid |-> !entry_release[received_seq[0]])
+  else $error("row of a released entry received");
+
+  for (genvar index = 0; index < BAND_OUTSTANDING; index++) begin : g_flight_check
+    a_live_from_push :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !flight_live[index] ##1 flight_live[index] |-> $past(
+        flight_fire && flight_write == FLIGHT_PTR_W'(index)
+    ))
+    else $error("band read in flight came back to life");
+  end
 
   a_dropped_not_stored :
   assert property (@(posedge clk) disable iff (!rst_n) fill_push |-> !flight_dropped)
