@@ -4,7 +4,6 @@ module tb;
   localparam int unsigned LEVELS = 4;
   localparam int unsigned MAX_FRAMES = 8;
   localparam int unsigned MAX_WORDS = 400000;
-  localparam int unsigned WATCHDOG = 4000000;
   localparam int unsigned LAG = 6;
   localparam logic [MAX_FRAMES-1:0] REFERENCE = 8'b1111_1010;
   localparam logic [AXI_ADDR_W-1:0] BUFFER_BASE0 = 40'h00_0010_0000;
@@ -162,8 +161,24 @@ module tb;
   int unsigned aborted_reads;
 
   // Frame drop_frame is dropped while pending, when the next frame starts
-  // before the back end has taken it. Its reads may still be in flight.
+  // before the back end has taken it. Its reads may still be in flight. With
+  // drop_count above 1, the frames after it up to drop_count in all are
+  // one-row frames started back to back, each dropped by the start of the
+  // next, and drop_first_short makes drop_frame one of them. Their pyramid
+  // rows are written behind the starts, in order, with at most two frames
+  // open in the pyramid writer. With drop_latency the reads of drop_frame
+  // answer that many cycles late, and it is dropped only once one has been
+  // taken.
   int drop_frame;
+  int unsigned drop_count;
+  bit drop_first_short;
+  int unsigned drop_latency;
+  int unsigned drop_gap;
+  int unsigned drop_reads;
+  int unsigned drops_unready;
+  bit dropped[MAX_FRAMES];
+  bit short_drop[MAX_FRAMES];
+  bit rows_written[MAX_FRAMES];
 
   // With prior, every frame with a reference reads the prior map that the
   // frame before it left in the other buffer, written here just before its
@@ -287,18 +302,17 @@ module tb;
   // A level-l row is written once the level-0 rows under its filter taps are
   // in, as the pyramid filter does.
   task automatic write_pyramid(int unsigned frame_number);
-    int unsigned buffer;
-    int unsigned next_row[LEVELS];
-    buffer = frame_number % 2;
     if (drop_frame >= 0 && int'(frame_number) == drop_frame + 1) begin
       wait (back_frame + 2 >= int'(frame_number));
-      @(negedge clk);
-      frame_drop = 1'b1;
-      @(negedge clk);
-      frame_drop = 1'b0;
+      if (drop_latency != 0 && !short_drop[drop_frame]) wait (drop_reads != 0);
+      pulse_drop();
+    end else if (drop_frame >= 0 && int'(frame_number) > drop_frame + 1
+        && int'(frame_number) <= drop_frame + int'(drop_count)) begin
+      pulse_drop();
     end else begin
       wait (back_frame + 1 >= int'(frame_number));
     end
+    if (frame_number >= 2) wait (rows_written[frame_number-2]);
     if (abort_frame >= 0 && int'(frame_number) > abort_frame + 1) wait (abort_over);
     @(negedge clk);
     pyr_start   = 1'b1;
@@ -306,7 +320,32 @@ module tb;
     front_frame = frame_number;
     @(negedge clk);
     pyr_start = 1'b0;
-    next_row  = '{default: 0};
+    if (short_drop[frame_number]) begin
+      repeat (drop_gap) @(negedge clk);
+    end else begin
+      if (frame_number >= 1) wait (rows_written[frame_number-1]);
+      write_rows(frame_number);
+    end
+    front_rows_valid = 1'b1;
+    front_rows = HEIGHT_W'(rows_of(frame_number));
+    @(negedge clk);
+    front_rows_valid = 1'b0;
+    front_ended = frame_number;
+  endtask
+
+  task automatic pulse_drop();
+    @(negedge clk);
+    frame_drop = 1'b1;
+    if (!dut.present(dut.newest_seq) || frame_valid) drops_unready++;
+    @(negedge clk);
+    frame_drop = 1'b0;
+  endtask
+
+  task automatic write_rows(int unsigned frame_number);
+    int unsigned buffer;
+    int unsigned next_row[LEVELS];
+    buffer   = frame_number % 2;
+    next_row = '{default: 0};
     for (int unsigned row0 = 0; row0 < rows_of(frame_number); row0++) begin
       // an aborted front end ends with the row in progress, and its last
       // rows of every level follow
@@ -349,11 +388,7 @@ module tb;
         repeat (cut_gap) @(negedge clk);
       end
     end
-    front_rows_valid = 1'b1;
-    front_rows = HEIGHT_W'(rows_of(frame_number));
-    @(negedge clk);
-    front_rows_valid = 1'b0;
-    front_ended = frame_number;
+    rows_written[frame_number] = 1'b1;
   endtask
 
   initial begin
@@ -362,6 +397,18 @@ module tb;
     @(posedge rst_n);
     for (int unsigned frame_number = 0; frame_number < total; frame_number++) begin
       write_pyramid(frame_number);
+    end
+  end
+
+  // pyramid rows of the short frames of a drop, behind their starts
+  initial begin
+    @(posedge rst_n);
+    for (int unsigned frame_number = 0; frame_number < MAX_FRAMES; frame_number++) begin
+      if (short_drop[frame_number]) begin
+        wait (front_frame >= int'(frame_number));
+        if (frame_number >= 1) wait (rows_written[frame_number-1]);
+        write_rows(frame_number);
+      end
     end
   end
 
@@ -461,6 +508,7 @@ module tb;
         int unsigned buffer;
         int unsigned level;
         int unsigned row;
+        int unsigned due;
         level = taken_request.level;
         row = taken_request.row;
         buffer = (taken_request.addr >= buffer_base[1]) ? 1 : 0;
@@ -475,7 +523,15 @@ module tb;
           fail($sformatf("read of level %0d row %0d at %h", level, row, taken_request.addr));
         if (row >= row_done_flag[buffer][level].size() || !row_done_flag[buffer][level][row])
           fail($sformatf("level %0d row %0d read before its write completed", level, row));
-        read_queue.push_back('{request: taken_request, due: cycle + $urandom_range(150, 8)});
+        due = cycle + $urandom_range(150, 8);
+        // only drop_frame reads its reference pyramid until the back end
+        // passes the frames of the drop
+        if (drop_frame >= 0 && front_frame >= drop_frame && buffer == (drop_frame + 1) % 2
+            && back_frame < drop_frame + int'(drop_count)) begin
+          drop_reads++;
+          due += drop_latency;
+        end
+        read_queue.push_back('{request: taken_request, due: due});
         if (abort_error && !abort_prior && !abort_armed && !abort_seen
             && front_frame > abort_frame && level == 0 && row >= abort_rows
             && buffer == (abort_frame + 1) % 2) begin
@@ -705,7 +761,7 @@ module tb;
     repeat (2) @(posedge clk);
     // the scheduler releases every row before the frame base when it starts
     // the frame after a dropped one
-    if (int'(frame_number) == drop_frame + 1) begin
+    if (drop_frame >= 0 && int'(frame_number) == drop_frame + int'(drop_count)) begin
       @(negedge clk);
       for (int unsigned level = 0; level < levels; level++) begin
         j_release_ptr[level] = RING_W'(base_of(frame_number, level));
@@ -853,11 +909,17 @@ module tb;
     if (!$value$plusargs("abort_frame=%d", abort_frame)) abort_frame = -1;
     if (!$value$plusargs("abort_rows=%d", abort_rows)) abort_rows = 8;
     if (!$value$plusargs("drop_frame=%d", drop_frame)) drop_frame = -1;
-    abort_error   = $test$plusargs("abort_error");
-    abort_at_read = $test$plusargs("abort_at_read");
-    prior_on      = $test$plusargs("prior");
-    high_base     = $test$plusargs("high_base");
-    abort_prior   = $test$plusargs("abort_prior");
+    if (!$value$plusargs("drop_count=%d", drop_count)) drop_count = 1;
+    if (!$value$plusargs("drop_latency=%d", drop_latency)) drop_latency = 0;
+    if (!$value$plusargs("drop_gap=%d", drop_gap)) drop_gap = 4;
+    drop_first_short = $test$plusargs("drop_first_short");
+    drop_reads       = 0;
+    drops_unready    = 0;
+    abort_error      = $test$plusargs("abort_error");
+    abort_at_read    = $test$plusargs("abort_at_read");
+    prior_on         = $test$plusargs("prior");
+    high_base        = $test$plusargs("high_base");
+    abort_prior      = $test$plusargs("abort_prior");
     if (!$value$plusargs("release_late=%d", release_late)) release_late = 0;
     if (!$value$plusargs("stale_latency=%d", stale_latency)) stale_latency = 150;
     if (!$value$plusargs("abort_prior_row=%d", abort_prior_row)) abort_prior_row = 0;
@@ -889,6 +951,9 @@ module tb;
       reference[frame_number] = REFERENCE[frame_number];
       aborted_frame[frame_number] = 1'b0;
       front_rows_of[frame_number] = height;
+      dropped[frame_number] = 1'b0;
+      short_drop[frame_number] = 1'b0;
+      rows_written[frame_number] = 1'b0;
     end
     if (abort_frame >= 0) begin
       total = frames + 2;
@@ -902,12 +967,22 @@ module tb;
       reference[abort_frame+2] = 1'b0;
     end
     if (drop_frame >= 0) begin
-      total = frames + 1;
-      if (drop_frame < 1 || drop_frame + 3 > int'(total) || abort_frame >= 0) begin
+      total = frames + drop_count;
+      if (drop_frame < 1 || drop_count == 0 || drop_frame + int'(drop_count) + 2 > int'(total)
+          || total > MAX_FRAMES || abort_frame >= 0) begin
         $error("frame %0d cannot be dropped", drop_frame);
         $finish;
       end
-      reference[drop_frame+1] = 1'b0;
+      for (
+          int frame_number = drop_frame;
+          frame_number < drop_frame + int'(drop_count);
+          frame_number++
+      ) begin
+        dropped[frame_number] = 1'b1;
+        short_drop[frame_number] = frame_number > drop_frame || drop_first_short;
+        if (short_drop[frame_number]) front_rows_of[frame_number] = 1;
+        reference[frame_number+1] = 1'b0;
+      end
     end
     // with cut_unreferenced the frame after the cut one loses its reference, as
     // the engine decides, and extra_frames adds frames that reuse the pictures
@@ -1001,7 +1076,7 @@ module tb;
     for (int unsigned frame_number = 0; frame_number < total; frame_number++) begin
       back_frame = frame_number;
       if (aborted_frame[frame_number] && int'(frame_number) == abort_frame + 1) continue;
-      if (int'(frame_number) == drop_frame) continue;
+      if (dropped[frame_number]) continue;
       run_frame(frame_number);
     end
     if (abort_frame >= 0 && !abort_over) fail("the abort never happened");
@@ -1013,7 +1088,7 @@ module tb;
     for (int unsigned frame_number = 0; frame_number < total; frame_number++) begin
       if (reference[frame_number]) begin
         for (int unsigned level = 0; level < levels; level++) begin
-          if (!aborted_frame[frame_number] && int'(frame_number) != drop_frame) begin
+          if (!aborted_frame[frame_number] && !dropped[frame_number]) begin
             expected_reads += level_size(rows_of(frame_number), level);
           end
           most_reads += level_size(height, level);
@@ -1026,6 +1101,13 @@ module tb;
         "band test: %0d frames, %0d rows checked, %0d row reads, %0d rows prefilled, %0d errors",
         total, rows_checked, reads, prefilled, errors);
     if (abort_frame >= 0) $display("%0d reads dropped during the abort", aborted_reads);
+    if (drop_count > 1) begin
+      $display("%0d frames dropped, %0d before their band entry was ready, %0d reads of frame %0d",
+               drop_count, drops_unready, drop_reads, drop_frame);
+      if (drop_latency != 0 && drop_reads == 0) fail("no read of the dropped frame was in flight");
+      if (drop_first_short && drops_unready < drop_count)
+        fail("a short frame was ready before its drop");
+    end
     if (prior_on) begin
       $display(
           "prior map: %0d row reads, %0d rows answered, %0d rows and %0d beats checked, at most %0d rows held",
@@ -1049,7 +1131,9 @@ module tb;
   end
 
   initial begin
-    repeat (WATCHDOG) @(posedge clk);
+    int unsigned watchdog;
+    if (!$value$plusargs("watchdog=%d", watchdog)) watchdog = 4000000;
+    repeat (watchdog) @(posedge clk);
     $display("back frame %0d, front frame %0d, resident %p, release %p, received %p / %p",
              back_frame, front_frame, j_resident_ptr, j_release_ptr, received_frame, received_rows);
     $display("reads queued %0d, row-done events queued %0d", read_queue.size(), done_queue.size());
