@@ -919,6 +919,34 @@ module dof_band
     else $error("band rows in flight miscounted");
   end
 
+  // the interlock only moves forward between aborts
+  logic check_abort_q;
+  logic [MAX_LEVELS-1:0][FRAME_CNT_W-1:0] check_received_frame;
+  dof_ring_ptr_t check_received_rows;
+
+  always_ff @(posedge clk) begin
+    check_abort_q <= frame_abort;
+    check_received_frame <= received_frame;
+    check_received_rows <= received_rows;
+  end
+
+  for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_received_check
+    logic [FRAME_CNT_W-1:0] received_lead;
+
+    assign received_lead = received_frame[level] - check_received_frame[level];
+
+    a_received_forward :
+    assert property (@(posedge clk) disable iff (!rst_n) !check_abort_q && !$isunknown(
+        check_received_frame
+    ) |-> !received_lead[FRAME_CNT_W-1] &&
+        (received_lead != '0 || received_rows[level] >= check_received_rows[level]))
+    else $error("level %0d interlock moved back to frame %0d", level, received_frame[level]);
+
+    a_skip_done :
+    assert property (@(posedge clk) disable iff (!rst_n) skipped[level] |-> receive_done[level])
+    else $error("level %0d interlock past a frame still to be read", level);
+  end
+
   a_retire_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_done && !frame_aborted |-> entry_valid[retire_seq[0]])
