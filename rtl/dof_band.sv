@@ -819,7 +819,8 @@ module dof_band
         end else if (dropped_valid && receive_done[level] && !later_held[level]) begin
           received_frame[level] <= dropped_frame;
           received_rows[level] <= '0;
-          skipped[level] <= 1'b1;
+          // a frame taken at the cursor in this cycle is newer than the drop
+          skipped[level] <= !(frame_taken && alloc_seq == receive_seq[level]);
         end else if (present(receive_seq[level]) && !(skipped[level] && receive_done[level])) begin
           // a frame without a reference reads nothing, so it holds no writer
           if (receive_row[level] >= level_rows(
@@ -945,6 +946,11 @@ module dof_band
     a_skip_done :
     assert property (@(posedge clk) disable iff (!rst_n) skipped[level] |-> receive_done[level])
     else $error("level %0d interlock past a frame still to be read", level);
+
+    a_skip_ends_at_take :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        frame_taken && alloc_seq == receive_seq[level] |=> !skipped[level])
+    else $error("level %0d interlock held on a dropped frame behind a taken one", level);
   end
 
   a_retire_valid :
