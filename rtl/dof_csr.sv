@@ -595,13 +595,14 @@ module dof_csr
     end
   end
 
-  // The tiles enter the stage only with their event, so that 2,048 flops do
-  // not toggle in every cycle.
+  // The tiles load in every cycle like the rest of the stage, so that an
+  // engine reset at the edge leaves each bit new or zero, never old. They hold
+  // zero between events, so the flops still toggle only around an event.
   always_ff @(posedge clk or negedge presetn) begin
     if (!presetn) begin
       tile_stage <= '0;
-    end else if (event_live.stats) begin
-      tile_stage <= stats_tiles;
+    end else begin
+      tile_stage <= event_live.stats ? stats_tiles : '0;
     end
   end
 
@@ -884,9 +885,11 @@ module dof_csr
       {valid_count, tile_mean}
   ));
 
-  a_tiles_with_stats :
-  assert property (@(posedge clk) disable iff (!presetn) event_stage.stats |=> tile_mean == $past(
-      tile_stage
+  // the tiles recorded are those of the statistics event, whatever rst_n does after it
+  a_tiles_of_event :
+  assert property (@(posedge clk) disable iff (!presetn)
+      rst_n && stats_valid ##1 event_stage.stats |=> tile_mean == $past(
+      stats_tiles, 2
   ));
 
   // disable iff reads current values, so the release edge is excluded through the antecedent
