@@ -731,9 +731,23 @@ module dof_ingest
       frame_end && frame_outcome == OUTCOME_COMPLETE |-> frame_rows == height)
   else $error("complete frame short of its rows");
 
+  // an abort while a frame holds the front end ends that frame aborted
+  logic check_abort_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_abort_held <= 1'b0;
+    end else if (frame_end) begin
+      check_abort_held <= 1'b0;
+    end else if ((state == ACTIVE || state == PAD || state == MARK) && abort_request && !frame_done)
+    begin
+      check_abort_held <= 1'b1;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state == PAD || state == MARK) && abort_request |=> aborting || state == DROP)
-  else $error("abort lost in the padding or at the end marker");
+      frame_end && check_abort_held |-> frame_outcome == OUTCOME_ABORTED)
+  else $error("frame ended without its abort");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       blank_marker && stage_ready |=> frame_end && frame_outcome == OUTCOME_ABORTED && !pixel_valid)
