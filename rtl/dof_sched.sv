@@ -961,6 +961,13 @@ module dof_sched
       .line_cycles (line_cycles)
   );
 
+  // oldest frame queued for the back end and not yet launched
+  logic          next_valid;
+  dof_ring_ptr_t next_base;
+
+  assign next_valid = release_running ? queued == 2'd2 : queued != '0;
+  assign next_base  = release_running ? tail.base : head.base;
+
   dof_sched_release u_release (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -974,6 +981,8 @@ module dof_sched
       .i_base          (i_base),
       .j_base          (j_base),
       .i_saved_ptr     (i_saved_ptr),
+      .next_valid      (next_valid),
+      .next_base       (next_base),
       .i_release_ptr   (i_release_ptr),
       .grad_release_ptr(grad_release_ptr),
       .j_release_ptr   (j_release_ptr)
@@ -1514,9 +1523,29 @@ module dof_sched
     end
   end
 
+  // No I row of a frame still queued is released, and with the back end idle
+  // and nothing queued every I row that the pyramid had finished with two
+  // cycles before is released.
+  localparam int unsigned CHECK_EMPTY_CYCLES = 3;
+
+  logic          [CHECK_EMPTY_CYCLES-1:0] check_empty;
+  dof_ring_ptr_t [                   1:0] check_saved;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_empty <= '0;
+      check_saved <= '0;
+    end else begin
+      check_empty <= {check_empty[CHECK_EMPTY_CYCLES-2:0], state == BACK_IDLE && queued == '0};
+      check_saved <= {check_saved[0], i_saved_ptr};
+    end
+  end
+
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_release_checks
     logic        [RING_W-1:0] check_grad_lead;
     logic        [RING_W-1:0] check_i_lead;
+    logic        [RING_W-1:0] check_i_next;
+    logic        [RING_W-1:0] check_i_saved;
     int unsigned              check_done;
 
     assign check_done = int'(done_rows[level]);
@@ -1524,7 +1553,9 @@ module dof_sched
         round_up8(
         check_done
     ) : (check_done > int'(half)) ? check_done - int'(half) : 0) - grad_release_ptr[level];
-    assign check_i_lead = check_end_ptr[level] - i_release_ptr[level];
+    assign check_i_lead = i_release_ptr[level] - check_end_ptr[level];
+    assign check_i_next = next_base[level] - i_release_ptr[level];
+    assign check_i_saved = i_release_ptr[level] - check_saved[1][level];
 
     a_grad_held :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -1535,8 +1566,18 @@ module dof_sched
     assert property (@(posedge clk) disable iff (!rst_n)
         check_ended && check_since_end >= CHECK_END_W'(2) |->
         grad_release_ptr[level] == check_end_ptr[level]
-        && j_release_ptr[level] == check_end_ptr[level] && !check_i_lead[RING_W-1])
+        && j_release_ptr[level] == check_end_ptr[level]
+        && (!check_i_lead[RING_W-1] || !check_i_saved[RING_W-1]))
     else $error("level %0d rows still held two cycles after the frame end", level);
+
+    a_queued_held :
+    assert property (@(posedge clk) disable iff (!rst_n) next_valid |-> !check_i_next[RING_W-1])
+    else $error("level %0d I rows of a queued frame released", level);
+
+    a_idle_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        &check_empty && state == BACK_IDLE && queued == '0 |-> !check_i_saved[RING_W-1])
+    else $error("level %0d I rows finished by the pyramid held with nothing queued", level);
   end
 
   // internal cover points, counted by the testbench

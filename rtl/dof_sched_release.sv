@@ -13,6 +13,8 @@ module dof_sched_release
     input  dof_ring_ptr_t                                i_base,
     input  dof_ring_ptr_t                                j_base,
     input  dof_ring_ptr_t                                i_saved_ptr,
+    input  logic                                         next_valid,
+    input  dof_ring_ptr_t                                next_base,
     output dof_ring_ptr_t                                i_release_ptr,
     output dof_ring_ptr_t                                grad_release_ptr,
     output dof_ring_ptr_t                                j_release_ptr
@@ -33,20 +35,32 @@ module dof_sched_release
   endfunction
 
   // offsets from the frame base
-  offset_t [MAX_LEVELS-1:0] i_offset;
-  offset_t [MAX_LEVELS-1:0] grad_offset;
-  offset_t [MAX_LEVELS-1:0] j_offset;
-  logic                     valid_offset;
+  offset_t       [MAX_LEVELS-1:0] i_offset;
+  offset_t       [MAX_LEVELS-1:0] grad_offset;
+  offset_t       [MAX_LEVELS-1:0] j_offset;
+  logic                           valid_offset;
+  logic          [MAX_LEVELS-1:0] level_held;
+  logic                           idle;
+  logic                           next_held;
+  dof_ring_ptr_t                  next_held_base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      i_offset     <= '0;
-      grad_offset  <= '0;
-      j_offset     <= '0;
-      valid_offset <= 1'b0;
+      i_offset       <= '0;
+      grad_offset    <= '0;
+      j_offset       <= '0;
+      valid_offset   <= 1'b0;
+      level_held     <= '0;
+      idle           <= 1'b1;
+      next_held      <= 1'b0;
+      next_held_base <= '0;
     end else begin
-      valid_offset <= running && !frame_start;
+      valid_offset   <= running && !frame_start;
+      idle           <= !running;
+      next_held      <= next_valid;
+      next_held_base <= next_base;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        level_held[level] <= 1'b0;
         if (level >= int'(levels) || frame_start) begin
           i_offset[level]    <= '0;
           grad_offset[level] <= '0;
@@ -56,6 +70,7 @@ module dof_sched_release
           grad_offset[level] <= rounded(level_heights[level]);
           j_offset[level]    <= rounded(level_heights[level]);
         end else begin
+          level_held[level] <= 1'b1;
           i_offset[level] <= behind(done_rows[level], DISTANCE_W'(half) + 1'b1);
           grad_offset[level] <= behind(done_rows[level], DISTANCE_W'(half));
           j_offset[level] <= behind(
@@ -67,6 +82,13 @@ module dof_sched_release
   end
 
   // ring counters
+  // A level of I that the back frame has finished or does not use is released
+  // up to the oldest frame still queued for the back end, or with none queued
+  // up to the rows the pyramid has finished, so that the rows of a dropped
+  // frame are freed at its drop. The gradient pointer stays on the back
+  // frame, whose rows alone fill that ring. The J pointer stays there too,
+  // because the band can still hold the entry of a dropped frame after the
+  // drop.
   dof_ring_ptr_t i_reference;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -75,11 +97,18 @@ module dof_sched_release
       grad_release_ptr <= '0;
       j_release_ptr    <= '0;
     end else begin
-      if (valid_offset) begin
-        for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-          i_reference[level]      <= i_base[level] + ring_t'(i_offset[level]);
+      for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
+        if (valid_offset) begin
           grad_release_ptr[level] <= i_base[level] + ring_t'(grad_offset[level]);
           j_release_ptr[level]    <= j_base[level] + ring_t'(j_offset[level]);
+        end
+
+        if (valid_offset && level_held[level]) begin
+          i_reference[level] <= i_base[level] + ring_t'(i_offset[level]);
+        end else if ((valid_offset || idle) && next_held) begin
+          i_reference[level] <= next_held_base[level];
+        end else if (valid_offset || idle) begin
+          i_reference[level] <= i_saved_ptr[level];
         end
       end
     end
