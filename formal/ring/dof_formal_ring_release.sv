@@ -102,7 +102,8 @@ module dof_formal_ring_release
   end
 
   // The release unit runs as the scheduler drives it. A frame runs until
-  // hold starts, and the first cycle of hold ends or aborts it.
+  // hold starts, and the first cycle of hold ends or aborts it. The next
+  // frame counts as queued from that cycle until it starts.
   dof_ring_ptr_t i_release_ptr;
   dof_ring_ptr_t grad_release_ptr;
   dof_ring_ptr_t j_release_ptr;
@@ -123,6 +124,8 @@ module dof_formal_ring_release
       .i_base          (i_base),
       .j_base          (i_base),
       .i_saved_ptr     (i_saved_ptr),
+      .next_valid      (!running || hold),
+      .next_base       (base_known ? end_base : '0),
       .i_release_ptr   (i_release_ptr),
       .grad_release_ptr(grad_release_ptr),
       .j_release_ptr   (j_release_ptr)
@@ -240,11 +243,16 @@ module dof_formal_ring_release
         && ring_t'(u_release.j_offset[level]) <= j_reach
         : u_release.i_offset[level] == '0 && u_release.grad_offset[level] == '0
         && u_release.j_offset[level] == '0));
+    // A finished or unused level follows the saved pointer.
     p_pointers :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !running || i_behind <= ring_t'(u_release.i_offset[level])
+        !running || (i_behind <= ring_t'(u_release.i_offset[level])
+        || !u_release.level_held[level] && not_past(u_release.i_reference[level], i_saved_ptr[level]))
         && grad_behind <= ring_t'(u_release.grad_offset[level])
         && j_behind <= ring_t'(u_release.j_offset[level]));
+    p_reference_ahead :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        not_past(i_release_ptr[level], u_release.i_reference[level]));
     p_end_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
         !base_known || !ended || since_end != '0 || u_release.valid_offset
