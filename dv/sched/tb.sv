@@ -40,6 +40,9 @@ module tb;
   int unsigned ring_skip = 0;
   int drop_frame = -1;
   int unsigned drop_at_end = 0;
+  // frames from drop_frame on dropped back to back, each with drop_rows rows when set
+  int unsigned drop_count = 1;
+  int unsigned drop_rows = 0;
   int unsigned drops_seen = 0;
   logic start_accept;
   logic start_taken;
@@ -272,7 +275,11 @@ module tb;
   // front end stand-in
   int unsigned front_index;
 
-  assign dropping_next = drop_frame >= 0 && int'(front_index) == drop_frame + 1;
+  function automatic logic dropped(int number);
+    return drop_frame >= 0 && number >= drop_frame && number < drop_frame + int'(drop_count);
+  endfunction
+
+  assign dropping_next = dropped(int'(front_index) - 1);
   int unsigned front_written[MAX_LEVELS];
   int unsigned front_base_now[MAX_LEVELS];
   logic front_active;
@@ -584,6 +591,8 @@ module tb;
     void'($value$plusargs("ring_skip=%d", ring_skip));
     void'($value$plusargs("drop_frame=%d", drop_frame));
     void'($value$plusargs("drop_at_end=%d", drop_at_end));
+    void'($value$plusargs("drop_count=%d", drop_count));
+    void'($value$plusargs("drop_rows=%d", drop_rows));
     void'($value$plusargs("prior_enable=%d", prior_enable));
     void'($value$plusargs("prior_case=%s", prior_case));
     void'($value$plusargs("prior_used=%s", prior_used_list));
@@ -605,6 +614,7 @@ module tb;
       int unsigned fh[MAX_LEVELS];
       int unsigned rows;
       rows = (frame == truncate_frame && truncate != 0) ? truncate : height;
+      if (dropped(frame) && drop_rows != 0) rows = drop_rows;
       for (int unsigned level = 0; level < MAX_LEVELS; level++)
       fh[level] = (rows + (1 << level) - 1) >> level;
       frame_h.push_back(fh);
@@ -862,8 +872,8 @@ module tb;
             start_taken  <= 1'b1;
             start_sent   <= 1'b1;
             start_wait   <= 4;
-          end else if (back_busy && int'(back_frame.frame) == drop_frame) begin
-            fail($sformatf("frame %0d reached the back end before the next start", drop_frame));
+          end else if (back_busy && dropped(int'(back_frame.frame))) begin
+            fail($sformatf("frame %0d reached the back end before the next start", back_frame.frame));
             start_taken <= 1'b1;
           end
         end else if (int'(front_index) == levels_from && levels != levels_next) begin
@@ -883,9 +893,10 @@ module tb;
           front_valid <= 1'b1;
           front.frame.frame <= FRAME_CNT_W'(front_index);
           front.frame.buffer <= front_index[0];
-          front.frame.reference_ok <= front_index != 0 && int'(front_index) != drop_frame + 1 &&
+          front.frame.reference_ok <= front_index != 0 && !dropped(int'(front_index) - 1) &&
               int'(front_index) != levels_from;
           start_sent <= 1'b0;
+          start_taken <= 1'b0;
           front.rows <= HEIGHT_W'(height);
           for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
             front.base[level] <= RING_W'(i_base_of[front_index][level]);
@@ -1710,11 +1721,16 @@ module tb;
   // release never passes the frame
   always @(posedge clk) begin
     if (rst_n && back_active && !aborting) begin
+      // a finished level of I is released up to the oldest later frame not dropped
+      int unsigned next;
+      next = back_index + 1;
+      while (reported.exists(int'(next)) && reported[int'(next)] == OUTCOME_DROPPED) next++;
       for (int unsigned level = 0; level < levels; level++) begin
-        int rel_i, rel_j, limit;
+        int rel_i, rel_j, limit, next_limit;
         rel_i = ring_diff(i_release_ptr[level], RING_W'(i_base_of[back_index][level]));
         rel_j = ring_diff(j_release_ptr[level], RING_W'(j_base_of[back_index][level]));
-        limit = (done_prefix[level] == level_h[level]) ? round8(level_h[level]) :
+        next_limit = i_base_of[next][level] - i_base_of[back_index][level];
+        limit = (done_prefix[level] == level_h[level]) ? next_limit :
             clamp(int'(done_prefix[level]) - int'(half) - 1, 0, level_h[level]);
         if (rel_i > limit) fail($sformatf("level %0d I release %0d past %0d", level, rel_i, limit));
         limit = (done_prefix[level] == level_h[level]) ? round8(level_h[level]) :
@@ -1847,7 +1863,7 @@ module tb;
             fail($sformatf("%0d prior reads started, expected %0d", band_prior_starts, starts));
           if (prior_hold != 0 && !prior_buffer_stalled)
             fail("no coarsest row waited for a prior row buffer");
-          if (drop_frame >= 0 && drops_seen != 1) fail($sformatf("%0d drops", drops_seen));
+          if (drop_frame >= 0 && drops_seen != drop_count) fail($sformatf("%0d drops", drops_seen));
           if (abort_frame >= 0 && !abort_applied) fail("the abort never found its frame");
           for (int number = 0; number + 1 < int'(frames); number++)
           if (!reported.exists(number)) fail($sformatf("frame %0d never reported", number));
@@ -1882,7 +1898,7 @@ module tb;
         fail($sformatf("frame %0d reported with prior flag %0b", number, report_prior));
       if (report_outcome == OUTCOME_DROPPED) begin
         $display("cycle %0d: frame %0d dropped", cycle, number);
-        if (number != drop_frame) fail($sformatf("frame %0d dropped", number));
+        if (!dropped(number)) fail($sformatf("frame %0d dropped", number));
         drops_seen++;
       end else begin
         if (number <= last_ordered)
@@ -1901,7 +1917,7 @@ module tb;
     end
     if (rst_n && frame_drop !== (start_accept && dropping_next))
       fail("drop without a start while a frame is pending");
-    if (rst_n && back_start && int'(back_frame.frame) == drop_frame)
+    if (rst_n && back_start && dropped(int'(back_frame.frame)))
       fail("the dropped frame reached the back end");
   end
 
