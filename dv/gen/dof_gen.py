@@ -127,6 +127,10 @@ CASES = {
     "prior_run_48x32_l3_w5_k2": ("translate", 48, 32, 8, 3, 0, 2, False, 0, 413),
     "prior_run_48x24_l4_w9_k3": ("two_object", 48, 24, 12, 4, 2, 3, True, 0, 414),
     "prior_noref_64x32_l3": ("translate", 64, 32, 12, 3, 1, 1, False, 0, 415),
+    "drop_32x8_l2": ("translate", 32, 8, 12, 2, 0, 1, False, 0, 501),
+    "drop_16x8_l1": ("translate", 16, 8, 12, 1, 0, 1, False, 0, 502),
+    "drop_32x12_l4_w11_k3": ("translate", 32, 12, 12, 4, 3, 3, False, 0, 503),
+    "abort_pad_38x13_l1": ("translate", 38, 13, 12, 1, 0, 1, False, 0, 504),
 }
 
 # full-size cases, written only when named and never committed
@@ -260,6 +264,11 @@ OPTIONS = {
     # frame 4 runs without the map and frame 5 uses it again
     "prior_noref_64x32_l3": {"prior_enable": True, "frames": 6, "velocity": (8.0, -3.0),
                              "no_reference_frames": (3,)},
+    # runs of cut, dropped and aborted frames, each run followed by two clean frames
+    "drop_32x8_l2": {"frames": 6, "velocity": (2.0, 1.0)},
+    "drop_16x8_l1": {"frames": 7, "velocity": (1.5, -0.5)},
+    "drop_32x12_l4_w11_k3": {"frames": 7, "velocity": (2.5, -1.25)},
+    "abort_pad_38x13_l1": {"frames": 5, "velocity": (1.5, 0.5)},
 }
 
 # stream faults of a case. A short line is padded with its last pixel before the model runs,
@@ -274,6 +283,7 @@ FAULTS = {
     "cut2_64x16": {"cut_frame": 1, "cut_rows": 2},
     "cut7_63x33_l4": {"cut_frame": 1, "cut_rows": 7},
     "prior_cut_96x64_l3": {"cut_frame": 3, "cut_rows": 21},
+    "abort_pad_38x13_l1": {"cut_frame": 1, "cut_rows": 4},
 }
 
 
