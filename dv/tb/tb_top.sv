@@ -407,6 +407,7 @@ module tb;
   `include "tb_reset.svh"
   `include "tb_abort_sweep.svh"
   `include "tb_prior.svh"
+  `include "tb_drop.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -511,6 +512,11 @@ module tb;
       "prior_recovery": test_prior_recovery();
       "prior_write_stall": test_prior_write_stall();
       "prior_config": test_prior_config();
+      "drop_two_beats": test_drop_two_beats();
+      "drop_three_beats": test_drop_three_beats();
+      "drop_four_starts": test_drop_four_starts();
+      "drop_abort_padding": test_drop_abort_padding();
+      "drop_sweep": test_drop_sweep();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
