@@ -529,17 +529,22 @@ task automatic drop_round(string name, int case_frame, int burst, bit reference,
       end
       target = cycle + 64'(width / 2) - 1 + 64'(offset);
     end else begin
-      offset = $urandom % (height * width);
+      // in H, or from the first short frame on
+      offset = head_rows * width + head_pixels;
+      if ($urandom % 2 == 0) offset = $urandom % offset;
+      else offset += $urandom % (u_stream.beats.size() - offset + 16);
       target = cycle + 16 + longint'(offset);
     end
     while (cycle + 1 < target) @(negedge clk);
+
+    // The source stops before an ABORT at a random cycle, because a start beat accepted once a
+    // short drain has ended would begin a frame that never receives its rows.
+    if (abort_kind == DROP_ABORT_ANYWHERE) u_stream.flush();
     u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, DOF_CMD_ABORT_MASK, 4'hf, 1'b1, unused, error);
     if (error) fail("ABORT write returned pslverr");
     abort_cycle = u_apb.done_cycle;
     rows_paused = 1'b1;
     u_apb.gap_percent = 25;
-    repeat (2) @(posedge clk);
-    if (abort_kind == DROP_ABORT_ANYWHERE) u_stream.flush();
     wait_stream_done();
     wait_drain_end(DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK | DOF_STATUS_DROPPING_MASK,
                    when);
