@@ -382,14 +382,16 @@ typedef struct {
 
 drop_counts_t drop_counts;
 
-// a case of the sweep with the FLOW_CFG of one of its frames, programmed while idle
-task automatic drop_use_case(string name, int case_frame);
+// a case of the sweep with the FLOW_CFG of one of its frames after the first, programmed
+// while idle
+task automatic drop_use_case(string name, inout int case_frame);
   logic [31:0] flow_cfg;
   wait_idle();
   check_log_empty();
   test_case = load_case(name);
   if (test_case == null) finish_test();
   void'(read_random_settings({case_root, "/", name, "/cfg"}));
+  case_frame = 1 + (case_frame - 1) % (test_case.frames - 1);
   layout = new(test_case.width, test_case.height, test_case.levels, dof_pkg::MAX_LEVELS);
   layout.add_regions(u_dram.memory);
   scoreboard.layout = layout;
@@ -660,9 +662,9 @@ task automatic drop_round(string name, int case_frame, int burst, bit reference,
 endtask
 
 // rounds over every level count, window and iteration count, with one to five short frames,
-// with and without a reference, and an abort in a third of them
+// with and without a reference, and an abort in a third of them; the drop_ cases bring K = 1
 task automatic test_drop_sweep();
-  string names[7];
+  string names[9];
   int rounds;
   int most;
   drop_abort_e kind;
@@ -671,8 +673,10 @@ task automatic test_drop_sweep();
       "sweep_32x12_l2",
       "sweep_33x9_l3",
       "sweep_16x8_l4",
+      "drop_32x8_l2",
       "sweep_32x12_l3",
       "sweep_17x9_l4",
+      "drop_16x8_l1",
       "sweep_32x12_l4"
   };
   rounds = 14;
@@ -687,7 +691,7 @@ task automatic test_drop_sweep();
   for (int round = 0; round < rounds; round++) begin
     kind = (round % 3 != 2) ? DROP_NO_ABORT : (round % 2 == 0) ? DROP_ABORT_ANYWHERE :
         DROP_ABORT_IN_PADDING;
-    drop_round(names[round%7], 1 + $urandom % 8, 1 + $urandom % most, round % 2 == 0, kind,
+    drop_round(names[round%9], 1 + $urandom % 8, 1 + $urandom % most, round % 2 == 0, kind,
                200 + $urandom % 200);
   end
 endtask
