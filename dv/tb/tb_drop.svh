@@ -26,8 +26,7 @@ function automatic int drop_queue(dof_tb_case frame_case, int case_frame, int un
   return stream;
 endfunction
 
-// A frame cut after rows and pixels, with its interrupted line padded from its last pixel. It
-// writes no flow rows, so only its pyramid is checked.
+// a frame without a reference cut after rows and pixels, its interrupted line padded
 function automatic dof_tb_expect drop_expect_cut(dof_tb_case frame_case, int stream, int case_frame,
                                                  int number, logic [31:0] outcome, int rows,
                                                  int cut_pixels);
@@ -48,7 +47,7 @@ function automatic dof_tb_expect drop_expect_cut(dof_tb_case frame_case, int str
   return frame;
 endfunction
 
-// memory that answers every burst after a fixed latency, unless the run sets one
+// fixed memory latency, unless the run sets one
 function automatic void drop_fast_memory(int unsigned latency);
   if (!$test$plusargs("lat_min") && !$test$plusargs("fixed_latency")) begin
     u_dram.latency_min   = latency;
@@ -76,8 +75,7 @@ function automatic void drop_check_records(logic [31:0] records[$]);
   end
 endfunction
 
-// end of a test: every frame ended, nothing left in the write log, the records and the engine
-// idle with the expected reference flag
+// records, counters and the idle engine at the end
 task automatic drop_finish(int started, int complete, int truncated, int aborted, int dropped,
                            int no_reference, int short_lines, int unsigned stray, bit reference,
                            logic [31:0] allowed_errors, logic [31:0] required_errors);
@@ -243,10 +241,8 @@ task automatic test_drop_four_starts();
   drop_finish(6, 1, 0, 0, 3, 2, 0, 0, 1'b1, DOF_INT_TRUNCATED_MASK, DOF_INT_DROPPED_MASK);
 endtask
 
-// An ABORT that takes effect one cycle after the tlast beat of a short line, while the front
-// end pads that line. Frame 1 is cut after four rows by frame 2's start about 20,000 cycles
-// later. Frame 2 sends its rows 20 cycles apart: rows 0 and 1, a short row 2 of half the
-// width and, after the abort, rows 3 to the last, which must be counted as stray.
+// ABORT while the front end pads the short row 2 of frame 2, whose later rows must be counted
+// as stray. Frame 1 is cut after four rows by frame 2 about 20,000 cycles later.
 task automatic test_drop_abort_padding();
   dof_tb_expect frames[$];
   dof_tb_expect cut;
@@ -282,7 +278,7 @@ task automatic test_drop_abort_padding();
   abort_stream = drop_queue(test_case, 2, 20000, 20, test_case.height, 0, 2, short_length);
   check_end(frames[0]);
 
-  // ABORT timed from the first beat of the short row, which the source sends one per cycle
+  // abort timed from the short row's first beat
   u_apb.gap_percent = 0;
   forever begin
     @(negedge clk);
@@ -369,7 +365,7 @@ task automatic test_drop_abort_padding();
   drop_finish(5, 1, cut_ended ? 1 : 0, cut_ended ? 1 : 2, 0, 2, 1, stray, 1'b1, 32'h0, 32'h0);
 endtask
 
-// expected counters of the sweep, kept from the specification as it goes
+// expected counters of the sweep
 typedef struct {
   int started;
   int complete;
@@ -382,8 +378,7 @@ typedef struct {
 
 drop_counts_t drop_counts;
 
-// a case of the sweep with the FLOW_CFG of one of its frames after the first, programmed
-// while idle
+// case and FLOW_CFG of a round, while idle
 task automatic drop_use_case(string name, inout int case_frame);
   logic [31:0] flow_cfg;
   wait_idle();
@@ -403,7 +398,7 @@ task automatic drop_use_case(string name, inout int case_frame);
            flow_cfg, case_frame, line_period);
 endtask
 
-// counters, LAST_FRAME and STATUS once every frame of a round has ended
+// records after a round
 task automatic drop_check_counts(logic [31:0] last_frame, bit reference, string when);
   wait_idle();
   check_counters_all(drop_counts.started, drop_counts.complete, drop_counts.truncated,
@@ -512,7 +507,7 @@ task automatic drop_round(string name, int case_frame, int burst, bit reference,
     drop_counts.started++;
   end
 
-  // P drops the last short frame; with an abort in its padding, its row 2 is short
+  // P, with a short row 2 for an abort in its padding
   short_row = (abort_kind == DROP_ABORT_IN_PADDING) ? 2 : -1;
   clean_stream =
       drop_queue(test_case, case_frame - 1, $urandom % 8, 0, height, 0, short_row, width / 2);
@@ -661,8 +656,7 @@ task automatic drop_round(string name, int case_frame, int burst, bit reference,
   check_log_empty();
 endtask
 
-// rounds over every level count, window and iteration count, with one to five short frames,
-// with and without a reference, and an abort in a third of them; the drop_ cases bring K = 1
+// The drop_ cases bring the rounds with one iteration.
 task automatic test_drop_sweep();
   string names[9];
   int rounds;
