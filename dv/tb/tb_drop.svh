@@ -472,6 +472,7 @@ task automatic drop_round(string name, int case_frame, int burst, bit reference,
   head_rows = reference ? height : 1 + $urandom % (height - 1);
   head_pixels = reference ? 0 : $urandom % width;
   head_stream = drop_queue(test_case, case_frame - 1, 8, 0, head_rows, head_pixels);
+  $display("head frame %0d: %0d rows and %0d pixels", first_number, head_rows, head_pixels);
   if (reference) begin
     head = expect_end(test_case, layout, head_stream, case_frame - 1, first_number,
                       DOF_OUTCOME_NO_REFERENCE);
@@ -495,6 +496,8 @@ task automatic drop_round(string name, int case_frame, int burst, bit reference,
     pixels = (rows == 0) ? 1 + $urandom % width : $urandom % width;
     gap = ($urandom % 2 == 0) ? 0 : $urandom % 16;
     stream = drop_queue(test_case, (case_frame + frame) % test_case.frames, gap, 0, rows, pixels);
+    $display("short frame %0d: %0d rows and %0d pixels after %0d idle cycles", drop_counts.started,
+             rows, pixels, gap);
     cut.push_back(drop_expect_cut(
                   test_case,
                   stream,
