@@ -76,24 +76,29 @@ function automatic void drop_check_records(logic [31:0] records[$]);
 endfunction
 
 // records, counters and the idle engine at the end
+task automatic drop_check_errors(logic [31:0] allowed, logic [31:0] required, string when);
+  logic [31:0] status;
+  reg_read(DOF_INT_STATUS_OFFSET, status);
+  if ((status & required) != required ||
+      (status & DOF_INT_ERROR_MASK & ~(allowed | required)) != 0) begin
+    fail($sformatf(
+         "INT_STATUS 0x%08h %s, error bits 0x%08h required and 0x%08h allowed",
+         status,
+         when,
+         required,
+         allowed
+         ));
+  end
+endtask
+
 task automatic drop_finish(int started, int complete, int truncated, int aborted, int dropped,
                            int no_reference, int short_lines, int unsigned stray, bit reference,
                            logic [31:0] allowed_errors, logic [31:0] required_errors);
-  logic [31:0] status;
   wait_idle();
   check_log_empty();
   check_counters_all(started, complete, truncated, aborted, dropped, no_reference, 0, "at the end");
   check_stream_counters(short_lines, 0, 0, stray, "at the end");
-  reg_read(DOF_INT_STATUS_OFFSET, status);
-  if ((status & required_errors) != required_errors ||
-      (status & DOF_INT_ERROR_MASK & ~(allowed_errors | required_errors)) != 0) begin
-    fail($sformatf(
-         "INT_STATUS 0x%08h at the end, error bits 0x%08h required and 0x%08h allowed",
-         status,
-         required_errors,
-         allowed_errors
-         ));
-  end
+  drop_check_errors(allowed_errors, required_errors, "at the end");
   reg_expect(DOF_STATUS_OFFSET, (reference ? DOF_STATUS_REF_VALID_MASK : 32'h0) | field(
              started, DOF_STATUS_NEXT_FRAME_SHIFT), "STATUS at the end");
 endtask
@@ -493,7 +498,9 @@ task automatic drop_round(string name, int case_frame, int burst, bit reference,
   // short frames of up to two rows, back to back or a few cycles apart
   for (int frame = 0; frame < burst; frame++) begin
     rows = $urandom % 3;
-    pixels = (rows == 0) ? 1 + $urandom % width : $urandom % width;
+    // A row of WIDTH pixels without tlast is left out, because the specification does not
+    // say whether a start beat after it ends a long line.
+    pixels = (rows == 0) ? 1 + $urandom % (width - 1) : $urandom % width;
     gap = ($urandom % 2 == 0) ? 0 : $urandom % 16;
     stream = drop_queue(test_case, (case_frame + frame) % test_case.frames, gap, 0, rows, pixels);
     $display("short frame %0d: %0d rows and %0d pixels after %0d idle cycles", drop_counts.started,
@@ -657,6 +664,13 @@ task automatic drop_round(string name, int case_frame, int burst, bit reference,
   drop_counts.complete++;
   drop_check_counts(record(valid.number, DOF_OUTCOME_COMPLETE), 1'b1, when);
   check_log_empty();
+
+  // interrupt bits since the abort was cleared, or of the whole round
+  if (abort_kind != DROP_NO_ABORT) drop_check_errors(32'h0, 32'h0, when);
+  else begin
+    drop_check_errors(DOF_INT_TRUNCATED_MASK,
+                      DOF_INT_DROPPED_MASK | (reference ? 32'h0 : DOF_INT_TRUNCATED_MASK), when);
+  end
 endtask
 
 // The drop_ cases bring the rounds with one iteration.
