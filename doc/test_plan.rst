@@ -172,6 +172,19 @@ only part of the row.
        the next frame has no reference. top_truncated_in_tail
        drops a pending frame after a cut in the tail
      - DR-4
+   * - top_drop_sweep
+     - Runs of one to five lone start beats and frames cut at random rows and
+       pixels, each dropped while pending within one memory read latency, with
+       and without a reference, at L = 1 to 4, W = 5 to 11 and K = 1 to 3, and
+       an ABORT at a random cycle or in the padding of a short line
+     - Every short frame dropped and its pyramid written, every frame ends,
+       the frames after a run have no reference and then match the model, an
+       aborted frame's later rows are stray and REF_VALID is 0 after it
+     - top_drop_sweep. top_drop_two_beats, top_drop_three_beats and
+       top_drop_four_starts are directed runs of two and three lone start
+       beats and of cut frames dropped behind a frame in the back end, and
+       top_drop_abort_padding lands an ABORT in the padding of a short line
+     - DR-4
    * - top_geometry_change
      - WIDTH, HEIGHT, LEVELS, a base, an offset and a pitch changed with frames
        in flight and while idle, both source modes
