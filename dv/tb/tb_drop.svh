@@ -254,6 +254,7 @@ task automatic test_drop_abort_padding();
   logic [31:0] status;
   logic [31:0] unused;
   logic [31:0] stray;
+  logic [31:0] short_lines;
   logic error;
   longint unsigned row_start;
   longint unsigned abort_cycle;
@@ -328,8 +329,12 @@ task automatic test_drop_abort_padding();
   wait_stream_done();
   wait_drain_end(DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK | DOF_STATUS_DROPPING_MASK,
                  "in the padding of a short line");
-  // beats of the short row that the front end still held at the abort may count as well
+  // Beats of the short row that the front end still held at the abort may count as well. Its
+  // tlast beat is then dropped too, and the row is not counted as a short line.
   reg_read(DOF_STRAY_PIXELS_OFFSET, stray);
+  reg_read(DOF_SHORT_LINES_OFFSET, short_lines);
+  $display("STRAY_PIXELS %0d, %0d beats from the abort on, SHORT_LINES %0d", stray, beats_since(
+           abort_cycle), short_lines);
   if (stray < beats_since(
           abort_cycle
       ) || stray > beats_since(
@@ -345,6 +350,9 @@ task automatic test_drop_abort_padding();
              u_stream.first_accept[abort_stream]
          )
          ));
+  end
+  if (short_lines > 1 || (short_lines == 0 && stray == beats_since(abort_cycle))) begin
+    fail($sformatf("SHORT_LINES %0d with %0d stray beats after the abort", short_lines, stray));
   end
   reg_expect(DOF_LAST_FRAME_OFFSET, record(2, DOF_OUTCOME_ABORTED), "LAST_FRAME after the abort");
   reg_expect(DOF_STATUS_OFFSET, field(3, DOF_STATUS_NEXT_FRAME_SHIFT),
@@ -367,7 +375,8 @@ task automatic test_drop_abort_padding();
   stream = drop_queue(test_case, 4, 2 * line_period, hblank, test_case.height);
   frames.push_back(expect_end(test_case, layout, stream, 4, 4, DOF_OUTCOME_COMPLETE));
   check_end(frames[2]);
-  drop_finish(5, 1, cut_ended ? 1 : 0, cut_ended ? 1 : 2, 0, 2, 1, stray, 1'b1, 32'h0, 32'h0);
+  drop_finish(5, 1, cut_ended ? 1 : 0, cut_ended ? 1 : 2, 0, 2, short_lines, stray, 1'b1, 32'h0,
+              32'h0);
 endtask
 
 // expected counters of the sweep
