@@ -265,8 +265,11 @@ task automatic test_drop_abort_padding();
   int cut_stream;
   int abort_stream;
   bit cut_ended;
-  int offset = 3;
   int index;
+
+  // An ABORT one cycle after the tlast beat can still find that beat in the front end's input,
+  // before the padding starts, so the default lands it two cycles later.
+  int offset = 3;
   setup_recovery(1'b0);
   drop_fast_memory(4);
   hblank = line_period - test_case.width;
