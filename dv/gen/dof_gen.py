@@ -127,6 +127,9 @@ CASES = {
     "prior_run_48x32_l3_w5_k2": ("translate", 48, 32, 8, 3, 0, 2, False, 0, 413),
     "prior_run_48x24_l4_w9_k3": ("two_object", 48, 24, 12, 4, 2, 3, True, 0, 414),
     "prior_noref_64x32_l3": ("translate", 64, 32, 12, 3, 1, 1, False, 0, 415),
+    "prior_cut2_32x16_l4": ("translate", 32, 16, 12, 4, 1, 1, False, 0, 421),
+    "prior_cut7_31x18_l1": ("translate", 31, 18, 12, 1, 0, 2, False, 0, 422),
+    "prior_levels_27x17": ("translate", 27, 17, 12, 2, 1, 1, False, 0, 423),
 }
 
 # full-size cases, written only when named and never committed
@@ -260,6 +263,14 @@ OPTIONS = {
     # frame 4 runs without the map and frame 5 uses it again
     "prior_noref_64x32_l3": {"prior_enable": True, "frames": 6, "velocity": (8.0, -3.0),
                              "no_reference_frames": (3,)},
+    # frame 2 uses the map of frame 1 and is cut short, so it may read map rows past its own
+    # coarsest height
+    "prior_cut2_32x16_l4": {"prior_enable": True, "frames": 3, "velocity": (2.0, 1.0)},
+    "prior_cut7_31x18_l1": {"prior_enable": True, "frames": 3, "velocity": (1.5, 0.5)},
+    # one frame at two levels, then frames at three levels, so the map shrinks from 14x9 to 7x5
+    "prior_levels_27x17": {"prior_enable": True, "frames": 4, "velocity": (2.0, 1.0),
+                           "frame_configs": [{"levels": 2}, {"levels": 3}, {"levels": 3},
+                                             {"levels": 3}]},
 }
 
 # stream faults of a case. A short line is padded with its last pixel before the model runs,
@@ -274,6 +285,8 @@ FAULTS = {
     "cut2_64x16": {"cut_frame": 1, "cut_rows": 2},
     "cut7_63x33_l4": {"cut_frame": 1, "cut_rows": 7},
     "prior_cut_96x64_l3": {"cut_frame": 3, "cut_rows": 21},
+    "prior_cut2_32x16_l4": {"cut_frame": 2, "cut_rows": 2},
+    "prior_cut7_31x18_l1": {"cut_frame": 2, "cut_rows": 7},
 }
 
 
