@@ -407,6 +407,7 @@ module tb;
   `include "tb_reset.svh"
   `include "tb_abort_sweep.svh"
   `include "tb_prior.svh"
+  `include "tb_edge.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -511,6 +512,8 @@ module tb;
       "prior_recovery": test_prior_recovery();
       "prior_write_stall": test_prior_write_stall();
       "prior_config": test_prior_config();
+      "edge_prior_levels": test_edge_prior_levels();
+      "edge_stats_reset": test_edge_stats_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
