@@ -128,10 +128,10 @@ task automatic test_edge_prior_levels();
 endtask
 
 // statistics records of one frame: STATS_FRAME, VALID_COUNT, then TILE_MEAN(0) to (63)
-function automatic void edge_stats_values(int case_frame, int number, bit zero,
+function automatic void edge_stats_values(int case_frame, logic [15:0] number, bit zero,
                                           output logic [31:0] values[$]);
   values.delete();
-  values.push_back(DOF_STATS_FRAME_VALID_MASK | 32'(number[15:0]));
+  values.push_back(DOF_STATS_FRAME_VALID_MASK | 32'(number));
   for (int index = 0; index < 1 + int'(DOF_TILES); index++) begin
     values.push_back(zero ? 32'h0 : test_case.frame[case_frame].stats[index]);
   end
@@ -229,7 +229,7 @@ task automatic edge_stats_pair(int offset, output int irq_delay, output bit reco
     reg_read(DOF_TILE_MEAN_OFFSET(tile), value);
     actual.push_back(value);
   end
-  edge_stats_values(recorded ? 1 : 0, recorded ? 1 : 0, !recorded, expected);
+  edge_stats_values(recorded ? 1 : 0, recorded ? 16'd1 : 16'd0, !recorded, expected);
   foreach (expected[index]) begin
     if (actual[index] !== expected[index]) begin
       fail($sformatf(
