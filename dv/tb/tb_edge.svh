@@ -143,17 +143,19 @@ function automatic string edge_stats_name(int index);
   return $sformatf("TILE_MEAN(%0d)", index - 2);
 endfunction
 
-// frames 0 and 1 of the case from a fresh engine, then rst_n alone offset cycles after the last
-// flow write response of frame 1; a negative offset lets frame 1 end and returns the cycles from
-// that response to the rise of irq_frame
+// Every frame of the case from a fresh engine, frame 0 without a reference and the others
+// complete, then rst_n alone offset cycles after the last flow write response of the last frame.
+// A negative offset lets that frame end and returns the cycles from the response to the rise of
+// irq_frame.
 int edge_started = 0;
 int edge_complete = 0;
 int edge_no_reference = 0;
 
-task automatic edge_stats_pair(int offset, output int irq_delay, output bit recorded);
-  int first;
-  int second;
+task automatic edge_stats_run(int offset, output int irq_delay, output bit recorded);
+  int stream;
   int records;
+  int last;
+  int shown;
   longint unsigned response;
   logic [31:0] last_frame;
   logic [31:0] status;
@@ -162,11 +164,12 @@ task automatic edge_stats_pair(int offset, output int irq_delay, output bit reco
   logic [31:0] value;
   irq_delay = -1;
   recorded = 1'b0;
+  last = test_case.frames - 1;
   u_dram.memory.clear_log();
   scoreboard.reset_rows();
   scoreboard.finished.delete();
 
-  // nothing may be recorded after the previous pair's clear
+  // nothing may be recorded after the previous run's clear
   reg_read(DOF_INT_STATUS_OFFSET, status);
   if (status != 0) begin
     reg_read(DOF_LAST_FRAME_OFFSET, last_frame);
@@ -175,18 +178,20 @@ task automatic edge_stats_pair(int offset, output int irq_delay, output bit reco
     reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
   end
 
-  first = queue_case_frame(0, first_vblank_lines);
-  scoreboard.expect_rows(first, 0, test_case.width, test_case.height);
-  second = queue_case_frame(1, vblank_lines);
-  scoreboard.expect_rows(second, 1, test_case.width, test_case.height);
-  edge_started += 2;
-
-  wait_frame_interrupt(last_frame, status);
-  edge_no_reference++;
-  if (last_frame !== (field(0, DOF_LAST_FRAME_FRAME_SHIFT) | DOF_OUTCOME_NO_REFERENCE)) begin
-    fail($sformatf("offset %0d: LAST_FRAME 0x%08h after frame 0, expected no reference", offset,
-                   last_frame));
+  // a frame is queued once the frame two before it has ended, so that none is dropped
+  for (int frame = 0; frame <= last; frame++) begin
+    if (frame >= 2) begin
+      wait_frame_interrupt(last_frame, status);
+      edge_check_record(offset, frame - 2, last_frame);
+    end
+    stream = queue_case_frame(frame, (frame == 0) ? first_vblank_lines : vblank_lines);
+    scoreboard.expect_rows(stream, frame, test_case.width, test_case.height);
   end
+  edge_started += last + 1;
+  edge_no_reference++;
+  edge_complete += last - 1;
+  wait_frame_interrupt(last_frame, status);
+  edge_check_record(offset, last - 1, last_frame);
   records = scoreboard.finished.size();
 
   // the scoreboard takes a write response at its own edge or the next
@@ -196,6 +201,7 @@ task automatic edge_stats_pair(int offset, output int irq_delay, output bit reco
     while (irq_frame !== 1'b1) @(posedge clk);
     irq_delay = int'(cycle - response);
     wait_frame_interrupt(last_frame, status);
+    edge_check_record(offset, last, last_frame);
     recorded = 1'b1;
   end else begin
     if (cycle > response + longint'(offset)) begin
@@ -209,10 +215,8 @@ task automatic edge_stats_pair(int offset, output int irq_delay, output bit reco
     repeat (RESET_SYNC_STAGES + 2) @(posedge clk);
     reg_read(DOF_LAST_FRAME_OFFSET, last_frame);
     reg_read(DOF_INT_STATUS_OFFSET, status);
-    recorded = last_frame === (field(1, DOF_LAST_FRAME_FRAME_SHIFT) | DOF_OUTCOME_COMPLETE);
-    if (!recorded && last_frame !== DOF_OUTCOME_NO_REFERENCE) begin
-      fail($sformatf("offset %0d: LAST_FRAME 0x%08h names neither frame", offset, last_frame));
-    end
+    recorded = last_frame === (field(last, DOF_LAST_FRAME_FRAME_SHIFT) | DOF_OUTCOME_COMPLETE);
+    if (!recorded) edge_check_record(offset, last - 1, last_frame);
     if (((status & DOF_INT_FRAME_MASK) != 0) != recorded) begin
       fail($sformatf("offset %0d: INT_STATUS 0x%08h against LAST_FRAME 0x%08h", offset, status,
                      last_frame));
@@ -220,7 +224,7 @@ task automatic edge_stats_pair(int offset, output int irq_delay, output bit reco
   end
   if (recorded) edge_complete++;
 
-  // every statistics register from one frame, the one that LAST_FRAME names
+  // every statistics register from the frame that LAST_FRAME names
   reg_read(DOF_STATS_FRAME_OFFSET, value);
   actual.push_back(value);
   reg_read(DOF_VALID_COUNT_OFFSET, value);
@@ -229,13 +233,14 @@ task automatic edge_stats_pair(int offset, output int irq_delay, output bit reco
     reg_read(DOF_TILE_MEAN_OFFSET(tile), value);
     actual.push_back(value);
   end
-  edge_stats_values(recorded ? 1 : 0, recorded ? 16'd1 : 16'd0, !recorded, expected);
+  shown = recorded ? last : last - 1;
+  edge_stats_values(shown, 16'(shown), shown == 0, expected);
   foreach (expected[index]) begin
     if (actual[index] !== expected[index]) begin
       fail($sformatf(
            "offset %0d: %s reads 0x%08h, expected 0x%08h of frame %0d (STATS_FRAME 0x%08h, VALID_COUNT 0x%08h)",
-           offset, edge_stats_name(index), actual[index], expected[index], recorded ? 1 : 0,
-           actual[0], actual[1]));
+           offset, edge_stats_name(index), actual[index], expected[index], shown, actual[0],
+           actual[1]));
       break;
     end
   end
@@ -245,8 +250,18 @@ task automatic edge_stats_pair(int offset, output int irq_delay, output bit reco
   reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
 endtask
 
-// With a fixed memory latency the records of frame 1 change a fixed number of cycles after its
-// last flow response, about 800 at a latency of 300, which two calibration pairs measure. rst_n
+// LAST_FRAME of a frame that ended: no reference for frame 0, complete for the others
+function automatic void edge_check_record(int offset, int frame, logic [31:0] last_frame);
+  logic [31:0] outcome;
+  outcome = (frame == 0) ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE;
+  if (last_frame !== (field(frame, DOF_LAST_FRAME_FRAME_SHIFT) | outcome)) begin
+    fail($sformatf("offset %0d: LAST_FRAME 0x%08h, expected frame %0d with outcome %0d", offset,
+                   last_frame, frame, outcome));
+  end
+endfunction
+
+// With a fixed memory latency the records of the last frame change a fixed number of cycles after
+// its last flow response, about 800 at a latency of 300, which two calibration runs measure. rst_n
 // then falls every coarse step from that response on and in every cycle of a window around the
 // rise of irq_frame.
 task automatic test_edge_stats_reset();
@@ -260,15 +275,15 @@ task automatic test_edge_stats_reset();
   int offsets[$];
   bit recorded;
   bit previous;
-  step = 128;
+  step = 256;
   ahead = 14;
   behind = 4;
   void'($value$plusargs("sweep_step=%d", step));
   void'($value$plusargs("sweep_ahead=%d", ahead));
   void'($value$plusargs("sweep_behind=%d", behind));
   setup_case();
-  if (test_case.frames < 2) begin
-    fail($sformatf("case %s has fewer than two frames", case_name));
+  if (test_case.frames < 3) begin
+    fail($sformatf("case %s has fewer than three frames", case_name));
     finish_test();
   end
   if (u_dram.latency_min != u_dram.latency_max || u_dram.reorder) begin
@@ -280,7 +295,7 @@ task automatic test_edge_stats_reset();
   expect_no_error_irq = 1'b1;
 
   for (int pass = 0; pass < 2; pass++) begin
-    edge_stats_pair(-1, delay[pass], recorded);
+    edge_stats_run(-1, delay[pass], recorded);
     engine_reset_pulse(reset_low_cycles);
     repeat (RESET_SYNC_STAGES + 2) @(posedge clk);
     reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
@@ -302,12 +317,12 @@ task automatic test_edge_stats_reset();
   boundary = -1;
   previous = 1'b0;
   foreach (offsets[index]) begin
-    edge_stats_pair(offsets[index], unused, recorded);
-    $display("rst_n %0d cycles after the last flow response: frame 1 %s", offsets[index],
+    edge_stats_run(offsets[index], unused, recorded);
+    $display("rst_n %0d cycles after the last flow response: last frame %s", offsets[index],
              recorded ? "recorded" : "lost");
     if (recorded && boundary < 0) boundary = offsets[index];
     if (!recorded && previous) begin
-      fail($sformatf("frame 1 lost at offset %0d after recorded", offsets[index]));
+      fail($sformatf("last frame lost at offset %0d after recorded", offsets[index]));
     end
     previous = recorded;
   end
