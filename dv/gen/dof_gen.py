@@ -131,6 +131,9 @@ CASES = {
     "drop_16x8_l1": ("translate", 16, 8, 12, 1, 0, 1, False, 0, 502),
     "drop_32x12_l4_w11_k3": ("translate", 32, 12, 12, 4, 3, 3, False, 0, 503),
     "abort_pad_38x13_l1": ("translate", 38, 13, 12, 1, 0, 1, False, 0, 504),
+    "prior_cut2_32x16_l4": ("translate", 32, 16, 12, 4, 1, 1, False, 0, 421),
+    "prior_cut7_31x18_l1": ("translate", 31, 18, 12, 1, 0, 2, False, 0, 422),
+    "prior_levels_27x17": ("translate", 27, 17, 12, 2, 1, 1, False, 0, 423),
 }
 
 # full-size cases, written only when named and never committed
@@ -269,6 +272,14 @@ OPTIONS = {
     "drop_16x8_l1": {"frames": 7, "velocity": (1.5, -0.5)},
     "drop_32x12_l4_w11_k3": {"frames": 7, "velocity": (2.5, -1.25)},
     "abort_pad_38x13_l1": {"frames": 5, "velocity": (1.5, 0.5)},
+    # frame 2 uses the map of frame 1 and is cut short, so it may read map rows past its own
+    # coarsest height
+    "prior_cut2_32x16_l4": {"prior_enable": True, "frames": 3, "velocity": (2.0, 1.0)},
+    "prior_cut7_31x18_l1": {"prior_enable": True, "frames": 3, "velocity": (1.5, 0.5)},
+    # one frame at two levels, then frames at three levels, so the map shrinks from 14x9 to 7x5
+    "prior_levels_27x17": {"prior_enable": True, "frames": 4, "velocity": (2.0, 1.0),
+                           "frame_configs": [{"levels": 2}, {"levels": 3}, {"levels": 3},
+                                             {"levels": 3}]},
 }
 
 # stream faults of a case. A short line is padded with its last pixel before the model runs,
@@ -284,6 +295,8 @@ FAULTS = {
     "cut7_63x33_l4": {"cut_frame": 1, "cut_rows": 7},
     "prior_cut_96x64_l3": {"cut_frame": 3, "cut_rows": 21},
     "abort_pad_38x13_l1": {"cut_frame": 1, "cut_rows": 4},
+    "prior_cut2_32x16_l4": {"cut_frame": 2, "cut_rows": 2},
+    "prior_cut7_31x18_l1": {"cut_frame": 2, "cut_rows": 7},
 }
 
 

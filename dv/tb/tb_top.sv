@@ -409,6 +409,7 @@ module tb;
   `include "tb_prior.svh"
   `include "tb_front.svh"
   `include "tb_drop.svh"
+  `include "tb_edge.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -519,6 +520,8 @@ module tb;
       "drop_four_starts": test_drop_four_starts();
       "drop_abort_padding": test_drop_abort_padding();
       "drop_sweep": test_drop_sweep();
+      "edge_prior_levels": test_edge_prior_levels();
+      "edge_stats_reset": test_edge_stats_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
