@@ -87,8 +87,8 @@ the pin high. The stream and AXI handshakes are gated by the last flop of the
 handshake output falls with its pin.
 
 Because either domain can reset between two clock edges, dof_csr keeps the
-crossing between them safe in two ways. Engine events and their data enter the
-register file through one register stage of the register-file domain, which
+crossing between them safe in two ways. Engine events and their data, the
+statistics tiles included, enter the register file through one register stage of the register-file domain, which
 takes nothing while the engine is in reset, so every record is updated from
 flops of its own domain one cycle after the event. The engine takes START and
 ABORT through flops that either reset clears. The configuration registers and
@@ -142,6 +142,20 @@ can start a third pyramid before the oldest has received all its write
 responses, so the band keeps only the last completed row and frame per level.
 A row is written when it belongs to an older pyramid or lies at or above that
 row of the same pyramid.
+
+Any number of frames can start and be dropped while one frame stays in the
+back end, so no unit tells frames apart by a tag only a few frames wide. The
+band marks the reads in flight of a dropped or retired entry as dead where
+they wait, in its read queue and its fill buffer, so a frame that takes the
+same sequence number never receives their beats. It reports a dropped frame to
+the first interlock once the frame at its receive cursor has received its
+rows, whether or not the dropped frame's entry was ever ready. dof_grad keeps
+the bases of the last two frames that dof_pyr announced and copies the one of
+the frame that the back end takes. The scheduler releases the I rows of a
+dropped frame at its drop. For every level that the back-end frame has
+finished or does not use, and for every level while no frame runs, the I
+release point moves up to the base of the oldest frame queued for the back
+end, or to the rows that dof_pyr has finished when none is queued.
 
 Schedule
 --------
@@ -440,8 +454,9 @@ first tensors, so about 420 slots (1,270 cycles) of each frame of 17 x 96 and
 the back end waits about 1,110 cycles after the last flow row for the frame
 statistics before it takes the next frame. Together these come to about 33
 line periods of 72 cycles and 18 of 133 cycles, against a vertical blanking
-of 16 line periods in both tests. At 32 pixels wide the back end issues in
-every slot from about 6,000 cycles after the frame start to its last row.
+of 16 line periods in both tests. Between the two, the head group waits for
+its first tensor or guess in 11 % to 13 % of the slots at 17 pixels wide and
+in about 5 % at 32 pixels wide.
 
 The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
 the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),
