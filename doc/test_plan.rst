@@ -937,8 +937,7 @@ only part of the row.
        LINE_CYCLES of 71, memory latency fixed at 20 cycles without backpressure
      - No stream backpressure, as the Schedule rate section of doc/interface.rst gives
        while LINE_CYCLES is below the line period
-     - top_hunt_narrow_rate, which fails with stream backpressure in frame 1 and a row
-       latency that grows through frame 0 (dv/known_issues.txt)
+     - top_hunt_narrow_rate
      -
    * - top_stream_rate
      - Three frames of 17 x 96, 32 x 96 and 64 x 96 at L = 4, W = 11, K = 1, and 17 x 96 at
@@ -951,7 +950,9 @@ only part of the row.
      - top_stream_rate_17x96_l4_w11_k1, top_stream_rate_32x96_l4_w11_k1,
        top_stream_rate_64x96_l4_w11_k1 and top_stream_rate_17x96_l4_w11_k2. The 17 and
        32 pixel frames at K = 1 fail with a growing row latency and no backpressure
-       (dv/known_issues.txt)
+       (dv/known_issues.txt). param_width320_stream_rate_17x96 runs the 17 pixel frames
+       at K = 1 in the MAX_WIDTH 320 build with a memory latency of 20 to 120 cycles and
+       fails with backpressure in frame 2 (dv/known_issues.txt)
      -
    * - top_issue_times
      - Three frames each of 64 x 16 at L = 2, W = 5, K = 1, of 96 x 64 at L = 3, W = 7,

@@ -31,7 +31,15 @@ templates one cycle earlier so that the warp latency is unchanged. Three abort
 faults found by the abort sweeps at a frame start are mended: the AXI master
 ends a drain only once every client's queues are empty, the band withdraws a
 read presented in the first cycle of an abort, and post drops the flow rows it
-has not sent. The AXI master's burst counts, outstanding limits and page and
+has not sent. Frames dropped while pending, in any number and at any point of
+their input, now end and leave nothing held: the band marks the reads in
+flight of a dropped entry as dead and moves its interlock past frames dropped
+before their entry was ready, dof_grad copies the base of the frame that the
+back end takes, and the scheduler releases the I rows of a dropped frame at
+its drop. An ABORT is taken while the front end pads a short line or marks a
+frame end, the statistics tiles pass through the register file's event stage,
+and dof_pyr queues the I word reads of dof_grad, so no combinational path
+joins the two units. The AXI master's burst counts, outstanding limits and page and
 length rules are proved without a bound. CI runs each test once and the
 deliberate test bugs in the simulator. The rate figures were measured on the
 present RTL, and the CI, test, coverage, proof and mutant rows say which run
@@ -314,7 +322,7 @@ logs.
 | Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of 9740dce | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.50 line periods in each frame (target 96); on 70f644b the same figures, with the flow words and pyramids of the first image equal to the model | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
 | Cycles per input line against LINE_CYCLES, 48 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, guesses of two groups built ahead | 53 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248), where the testbench frees flow row buffers later than a 120-pixel row allows; with buffers back within 199 cycles both run at 248.0 | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
-| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 109.5 to 133.6 and from 80.6 to 83.3 line periods between frames 1 and 2) | `make test` (`top_stream_rate_*`) |
+| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | default build: no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 111.3 to 135.4 and from 80.5 to 83.3 line periods between frames 1 and 2). MAX_WIDTH 320 build, 17 wide at K=1: 78 cycles of backpressure in frame 2 | `make test` (`top_stream_rate_*`, `param_width320_stream_rate_17x96`) |
 | Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, guesses of two groups built ahead | 0 cycles in both frames; latency of frame 0 from 71.9 to 114.5 line periods (134.2 before the guesses were built ahead), about 114 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
@@ -487,7 +495,7 @@ there. Beyond the failing tests:
 - The band and the scheduler's prior store rely on each other's timing. The band reads a frame's prior rows from the cycle after the back end takes it, so rows can arrive before the scheduler's frame start, and the store keeps them as the frame's first rows; it is emptied at every frame end and at an abort, which discards the rows a cut frame read past its own height. A read error in the middle of a prior row passes the beats before the failed one without a last beat, and the abort that follows clears the store.
 - A prior row can wait behind up to three J rows already queued in the AXI master (at level 0 of a 1920-pixel frame about 180 bursts, 1.5 line periods at 2 us of latency, computed and not measured). The band alternates J and prior reads when both wait.
 - The scheduler counts a prior row buffer as taken when its coarsest row is chosen (readiness term 7), as it counts level-0 flow row buffers, while the events table of `doc/algorithm.rst` names the first slot. With the map in use a frame at L=4 takes about 50 more cycles per 96 input rows (522.0 against 521.5 cycles per line in `sched_prior_line_rate_128x96_l4_w11_k1`, LINE_CYCLES 521). `dof_sched.sv` holds about 844 lines of logic, past the point at which a file is split.
-- The sched unit testbench's band and post stand-ins are simpler than the units (no reads past a cut, no partial rows after a read error, credits returned on a random delay), and with the map on it avoids pending frames except in `sched_prior_drop`. The unit tests read the scheduler's internal credit counts, and the ready-unit prior proofs read `u_ready.prior_credits` and `u_ready.prior_sent`.
+- The sched unit testbench's band and post stand-ins are simpler than the units (prior reads past a cut only where a test asks for them with `+prior_overread`, no partial rows after a read error, credits returned on a random delay), and with the map on it avoids pending frames except in `sched_prior_drop`. The unit tests read the scheduler's internal credit counts, and the ready-unit prior proofs read `u_ready.prior_credits` and `u_ready.prior_sent`.
 - On 60 px per frame at 960x540, L=3, W=7, K=1 (a level-2 motion of 15 px), the motion is not tracked after 19 frames (28.6 degrees with the map), and from frame 5 on fewer than 95 % of the fixed-point vectors lie within 1/8 px of the float64 model (80.6 % at the lowest), while the mean angular error stays within 0.03 degrees of it (`make accuracy-prior`).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
@@ -495,7 +503,7 @@ there. Beyond the failing tests:
 - dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps). The margin added 40,496 cells to dof_grad in its earlier layouts and 21,507 cells to dof_pyr. dof_grad meets setup at both corners (+23.2 ps at WC on the RTL of main), because dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage).
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
-- Narrow frames at four levels fall behind the stream. At 17 and 32 pixels wide with L=4, W=11 and K=1 the stream sees no backpressure at LINE_CYCLES plus 1 %, but the worst row latency grows from frame 1 to frame 2 (from 109.5 to 133.6 and from 80.6 to 83.3 line periods in `top_stream_rate_17x96_l4_w11_k1` and `top_stream_rate_32x96_l4_w11_k1`), so a longer run would see backpressure. In these two tests most of the loss comes once per frame, which LINE_CYCLES does not count: at a frame start the first row of each level waits for the coarser row above it, for dof_grad's preload passes of its level and for its first tensors (about 1,300 idle cycles), and at a frame end the back end waits about 1,110 cycles for the frame statistics. Together that is about 33 line periods at 17 pixels wide and 18 at 32, against the 16 lines of vertical blanking of the tests. At 17 pixels wide the head group also waits for its first tensor in 5 % to 10 % of the slots, because dof_grad's fixed cost of about 68 cycles from a row's first group to its first tensor is close to what four queued short groups hold (`doc/architecture.rst`, rate tests). In `top_hunt_narrow_rate` (17x512, line period 104) the stream sees no backpressure in either frame, but the row latency of frame 0 still grows from 71.9 to 114.5 line periods over 441 rows, about 114 cycles per input line. The costs per frame do not explain that figure, and this test was not traced. Two attempts were made at these figures. The second built the guesses of two groups ahead, which removed the waits for guess builds after short groups (about 10 % of the slots at 17 pixels wide); starting the preload passes before a level's first row is chosen, or taking the next frame before its statistics are done, would change the schedule of the specification and was not tried.
+- Narrow frames at four levels fall behind the stream, so the rule of `doc/interface.rst` (Schedule rate) does not hold at 17 and 32 pixels wide with L=4, W=11 and K=1. In the MAX_WIDTH 320 build, whose input line buffer holds 18 lines of 17 pixels, the stream sees 78 cycles of backpressure in frame 2 at LINE_CYCLES plus 1 % (`param_width320_stream_rate_17x96`). In the default build the buffer (113 such lines) hides it, and the worst row latency grows instead, from 111.3 to 135.4 and from 80.5 to 83.3 line periods between frames 1 and 2 (`top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`). A frame that the back end takes behind the stream spends 879 cycles (17 wide) or 1,170 (32 wide) before its first level-0 slot, while the first row of each level waits for the coarser rows above it and for dof_grad's preload passes, and 1,191 cycles from its last slot to the next frame, 1,156 of them while `dof_post_stats` divides its 64 tiles one after another. In between, the head group waits for its first tensor or guess in 11 % to 13 % of the slots at 17 wide and about 5 % at 32 wide, because a group takes about 91 cycles from entering the four-group issue queue to its first solve. Such frames run at about 85 and 137 cycles per input line against LINE_CYCLES of 71 and 131, and with the I stores full (`top_hunt_narrow_rate`, 17x512, line period 104) at 113.3. Three attempts were made. The third measured these costs and tried both repairs: making the back end as fast as LINE_CYCLES says would change the specified schedule (the issue queue, the frame start and the statistics pass), and a LINE_CYCLES that bounds the per-group cost (about 97 cycles at 17 wide) still does not cover the 113.3 of full I stores, whose feedback through row release, pyramid writes and readiness was not bounded. The rule is therefore not repaired, and the 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). No proof of the whole bound with the memory, the G side, grad's acceptance and the solver's loop abstracted to environments bounded by the specification's figures was written. The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) now carries the row buffer count as an invariant and fails the induction step on `p_watch_solved`, from a state that reset cannot reach in which a frame ends before the watched pixel's final update, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task (depth 48, which would reach the second frame's first reads, where the ring wraps) and the line store data tasks did not finish and run only in `make formal-long`, and the band has no watched-row or unbounded proof. The AXI master's burst counts, outstanding limits and the issue and retirement of every burst are proved unbounded with a watched burst per identifier (`axi` `watch`, k-induction at depth 6), and `limits_cover` reaches all three limits, both in `make formal`. The page, length and stability rules are proved unbounded as well (`rules`). The unbounded PDR task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and runs in `make formal-long`, and the AXI conservation and write data properties are proved only to depths 10 to 14.
 - The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) is undecided on the reworked issue side and runs only in `make formal-long`. A first strengthening (`p_fetch_in_range`, a fetch holds a count of 1 to 16 and builds nothing while it reads) failed its induction step on a queued group count outside 1 to 16, and with the queue and current count invariants kept in the task the induction step had not answered its last query after 7 minutes, when it was stopped. `make formal` runs the same properties bounded at depth 24 (`gap_bmc`), which checks the invariants but is too short for a wait of 48 cycles, so `p_group_gap` itself is not checked by any task of `make formal`. The `slots` and `wait` tasks pass. The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run. The rate proof's cover task (`reach`), which shows a group of three passes and a wait at half its bound, reached neither cover within 44 steps and 33 minutes on the reworked issue side (before the rework it reached them in cycles 27 and 70), so it runs only in `make formal-long`, and no cover of the rate harness runs in CI.
