@@ -199,13 +199,20 @@ that one run of the flow is sized for, so it is laid out unit by unit:
 `make pnr PNR_TOP=<unit>` synthesizes one of the ten units of `dof_top` at the
 slow corner and runs the stock OpenROAD flow scripts on ASAP7 from the same
 `syn/pnr/config.mk` and `syn/dof_pnr.sdc`. The clock is 575 MHz (1,739 ps)
-with 50 ps of uncertainty. Every input and output has a maximum delay of 25 %
-and a minimum delay of 5 % of the period. The maximum delays and the output
-delays count from the clock pin. The minimum input delays count from a virtual
-clock with a source latency of 100 ps, because the register that drives an
-input from a neighbouring unit hangs on the same clock tree and launches one
-insertion delay after the clock pin (90 to 170 ps in the unit runs). The
-fakeram macros come from the platform and are listed in ADDITIONAL_LEFS and
+with 50 ps of uncertainty. Each path between two units is split into port
+budgets that add up to one period. Every input from another unit has a
+maximum delay of 50 % of the period, counted from a virtual clock with a
+source latency of 100 ps, because the driving register hangs on the same
+clock tree and launches one insertion delay after the clock pin. Every output
+to another unit has a maximum delay of 50 %, counted from the clock pin.
+Inputs have a minimum delay of 5 % of the period from the virtual clock, and
+outputs must hold for the same time after it, so hold is budgeted on both
+sides of a boundary. The virtual clock carries no uncertainty, because the
+receiving unit charges that of the clock to the whole path. Ports that are
+pins of `dof_top` keep the maximum delays of 25 % that `syn/dof.sdc` gives the
+block, with the same minimum delays. A combinational path from an input to an
+output of one unit cannot meet these budgets, and eight units have such paths
+(Known issues). The fakeram macros come from the platform and are listed in ADDITIONAL_LEFS and
 ADDITIONAL_LIBS. Timing is optimized at the slow corner (WC) and reported at
 both WC and the fast corner (BC).
 
@@ -218,45 +225,39 @@ timing repair because the reset nets are not buffered until placement. The
 constraints hold no other exception.
 
 Each row is one run of `make pnr PNR_TOP=<unit>` from the same settings, and
-the RTL column gives the commit that the unit was synthesized from. The RTL of
-every unit is that of main: the files of dof_ingest, dof_pyr, dof_grad,
-dof_warp, dof_solve and dof_axi, the common blocks and `dof_pkg` are the same
-at 52e817d as on main, and those of dof_csr, dof_sched, dof_band and dof_post
-at d89a304 (`git diff` of `rtl/`). dof_band, dof_grad and dof_pyr are repaired
-with a hold margin of 40 ps, which `syn/pnr/config.mk` sets for these three
-units. The second run of dof_pyr took the netlist of its first run
-(`make pnr-flow`) once that run had missed hold at BC with the margin of 10
-ps, by 5.7 ps (TNS -26.7) into the write data of a RAM bank like those of
-dof_band and dof_grad.
+the RTL column gives the commit that the unit was synthesized from. The files
+of every unit, the common blocks and `dof_pkg` are the same at that commit as
+on main, and so are the constraints and `syn/pnr/config.mk` (`git diff`).
+dof_band, dof_grad and dof_pyr are repaired with a hold margin of 40 ps, which
+`syn/pnr/config.mk` sets for these three units.
 
 Cells count the standard cells after layout (hold buffers included, fill and
 tap cells not). Run time and peak memory cover synthesis and the flow
-together (the flow alone for the second run of dof_pyr), and the peak is the
-largest resident set of one process. The runs ran at a lower priority with
-three processors each, while the tests and proofs of other work loaded the
-machine to a load average of 18 to 45 on 8 processors, so run times follow the
-load more than the size of the unit. Every unit has every signal net routed
-and no router DRC violation. TNS is zero where it is not given.
+together, and the peak is the largest resident set of one process. The runs
+ran at a lower priority with three processors each, beside the tests of other
+work. Every unit has every signal net routed and no router DRC violation. TNS
+is zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
-| dof_ingest | 52e817d | 3,420 | 4 | +150.0 / +642.7 | +27.3 / +9.1 | passed | 7 min | 0.4 GB |
-| dof_csr | d89a304 | 30,455 | 0 | +68.2 / +458.8 | +38.2 / +8.3 | passed | 10 min | 0.6 GB |
-| dof_sched | d89a304 | 53,701 | 7 | +133.5 / +585.3 | +39.8 / +9.1 | passed | 46 min | 0.9 GB |
-| dof_solve | 52e817d | 42,078 | 0 | +55.1 / +727.2 | +38.1 / +6.0 | passed | 49 min | 0.7 GB |
-| dof_post | d89a304 | 56,777 | 8 | +201.3 / +754.5 | +45.3 / +8.2 | passed | 3 min | 1.0 GB |
-| dof_axi | 52e817d | 63,558 | 12 | +349.6 / +697.1 | +36.4 / +8.0 | passed | 42 min | 1.0 GB |
-| dof_band | d89a304 | 103,160 | 32 | +53.8 / +560.9 | +73.3 / +25.6 | passed, hold margin 40 ps | 65 min | 2.2 GB |
-| dof_warp | 52e817d | 130,307 | 0 | +58.0 / +722.9 | +52.4 / +7.7 | passed | 68 min | 1.8 GB |
-| dof_pyr | 52e817d | 136,770 | 80 | -86.6 (TNS -86.6) / +465.9 | +55.7 / -5.7 (TNS -26.7) | failed setup at WC and hold at BC, hold margin 10 ps | 46 min | 3.5 GB |
-| dof_pyr | 52e817d | 158,277 | 80 | -141.7 (TNS -190.0) / +433.5 | +96.9 / +18.5 | failed setup at WC, hold margin 40 ps | 133 min | 3.5 GB |
-| dof_grad | 52e817d | 287,619 | 122 | +23.2 / +541.9 | +94.5 / +20.8 | passed, hold margin 40 ps | 117 min | 4.7 GB |
+| dof_ingest | 8f6e684 | 4,019 | 4 | -262.2 (TNS -991.4) / -204.9 (TNS -791.5) | +32.4 / +7.4 | failed setup | 1 min | 0.4 GB |
+| dof_csr | 8f6e684 | 39,704 | 0 | -410.1 (TNS -157,313.2) / -286.9 (TNS -108,154.0) | +46.9 / +1.8 | failed setup | 1 min | 0.7 GB |
+| dof_sched | 66c958d | 55,275 | 7 | -339.3 (TNS -7,763.0) / -244.9 (TNS -5,738.8) | +37.1 / +6.9 | failed setup | 3 min | 1.0 GB |
+| dof_solve | 2f19a85 | 41,875 | 0 | -202.3 (TNS -202.3) / -176.2 (TNS -176.2) | +29.8 / +5.1 | failed setup | 5 min | 0.7 GB |
+| dof_post | 796ef25 | 57,639 | 8 | -224.4 (TNS -689.5) / -185.3 (TNS -551.3) | +49.3 / +8.8 | failed setup | 3 min | 1.0 GB |
+| dof_axi | 796ef25 | 63,243 | 12 | +135.9 / +212.2 | +44.7 / +2.2 | passed | 3 min | 1.0 GB |
+| dof_band | 8f6e684 | 103,281 | 32 | -235.2 (TNS -2,431.7) / -192.5 (TNS -765.0) | +58.6 / +12.5 | failed setup, hold margin 40 ps | 6 min | 2.4 GB |
+| dof_warp | 2f19a85 | 144,844 | 0 | +5.8 / +395.1 | +43.7 / +4.5 | passed | 10 min | 2.0 GB |
+| dof_pyr | 45ff1f0 | 154,928 | 80 | -73.6 (TNS -5,760.2) / +342.6 | +96.1 / +23.7 | failed setup at WC, hold margin 40 ps | 10 min | 3.7 GB |
+| dof_grad | 45ff1f0 | 274,464 | 122 | -223.7 (TNS -16,333.0) / -190.4 (TNS -375.3) | +65.8 / +6.4 | failed setup, hold margin 40 ps | 15 min | 4.4 GB |
 
-dof_pyr misses setup at WC on the path from its registered window request
-through the store's bank arbitration to the output `grad_word_ready`
-(window_req_q[15] to grad_word_ready in the first run), which is described
-under Known issues. The hold margin of its second run cost 21,507 cells and
-55.1 ps of setup slack at WC.
+Eight units miss setup. Every worst path but that of dof_pyr runs
+combinationally from an input to an output of the unit (Known issues lists
+them). dof_pyr has no such path. It misses on outputs from registers
+(`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by
+53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid`
+into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a
+clock tree insertion of 441 ps at WC that its outputs pay in full.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -276,27 +277,24 @@ the netlist, so a proof does not cover those bits. Only a proof passes, and a
 check that ends without an answer or refuses its inputs fails. The job gives
 the check one hour and 7 GB.
 
-Each routed netlist was proved equal to the RTL of the commit in its row,
-whose RTL of that unit is that of main (see Layout). dof_pyr has a row for the
-netlist of each of its two layouts. Every check read the inner stages of
-synthesis and ran under the job above. Output and macro pin bits count the
-bits that were compared. Run time, processor time and peak memory are those of
-the check alone, as its report gives them. The checks ran at a lower priority
-on the loaded machine described under Layout.
+Each routed netlist of the Layout table was proved equal to the RTL of the
+commit in its row, whose RTL of that unit is that of main. Every check read the
+inner stages of synthesis and ran under the job above. Output and macro pin
+bits count the bits that were compared. Run time, processor time and peak
+memory are those of the check alone, as its report gives them.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| dof_ingest | 52e817d | 143 | 80 | proved | 13 s | 6 s | 0.3 GB |
-| dof_csr | d89a304 | 1,012 | 0 | proved | 14 s | 16 s | 0.9 GB |
-| dof_sched | d89a304 | 686 | 711 | proved | 317 s | 49 s | 1.6 GB |
-| dof_solve | 52e817d | 73 | 0 | proved | 43 s | 34 s | 1.1 GB |
-| dof_post | d89a304 | 2,282 | 659 | proved | 24 s | 51 s | 1.5 GB |
-| dof_axi | 52e817d | 655 | 888 | proved | 363 s | 39 s | 1.5 GB |
-| dof_band | d89a304 | 1,141 | 3,424 | proved | 41 s | 117 s | 2.7 GB |
-| dof_warp | 52e817d | 250 | 0 | proved | 336 s | 146 s | 3.0 GB |
-| dof_pyr | 52e817d | 1,417 | 6,976 | proved, first layout | 471 s | 173 s | 3.4 GB |
-| dof_pyr | 52e817d | 1,417 | 6,976 | proved, second layout | 81 s | 139 s | 3.3 GB |
-| dof_grad | 52e817d | 1,753 | 8,878 | proved | 1,089 s | 424 s | 4.6 GB |
+| dof_ingest | 8f6e684 | 143 | 80 | proved | 1 s | 3 s | 0.3 GB |
+| dof_csr | 8f6e684 | 1,012 | 0 | proved | 6 s | 16 s | 1.0 GB |
+| dof_sched | 66c958d | 686 | 711 | proved | 13 s | 38 s | 1.7 GB |
+| dof_solve | 2f19a85 | 73 | 0 | proved | 50 s | 32 s | 1.2 GB |
+| dof_post | 796ef25 | 2,282 | 659 | proved | 20 s | 38 s | 1.6 GB |
+| dof_axi | 796ef25 | 655 | 888 | proved | 17 s | 39 s | 1.5 GB |
+| dof_band | 8f6e684 | 1,141 | 3,424 | proved | 27 s | 82 s | 2.8 GB |
+| dof_warp | 2f19a85 | 250 | 0 | proved | 121 s | 125 s | 3.2 GB |
+| dof_pyr | 45ff1f0 | 1,417 | 6,976 | proved | 53 s | 129 s | 3.4 GB |
+| dof_grad | 45ff1f0 | 1,753 | 8,878 | proved | 157 s | 333 s | 4.6 GB |
 
 ## Measured results
 
@@ -331,10 +329,10 @@ logs.
 | SRAM macros of the default build | 408 (fakeram_256x128 x 117, fakeram_256x64 x 117, fakeram7_128x64 x 117, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,029,120 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
 | Worst setup slacks by the synthesis tool's layout estimate, whole design | +4.2 ps at 1,739 ps, +7.7, +8.4 and +9.1 ps (dof_warp bilinear products); worst path of each unit in the table below | `make synth` |
 | Worst setup slack before buffering | -267.0 ps (a b-side register of dof_solve to the next stage), 4,865 end points failing | `make synth` |
-| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15) | 543,491 cells, 216,062 um2 | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC, RTL of main | every net routed and no router DRC violation in every unit; 9 of 10 units meet setup and hold at both corners (dof_band and dof_grad with a hold margin of 40 ps), dof_pyr misses setup at WC by 86.6 ps with a hold margin of 10 ps, where it also misses hold at BC by 5.7 ps, and by 141.7 ps with 40 ps, where it meets hold (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL, RTL of main | every routed netlist proved equal to its RTL, both layouts of dof_pyr included (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
-| Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
+| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 8f6e684 | 553,807 cells, 220,021 um2, the estimate meeting the clock by 8 ps | `make pnr-synth` (run by `make gate-sim`) |
+| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main | every net routed and no router DRC violation in every unit; dof_axi and dof_warp meet setup and hold at both corners, dof_pyr misses setup at WC by 73.6 ps, and seven units miss setup at both corners by 202.3 to 410.1 ps at WC on combinational paths from an input to an output (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL, RTL of main | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Synthesized layout build from unknown values, RTL of 8f6e684, whose RTL is that of main but for the I release of the scheduler and the read pairing of dof_grad... |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs, `make formal-ci`, `.ci/run` on d02e0d0 (6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal`; depths and reach in `formal/README.rst` | `make formal` |
 | Deliberate test bugs, `.ci/run` on d02e0d0 (6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 (five drawn over the lines of the prior flow, all killed) | `make mutants-ci` |
@@ -494,16 +492,19 @@ there. Beyond the failing tests:
 - Prior flow proofs: readiness terms 6 and 7 are proved unbounded at the ready unit (`row` `prior`, `prior_frames`), but the whole-scheduler task (`sched` `prior`, depth 44) reaches no coarsest-level issue of a frame that uses the map, so its term properties hold vacuously there, and it runs outside CI with `post` `prior` (each over two processor minutes). The post proofs are bounded (depths 20 and 24 at a 16 x 8 frame, memory always ready in one of them), the band ownership task holds in cycles 0 to 29 of its depth of 40 (cycle 30 had not answered after 10 minutes, so it runs outside CI) and uses frames without a reference, so J and prior reads sharing the read port, a cut frame and a read error are not covered by it, and the credits that the scheduler and post give back after an abort are checked each on its own side but not together (`formal/README.rst`).
 - The band and the scheduler's prior store rely on each other's timing. The band reads a frame's prior rows from the cycle after the back end takes it, so rows can arrive before the scheduler's frame start, and the store keeps them as the frame's first rows; it is emptied at every frame end and at an abort, which discards the rows a cut frame read past its own height. A read error in the middle of a prior row passes the beats before the failed one without a last beat, and the abort that follows clears the store.
 - A prior row can wait behind up to three J rows already queued in the AXI master (at level 0 of a 1920-pixel frame about 180 bursts, 1.5 line periods at 2 us of latency, computed and not measured). The band alternates J and prior reads when both wait.
-- The scheduler counts a prior row buffer as taken when its coarsest row is chosen (readiness term 7), as it counts level-0 flow row buffers, while the events table of `doc/algorithm.rst` names the first slot. With the map in use a frame at L=4 takes about 50 more cycles per 96 input rows (522.0 against 521.5 cycles per line in `sched_prior_line_rate_128x96_l4_w11_k1`, LINE_CYCLES 521). `dof_sched.sv` holds about 844 lines of logic, past the point at which a file is split.
+- The scheduler counts a prior row buffer as taken when its coarsest row is chosen (readiness term 7), as it counts level-0 flow row buffers, while the events table of `doc/algorithm.rst` names the first slot. With the map in use a frame at L=4 takes about 50 more cycles per 96 input rows (522.0 against 521.5 cycles per line in `sched_prior_line_rate_128x96_l4_w11_k1`, LINE_CYCLES 521). `dof_sched.sv` holds about 851 lines of logic, past the point at which a file is split.
 - The sched unit testbench's band and post stand-ins are simpler than the units (prior reads past a cut only where a test asks for them with `+prior_overread`, no partial rows after a read error, credits returned on a random delay), and with the map on it avoids pending frames except in `sched_prior_drop`. The unit tests read the scheduler's internal credit counts, and the ready-unit prior proofs read `u_ready.prior_credits` and `u_ready.prior_sent`.
 - On 60 px per frame at 960x540, L=3, W=7, K=1 (a level-2 motion of 15 px), the motion is not tracked after 19 frames (28.6 degrees with the map), and from frame 5 on fewer than 95 % of the fixed-point vectors lie within 1/8 px of the float64 model (80.6 % at the lowest), while the mean angular error stays within 0.03 degrees of it (`make accuracy-prior`).
 
-- No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Unit runs do not time the paths between units inside `dof_top`, which the port delays of the constraints stand in for. Two attempts were made at the layout.
-- The dof_pyr layouts in the table missed setup at WC by 86.6 ps (TNS -86.6) with the hold margin of 10 ps, where they also missed hold at BC by 5.7 ps (TNS -26.7), and by 141.7 ps (TNS -190.0) with the margin of 40 ps, on the path from the registered window request through the store's bank arbitration to the output `grad_word_ready` (window_req_q[15] to grad_word_ready). dof_pyr now queues the reads of dof_grad ahead of the store and drives `grad_word_ready` from the queue's own count, and dof_grad pairs each I word response with its read by order (`doc/architecture.rst`, Storage), so no path runs between the two units. With every input arriving 970 ps after the clock edge and every output required 870 ps before the next (50 ps of uncertainty), the synthesis estimate of dof_pyr alone meets the clock by 8.1 ps, on an internal path (level_seq[4] to source_slot_q[89]), where the RTL before the queue missed it by 169.3 ps from `grad_word_req` to `grad_word_ready`. No layout of the present dof_pyr has been run.
-- dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps). The margin added 40,496 cells to dof_grad in its earlier layouts and 21,507 cells to dof_pyr. dof_grad meets setup at both corners (+23.2 ps at WC on the RTL of main), because dof_grad and dof_pyr register their inputs and dof_warp sends its template requests one cycle earlier (warp latency still 21, 20 and 19 cycles, `doc/architecture.rst`, Storage).
+- No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Two attempts were made at the layout.
+- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), eight of the ten units miss setup, seven of them at both corners. Their worst paths run combinationally from an input to an output of the unit, which such budgets cannot meet however short the logic: in dof_ingest the commands and `pending` to `frame_start` and `start_taken` (-262.2 ps at WC), in dof_csr the frame start handshake and the busy flags to the front configuration copy and `start_accept` (-410.1 ps), in dof_sched the configuration, `start_accept` and `frame_abort` to its reports, `frame_drop` and `group_valid` (-339.3 ps), in dof_solve `abort` to `tensor_ready` (-202.3 ps), in dof_post `frame_abort` to its write requests and `frame_end` to `stats_valid` (-224.4 ps), in dof_band `frame_abort` to its reads, the response tag to `band_rsp_ready` and `frame_drop` to `frame_ready` (-235.2 ps), and in dof_grad `abort` to `tensor_valid` and `group_ready` (-223.7 ps). One combinational path runs through four units, from a command in dof_csr through `frame_start` (dof_ingest), `start_accept` (dof_csr) and `frame_drop` (dof_sched) to `frame_ready` (dof_band). dof_pyr misses by 73.6 ps at WC on registered outputs and inputs (Layout). Each of these paths must be registered in one of the units that it crosses, which changes the cycle in which aborts, frame starts and drops take effect, and was not done. Until then only synthesis of the whole design (`make synth`) times the paths between units. The budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks. The handshake between dof_grad and dof_pyr, which ran combinationally through both units, is registered in dof_pyr.
+- dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps in earlier layouts). The margin added 40,496 cells to dof_grad in its earlier layouts and 21,507 cells to dof_pyr. The layouts of dof_grad peak at 4.4 GB and its equivalence check at 4.6 GB, above the 4 GB allowed for a build; both run outside CI.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames at four levels fall behind the stream, so the rule of `doc/interface.rst` (Schedule rate) does not hold at 17 and 32 pixels wide with L=4, W=11 and K=1. In the MAX_WIDTH 320 build, whose input line buffer holds 18 lines of 17 pixels, the stream sees 78 cycles of backpressure in frame 2 at LINE_CYCLES plus 1 % (`param_width320_stream_rate_17x96`). In the default build the buffer (113 such lines) hides it, and the worst row latency grows instead, from 111.3 to 135.4 and from 80.5 to 83.3 line periods between frames 1 and 2 (`top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`). A frame that the back end takes behind the stream spends 879 cycles (17 wide) or 1,170 (32 wide) before its first level-0 slot, while the first row of each level waits for the coarser rows above it and for dof_grad's preload passes, and 1,191 cycles from its last slot to the next frame, 1,156 of them while `dof_post_stats` divides its 64 tiles one after another. In between, the head group waits for its first tensor or guess in 11 % to 13 % of the slots at 17 wide and about 5 % at 32 wide, because a group takes about 91 cycles from entering the four-group issue queue to its first solve. Such frames run at about 85 and 137 cycles per input line against LINE_CYCLES of 71 and 131, and with the I stores full (`top_hunt_narrow_rate`, 17x512, line period 104) at 113.3. Three attempts were made. The third measured these costs and tried both repairs: making the back end as fast as LINE_CYCLES says would change the specified schedule (the issue queue, the frame start and the statistics pass), and a LINE_CYCLES that bounds the per-group cost (about 97 cycles at 17 wide) still does not cover the 113.3 of full I stores, whose feedback through row release, pyramid writes and readiness was not bounded. The rule is therefore not repaired, and the 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
+- Dropped frames: the band reports a dropped frame to the first interlock only once the frame at its receive cursor has received all its rows, so the pyramid writes of the frame after a drop can wait that long. Words of a dropped or retired entry that already sit in the band's fill buffer are still written to the J store, into slots that no frame reads, and are not counted. The scheduler's release of a dropped frame's I rows while nothing is queued relies on dof_pyr handing each new frame to the scheduler before any of its rows is finished, which `a_queued_held` checks in simulation and no proof covers, because the ring proof models one frame at a time and the scheduler proofs have no drops. The J release keeps its rule of the back-end frame, and the `ring` `slots` environment allows any number of drops with steps of up to 4,096 rows, looser than the design. Some of the new assertions of the band (`a_received_live`, `a_live_from_push`, `a_push_live`) restate its RTL rather than the invariant that was broken.
+- In a first version of `top_edge_stats_reset_sweep` with a random memory latency, one run started with `irq_frame` already high while LAST_FRAME still named the previous frame. Whether the design or the test sequence caused it was not found out. The test now runs at a fixed latency and checks INT_STATUS at the start of every run, and it steps the reset by 256 cycles outside a window of 19 cycles around the statistics event.
+- `make measure-1080p` and `make measure-1080p-prior` were not run again after dof_grad came to pair its I word responses by order and dof_pyr to queue its reads. The scheduler, grad and top-level rate tests of `make test` ran on that RTL.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). No proof of the whole bound with the memory, the G side, grad's acceptance and the solver's loop abstracted to environments bounded by the specification's figures was written. The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) now carries the row buffer count as an invariant and fails the induction step on `p_watch_solved`, from a state that reset cannot reach in which a frame ends before the watched pixel's final update, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task (depth 48, which would reach the second frame's first reads, where the ring wraps) and the line store data tasks did not finish and run only in `make formal-long`, and the band has no watched-row or unbounded proof. The AXI master's burst counts, outstanding limits and the issue and retirement of every burst are proved unbounded with a watched burst per identifier (`axi` `watch`, k-induction at depth 6), and `limits_cover` reaches all three limits, both in `make formal`. The page, length and stability rules are proved unbounded as well (`rules`). The unbounded PDR task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and runs in `make formal-long`, and the AXI conservation and write data properties are proved only to depths 10 to 14.
 - The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) is undecided on the reworked issue side and runs only in `make formal-long`. A first strengthening (`p_fetch_in_range`, a fetch holds a count of 1 to 16 and builds nothing while it reads) failed its induction step on a queued group count outside 1 to 16, and with the queue and current count invariants kept in the task the induction step had not answered its last query after 7 minutes, when it was stopped. `make formal` runs the same properties bounded at depth 24 (`gap_bmc`), which checks the invariants but is too short for a wait of 48 cycles, so `p_group_gap` itself is not checked by any task of `make formal`. The `slots` and `wait` tasks pass. The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run. The rate proof's cover task (`reach`), which shows a group of three passes and a wait at half its bound, reached neither cover within 44 steps and 33 minutes on the reworked issue side (before the rework it reached them in cycles 27 and 70), so it runs only in `make formal-long`, and no cover of the rate harness runs in CI.
