@@ -686,22 +686,27 @@ task automatic drop_round(string name, int case_frame, int burst, bit reference,
 endtask
 
 // The drop_ cases bring the rounds with one iteration.
+// case of each round, from a function rather than an array of strings, because the Verilator
+// build aborted in free() on leaving a round whose name came from an array element
+function automatic string drop_sweep_case(int index);
+  case (index)
+    0: return "sweep_32x12_l1";
+    1: return "sweep_32x12_l2";
+    2: return "sweep_33x9_l3";
+    3: return "sweep_16x8_l4";
+    4: return "drop_32x8_l2";
+    5: return "sweep_32x12_l3";
+    6: return "sweep_17x9_l4";
+    7: return "drop_16x8_l1";
+    default: return "sweep_32x12_l4";
+  endcase
+endfunction
+
 task automatic test_drop_sweep();
-  string names[9];
+  string name;
   int rounds;
   int most;
   drop_abort_e kind;
-  names = '{
-      "sweep_32x12_l1",
-      "sweep_32x12_l2",
-      "sweep_33x9_l3",
-      "sweep_16x8_l4",
-      "drop_32x8_l2",
-      "sweep_32x12_l3",
-      "sweep_17x9_l4",
-      "drop_16x8_l1",
-      "sweep_32x12_l4"
-  };
   rounds = 14;
   most = 5;
   void'($value$plusargs("rounds=%d", rounds));
@@ -714,7 +719,8 @@ task automatic test_drop_sweep();
   for (int round = 0; round < rounds; round++) begin
     kind = (round % 3 != 2) ? DROP_NO_ABORT : (round % 2 == 0) ? DROP_ABORT_ANYWHERE :
         DROP_ABORT_IN_PADDING;
-    drop_round(names[round%9], 1 + $urandom % 8, 1 + $urandom % most, round % 2 == 0, kind,
+    name = drop_sweep_case(round % 9);
+    drop_round(name, 1 + $urandom % 8, 1 + $urandom % most, round % 2 == 0, kind,
                200 + $urandom % 200);
   end
 endtask

@@ -320,7 +320,7 @@ logs.
 | Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of 9740dce | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.50 line periods in each frame (target 96); on 70f644b the same figures, with the flow words and pyramids of the first image equal to the model | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
 | Cycles per input line against LINE_CYCLES, 48 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, guesses of two groups built ahead | 53 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248), where the testbench frees flow row buffers later than a 120-pixel row allows; with buffers back within 199 cycles both run at 248.0 | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
-| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | default build: no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 111.3 to 135.4 and from 80.5 to 83.3 line periods between frames 1 and 2). MAX_WIDTH 320 build, 17 wide at K=1: 78 cycles of backpressure in frame 2 | `make test` (`top_stream_rate_*`, `param_width320_stream_rate_17x96`) |
+| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | default build: no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 112.9 to 137.0 and from 80.8 to 83.1 line periods between frames 1 and 2). MAX_WIDTH 320 build, 17 wide at K=1: 194 cycles of backpressure in frame 2 | `make test` (`top_stream_rate_*`, `param_width320_stream_rate_17x96`) |
 | Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, guesses of two groups built ahead | 0 cycles in both frames; latency of frame 0 from 71.9 to 114.5 line periods (134.2 before the guesses were built ahead), about 114 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
@@ -501,7 +501,7 @@ there. Beyond the failing tests:
 - dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps in earlier layouts). The margin added 40,496 cells to dof_grad in its earlier layouts and 21,507 cells to dof_pyr. The layouts of dof_grad peak at 4.4 GB and its equivalence check at 4.6 GB, above the 4 GB allowed for a build; both run outside CI.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
-- Narrow frames at four levels fall behind the stream, so the rule of `doc/interface.rst` (Schedule rate) does not hold at 17 and 32 pixels wide with L=4, W=11 and K=1. In the MAX_WIDTH 320 build, whose input line buffer holds 18 lines of 17 pixels, the stream sees 78 cycles of backpressure in frame 2 at LINE_CYCLES plus 1 % (`param_width320_stream_rate_17x96`). In the default build the buffer (113 such lines) hides it, and the worst row latency grows instead, from 111.3 to 135.4 and from 80.5 to 83.3 line periods between frames 1 and 2 (`top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`). A frame that the back end takes behind the stream spends 879 cycles (17 wide) or 1,170 (32 wide) before its first level-0 slot, while the first row of each level waits for the coarser rows above it and for dof_grad's preload passes, and 1,191 cycles from its last slot to the next frame, 1,156 of them while `dof_post_stats` divides its 64 tiles one after another. In between, the head group waits for its first tensor or guess in 11 % to 13 % of the slots at 17 wide and about 5 % at 32 wide, because a group takes about 91 cycles from entering the four-group issue queue to its first solve. Such frames run at about 85 and 137 cycles per input line against LINE_CYCLES of 71 and 131, and with the I stores full (`top_hunt_narrow_rate`, 17x512, line period 104) at 113.3. Three attempts were made. The third measured these costs and tried both repairs: making the back end as fast as LINE_CYCLES says would change the specified schedule (the issue queue, the frame start and the statistics pass), and a LINE_CYCLES that bounds the per-group cost (about 97 cycles at 17 wide) still does not cover the 113.3 of full I stores, whose feedback through row release, pyramid writes and readiness was not bounded. The rule is therefore not repaired, and the 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
+- Narrow frames at four levels fall behind the stream, so the rule of `doc/interface.rst` (Schedule rate) does not hold at 17 and 32 pixels wide with L=4, W=11 and K=1. In the MAX_WIDTH 320 build, whose input line buffer holds 18 lines of 17 pixels, the stream sees 194 cycles of backpressure in frame 2 at LINE_CYCLES plus 1 % (`param_width320_stream_rate_17x96`, 78 before dof_pyr queued the I word reads of dof_grad). In the default build the buffer (113 such lines) hides it, and the worst row latency grows instead, from 112.9 to 137.0 and from 80.8 to 83.1 line periods between frames 1 and 2 (`top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`, `.ci/run` on 7fedecd). A frame that the back end takes behind the stream spends 879 cycles (17 wide) or 1,170 (32 wide) before its first level-0 slot, while the first row of each level waits for the coarser rows above it and for dof_grad's preload passes, and 1,191 cycles from its last slot to the next frame, 1,156 of them while `dof_post_stats` divides its 64 tiles one after another. In between, the head group waits for its first tensor or guess in 11 % to 13 % of the slots at 17 wide and about 5 % at 32 wide, because a group takes about 91 cycles from entering the four-group issue queue to its first solve. Such frames run at about 85 and 137 cycles per input line against LINE_CYCLES of 71 and 131, and with the I stores full (`top_hunt_narrow_rate`, 17x512, line period 104) at 113.3. Three attempts were made. The third measured these costs and tried both repairs: making the back end as fast as LINE_CYCLES says would change the specified schedule (the issue queue, the frame start and the statistics pass), and a LINE_CYCLES that bounds the per-group cost (about 97 cycles at 17 wide) still does not cover the 113.3 of full I stores, whose feedback through row release, pyramid writes and readiness was not bounded. The rule is therefore not repaired, and the 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
 - Dropped frames: the band reports a dropped frame to the first interlock only once the frame at its receive cursor has received all its rows, so the pyramid writes of the frame after a drop can wait that long. Words of a dropped or retired entry that already sit in the band's fill buffer are still written to the J store, into slots that no frame reads, and are not counted. The scheduler's release of a dropped frame's I rows while nothing is queued relies on dof_pyr handing each new frame to the scheduler before any of its rows is finished, which `a_queued_held` checks in simulation and no proof covers, because the ring proof models one frame at a time and the scheduler proofs have no drops. The J release keeps its rule of the back-end frame, and the `ring` `slots` environment allows any number of drops with steps of up to 4,096 rows, looser than the design. Some of the new assertions of the band (`a_received_live`, `a_live_from_push`, `a_push_live`) restate its RTL rather than the invariant that was broken.
 - In a first version of `top_edge_stats_reset_sweep` with a random memory latency, one run started with `irq_frame` already high while LAST_FRAME still named the previous frame. Whether the design or the test sequence caused it was not found out. The test now runs at a fixed latency and checks INT_STATUS at the start of every run, and it steps the reset by 256 cycles outside a window of 19 cycles around the statistics event.
 - `make measure-1080p` and `make measure-1080p-prior` were not run again after dof_grad came to pair its I word responses by order and dof_pyr to queue its reads. The scheduler, grad and top-level rate tests of `make test` ran on that RTL.
