@@ -329,10 +329,10 @@ logs.
 | SRAM macros of the default build | 408 (fakeram_256x128 x 117, fakeram_256x64 x 117, fakeram7_128x64 x 117, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,029,120 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
 | Worst setup slacks by the synthesis tool's layout estimate, whole design | +4.2 ps at 1,739 ps, +7.7, +8.4 and +9.1 ps (dof_warp bilinear products); worst path of each unit in the table below | `make synth` |
 | Worst setup slack before buffering | -267.0 ps (a b-side register of dof_solve to the next stage), 4,865 end points failing | `make synth` |
-| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 8f6e684 | 553,807 cells, 220,021 um2, the estimate meeting the clock by 8 ps | `make pnr-synth` (run by `make gate-sim`) |
+| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 7fedecd, whose RTL is that of main | 552,477 cells, 220,060 um2, the estimate meeting the clock by 18 ps | `make pnr-synth` (run by `make gate-sim`) |
 | Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main | every net routed and no router DRC violation in every unit; dof_axi and dof_warp meet setup and hold at both corners, dof_pyr misses setup at WC by 73.6 ps, and seven units miss setup at both corners by 202.3 to 410.1 ps at WC on combinational paths from an input to an output (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
 | Equivalence of the routed unit netlists with their RTL, RTL of main | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
-| Synthesized layout build from unknown values, RTL of f12f5d9 (asynchronous reset assertion; the logic of main but for the reworked scheduler) | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
+| Synthesized layout build from unknown values, same netlist | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
 | Proofs, `make formal-ci`, `.ci/run` on d02e0d0 (6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal`; depths and reach in `formal/README.rst` | `make formal` |
 | Deliberate test bugs, `.ci/run` on d02e0d0 (6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 (five drawn over the lines of the prior flow, all killed) | `make mutants-ci` |
