@@ -136,11 +136,11 @@ The tests start with the top-level Verilator build, which takes the longest,
 and each top-level test of the default build runs once, on that build, with
 coverage. Coverage merges the data of `make test` and runs only the top-level
 tests that `make test` ran in the simulator and that are not known failures
-(the 32 tests that reset a domain). A unit test registered for both simulators
+(the 33 tests that reset a domain). A unit test registered for both simulators
 runs under Verilator alone, but for the tests that reset a domain and the first
 test of each testbench build, which keep their simulator run for the checks on
-unknown values (`dv/README.rst`). This leaves 99 simulator runs of the 255 that
-the lists register. Every Verilator build takes the runtime library's objects from
+unknown values (`dv/README.rst`). This leaves 103 simulator runs in `make
+test`. Every Verilator build takes the runtime library's objects from
 a cache in the build folder (`dv/objcache.py`), because compiling that library
 was about 23 of the 28 CPU seconds of a small unit testbench. The runs then start
 in the order of their time-outs, longest first, so that the parameter corners and
@@ -156,40 +156,36 @@ own total and the number of processors it was given. The processor time of a
 step counts every process that the step waited for, the proofs included in
 their own step and in the total.
 
-Two runs of `.ci/run` on clean clones with an empty HOME were measured on this
-machine (8 processors, 23 GB) with the prior flow. The 2-processor run was
-held to processors 0 and 1 (`taskset -c 0,1`), every other process of the
-machine kept off them, and `.ci/run` took its job count from the two
-processors it was given. Its commit, 12edd86, failed its elaboration step (an
-index of the level widths in dof_sched_coarse that could pass the array end,
-mended in d2606f5), and its proofs were stopped after 38 minutes, having used
-2.4 processor minutes, when the proof processes of another job on the machine
-were killed by a pattern that also matched them. Its RTL differs from main in that
-index, in the prior store emptied at a frame end (a port and one line of
-dof_sched_coarse) and in the band's handling of a beat in the first cycle of
-an abort, its testbench in one check of a cut frame's prior reads, and its
-total does not include the rest of the proofs. The 6-processor run was held to processors 2 to 7 on d02e0d0, whose
-code is that of main, with unit layouts and synthesis beside it at a lower
-priority (load average 23 to 45).
+Three runs of `.ci/run` on clean clones with an empty HOME were made on this
+machine (8 processors, 23 GB). The 2-processor run was held to processors 0
+and 1 (`taskset -c 0,1`), every other process of the machine kept off them,
+and `.ci/run` took its job count from the two processors it was given. It ran
+on 7fedecd, whose RTL is that of main, and had not finished when it was stopped after 89 min 18 s, in its test step, with
+292 test runs passed, 2 known failures and none failed. The 6-processor runs were held to processors 2 to 7, beside the
+2-processor run and, for the first, unit layouts at a lower priority. The
+first, on 7fedecd, failed one test, `top_drop_sweep`, whose Verilator build
+aborted in free() on leaving its first round (it passed in the simulator). Its
+case names came from an array of strings, and with a function in their place
+(689271d, a change of the testbench alone) it passes under Verilator too. The
+second ran on 689271d, whose code is that of main.
 
 | Run | lint | elab | mutants | test | coverage | formal | Whole run | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
-| 2 processors, 12edd86 | 1 min 18 s | 1 s (failed) | 4 min 5 s | 75 min 50 s | 1 min 22 s | 38 min 10 s (stopped) | 82 min 36 s | 155.1 min | 5.21 GB |
-| 6 processors, d02e0d0 | 2 min 8 s | 1 s | 2 min 25 s | 34 min 54 s | 1 min 24 s | 46 min 47 s | 46 min 48 s | 188.1 min | 5.21 GB |
+| 2 processors, 7fedecd | 1 min 6 s | 1 s | 3 min 59 s | not finished | not run | 80 min 20 s | stopped at 89 min 18 s | not measured | not measured |
+| 6 processors, 7fedecd | 1 min 18 s | 1 s | 2 min 25 s | 34 min 36 s (failed) | 1 min 46 s (failed) | 40 min 39 s | 40 min 40 s | 213.6 min | not measured |
+| 6 processors, 689271d | 31 s | 1 s | 2 min 20 s | 32 min 18 s | 1 min 37 s | 33 min 57 s | 36 min 48 s | 213.2 min | 5.21 GB |
 
 The formal column is the wall-clock time of the proofs, which run beside the
 other steps from the start. The peak is the largest resident set of one
-process. The proofs took 25.2 processor minutes in the 6-processor run, so a
-2-processor run with every proof, which was not made, can take more than the
-82.6 minutes above (Known issues).
+process, as the time command reports it for the run.
 
-| Step | 2 processors, 12edd86 | 6 processors, d02e0d0 |
+| Step | 6 processors, 7fedecd | 6 processors, 689271d |
 |---|---|---|
-| `make lint`, `make elab` | 8 builds clean, rtl/ formatted; elaboration failed on the level width index | 8 builds clean, rtl/ formatted; elaboration clean |
+| `make lint`, `make elab` | 8 builds clean, rtl/ formatted; elaboration clean | 8 builds clean, rtl/ formatted; elaboration clean |
 | `make mutants-ci` | 32 killed, 2 proved equivalent, 1 waived, of 35 | 32 killed, 2 proved equivalent, 1 waived, of 35 |
-| `make test` | 703 passed, 0 failed, 4 known failures (listed) | 703 passed, 0 failed, 4 known failures (listed) |
-| `make coverage` | 630 runs, 99.1 % of lines, 99.1 % of branches | 630 runs, 99.1 % of lines, 99.1 % of branches |
-| `make formal-ci` | stopped | 49 tasks PASS |
+| `make test` | 725 passed, 1 failed (`top_drop_sweep` under Verilator), 5 known failures (listed) | 726 passed, 0 failed, 5 known failures (listed) |
+| `make coverage` | 651 runs merged, 1 failed, 99.1 % of lines, 99.0 % of branches | 652 runs merged, 99.1 % of lines, 99.0 % of branches |
+| `make formal-ci` | 49 tasks PASS | 49 tasks PASS |
 
 ### Layout
 
@@ -334,10 +330,10 @@ logs.
 | Equivalence of the routed unit netlists with their RTL, RTL of main | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, same netlist | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
-| Proofs, `make formal-ci`, `.ci/run` on d02e0d0 (6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal`; depths and reach in `formal/README.rst` | `make formal` |
-| Deliberate test bugs, `.ci/run` on d02e0d0 (6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 (five drawn over the lines of the prior flow, all killed) | `make mutants-ci` |
-| Registered tests, `.ci/run` on d02e0d0 (6 processors) | 703 runs passed, 0 failed, 4 tests known to fail (`dv/known_issues.txt`) | `make test` |
-| Line and branch coverage of `rtl/`, `.ci/run` on d02e0d0, 630 unit and top-level runs under Verilator | 99.1 % of lines, 99.1 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+| Proofs, `make formal-ci`, `.ci/run` on 689271d (6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal`; depths and reach in `formal/README.rst` | `make formal` |
+| Deliberate test bugs, `.ci/run` on 689271d (6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 (five drawn over the lines of the prior flow, all killed) | `make mutants-ci` |
+| Registered tests, `.ci/run` on 689271d (6 processors) | 726 runs passed, 0 failed, 5 tests known to fail (`dv/known_issues.txt`) | `make test` |
+| Line and branch coverage of `rtl/`, `.ci/run` on 689271d, 652 unit and top-level runs under Verilator | 99.1 % of lines, 99.0 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
 | Prior flow in the models, 1920x1080, L=4, W=11, K=1, 60 px per frame, frames 2 to 20 with the map | within 0.002 degrees of float64 in every frame; 91.3 % to 94.2 % within 1/8 px in frames 3 to 7 (limit 95 %), 95.0 % to 99.7 % in the others; against the known motion 35.3 degrees in frame 2 falling below 1 degree from frame 10, 50 to 53 degrees without the map | `make accuracy-prior-1080p` (stopped after frame 20) |
 | Three 1920x1080 frames with PRIOR_ENABLE set, the third using the map, DRAM latency random from 20 to 1,150 cycles, on a merge of the unit branches before the last changes of the band and the scheduler (not the RTL of main) | 0 backpressure cycles in every frame, worst row latency 71.68, 71.70 and 71.64 line periods (target 96), every flow and prior word equal to the model, one pass of 135 prior rows read | `make measure-1080p-prior` (`measure_1080p_prior_random`) |
 | Row completion cycles of two images with PRIOR_ENABLE set at a fixed DRAM latency | not measured: the run of the second image ended after frame 1 of 3, when its process was stopped | `make measure-1080p-prior` |
@@ -486,8 +482,8 @@ Tests that are known to fail are listed, with a reason each, in
 `dv/known_issues.txt`. They still run in every `make test` and are reported
 there. Beyond the failing tests:
 
-- The run time of `.ci/run` on 2 processors with the prior flow is not measured in full. The 2-processor run of 12edd86 took 82 min 36 s with its proofs stopped after 38 minutes (CI run time and memory). With every proof, which took 25.2 processor minutes in the 6-processor run, it can exceed the 90 minutes that the team allows. The prior flow added about 13 processor minutes of top-level tests (`top_prior_translate60_160x96_l3_w7` 187 s, `top_prior_two_object_160x96_l3_w9` 147 s, `top_prior_switch` 111 s on 2 processors) and was not offset by shorter runs elsewhere.
-- The largest process of both `.ci/run` runs reached 5.21 GB of resident memory, above the 4 GB allowed for a build (2.28 GB before the prior flow). The process was not identified.
+- `.ci/run` does not finish within the 90 minutes that the team allows on 2 processors. The 2-processor run on 7fedecd had passed 292 of the 731 test runs and failed none when it was stopped after 89 min 18 s (CI run time and memory). The 6-processor run on 689271d used 213.2 processor minutes, so 2 processors need at least 107 minutes even when both are busy throughout, which is close to the two hours of a CI run. The tests of dropped, cut and aborted frames, the prior-map assertion cases and the statistics reset sweep added 25 runs of about 3 minutes in all (184 s in that run) and were not offset by shorter runs elsewhere, and neither was the prior flow before them (about 13 processor minutes).
+- The largest process of `.ci/run` reaches 5.21 GB of resident memory (the 6-processor run on 689271d, as the time command reports it), above the 4 GB allowed for a build (2.28 GB before the prior flow). The process was not identified.
 - The prior flow misses the 1/8 px half of the accuracy target while a motion beyond the capture range is being caught up. At 1920x1080, L=4, W=11, K=1 and 60 px per frame, 91.3 % to 94.2 % of the fixed-point vectors lie within 1/8 px of the float64 model in frames 3 to 7 (limit 95 %), and 95.0 % to 99.7 % in the other frames that use the map (`make accuracy-prior-1080p`, Prior flow accuracy). The mean angular error stays within 0.002 degrees of the float64 model.
 - Prior flow proofs: readiness terms 6 and 7 are proved unbounded at the ready unit (`row` `prior`, `prior_frames`), but the whole-scheduler task (`sched` `prior`, depth 44) reaches no coarsest-level issue of a frame that uses the map, so its term properties hold vacuously there, and it runs outside CI with `post` `prior` (each over two processor minutes). The post proofs are bounded (depths 20 and 24 at a 16 x 8 frame, memory always ready in one of them), the band ownership task holds in cycles 0 to 29 of its depth of 40 (cycle 30 had not answered after 10 minutes, so it runs outside CI) and uses frames without a reference, so J and prior reads sharing the read port, a cut frame and a read error are not covered by it, and the credits that the scheduler and post give back after an abort are checked each on its own side but not together (`formal/README.rst`).
 - The band and the scheduler's prior store rely on each other's timing. The band reads a frame's prior rows from the cycle after the back end takes it, so rows can arrive before the scheduler's frame start, and the store keeps them as the frame's first rows; it is emptied at every frame end and at an abort, which discards the rows a cut frame read past its own height. A read error in the middle of a prior row passes the beats before the failed one without a last beat, and the abort that follows clears the store.
