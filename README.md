@@ -295,9 +295,12 @@ memory are those of the check alone, as its report gives them.
 ## Measured results
 
 Every figure below names the target that measured it. The `make synth` rows
-were measured on the RTL of d89a304, whose RTL is that of main. The
-`make measure-1080p` rows of the present scheduler were measured on the RTL of
-9740dce, which differs from main only in dof_post's handling of an abort. The
+were measured on the RTL of d89a304, which differs from main in dof_band,
+dof_csr, dof_grad, dof_ingest, dof_pyr and the scheduler, where dropped
+frames, aborts in the padding, the statistics stage and the I word reads of
+dof_grad were mended since. The `make measure-1080p` rows of the present
+scheduler were measured on the RTL of 9740dce, which differs from main in
+dof_post's handling of an abort and in the same changes. The
 run of two images of two frames at a fixed latency runs one image per
 simulator process (`measure_1080p_schedule_image0` and `_image1`), and
 `dv/params/measure_1080p.py` compares the row completion cycles of the two
@@ -452,7 +455,7 @@ The layout estimate of a whole-design run names only the latest paths of the
 top module, so the worst path of each unit comes from a run of that unit alone
 at the default build (`make synth TOP=<unit>`). Its ports are timed against
 the port delays of `syn/dof.sdc`. dof_csr, dof_sched, dof_post and dof_band
-ran on d89a304, whose RTL is that of main. The other units ran on 144714a, and
+ran on d89a304, whose RTL of dof_post is that of main. The other units ran on 144714a, and
 their RTL reads the same there as on main but for `dof_pkg`, which has gained
 the prior definitions, the configuration fields among them, since then, so
 their rows were not measured on the RTL of main. dof_ingest ran on 70f644b,
