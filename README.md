@@ -455,10 +455,11 @@ The layout estimate of a whole-design run names only the latest paths of the
 top module, so the worst path of each unit comes from a run of that unit alone
 at the default build (`make synth TOP=<unit>`). Its ports are timed against
 the port delays of `syn/dof.sdc`. dof_csr, dof_sched, dof_post and dof_band
-ran on d89a304, whose RTL of dof_post is that of main. The other units ran on 144714a, and
-their RTL reads the same there as on main but for `dof_pkg`, which has gained
-the prior definitions, the configuration fields among them, since then, so
-their rows were not measured on the RTL of main. dof_ingest ran on 70f644b,
+ran on d89a304, whose RTL of dof_post is that of main. The other units ran on 144714a. The RTL
+of dof_warp, dof_solve and dof_axi reads the same there as on main but for
+`dof_pkg`, which has gained the prior definitions, the configuration fields
+among them, since then, and dof_grad, dof_pyr and dof_ingest have changed as
+well, so these rows were not measured on the RTL of main. dof_ingest ran on 70f644b,
 whose RTL of that unit reads the same as that of 144714a. The area includes
 the macros. dof_solve misses the estimate by 1.5 ps on a 32-bit subtraction of
 its b side, one add in its stage, and its layout on the RTL of main meets
