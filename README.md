@@ -294,8 +294,9 @@ memory are those of the check alone, as its report gives them.
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make synth` rows
-were measured on the RTL of d89a304, which differs from main in dof_band,
+Every figure below names the target that measured it. The first `make synth`
+row was measured on the RTL of main, and the other `make synth` rows on the
+RTL of d89a304, which differs from main in dof_band,
 dof_csr, dof_grad, dof_ingest, dof_pyr and the scheduler, where dropped
 frames, aborts in the padding, the statistics stage and the I word reads of
 dof_grad were mended since. The `make measure-1080p` rows of the present
@@ -324,7 +325,7 @@ logs.
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of d89a304 | 424,919 um2 (macros 345,705, cells 79,213), 100,893 flops, no latches | `make synth` |
+| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 44be056 (main) | 427,771 um2 (macros 345,705, cells 82,066), 102,885 flops, no latches, 1,029,120 bytes of macros, the estimate meeting the clock by 13 ps | `make synth` |
 | SRAM macros of the default build | 408 (fakeram_256x128 x 117, fakeram_256x64 x 117, fakeram7_128x64 x 117, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,029,120 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
 | Worst setup slacks by the synthesis tool's layout estimate, whole design | +4.2 ps at 1,739 ps, +7.7, +8.4 and +9.1 ps (dof_warp bilinear products); worst path of each unit in the table below | `make synth` |
 | Worst setup slack before buffering | -267.0 ps (a b-side register of dof_solve to the next stage), 4,865 end points failing | `make synth` |
