@@ -56,6 +56,12 @@ CASES = {
     "median_32x12": (32, 12, 74, [Frame(True, 0.8), Frame(False, 0.8), Frame(True, 0.5, rows=9),
                                   Frame(True, 0.95, abort=(7, 12, 2)), Frame(True, 0.6),
                                   Frame(True, 0.6, abort=(12, 0, 1)), Frame(True, 0.3)]),
+    "stats_20x8": (20, 8, 75, [Frame(True, 0.8), Frame(False, 0.7), Frame(True, 0.0),
+                               Frame(False, 1.0)]),
+    "stats_17x96": (17, 96, 76, [Frame(True, 0.8), Frame(False, 0.6)]),
+    "stats_45x24": (45, 24, 77, [Frame(False, 0.9), Frame(True, 0.5)]),
+    "stats_truncated_40x32": (40, 32, 78, [Frame(True, 0.8, rows=11), Frame(False, 0.7, rows=3),
+                                           Frame(True, 0.7), Frame(True, 0.7, rows=1)]),
     "scene_rotate_96x64": (0, 0, 72, []),
     "scene_two_object8_96x64": (0, 0, 73, []),
 }

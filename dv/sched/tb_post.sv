@@ -13,6 +13,8 @@ module tb_post;
   localparam int unsigned BYPASS_LATENCY = 2;
   localparam int unsigned MEDIAN_LATENCY = 7;
   localparam int unsigned MEDIAN_ROW_END_LATENCY = 9;
+  // cycles from the frame's last word at the statistics to their done
+  localparam int unsigned STATS_DONE_LATENCY = 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -298,6 +300,35 @@ module tb_post;
     end
   endtask
 
+  // The statistics are measured at their own input, because with the median
+  // the last word comes from the sweep and not from a result.
+  longint unsigned last_word_cycle = 0;
+  logic stats_waiting = 1'b0;
+  int unsigned stats_frames = 0;
+  longint unsigned stats_latency_max = 0;
+
+  always @(posedge clk) begin
+    if (dut.u_stats.flush) begin
+      stats_waiting <= 1'b0;
+    end else if (dut.u_stats.word_valid && dut.u_stats.frame_end) begin
+      last_word_cycle <= cycle;
+      stats_waiting   <= 1'b1;
+    end else if (stats_waiting && stats_done) begin
+      stats_waiting <= 1'b0;
+      if (width >= 16 && height >= 8) begin
+        stats_frames++;
+        if (cycle - last_word_cycle > stats_latency_max)
+          stats_latency_max = cycle - last_word_cycle;
+        if (cycle - last_word_cycle > STATS_DONE_LATENCY)
+          fail($sformatf(
+               "statistics done %0d cycles after the last word, bound %0d",
+               cycle - last_word_cycle,
+               STATS_DONE_LATENCY
+               ));
+      end
+    end
+  end
+
   // results in raster order, one row per credit, as the scheduler sends them
   initial begin
     void'($value$plusargs("seed=%d", seed));
@@ -464,6 +495,9 @@ module tb_post;
     if (expected.size() != 0) fail($sformatf("%0d rows not written", expected.size()));
     if (credits != POST_ROW_BUFFERS) fail($sformatf("%0d credits at the end", credits));
     $display("%0d rows and %0d words written and checked", rows_written, words_checked);
+    if (stats_frames != 0)
+      $display("statistics done at most %0d cycles after the last word in %0d frames",
+               stats_latency_max, stats_frames);
     if (prior_levels != 0) begin
       if (prior_credits != PRIOR_ROW_BUFFERS)
         fail($sformatf("%0d prior credits at the end", prior_credits));
