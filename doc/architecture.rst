@@ -450,11 +450,10 @@ The rest is spent once per frame, which LINE_CYCLES does not count. At a frame
 start the first row of each level waits for the coarser row above it, then
 for dof_grad's preload passes of its level (``2 h W_l`` cycles) and for its
 first tensors, so about 420 slots (1,270 cycles) of each frame of 17 x 96 and
-448 slots (1,340 cycles) of each frame of 32 x 96 stay idle. At a frame end
-the back end waits about 1,110 cycles after the last flow row for the frame
-statistics before it takes the next frame. Together these come to about 33
-line periods of 72 cycles and 18 of 133 cycles, against a vertical blanking
-of 16 line periods in both tests. Between the two, the head group waits for
+448 slots (1,340 cycles) of each frame of 32 x 96 stay idle. These come to
+about 18 line periods of 72 cycles and 10 of 133 cycles, against a vertical
+blanking of 16 line periods in both tests. At a frame end the statistics are
+done 20 cycles after the last word (see Statistics). Between the two, the head group waits for
 its first tensor or guess in 11 % to 13 % of the slots at 17 pixels wide and
 in about 5 % at 32 pixels wide.
 
@@ -893,6 +892,67 @@ solved at about 0.92 line periods each (7,810 / 8,500 cycles), so no tail row
 waits longer than row 1010, which is in the steady state. The last row, 1079,
 is solved about 63 line periods after its input row, and the sweep (3,858
 cycles, 0.45 line periods) and its write bring it to about 64.
+
+Statistics
+----------
+
+dof_post_stats takes the words on their way to the row assembly, after the
+median or the bypass. Each tile column has its own running sums of x and y
+and its own count of valid words for the tile row in progress, so a word
+needs one add in its own column. The word that ends a tile row (a row that
+moves to the next tile row, or the frame end) has its row of sums stored a
+cycle later into the tile sums, which hold the eight tile rows of a frame.
+
+One restoring divider pair (x and y) per tile column divides the eight tiles
+of a stored row together, as soon as the row is stored and the dividers are
+free, so the tile rows are divided during the frame. A row takes the stages
+below, and the next stored row is selected in the cycle in which the means
+of the row before it are written. Every stage holds at most one 32-bit add.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Stage
+     - Cycles
+     - Work
+   * - select
+     - 1
+     - sums and count of the row's eight tiles
+   * - numerator
+     - 1
+     - 2 s + n and the divisor 2 n
+   * - magnitude
+     - 1
+     - sign taken off, so that the quotient rounds toward minus infinity
+   * - quotient
+     - 14
+     - one quotient bit per cycle
+   * - mean
+     - 1
+     - sign restored, the negative side rounded up by a nonzero remainder,
+       0 for an empty tile, the eight means written to the held tiles
+
+The tile rows below the last row of a truncated frame hold no word, and their
+means are set to 0 in the cycle in which the last row's means are written.
+``done`` is a state register that is set in the next cycle. The valid count,
+the tile means and ``done`` are held until the first word of the next frame,
+and the register file takes the count and all 64 means in one cycle with the
+back end's frame end. A flush, which an abort of a frame not yet written
+raises, discards the sums and any row in division.
+
+The tile row of a frame's last word is stored one cycle after that word and
+selected one cycle later, and its means are written 17 cycles after that, so
+``done`` is asserted 20 cycles after the last word when the dividers are free
+by then. They
+are free whenever the tile rows end at least 17 cycles apart. Every accepted
+frame is at least 16 words wide and words reach the statistics at least two
+cycles apart, so its tile rows end at least 32 cycles apart and the 20-cycle
+bound holds in every accepted geometry, frames of 8 rows and truncated frames
+included. In narrower frames, which only the unit tests use, each stored row
+waits for the one before it, and ``done`` comes at most 20 + 7 x 17 = 139
+cycles after the last word. The post unit testbench checks the 20-cycle
+bound in every frame of at least 16 x 8.
 
 Arithmetic
 ----------
