@@ -552,20 +552,29 @@ band reports every J row resident without reading it. Terms 6 and 7 hold at once
 they do not apply, so a frame that does not use the prior map waits on no prior row. At
 one level (``L = 1``) both the fifth and the seventh term apply to level 0.
 
-When no row is ready, the next level-0 row is also chosen if it meets every condition
-but the fifth and fewer than ``POST_ROW_BUFFERS + 2`` (4) level-0 rows are chosen and not
-yet freed. Its tensors are then prepared while it waits for its flow row buffer (Issue,
-rule 4).
+A row is early when it meets every condition, except that its coarse rows of the second
+term are only chosen, not yet complete. When no row is ready and fewer than four groups
+wait in the issue queue, the early row with the smallest key is chosen by the same rule.
+Its groups enter the issue queue at once, dof_grad prepares their tensors (and the preload
+passes of a level's first row) while the coarse rows issue, and the coarse guesses are
+built once the coarse rows are complete (Issue).
+
+When no row is ready or, as above, early, the next level-0 row is also chosen if it meets
+every condition but the fifth and fewer than ``POST_ROW_BUFFERS + 2`` (4) level-0 rows are
+chosen and not yet freed. Its coarse rows must be complete, or only chosen where an early
+row may be taken. Its tensors are then prepared while it waits for its flow row buffer
+(Issue, rule 4).
 
 Issue
 ~~~~~
 
-Chosen rows are cut into groups, which wait in an issue queue of four groups until
+Chosen rows are cut into groups, which wait in an issue queue of eight groups until
 their first slot. The following rules fix the cycle of every choice and every issue.
 
 1. A row is chosen in cycle ``c`` when one of the rows is ready on the events reported
-   up to cycle ``c - 2``, no chosen row is waiting to be cut into groups, and at least 5
-   cycles have passed since the previous choice.
+   up to cycle ``c - 2``, or early on those events while fewer than four groups are in
+   the issue queue in cycle ``c``, no chosen row is waiting to be cut into groups, and
+   at least 5 cycles have passed since the previous choice.
 2. A chosen row is cut into groups one row at a time. It is taken in the cycle after its
    choice, or in the cycle after the last group of the row before it has entered the
    queue if that is later, and its first group is offered 5 cycles after it is taken.
@@ -589,7 +598,8 @@ their first slot. The following rules fix the cycle of every choice and every is
 
 The coarse guesses of the first two groups of the queue are built in queue order, each
 into a buffer of its own (four buffers taken in turn), once the build before it has
-ended. The build reads two words of each of the two coarse rows and then writes one
+ended and the coarse rows of the group's row (second term of Row selection) are
+complete. The build reads two words of each of the two coarse rows and then writes one
 guess a cycle. At level ``L - 1`` of a frame that uses the prior map it reads instead the
 four prior beats (16 words) of the group from its prior row, on the same cycles. In
 either build the guess of pixel ``i`` of the group can be read ``11 + i`` cycles after

@@ -869,7 +869,9 @@ and, with one maintenance cycle after every 16 slots,
 At 1920 x 1080, L = 4, W = 11, K = 1 and WARP_ROWS = 4, T is 20,400 slots
 and LINE_CYCLES is 7810. With K = 1 the figure does not depend on the loop
 latency. The stream sees no backpressure from the back end while LINE_CYCLES
-is below the line period of the source.
+is below the line period of the source and the vertical blanking is at least
+16 line periods (Minimum vertical blanking), in which the back end absorbs the
+start of each frame.
 
 Flow word and DRAM layout
 -------------------------

@@ -744,6 +744,7 @@ module dof_sched
   logic       [ TABLE_ROWS-1:0][     SLOT_W-1:0] table_i_slot;
   logic       [ TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] table_grad_slot;
   logic                                          next_free;
+  logic                                          queue_short;
   logic                                          group_accept;
   logic                                          prepare_valid;
   logic       [            1:0]                  prepare_buffer;
@@ -809,6 +810,7 @@ module dof_sched
       .j_resident_ptr(j_resident_ptr),
       .row_done      (row_done),
       .flow_credit   (flow_credit),
+      .early_allowed (queue_short),
       .row_valid     (row_valid),
       .row_ready     (row_ready),
       .row_level     (row_level),
@@ -886,10 +888,14 @@ module dof_sched
       .group_i_slot      (table_i_slot),
       .group_grad_slot   (table_grad_slot),
       .next_free         (next_free),
+      .queue_short       (queue_short),
       .prepare_valid     (prepare_valid),
       .prepare_buffer    (prepare_buffer),
       .prepare_group     (prepare_group),
       .prepare_ready     (prepare_ready),
+      .coarsest          (coarsest),
+      .level_heights     (level_heights),
+      .done_rows         (done_rows),
       .guess_ready       (guess_ready),
       .guess_buffer      (guess_buffer),
       .guess_index       (guess_index),

@@ -26,10 +26,14 @@ module dof_sched_issue
     input  logic        [         TABLE_ROWS-1:0][     SLOT_W-1:0] group_i_slot,
     input  logic        [         TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] group_grad_slot,
     output logic                                                   next_free,
+    output logic                                                   queue_short,
     output logic                                                   prepare_valid,
     output logic        [     GUESS_BUFFER_W-1:0]                  prepare_buffer,
     output dof_group_t                                             prepare_group,
     input  logic                                                   prepare_ready,
+    input  logic        [            LEVEL_W-1:0]                  coarsest,
+    input  logic        [         MAX_LEVELS-1:0][   HEIGHT_W-1:0] level_heights,
+    input  logic        [         MAX_LEVELS-1:0][   HEIGHT_W-1:0] done_rows,
     input  logic        [(1<<GUESS_BUFFER_W)-1:0]                  guess_ready,
     output logic        [     GUESS_BUFFER_W-1:0]                  guess_buffer,
     output logic        [        GROUP_IDX_W-1:0]                  guess_index,
@@ -100,15 +104,17 @@ module dof_sched_issue
 
   assign slot_start = !maintenance && phase == '0;
 
-  // Groups are announced up to four ahead of the issuing one, so that
+  // Groups are announced up to eight ahead of the issuing one, so that
   // dof_grad and the G side of the solver prepare the first group of a row
-  // while earlier groups issue. The coarse guesses of the next two groups are
-  // built ahead into buffers of their own, so that a group after a short one
-  // does not wait for its build.
-  localparam int unsigned ANNOUNCED = 4;
+  // while earlier groups issue. Narrow rows need the depth, because a group
+  // takes about 90 cycles from its announcement to its first solved tensor.
+  // The coarse guesses of the next two groups are built ahead into buffers of
+  // their own, so that a group after a short one does not wait for its build.
+  localparam int unsigned ANNOUNCED = 8;
   localparam int unsigned QUEUED_W = $clog2(ANNOUNCED + 1);
   localparam int unsigned QUEUE_INDEX_W = $clog2(ANNOUNCED);
   localparam int unsigned PREPARED_AHEAD = 2;
+  localparam int unsigned SHORT_QUEUE = 4;
 
   entry_t    [     ANNOUNCED-1:0] queue;
   logic      [      QUEUED_W-1:0] queued;
@@ -226,7 +232,8 @@ module dof_sched_issue
     end
   end
 
-  assign next_free = queued != QUEUED_W'(ANNOUNCED);
+  assign next_free   = queued != QUEUED_W'(ANNOUNCED);
+  assign queue_short = queued < QUEUED_W'(SHORT_QUEUE);
 
   // Contexts are taken from a ring in the order in which groups are accepted.
   // The solver numbers tensors by the same count, and both restart it at an
@@ -241,9 +248,18 @@ module dof_sched_issue
     end
   end
 
-  // coarse guesses of the next groups, in queue order
+  // coarse guesses of the next groups, in queue order, once their coarse rows are complete
+  logic [HEIGHT_W-1:0] coarse_done;
+  logic [HEIGHT_W-1:0] coarse_height;
+  logic                coarse_complete;
+
+  assign coarse_done = done_rows[prepare_group.level+1'b1];
+  assign coarse_height = level_heights[prepare_group.level+1'b1];
+  assign coarse_complete = prepare_group.level == coarsest || coarse_done == coarse_height ||
+      coarse_done > HEIGHT_W'(prepare_group.row >> 1) + HEIGHT_W'(prepare_group.row[0]);
+
   assign prepare_valid = queued > prepared && prepared < QUEUED_W'(PREPARED_AHEAD) &&
-      prepare_ready && !flush;
+      prepare_ready && !flush && coarse_complete;
   // prepared never exceeds PREPARED_AHEAD, so the low bits index the queue
   assign prepare_buffer = queue[QUEUE_INDEX_W'(prepared)].buffer;
   assign prepare_group = queue[QUEUE_INDEX_W'(prepared)].group;
@@ -508,7 +524,9 @@ module dof_sched_issue
   // group slots, queue wait and context wait
 `ifndef SYNTHESIS
   localparam int unsigned CHECK_W = 12;
-  localparam int unsigned CHECK_GAP_CYCLES = 48;
+  // A group may also wait for the last update of its coarse rows, which
+  // returns at most 40 cycles after their last slot.
+  localparam int unsigned CHECK_GAP_CYCLES = 48 + 40;
 
   logic [CHECK_W-1:0] check_offset;
   logic [CHECK_W-1:0] check_this_offset;

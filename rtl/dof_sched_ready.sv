@@ -15,6 +15,7 @@ module dof_sched_ready
     input  logic          [MAX_LEVELS-1:0]               row_done,
     input  logic                                         flow_credit,
     input  logic                                         credit_restore,
+    input  logic                                         early_allowed,
     input  logic                                         prior_enable,
     input  logic                                         prior_use,
     input  logic          [  HEIGHT_W-1:0]               prior_rows,
@@ -112,27 +113,38 @@ module dof_sched_ready
   end
 
   // readiness of every level
+  // When no row is ready and the issue queue runs short, a row whose coarse
+  // rows are chosen but not yet complete is taken by the same rule, and its
+  // guess build waits for them. dof_grad then prepares the row while the
+  // coarse rows issue. With a longer queue the early row would only hold up
+  // rows behind it at the head of the queue.
   // A level-0 row whose only missing condition is a free flow row buffer is
   // taken ahead of its buffer when no other row is ready.
   localparam int unsigned AHEAD_ROWS = FLOW_GRANT_ROWS - POST_ROW_BUFFERS;
 
   logic [MAX_LEVELS-1:0] ready;
+  logic [MAX_LEVELS-1:0] early;
   logic                  ahead;
+  logic                  ahead_early;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ready <= '0;
+      early <= '0;
       ahead <= 1'b0;
+      ahead_early <= 1'b0;
     end else begin
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
         logic i_ok;
         logic j_ok;
         logic coarse_ok;
+        logic chosen_ok;
         logic free_ok;
         logic prior_ok;
         i_ok = i_have[level] >= min_need(i_sum[level], level_heights[level]);
         j_ok = j_have[level] >= min_need(j_sum[level], level_heights[level]);
         coarse_ok = 1'b1;
+        chosen_ok = 1'b1;
         free_ok = 1'b1;
         prior_ok = !prior_missing[level] &&
             !(prior_enable && LEVEL_W'(level) == coarsest && prior_credits == '0);
@@ -140,16 +152,20 @@ module dof_sched_ready
           if (level + 1 < int'(levels)) begin
             coarse_ok = need_t'(done_rows[level+1]) >=
                 min_need(coarse_sum[level], level_heights[level+1]);
+            chosen_ok = need_t'(next_row[level+1]) >=
+                min_need(coarse_sum[level], level_heights[level+1]);
           end
         end
         if (level == 0) begin
           free_ok = credit > CREDIT_W'(AHEAD_ROWS);
           ahead <= pending[0] && i_ok && j_ok && coarse_ok && prior_ok && credit != '0;
+          ahead_early <= pending[0] && i_ok && j_ok && chosen_ok && prior_ok && credit != '0;
         end else begin
           free_ok = need_t'(done_rows[level-1]) >=
               min_need(free_sum[level], level_heights[level-1]);
         end
         ready[level] <= pending[level] && i_ok && j_ok && coarse_ok && free_ok && prior_ok;
+        early[level] <= pending[level] && i_ok && j_ok && chosen_ok && free_ok && prior_ok;
       end
     end
   end
@@ -160,21 +176,24 @@ module dof_sched_ready
   logic [   LEVEL_W-1:0] pick;
   logic                  pick_valid;
   logic [MAX_LEVELS-1:0] wins;
+  logic [MAX_LEVELS-1:0] candidates;
+
+  assign candidates = (ready != '0) ? ready : early_allowed ? early : '0;
 
   always_comb begin
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-      wins[level] = ready[level];
+      wins[level] = candidates[level];
       for (int unsigned other = 0; other < MAX_LEVELS; other++) begin
-        if (other < level && ready[other] && !key_not_above[level][other]) begin
+        if (other < level && candidates[other] && !key_not_above[level][other]) begin
           wins[level] = 1'b0;
         end
-        if (other > level && ready[other] && key_not_above[other][level]) begin
+        if (other > level && candidates[other] && key_not_above[other][level]) begin
           wins[level] = 1'b0;
         end
       end
     end
-    if (ready == '0) begin
-      wins[0] = ahead;
+    if (candidates == '0) begin
+      wins[0] = early_allowed ? ahead_early : ahead;
     end
     pick = '0;
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
@@ -313,7 +332,7 @@ module dof_sched_ready
     found = 1'b0;
     best = '0;
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
-      if (ready[level] && (!found || check_key[level] <= best)) begin
+      if (candidates[level] && (!found || check_key[level] <= best)) begin
         check_pick = LEVEL_W'(level);
         found = 1'b1;
         best = check_key[level];
@@ -410,8 +429,8 @@ module dof_sched_ready
           min_need(row + need_t'(half) + need_t'(v_rows(level) + 2), level_heights[level]);
       if (level + 1 < MAX_LEVELS) begin
         if (level + 1 < int'(levels)) begin
-          rules = rules && need_t'(done_rows[level+1]) >=
-              min_need((row + 1'b1) / 2 + 1'b1, level_heights[level+1]);
+          rules = rules && (early_allowed ? need_t'(next_row[level+1]) : need_t'(done_rows[level+1]))
+              >= min_need((row + 1'b1) / 2 + 1'b1, level_heights[level+1]);
         end
       end
       if (LEVEL_W'(level) == coarsest) begin

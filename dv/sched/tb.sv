@@ -464,9 +464,11 @@ module tb;
     gy = (sy + 1) >>> 1;
   endfunction
 
-  // readiness of a level's next row by the stated rules
+  // readiness of a level's next row by the stated rules, with its coarse rows
+  // complete, or only chosen where early is set
   function automatic logic row_ready_now(int unsigned level, int unsigned row,
-                                         int unsigned buffers = POST_ROW_BUFFERS);
+                                         int unsigned buffers = POST_ROW_BUFFERS,
+                                         bit early = 1'b0);
     int unsigned h;
     int have_i, have_j, need_i, need_j;
     int vl;
@@ -481,7 +483,7 @@ module tb;
     if (level + 1 < levels) begin
       int unsigned c1;
       c1 = clamp((int'(row) + 1) >> 1, 0, int'(level_h[level+1]) - 1);
-      if (done_prefix[level+1] <= c1) return 1'b0;
+      if ((early ? rows_started_or_granted(level + 1) : done_prefix[level+1]) <= c1) return 1'b0;
     end
     if (level == levels - 1 && prior_enable != 0) begin
       if (prior_granted - prior_credits_returned >= PRIOR_ROW_BUFFERS) return 1'b0;
@@ -500,6 +502,7 @@ module tb;
   // the policy is judged against readiness eight cycles old.
   localparam int unsigned HISTORY = 8;
   logic [MAX_LEVELS-1:0] ready_history[HISTORY];
+  logic [MAX_LEVELS-1:0] early_history[HISTORY];
   int unsigned next_history[HISTORY][MAX_LEVELS];
 
   function automatic int unsigned total_results();
@@ -1115,7 +1118,7 @@ module tb;
   end
 
   always @(negedge clk) begin
-    if (rst_n && announced.size() > 4) fail("group announced more than four groups ahead");
+    if (rst_n && announced.size() > 8) fail("group announced more than eight groups ahead");
   end
 
   // datapath stand-in and checks at issue
@@ -1660,32 +1663,51 @@ module tb;
   always @(posedge clk) begin
     if (rst_n) begin
       logic [MAX_LEVELS-1:0] now;
+      logic [MAX_LEVELS-1:0] early_now;
       for (int unsigned level = 0; level < MAX_LEVELS; level++) begin
         now[level] = row_ready_now(level, rows_started_or_granted(level));
+        early_now[level] = row_ready_now(level, rows_started_or_granted(level), POST_ROW_BUFFERS,
+                                         1'b1);
       end
       for (int index = HISTORY - 1; index > 0; index--) begin
         ready_history[index] = ready_history[index-1];
+        early_history[index] = early_history[index-1];
         next_history[index]  = next_history[index-1];
       end
       ready_history[0] = now;
+      early_history[0] = early_now;
       for (int unsigned level = 0; level < MAX_LEVELS; level++)
       next_history[0][level] = rows_started_or_granted(level);
 
       if (dut.u_ready.grant) begin
         int unsigned chosen;
         int unsigned chosen_key;
+        bit chosen_ready;
         chosen = dut.u_ready.pick;
         chosen_key = dut.u_ready.next_row[chosen] << chosen;
+        chosen_ready = row_ready_now(chosen, dut.u_ready.next_row[chosen]);
         // a level-0 row may be taken up to two rows ahead of its flow row buffer
         // when no row is ready
-        if (!row_ready_now(chosen, dut.u_ready.next_row[chosen]) &&
-            !(chosen == 0 && row_ready_now(0, dut.u_ready.next_row[0], POST_ROW_BUFFERS + 2)))
+        if (!row_ready_now(chosen, dut.u_ready.next_row[chosen], POST_ROW_BUFFERS, 1'b1) &&
+            !(chosen == 0 && row_ready_now(0, dut.u_ready.next_row[0], POST_ROW_BUFFERS + 2, 1'b1)))
           fail($sformatf(
                "level %0d row %0d granted while not ready", chosen, dut.u_ready.next_row[chosen]));
         for (int unsigned level = 0; level < levels; level++) begin
+          if (!chosen_ready && ready_history[HISTORY-1][level] &&
+              next_history[HISTORY-1][level] == dut.u_ready.next_row[level])
+            fail($sformatf(
+                 "policy: granted level %0d row %0d early while level %0d row %0d was ready",
+                 chosen,
+                 dut.u_ready.next_row[chosen],
+                 level,
+                 next_history[HISTORY-1][level]
+                 ));
+        end
+        for (int unsigned level = 0; level < levels; level++) begin
           int unsigned key;
           key = next_history[HISTORY-1][level] << level;
-          if (level != chosen && ready_history[HISTORY-1][level] &&
+          if (level != chosen &&
+              (chosen_ready ? ready_history[HISTORY-1][level] : early_history[HISTORY-1][level]) &&
               next_history[HISTORY-1][level] == dut.u_ready.next_row[level] &&
               (key < chosen_key || (key == chosen_key && level > chosen)))
             fail($sformatf(

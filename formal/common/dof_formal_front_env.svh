@@ -181,11 +181,16 @@
   logic       [TABLE_ROWS-1:0][     SLOT_W-1:0] group_i_slot;
   logic       [TABLE_ROWS-1:0][GRAD_SLOT_W-1:0] group_grad_slot;
 
+  // The issue queue is outside these proofs, so early rows may be allowed in
+  // any cycle. The input is left undriven and becomes free.
+  logic early_allowed;
+
   dof_sched_ready u_ready (
       .clk           (clk),
       .rst_n         (rst_n),
       .frame_start   (frame_start),
       .hold          (hold),
+      .early_allowed (early_allowed),
       .levels        (levels),
       .half          (half),
       .level_heights (level_heights),
@@ -350,6 +355,7 @@
   endfunction
 
   logic  [MAX_LEVELS-1:0] open;
+  logic  [MAX_LEVELS-1:0] early_open;
   logic  [MAX_LEVELS-1:0] rules_met;
   rows_t [MAX_LEVELS-1:0] next_row;
 
@@ -359,6 +365,7 @@
       logic  i_ok;
       logic  j_ok;
       logic  coarse_ok;
+      logic  chosen_ok;
       logic  free_ok;
       logic  prior_ok;
       row = rows_t'(u_ready.next_row[level]);
@@ -367,9 +374,12 @@
       j_ok = j_have[level] >=
           smaller(row + rows_t'(half) + rows_t'(v_rows(level) + 2), level_heights[level]);
       coarse_ok = 1'b1;
+      chosen_ok = 1'b1;
       if (level + 1 < MAX_LEVELS) begin
         if (level + 1 < int'(levels)) begin
           coarse_ok = rows_t'(done_rows[level+1]) >=
+              smaller((row + 1'b1) / 2 + 1'b1, level_heights[level+1]);
+          chosen_ok = rows_t'(u_ready.next_row[level+1]) >=
               smaller((row + 1'b1) / 2 + 1'b1, level_heights[level+1]);
         end
       end
@@ -383,8 +393,11 @@
       end
       prior_ok = LEVEL_W'(level) != coarsest
           || !(prior_use && prior_have <= row) && !(prior_enable && prior_taken >= PRIOR_ROW_BUFFERS);
-      rules_met[level] = i_ok && j_ok && coarse_ok && free_ok && prior_ok;
+      rules_met[level] = i_ok && j_ok && (coarse_ok || early_allowed && chosen_ok) && free_ok
+          && prior_ok;
       open[level] = level < int'(levels) && row < rows_t'(level_heights[level]) && rules_met[level];
+      early_open[level] = level < int'(levels) && row < rows_t'(level_heights[level]) && i_ok
+          && j_ok && chosen_ok && free_ok && prior_ok;
     end
   end
 
@@ -544,4 +557,7 @@
     p_ready_current :
     assert property (@(posedge clk) disable iff (!rst_n)
         !running || u_ready.holdoff > 3'd2 || !u_ready.ready[level] || open[level]);
+    p_early_current :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !running || u_ready.holdoff > 3'd2 || !u_ready.early[level] || early_open[level]);
   end

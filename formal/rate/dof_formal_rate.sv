@@ -27,6 +27,8 @@ module dof_formal_rate
 
   localparam int unsigned HISTORY = LATENCY_MAX;
   localparam int unsigned COUNT_W = 12;
+  // depth of the issue queue of dof_sched_issue
+  localparam int unsigned QUEUE_GROUPS = 8;
 
   // reset in the first cycle; the proof starts from the declared value, and
   // this top is never built
@@ -154,7 +156,8 @@ module dof_formal_rate
   logic        [         MAX_LEVELS-1:0] coarse_row_done;
 
   logic [COUNT_W-1:0] pass_minimum;
-  // flow row buffers are outside this proof
+  // Flow row buffers are outside this proof. Every coarse row counts as
+  // complete, because the environment offers groups of any row.
   logic               buffer_take;
 
   dof_sched_issue u_issue (
@@ -178,6 +181,9 @@ module dof_formal_rate
       .prepare_buffer (prepare_buffer),
       .prepare_group  (prepare_group),
       .prepare_ready  (prepare_ready),
+      .coarsest       (LEVEL_W'(levels - 1'b1)),
+      .level_heights  (level_heights),
+      .done_rows      (level_heights),
       .guess_ready    (guess_ready),
       .guess_buffer   (guess_buffer),
       .guess_index    (guess_index),
@@ -321,14 +327,14 @@ module dof_formal_rate
   p_current_count :
   assert property (@(posedge clk) disable iff (!rst_n)
       !u_issue.current_valid || current_count != '0 && current_count <= COUNT_W'(GROUP_PIX));
-  for (genvar index = 0; index < 4; index++) begin : g_queue
+  for (genvar index = 0; index < QUEUE_GROUPS; index++) begin : g_queue
     p_queue_count :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(u_issue.queued) <= index || u_issue.queue[index].group.count != '0
         && 32'(u_issue.queue[index].group.count) <= GROUP_PIX);
   end
   p_queued_room :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_issue.queued) <= 4);
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(u_issue.queued) <= QUEUE_GROUPS);
 
   // The solver answers every outstanding context, and a guess in preparation
   // belongs to the head of the queue. The proof's reader cannot name the enum
@@ -357,7 +363,7 @@ module dof_formal_rate
   assert property (@(posedge clk) disable iff (!rst_n)
       !u_issue.current_valid || !u_issue.next_valid
       || u_issue.next_entry.base == u_issue.current.base + CTX_W'(u_issue.current.group.count));
-  for (genvar index = 0; index + 1 < 4; index++) begin : g_queue_ring
+  for (genvar index = 0; index + 1 < QUEUE_GROUPS; index++) begin : g_queue_ring
     p_queue_ring :
     assert property (@(posedge clk) disable iff (!rst_n)
         32'(u_issue.queued) <= index + 1 || u_issue.queue[index+1].base ==
