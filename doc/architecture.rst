@@ -277,9 +277,11 @@ G-side fields and its reciprocal were written since its last release by the
 tensor accepted into it last, and that the first issue of the pixel came after
 that tensor.
 
-Sched announces groups to dof_grad up to four ahead of the issuing group,
+Sched announces groups to dof_grad up to eight ahead of the issuing group,
 so the tensors and G side of the next groups are solved while the current
-group issues. The coarse guesses of the next two groups are built ahead, each
+group issues. A group takes about 90 cycles from its announcement to its
+first solved tensor, which eight groups of a narrow frame cover and four did
+not (a level-0 row of 17 pixels is a group of 16 and a group of 1). The coarse guesses of the next two groups are built ahead, each
 into one of four guess buffers taken in turn, so the buffer of a group being
 built is never the one that the current group reads. Building only the next
 group cost the group after every short group (the last group of a row) up to
@@ -288,6 +290,17 @@ started. The
 lookahead relies on dof_grad passing a column sum on only once its Ix/Iy word
 is in the store (see Storage). Without that hold the warp read unknown Ix/Iy
 words and the top level wrote wrong flow words of translate_160x90_l4.
+
+When no row is ready and fewer than four groups wait in the issue queue, the
+ready unit chooses an early row, whose coarse rows are chosen but not yet
+complete, and the coarse build of its groups waits for those rows. dof_grad then runs a row's pass, and the preload passes of a
+level's first row, while the coarse rows above it issue. Without it the first
+row of each level at a frame start waited for the coarser row, then for the
+preload and for its first tensor, one level after the other. With a longer
+queue an early row is not taken, because it would hold up the rows behind it
+at the head of the queue while its coarse rows finish (top_line_rate_w11_k3
+ran at 1,990.6 cycles per line against 1,974 when early rows were taken with
+any queue).
 
 A level-0 row takes its flow row buffer at its first slot. The ready unit may
 choose a level-0 row up to two rows ahead of the buffers (FLOW_GRANT_ROWS) when
@@ -300,8 +313,9 @@ per input line with LINE_CYCLES at W = 5, 7, 9 and 11 and K = 1 to 3. The
 sched tests take each frame from its first issue to its last level-0 row and
 allow 1 % above LINE_CYCLES plus 200 cycles per frame. The top-level tests
 take the middle rows of the frame and allow 1 %. The figures below were
-measured in the simulator by ``make test``, with one figure per frame where
-the test runs two frames that differ.
+measured by ``make test`` under Verilator (sched tests) and in the simulator
+(top-level tests), with one figure per frame where the test runs two frames
+that differ.
 
 .. list-table::
    :header-rows: 1
@@ -312,11 +326,11 @@ the test runs two frames that differ.
      - LINE_CYCLES
      - Result
    * - sched_line_rate_128x96_l3_w5_k1
-     - 348.5, 349.1
+     - 347.1, 347.6
      - 347
      - pass
    * - sched_line_rate_120x96_l4_w7_k1
-     - 329.6, 330.3
+     - 331.1, 330.6
      - 329
      - pass
    * - sched_line_rate_120x96_l2_w9_k1
@@ -324,11 +338,11 @@ the test runs two frames that differ.
      - 460
      - pass
    * - sched_line_rate_128x96_l4_w11_k1
-     - 521.5
+     - 523.5, 522.5
      - 521
      - pass
    * - sched_line_rate_120x96_l4_w5_k2
-     - 723.5
+     - 724.0, 725.0
      - 724
      - pass
    * - sched_line_rate_128x96_l3_w7_k2
@@ -352,7 +366,7 @@ the test runs two frames that differ.
      - 842
      - pass
    * - sched_line_rate_120x96_l4_w9_k3
-     - 1529.7
+     - 1530.2, 1531.2
      - 1530
      - pass
    * - sched_line_rate_128x96_l3_w11_k3
@@ -360,23 +374,23 @@ the test runs two frames that differ.
      - 1544
      - pass
    * - top_line_rate_w5_k1
-     - 259.9
+     - 258.3
      - 260
      - pass
    * - top_line_rate_w5_k3
-     - 853.9
+     - 847.7
      - 854
      - pass
    * - top_line_rate_w7_k2
-     - 556.9
+     - 553.0
      - 557
      - pass
    * - top_line_rate_w9_k1
-     - 652.6
+     - 652.3
      - 651
      - pass
    * - top_line_rate_w9_k2
-     - 777.9
+     - 772.5
      - 778
      - pass
    * - top_line_rate_w11_k1
@@ -384,7 +398,7 @@ the test runs two frames that differ.
      - 386
      - pass
    * - top_line_rate_w11_k3
-     - 1973.8
+     - 1967.3
      - 1974
      - pass
 
@@ -396,66 +410,64 @@ of 16 pixels. Those waits made sched_line_rate_120x96_l4_w7_k1 (344.0 to
 345.3 cycles per line), top_line_rate_w5_k1 (266.1) and top_line_rate_w9_k1
 (657.8) miss their allowance.
 
-Narrow frames at four levels still fall behind. In top_hunt_narrow_rate
-(17 x 512, L = 4, W = 11, K = 1, line period 104 cycles, fixed memory latency
-of 20 cycles) the stream sees no backpressure in either frame, but the row
-latency of frame 0 grows from 71.9 to 114.5 line periods over 441 rows, so the
-back end sustains about 114 cycles per input line against a LINE_CYCLES of 71.
-Before the guesses of two groups were built ahead the latency grew to 134.2
-line periods (about 119 cycles per line). A trace of the issue unit in one run
-of that test at that time, over cycles 20,000 to 60,000 of frame 0, charges
-the slots in which the head of the issue queue could not start as follows.
+Narrow frames at four levels are where the back end comes closest to the
+stream, because every row is short against the fixed latencies of the issue
+side. At a frame start the first row of each level used to wait for the
+coarser row above it to complete, then for dof_grad's preload passes of its
+level (``2 h W_l`` cycles) and for its first tensor, one level after the
+other, so the first level-0 slot of a 17 x 96 frame came 879 cycles after the
+back end took the frame. With early rows it comes 515 cycles after, because
+the first rows of all four levels reach dof_grad at once. In the rest of the
+frame a group takes about 90 cycles from its announcement to its first solved
+tensor, which four queued groups of a 17-pixel frame did not cover and eight
+do. The statistics are passed on 20 cycles after the last word (see
+Statistics), so a frame ends about 80 cycles after its last slot.
+
+The stream rate tests stream frames 1 and 2 at LINE_CYCLES plus 1 % with 16
+line periods of vertical blanking and check that the worst row latency does
+not grow from frame 1 to frame 2 by more than half a line period. The figures
+below were measured in the simulator at a fixed memory latency of 20 cycles
+(param_width320_stream_rate_17x96 at a random latency of 20 to 120 cycles).
 
 .. list-table::
    :header-rows: 1
-   :widths: 70 30
+   :widths: 40 15 15 30
 
-   * - Slot start at which the head group could not start
-     - Slots
-   * - its first tensor not yet solved by the G side (or not yet delivered by dof_grad)
-     - 3,457
-   * - its first coarse guess not yet written
-     - 706
-   * - issue queue empty
-     - 1,064
-   * - groups started in the window
-     - 977
+   * - Test
+     - LINE_CYCLES
+     - Line period
+     - Worst row latency, frames 1 and 2 (line periods)
+   * - top_stream_rate_17x96_l4_w11_k1
+     - 71
+     - 72
+     - 82.93, 82.40
+   * - top_stream_rate_32x96_l4_w11_k1
+     - 131
+     - 133
+     - 76.83, 76.32
+   * - param_width320_stream_rate_17x96
+     - 71
+     - 72
+     - 84.25, 84.43
 
-A level-0 row of 17 pixels is a group of 16 and a group of 1, so four queued
-groups hold only about 34 slots (102 cycles) of work. A group starts 75 to 135
-cycles after it enters the queue (medians by level and by position in the
-row), and most of the head's waits are for its first tensor. A copy of the
-design with an issue queue of six groups and dof_grad taking four groups ahead
-instead of two gave the same row latencies to the cycle in this test.
+Frame 2 of 17 x 96 takes the back end 8,024 cycles against the 8,064 cycles
+between frame starts, so it keeps pace with little to spare. In
+top_hunt_narrow_rate (17 x 512, line period 104) the worst row latency is
+74.49 and 74.33 line periods in its two frames.
 
-A second trace, of top_stream_rate_17x96_l4_w11_k1 in the simulator, showed
-where the time went once the back end had fallen behind. dof_grad takes a
-group as soon as it is offered, and its fixed cost per row pass is about 55
-cycles from taking the first group of a row to its first window sum and 68 to
-its first tensor, so a group's first tensor is solved about 91 cycles after it
-enters the queue. With only the next group's guesses built, the group after
-every one-pixel group waited two or three slots for its guess build, which
-started when the one-pixel group did. Those waits were about 10 % of the slots
-(67 of 653 slots in 2,000 cycles). The guesses of the next two groups are now
-built ahead into four buffers, and that wait is gone. In the two 2,000-cycle
-windows after the frame start the head waits for its first tensor in 10 % and
-5 % of the slots, and the worst row latency of the test fell from 118.69 and 148.04 line periods
-(frames 1 and 2) to 109.51 and 133.60. With the guesses built ahead, a copy
-with an issue queue of six groups gave 101.82 and 120.79 and one of eight the
-same, so the four-group queue accounts for part of the remaining loss at 17
-pixels wide. The deeper queue is not part of the design, because the test
-still fails with it and the specification fixes four groups.
-
-The rest is spent once per frame, which LINE_CYCLES does not count. At a frame
-start the first row of each level waits for the coarser row above it, then
-for dof_grad's preload passes of its level (``2 h W_l`` cycles) and for its
-first tensors, so about 420 slots (1,270 cycles) of each frame of 17 x 96 and
-448 slots (1,340 cycles) of each frame of 32 x 96 stay idle. These come to
-about 18 line periods of 72 cycles and 10 of 133 cycles, against a vertical
-blanking of 16 line periods in both tests. At a frame end the statistics are
-done 20 cycles after the last word (see Statistics). Between the two, the head group waits for
-its first tensor or guess in 11 % to 13 % of the slots at 17 pixels wide and
-in about 5 % at 32 pixels wide.
+Taller narrow frames do not keep pace. At a line period of LINE_CYCLES plus
+1 % and 16 line periods of blanking, a 17 x 400 frame takes the back end
+34,551 cycles (about 86 cycles per input line against a LINE_CYCLES of 71),
+and a 24 x 300 frame takes 33,854 (about 113 against 98), so the worst row
+latency grows from frame to frame. Most of the idle slots are rows waiting at
+the head of the issue queue for their coarse rows, which the policy chooses
+just before the first level-0 row that reads them and which the coarse flow
+store holds four rows ahead at most, and the rest are waits for a first tensor
+or guess. A copy with eight coarse rows per level ran the 24 x 300 frame
+slower, and one with the keys of coarse rows lowered by 4 or 8 rows per level
+removed a fifth of those waits at most. The 96-row tests pass because their
+16 line periods of vertical blanking, a sixth of the frame, absorb the idle
+slots.
 
 The group table gives every cycle of a slot WARP_ROWS + 1 window rows. Where
 the slot covers more rows than the window (W = 5, 7 and 9 at WARP_ROWS 4),
