@@ -134,6 +134,12 @@ CASES = {
     "prior_cut2_32x16_l4": ("translate", 32, 16, 12, 4, 1, 1, False, 0, 421),
     "prior_cut7_31x18_l1": ("translate", 31, 18, 12, 1, 0, 2, False, 0, 422),
     "prior_levels_27x17": ("translate", 27, 17, 12, 2, 1, 1, False, 0, 423),
+    "stats_17x8_l1": ("translate", 17, 8, 12, 1, 1, 2, False, 215, 601),
+    "stats_17x8_l1_median": ("translate", 17, 8, 12, 1, 1, 2, True, 215, 601),
+    "stats_23x13_l3": ("rotate", 23, 13, 8, 3, 2, 1, True, 219, 602),
+    "stats_23x13_l3_nomedian": ("rotate", 23, 13, 8, 3, 2, 1, False, 219, 602),
+    "stats_64x8_l4": ("two_object", 64, 8, 12, 4, 3, 1, False, 223, 603),
+    "stats_16x9_l2": ("translate", 16, 9, 12, 2, 0, 3, True, 210, 604),
 }
 
 # full-size cases, written only when named and never committed
@@ -280,6 +286,14 @@ OPTIONS = {
     "prior_levels_27x17": {"prior_enable": True, "frames": 4, "velocity": (2.0, 1.0),
                            "frame_configs": [{"levels": 2}, {"levels": 3}, {"levels": 3},
                                              {"levels": 3}]},
+    # Scene times out of order, so that the motion changes sign and size from frame to frame
+    # and no two frames share their statistics. Thresholds leave some tiles without a valid word.
+    **{name: {"frames": 6, "frame_order": (0, 1, 0, 2, 1, 3), "velocity": (1.3, -0.7)}
+       for name in ("stats_17x8_l1", "stats_17x8_l1_median", "stats_16x9_l2")},
+    **{name: {"frames": 6, "frame_order": (0, 1, 0, 2, 1, 3), "scene_options": {"degrees": 3.0}}
+       for name in ("stats_23x13_l3", "stats_23x13_l3_nomedian")},
+    "stats_64x8_l4": {"frames": 6, "frame_order": (0, 1, 0, 2, 1, 3), "scene_options": {
+        "background": (-45.0, 21.0), "foreground": (75.0, -15.0)}},
 }
 
 # stream faults of a case. A short line is padded with its last pixel before the model runs,
@@ -297,6 +311,7 @@ FAULTS = {
     "abort_pad_38x13_l1": {"cut_frame": 1, "cut_rows": 4},
     "prior_cut2_32x16_l4": {"cut_frame": 2, "cut_rows": 2},
     "prior_cut7_31x18_l1": {"cut_frame": 2, "cut_rows": 7},
+    "stats_23x13_l3": {"cut_frame": 1, "cut_rows": 6},
 }
 
 
@@ -483,7 +498,10 @@ def generate(name, entry, out_dir, v_range):
         scene_options["velocity"] = tuple(speed * scale for speed in options["velocity"])
     scene = scenes.SCENES[scene_name](width, height, seed, **scene_options)
     upper_seed = seed + 1000 if bits == 8 else None
-    tdata = scenes.frames(scene, count, bits, upper_seed)
+    order = options.get("frame_order", range(count))
+    assert len(order) == count, name
+    rendered = scenes.frames(scene, max(order) + 1, bits, upper_seed)
+    tdata = [rendered[time].copy() for time in order]
     if options.get("repeat_first"):
         tdata[2] = tdata[0].copy()
     faults = FAULTS.get(name, {})
