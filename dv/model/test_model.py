@@ -431,6 +431,35 @@ class Output(unittest.TestCase):
         self.assertEqual(int(tile_y[7, 7]), 7)
         self.assertEqual(int(np.abs(tile_x).sum()), 3)
 
+    def test_stats_rounding_and_grid(self):
+        # 17x9: tile columns of two or three pixels, tile rows of one or two rows
+        out_x = np.zeros((9, 17), dtype=np.int64)
+        out_y = np.zeros((9, 17), dtype=np.int64)
+        conf = np.zeros((9, 17), dtype=np.int64)
+        out_x[0, 0:3], conf[0, 0:3] = (-1, -1, -2), 1
+        out_y[0, 0:3] = (-2, -2, -1)
+        out_x[1, 3:5], conf[1, 3:5] = (-2, -3), 9
+        out_y[1, 3:5] = (-1, 0)
+        out_x[8, 16], out_y[8, 16], conf[8, 16] = 4064, -992, 1
+        count, tile_x, tile_y = model.stats(model.pack_words(out_x, out_y, conf))
+        self.assertEqual(count, 6)
+        self.assertEqual(model.tile_index(17).tolist(),
+                         [0, 0, 0, 1, 1, 2, 2, 3, 3, 4, 4, 5, 5, 6, 6, 7, 7])
+        self.assertEqual(model.tile_index(9).tolist(), [0, 0, 1, 2, 3, 4, 5, 6, 7])
+        # -4/3 and -5/3 round to -1 and -2, -5/2 and -1/2 half up to -2 and 0
+        self.assertEqual((int(tile_x[0, 0]), int(tile_y[0, 0])), (-1, -2))
+        self.assertEqual((int(tile_x[0, 1]), int(tile_y[0, 1])), (-2, 0))
+        self.assertEqual((int(tile_x[7, 7]), int(tile_y[7, 7])), (4064, -992))
+        self.assertEqual(int(np.count_nonzero(tile_x)), 3)
+
+        # a frame cut after 2 rows keeps the grid of its configured height
+        count, tile_x, tile_y = model.stats(model.pack_words(out_x[:2], out_y[:2], conf[:2]), 9)
+        self.assertEqual(count, 5)
+        self.assertEqual(int(tile_x[0, 1]), -2)
+        self.assertEqual(int(np.count_nonzero(tile_x[1:])), 0)
+        count, tile_x, tile_y = model.stats(model.pack_words(out_x[:2], out_y[:2], conf[:2]))
+        self.assertEqual(int(tile_x[4, 1]), -2)
+
 
 class RowSchedule(unittest.TestCase):
     def small(self, **options):
