@@ -311,7 +311,7 @@ FAULTS = {
     "abort_pad_38x13_l1": {"cut_frame": 1, "cut_rows": 4},
     "prior_cut2_32x16_l4": {"cut_frame": 2, "cut_rows": 2},
     "prior_cut7_31x18_l1": {"cut_frame": 2, "cut_rows": 7},
-    "stats_23x13_l3": {"cut_frame": 1, "cut_rows": 6},
+    "stats_23x13_l3": {"cut_frame": 2, "cut_rows": 6},
 }
 
 
