@@ -377,9 +377,10 @@ task automatic test_stats_rule();
   check_counters_all(frames.size(), frames.size() - 1, 0, 0, 0, 1, 0, "at the end");
 endtask
 
-// Frames that end without statistics leave them in place: an abort, then a frame without a
-// reference, a truncated frame and the frame after it, and a pending frame dropped while a
-// complete frame is in the back end. The case needs a cut of frame 1 and three frames.
+// Frames that end without statistics leave them in place, and a truncated frame clears the
+// tiles below its cut. Frame 2 is cut after a complete frame, an abort lands once most tile rows
+// of frame 5 are complete, and frame 6 without a reference is cut after two rows. Frame 10, a
+// lone start beat, is dropped while pending behind frame 9. The case needs a cut of frame 2.
 task automatic test_stats_keep();
   dof_tb_expect frame;
   dof_tb_expect after;
@@ -390,8 +391,8 @@ task automatic test_stats_keep();
   int stream;
   int next;
   setup_recovery(1'b0);
-  if (test_case.cut_frame != 1 || test_case.frames < 3) begin
-    fail($sformatf("case %s has no cut of frame 1 or fewer than three frames", case_name));
+  if (test_case.cut_frame != 2 || test_case.frames < 3) begin
+    fail($sformatf("case %s has no cut of frame 2", case_name));
     return;
   end
   stats_start_poll();
@@ -408,38 +409,17 @@ task automatic test_stats_keep();
   end
   stats_expect_held(1, "after frame 1");
 
-  // frame 2 aborted half way
-  rows_paused = 1'b1;
-  stream = queue_stream(test_case, 2, vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 2, next++, DOF_OUTCOME_ABORTED);
-  wait_row_accepted(stream, test_case.height / 2);
-  reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
-  wait_stream_done();
-  stats_frame_end(frame, 1);
-  wait_drain_end(DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK, "of frame 2");
-  stats_expect_held(1, "after the drain of the aborted frame 2");
-  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
-  u_dram.memory.clear_log();
-  scoreboard.reset_rows();
-  rows_paused = 1'b0;
-
-  // frame 3 without a reference, frame 4 cut, frame 5 without a reference, frame 6 complete
-  stream = queue_stream(test_case, 0, vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 0, next++, DOF_OUTCOME_NO_REFERENCE);
-  stats_register(frame);
-  stats_frame_end(frame);
-  stats_expect_held(3, "after frame 3 without a reference");
-
+  // frame 2 cut inside tile row 3, frame 3 without a reference, frame 4 complete
   faults = clean();
   faults.cut_rows = test_case.cut_rows;
-  stream = queue_stream(test_case, 1, vblank_lines, faults);
-  frame = expect_end(test_case, layout, stream, 1, next++, DOF_OUTCOME_TRUNCATED, 1'b1);
+  stream = queue_stream(test_case, 2, vblank_lines, faults);
+  frame = expect_end(test_case, layout, stream, 2, next++, DOF_OUTCOME_TRUNCATED, 1'b1);
   stats_register(frame);
   stream = queue_stream(test_case, 0, vblank_lines, clean());
   after = expect_end(test_case, layout, stream, 0, next++, DOF_OUTCOME_NO_REFERENCE);
   stats_register(after);
   stats_frame_end(frame);
-  stats_expect_held(4, "after the truncated frame 4");
+  stats_expect_held(2, "after the truncated frame 2");
   stats_frame_end(after);
 
   stream = queue_stream(test_case, 1, vblank_lines, clean());
@@ -447,7 +427,45 @@ task automatic test_stats_keep();
   stats_register(frame);
   stats_frame_end(frame);
 
-  // frame 7 complete, frame 8 a lone start beat dropped while pending by frame 9
+  // frame 5 aborted with nine flow rows complete
+  rows_paused = 1'b1;
+  stream = queue_stream(test_case, 2, vblank_lines, clean());
+  frame = expect_end(test_case, layout, stream, 2, next++, DOF_OUTCOME_ABORTED);
+  limit = cycle + frame_limit(test_case.height);
+  do begin
+    reg_read(DOF_ROW_PROGRESS_OFFSET, value);
+  end while (!(int'(value[31:16]) == frame.number && int'(value[11:0]) >= 9) && cycle < limit);
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
+  $display("ABORT at cycle %0d with ROW_PROGRESS 0x%08h", u_apb.done_cycle, value);
+  wait_stream_done();
+  stats_frame_end(frame, 4);
+  wait_drain_end(DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK, "of frame 5");
+  stats_expect_held(4, "after the drain of the aborted frame 5");
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  u_dram.memory.clear_log();
+  scoreboard.reset_rows();
+  rows_paused = 1'b0;
+
+  // frame 6 without a reference cut after two rows, frame 7 without a reference, frame 8 complete
+  faults = clean();
+  faults.cut_rows = 2;
+  stream = queue_stream(test_case, 0, vblank_lines, faults);
+  frame = drop_expect_cut(test_case, stream, 0, next++, DOF_OUTCOME_TRUNCATED, 2, 0);
+  scoreboard.expect_rows(stream, frame.number, test_case.width, frame.rows, layout);
+  stats_register(frame);
+  stream = queue_stream(test_case, 0, vblank_lines, clean());
+  after = expect_end(test_case, layout, stream, 0, next++, DOF_OUTCOME_NO_REFERENCE);
+  stats_register(after);
+  stats_frame_end(frame);
+  stats_expect_held(6, "after the truncated frame 6 without a reference");
+  stats_frame_end(after);
+
+  stream = queue_stream(test_case, 1, vblank_lines, clean());
+  frame = expect_end(test_case, layout, stream, 1, next++, DOF_OUTCOME_COMPLETE);
+  stats_register(frame);
+  stats_frame_end(frame);
+
+  // frame 9 complete, frame 10 a lone start beat dropped while pending by frame 11
   stream = queue_stream(test_case, 2, vblank_lines, clean());
   frame = expect_end(test_case, layout, stream, 2, next++, DOF_OUTCOME_COMPLETE);
   stats_register(frame);
@@ -462,18 +480,18 @@ task automatic test_stats_keep();
   end while (value !== record(dropped.number, DOF_OUTCOME_DROPPED) && cycle < limit &&
              irq_frame !== 1'b1);
   if (value === record(dropped.number, DOF_OUTCOME_DROPPED)) begin
-    stats_expect_held(6, "after the drop of frame 8 while frame 7 is in the back end");
+    stats_expect_held(8, "after the drop of frame 10 while frame 9 is in the back end");
     reg_expect(DOF_LAST_FRAME_OFFSET, record(dropped.number, DOF_OUTCOME_DROPPED),
                "LAST_FRAME after the statistics read");
   end else begin
-    fail($sformatf("LAST_FRAME 0x%08h, frame 8 not dropped while frame 7 is in the back end",
+    fail($sformatf("LAST_FRAME 0x%08h, frame 10 not dropped while frame 9 is in the back end",
                    value));
   end
   stats_frame_end(frame);
   check_frame_pyramid(dropped);
   stats_frame_end(after);
 
-  // frame 10 complete
+  // frame 12 complete
   stream = queue_stream(test_case, 1, vblank_lines, clean());
   frame = expect_end(test_case, layout, stream, 1, next++, DOF_OUTCOME_COMPLETE);
   stats_register(frame);
@@ -481,8 +499,8 @@ task automatic test_stats_keep();
 
   wait_idle();
   stats_stop_poll();
-  stats_expect_held(10, "at the end");
+  stats_expect_held(12, "at the end");
   stats_check_reads();
   check_log_empty();
-  check_counters_all(11, 4, 1, 1, 1, 4, 0, "at the end");
+  check_counters_all(13, 5, 2, 1, 1, 4, 0, "at the end");
 endtask
