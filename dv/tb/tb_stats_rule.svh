@@ -377,10 +377,48 @@ task automatic test_stats_rule();
   check_counters_all(frames.size(), frames.size() - 1, 0, 0, 0, 1, 0, "at the end");
 endtask
 
+// A frame of the case aborted once ROW_PROGRESS shows rows of it complete. The statistics of
+// frame held must stay in place.
+task automatic stats_abort(int case_frame, int number, int rows, int held);
+  dof_tb_expect frame;
+  logic [31:0] value;
+  longint unsigned limit;
+  int stream;
+  rows_paused = 1'b1;
+  stream = queue_stream(test_case, case_frame, vblank_lines, clean());
+  frame = expect_end(test_case, layout, stream, case_frame, number, DOF_OUTCOME_ABORTED);
+  limit = cycle + frame_limit(test_case.height);
+  do begin
+    reg_read(DOF_ROW_PROGRESS_OFFSET, value);
+  end while (!(int'(value[31:16]) == number && int'(value[11:0]) >= rows) && cycle < limit);
+  reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
+  $display("ABORT at cycle %0d with ROW_PROGRESS 0x%08h", u_apb.done_cycle, value);
+  wait_stream_done();
+  stats_frame_end(frame, held);
+  wait_drain_end(DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK, $sformatf("of frame %0d", number
+                 ));
+  stats_expect_held(held, $sformatf("after the drain of the aborted frame %0d", number));
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  u_dram.memory.clear_log();
+  scoreboard.reset_rows();
+  rows_paused = 1'b0;
+endtask
+
+task automatic stats_complete(int case_frame, int number, int unsigned blank_lines,
+                              logic [31:0] outcome);
+  dof_tb_expect frame;
+  int stream;
+  stream = queue_stream(test_case, case_frame, blank_lines, clean());
+  frame = expect_end(test_case, layout, stream, case_frame, number, outcome);
+  stats_register(frame);
+  stats_frame_end(frame);
+endtask
+
 // Frames that end without statistics leave them in place, and a truncated frame clears the
-// tiles below its cut. Frame 2 is cut after a complete frame, an abort lands once most tile rows
-// of frame 5 are complete, and frame 6 without a reference is cut after two rows. Frame 10, a
-// lone start beat, is dropped while pending behind frame 9. The case needs a cut of frame 2.
+// tiles below its cut. Frame 2 is cut after a complete frame. Frame 5 is aborted once most of
+// its tile rows are complete, and frame 6 without a reference is cut after two rows. Frame 9
+// is aborted inside tile row 0, whose sums must not reach frame 10. Frame 13, a lone start
+// beat, is dropped while pending behind frame 12. The case needs a cut of frame 2.
 task automatic test_stats_keep();
   dof_tb_expect frame;
   dof_tb_expect after;
@@ -389,90 +427,59 @@ task automatic test_stats_keep();
   faults_t faults;
   longint unsigned limit;
   int stream;
-  int next;
   setup_recovery(1'b0);
   if (test_case.cut_frame != 2 || test_case.frames < 3) begin
     fail($sformatf("case %s has no cut of frame 2", case_name));
     return;
   end
   stats_start_poll();
-  next = 0;
 
-  // frames 0 and 1
-  for (int index = 0; index < 2; index++) begin
-    stream = queue_stream(test_case, index, (index == 0) ? first_vblank_lines : vblank_lines,
-                          clean());
-    frame = expect_end(test_case, layout, stream, index, next++,
-                       (index == 0) ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE);
-    stats_register(frame);
-    stats_frame_end(frame);
-  end
+  // frames 0 and 1, frame 2 cut inside tile row 3, frame 3 without a reference, frame 4
+  stats_complete(0, 0, first_vblank_lines, DOF_OUTCOME_NO_REFERENCE);
+  stats_complete(1, 1, vblank_lines, DOF_OUTCOME_COMPLETE);
   stats_expect_held(1, "after frame 1");
-
-  // frame 2 cut inside tile row 3, frame 3 without a reference, frame 4 complete
   faults = clean();
   faults.cut_rows = test_case.cut_rows;
   stream = queue_stream(test_case, 2, vblank_lines, faults);
-  frame = expect_end(test_case, layout, stream, 2, next++, DOF_OUTCOME_TRUNCATED, 1'b1);
+  frame = expect_end(test_case, layout, stream, 2, 2, DOF_OUTCOME_TRUNCATED, 1'b1);
   stats_register(frame);
   stream = queue_stream(test_case, 0, vblank_lines, clean());
-  after = expect_end(test_case, layout, stream, 0, next++, DOF_OUTCOME_NO_REFERENCE);
+  after = expect_end(test_case, layout, stream, 0, 3, DOF_OUTCOME_NO_REFERENCE);
   stats_register(after);
   stats_frame_end(frame);
   stats_expect_held(2, "after the truncated frame 2");
   stats_frame_end(after);
+  stats_complete(1, 4, vblank_lines, DOF_OUTCOME_COMPLETE);
 
-  stream = queue_stream(test_case, 1, vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 1, next++, DOF_OUTCOME_COMPLETE);
-  stats_register(frame);
-  stats_frame_end(frame);
-
-  // frame 5 aborted with nine flow rows complete
-  rows_paused = 1'b1;
-  stream = queue_stream(test_case, 2, vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 2, next++, DOF_OUTCOME_ABORTED);
-  limit = cycle + frame_limit(test_case.height);
-  do begin
-    reg_read(DOF_ROW_PROGRESS_OFFSET, value);
-  end while (!(int'(value[31:16]) == frame.number && int'(value[11:0]) >= 9) && cycle < limit);
-  reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
-  $display("ABORT at cycle %0d with ROW_PROGRESS 0x%08h", u_apb.done_cycle, value);
-  wait_stream_done();
-  stats_frame_end(frame, 4);
-  wait_drain_end(DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK, "of frame 5");
-  stats_expect_held(4, "after the drain of the aborted frame 5");
-  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
-  u_dram.memory.clear_log();
-  scoreboard.reset_rows();
-  rows_paused = 1'b0;
-
-  // frame 6 without a reference cut after two rows, frame 7 without a reference, frame 8 complete
+  // frame 5 aborted, frame 6 without a reference cut after two rows, frame 7, frame 8
+  stats_abort(2, 5, 9, 4);
   faults = clean();
   faults.cut_rows = 2;
   stream = queue_stream(test_case, 0, vblank_lines, faults);
-  frame = drop_expect_cut(test_case, stream, 0, next++, DOF_OUTCOME_TRUNCATED, 2, 0);
+  frame = drop_expect_cut(test_case, stream, 0, 6, DOF_OUTCOME_TRUNCATED, 2, 0);
   scoreboard.expect_rows(stream, frame.number, test_case.width, frame.rows, layout);
   stats_register(frame);
   stream = queue_stream(test_case, 0, vblank_lines, clean());
-  after = expect_end(test_case, layout, stream, 0, next++, DOF_OUTCOME_NO_REFERENCE);
+  after = expect_end(test_case, layout, stream, 0, 7, DOF_OUTCOME_NO_REFERENCE);
   stats_register(after);
   stats_frame_end(frame);
   stats_expect_held(6, "after the truncated frame 6 without a reference");
   stats_frame_end(after);
+  stats_complete(1, 8, vblank_lines, DOF_OUTCOME_COMPLETE);
 
-  stream = queue_stream(test_case, 1, vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 1, next++, DOF_OUTCOME_COMPLETE);
-  stats_register(frame);
-  stats_frame_end(frame);
+  // frame 9 aborted in tile row 0, frame 10 without a reference, frame 11
+  stats_abort(2, 9, 1, 8);
+  stats_complete(0, 10, vblank_lines, DOF_OUTCOME_NO_REFERENCE);
+  stats_complete(1, 11, vblank_lines, DOF_OUTCOME_COMPLETE);
 
-  // frame 9 complete, frame 10 a lone start beat dropped while pending by frame 11
+  // frame 12 complete, frame 13 a lone start beat dropped while pending by frame 14
   stream = queue_stream(test_case, 2, vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 2, next++, DOF_OUTCOME_COMPLETE);
+  frame = expect_end(test_case, layout, stream, 2, 12, DOF_OUTCOME_COMPLETE);
   stats_register(frame);
   stream = drop_queue(test_case, 0, 9, 0, 0, 1);
-  dropped = drop_expect_cut(test_case, stream, 0, next++, DOF_OUTCOME_DROPPED, 0, 1);
+  dropped = drop_expect_cut(test_case, stream, 0, 13, DOF_OUTCOME_DROPPED, 0, 1);
   stream = queue_stream(test_case, 0, 0, clean());
-  after = expect_end(test_case, layout, stream, 0, next++, DOF_OUTCOME_NO_REFERENCE);
+  after = expect_end(test_case, layout, stream, 0, 14, DOF_OUTCOME_NO_REFERENCE);
   stats_register(after);
   limit = cycle + frame_limit(test_case.height);
   do begin
@@ -480,27 +487,22 @@ task automatic test_stats_keep();
   end while (value !== record(dropped.number, DOF_OUTCOME_DROPPED) && cycle < limit &&
              irq_frame !== 1'b1);
   if (value === record(dropped.number, DOF_OUTCOME_DROPPED)) begin
-    stats_expect_held(8, "after the drop of frame 10 while frame 9 is in the back end");
+    stats_expect_held(11, "after the drop of frame 13 while frame 12 is in the back end");
     reg_expect(DOF_LAST_FRAME_OFFSET, record(dropped.number, DOF_OUTCOME_DROPPED),
                "LAST_FRAME after the statistics read");
   end else begin
-    fail($sformatf("LAST_FRAME 0x%08h, frame 10 not dropped while frame 9 is in the back end",
+    fail($sformatf("LAST_FRAME 0x%08h, frame 13 not dropped while frame 12 is in the back end",
                    value));
   end
   stats_frame_end(frame);
   check_frame_pyramid(dropped);
   stats_frame_end(after);
-
-  // frame 12 complete
-  stream = queue_stream(test_case, 1, vblank_lines, clean());
-  frame = expect_end(test_case, layout, stream, 1, next++, DOF_OUTCOME_COMPLETE);
-  stats_register(frame);
-  stats_frame_end(frame);
+  stats_complete(1, 15, vblank_lines, DOF_OUTCOME_COMPLETE);
 
   wait_idle();
   stats_stop_poll();
-  stats_expect_held(12, "at the end");
+  stats_expect_held(15, "at the end");
   stats_check_reads();
   check_log_empty();
-  check_counters_all(13, 5, 2, 1, 1, 4, 0, "at the end");
+  check_counters_all(16, 6, 2, 2, 1, 5, 0, "at the end");
 endtask
