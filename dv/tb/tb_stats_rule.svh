@@ -335,11 +335,31 @@ function automatic void stats_check_reads();
   $display("%0d reads dropped because STATS_FRAME changed during them", stats_torn_reads);
 endfunction
 
-// Every frame of the case with the given blanking, the first without a reference
+// Flow write addresses and data refused for cycles once the frame's middle row has arrived,
+// so that the post unit's row buffers fill and the rows in them then end back to back. The
+// other IDs keep the common rates.
+task automatic stats_hold_flow(int stream, int rows, int unsigned cycles);
+  wait_row_accepted(stream, rows / 2);
+  $display("flow writes refused at cycle %0d for %0d cycles", cycle, cycles);
+  foreach (u_dram.class_ready_percent[id]) begin
+    u_dram.class_ready_percent[id] = u_dram.ready_percent;
+    u_dram.class_gap_percent[id] = u_dram.gap_percent;
+  end
+  u_dram.class_ready_percent[DOF_AXI_ID_FLOW] = 0;
+  u_dram.class_rates = 1'b1;
+  repeat (cycles) @(posedge clk);
+  u_dram.class_rates = 1'b0;
+endtask
+
+// Every frame of the case with the given blanking, the first without a reference. With
+// +hold_flow every second frame from frame 2 on has its flow writes held up.
 task automatic test_stats_rule();
   dof_tb_expect frames[$];
+  int unsigned hold_cycles;
   int stream;
   int overlapped;
+  hold_cycles = 0;
+  void'($value$plusargs("hold_flow=%d", hold_cycles));
   setup_recovery(1'b0);
   expect_no_error_irq = 1'b1;
 
@@ -349,6 +369,12 @@ task automatic test_stats_rule();
     frames.push_back(expect_end(test_case, layout, stream, index, index,
                                 (index == 0) ? DOF_OUTCOME_NO_REFERENCE : DOF_OUTCOME_COMPLETE));
     stats_register(frames[index], 1'b1);
+    if (hold_cycles != 0 && index >= 2 && index % 2 == 0) begin
+      fork
+        automatic int held_stream = stream;
+        stats_hold_flow(held_stream, test_case.height, hold_cycles);
+      join_none
+    end
   end
   $display("tiles of the case: %0d negative means that a truncating division would miss, %0d negative halves, %0d empty tiles in frames with valid words",
            stats_floor_tiles, stats_tie_tiles, stats_empty_tiles);
