@@ -298,9 +298,10 @@ task automatic stats_frame_end(dof_tb_expect frame, int held = -1);
       $display("%s: irq_frame %0d cycles after its last input row", frame.name,
                rise - u_stream.row_end[frame.stream][frame.rows-1]);
     end
-    if (rise > last_response + 8192 + 1) begin
-      fail($sformatf("%s: statistics %0d cycles after the last flow write response", frame.name,
-                     rise - 1 - last_response));
+    // the event sets INT_STATUS one cycle before irq_frame, which is seen a cycle later
+    if (rise > last_response + 8192 + 2) begin
+      fail($sformatf("%s: irq_frame %0d cycles after the last flow write response", frame.name,
+                     rise - last_response));
     end
   end
   check_words(frame);
@@ -417,6 +418,9 @@ task automatic stats_abort(int case_frame, int number, int rows, int held);
   do begin
     reg_read(DOF_ROW_PROGRESS_OFFSET, value);
   end while (!(int'(value[31:16]) == number && int'(value[11:0]) >= rows) && cycle < limit);
+  if (!(int'(value[31:16]) == number && int'(value[11:0]) >= rows)) begin
+    fail($sformatf("ROW_PROGRESS 0x%08h, frame %0d never showed %0d rows", value, number, rows));
+  end
   reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
   $display("ABORT at cycle %0d with ROW_PROGRESS 0x%08h", u_apb.done_cycle, value);
   wait_stream_done();
