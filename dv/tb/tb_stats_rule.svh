@@ -536,3 +536,66 @@ task automatic test_stats_keep();
   check_log_empty();
   check_counters_all(16, 6, 2, 2, 1, 5, 0, "at the end");
 endtask
+
+// ABORT a set number of cycles after the last flow write response of frame 1, with frame 2 in
+// the front end and a memory of a few cycles of latency, so that the abort lands while the
+// statistics of frame 1 are still being computed or just after. Frame 1 must end complete with
+// its statistics and frame 2 aborted. Every offset runs from its own engine reset.
+task automatic test_stats_abort_window();
+  dof_tb_expect first;
+  dof_tb_expect middle;
+  logic [31:0] data;
+  logic error;
+  longint unsigned limit;
+  longint unsigned last_response;
+  int offsets[$];
+  int record_index;
+  int stream;
+  // the scoreboard sees a response three cycles after it, so that is the earliest offset
+  offsets = '{3, 4, 6, 8, 10, 12, 16, 24};
+  setup_case();
+
+  foreach (offsets[index]) begin
+    $display("abort %0d cycles after the last flow write response of frame 1", offsets[index]);
+    reset_all();
+    program_registers(1'b0);
+    scoreboard.reset_rows();
+    u_dram.memory.clear_log();
+    rows_paused = 1'b0;
+    stats_expected.delete();
+
+    stream = queue_stream(test_case, 0, first_vblank_lines, clean());
+    first = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
+    stats_register(first);
+    stream = queue_stream(test_case, 1, vblank_lines, clean());
+    middle = expect_end(test_case, layout, stream, 1, 1, DOF_OUTCOME_COMPLETE);
+    stats_register(middle);
+    void'(queue_stream(test_case, 2, 2, clean()));
+    stats_frame_end(first);
+
+    limit = cycle + frame_limit(test_case.height);
+    record_index = -1;
+    while (record_index < 0 && cycle < limit) begin
+      @(negedge clk);
+      record_index = scoreboard.find_finished(middle.stream, middle.number);
+    end
+    if (record_index < 0) begin
+      fail("frame 1 never completed its flow rows");
+      finish_test();
+    end
+    rows_paused = 1'b1;
+    last_response = scoreboard.finished[record_index].done[middle.rows-1];
+    while (cycle + 1 < last_response + longint'(offsets[index])) @(negedge clk);
+    u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, DOF_CMD_ABORT_MASK, 4'hf, 1'b1, data, error);
+    $display("ABORT done %0d cycles after the last flow write response",
+             u_apb.done_cycle - last_response);
+
+    wait_stream_done();
+    wait_drain_end(DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK, "after frame 1");
+    reg_expect(DOF_LAST_FRAME_OFFSET, record(2, DOF_OUTCOME_ABORTED), "LAST_FRAME after the drain");
+    check_counters_all(3, 1, 0, 1, 0, 1, 0, "after the drain");
+    stats_expect_held(1, "after the drain");
+    check_words(middle);
+    check_frame_pyramid(middle);
+  end
+endtask

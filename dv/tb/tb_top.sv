@@ -525,6 +525,7 @@ module tb;
       "edge_stats_reset": test_edge_stats_reset();
       "stats_rule": test_stats_rule();
       "stats_keep": test_stats_keep();
+      "stats_abort_window": test_stats_abort_window();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
