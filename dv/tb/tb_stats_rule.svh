@@ -548,6 +548,7 @@ task automatic test_stats_abort_window();
   logic error;
   longint unsigned limit;
   longint unsigned last_response;
+  longint unsigned abort_cycle;
   int offsets[$];
   int record_index;
   int stream;
@@ -587,11 +588,14 @@ task automatic test_stats_abort_window();
     last_response = scoreboard.finished[record_index].done[middle.rows-1];
     while (cycle + 1 < last_response + longint'(offsets[index])) @(negedge clk);
     u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, DOF_CMD_ABORT_MASK, 4'hf, 1'b1, data, error);
+    abort_cycle = u_apb.done_cycle;
     $display("ABORT done %0d cycles after the last flow write response",
-             u_apb.done_cycle - last_response);
+             abort_cycle - last_response);
 
     wait_stream_done();
     wait_drain_end(DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK, "after frame 1");
+    $display("irq_frame rose %0d cycles after the ABORT",
+             longint'(stats_rise_cycle) - longint'(abort_cycle));
     reg_expect(DOF_LAST_FRAME_OFFSET, record(2, DOF_OUTCOME_ABORTED), "LAST_FRAME after the drain");
     check_counters_all(3, 1, 0, 1, 0, 1, 0, "after the drain");
     stats_expect_held(1, "after the drain");
