@@ -57,12 +57,14 @@ include syn/pnr.mk
 # processors that the other steps leave idle and all of them once those end.
 # make test builds and runs the top-level tests under Verilator with coverage,
 # and make coverage takes their data from it. The wall-clock and processor time
-# of every step go to $(BUILD)/ci_times.txt and close the log.
+# of every step go to $(BUILD)/ci_times.txt and close the log. Each step reads
+# its processor time in a subshell of its own, because a shell that reaps the
+# proofs in the background adds their time to the step that is running then.
 CI_FORMAL_JOBS ?= $(JOBS)
 CI_FORMAL_NICE ?= 10
 CI_TIMES := $(BUILD)/ci_times.txt
-# user and system seconds of the children that the shell has waited for, from the second
-# line of the times builtin, which runs in the shell itself so that it sees them
+# user and system seconds of the children that a shell has waited for, from the second
+# line of the times builtin
 CI_CPU_SECONDS := NR == 2 { split($$1, user, "m"); split($$2, kernel, "m"); \
   printf "%d\n", user[1] * 60 + user[2] + kernel[1] * 60 + kernel[2] }
 
@@ -73,9 +75,9 @@ ci: check-tools
 	ci_start=$$(date +%s); \
 	snapshot() { times > $(CI_TIMES).$$1; }; \
 	seconds() { awk '$(CI_CPU_SECONDS)' $(CI_TIMES).$$1; }; \
-	timed() { local name=$$1 start=$$(date +%s) code=0 before; shift; \
-	  snapshot $$name; before=$$(seconds $$name); "$$@" || code=1; snapshot $$name; \
-	  echo "$$name $$(( $$(date +%s) - start )) $$code $$(( $$(seconds $$name) - before ))" >> $(CI_TIMES); \
+	timed() { local name=$$1 start=$$(date +%s) code=0; shift; \
+	  ( status=0; "$$@" || status=1; snapshot $$name; exit $$status ) || code=1; \
+	  echo "$$name $$(( $$(date +%s) - start )) $$code $$(seconds $$name)" >> $(CI_TIMES); \
 	  rm -f $(CI_TIMES).$$name; return $$code; }; \
 	( timed formal nice -n $(CI_FORMAL_NICE) $(MAKE) --no-print-directory formal-ci FORMAL_JOBS=$(CI_FORMAL_JOBS) \
 	  > $(BUILD)/formal_ci.log 2>&1 ) & formal=$$!; \
@@ -118,12 +120,19 @@ lint-%: FORCE
 
 TEST_LISTS = $(wildcard dv/*/tests.list formal/tests.list)
 
+# Unit testbenches compile their fast code at -O0, in a quarter of the processor
+# time of -Os, because most of their runs take under a second. The scheduler
+# testbench keeps -Os, as its runs take five times as long at -O0.
+UNIT_BUILD_OPTIONS := -MAKEFLAGS OPT_FAST=-O0
+UNIT_BUILD_KEEP := dv/sched/sched.f
+
 # Verilator builds carry line coverage, so that make coverage reuses them. The
 # top-level tests registered for Verilator run on the outlined coverage build.
 test:
 	@$(PYTHON) dv/run_tests.py --jobs $(JOBS) --build-jobs $(BUILD_JOBS) --build-timeout 3600 \
 	  --build $(BUILD)/tests --coverage --sim-command '$(SIM_TEST_COMMAND)' --single-simulator \
 	  --top-build --top-options '$(COVERAGE_TOP_OPTIONS)' --top-build-jobs $(COVERAGE_TOP_JOBS) \
+	  --unit-options '$(UNIT_BUILD_OPTIONS)' --unit-options-except '$(UNIT_BUILD_KEEP)' \
 	  $(if $(TESTS),--only '$(TESTS)') $(TEST_LISTS)
 
 elab:
@@ -154,7 +163,8 @@ COVERAGE_TOP_OPTIONS := dv/tb/tb_top.vlt --output-split 3000 --output-split-cfun
 COVERAGE_TOP_JOBS ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
 COVERAGE_RUN = $(PYTHON) dv/coverage.py --build $(BUILD)/tests --jobs $(JOBS) \
   --build-jobs $(BUILD_JOBS) --top-build-jobs $(COVERAGE_TOP_JOBS) \
-  --top-options '$(COVERAGE_TOP_OPTIONS)' $(TEST_LISTS)
+  --top-options '$(COVERAGE_TOP_OPTIONS)' --unit-options '$(UNIT_BUILD_OPTIONS)' \
+  --unit-options-except '$(UNIT_BUILD_KEEP)' $(TEST_LISTS)
 
 coverage:
 	@$(COVERAGE_RUN)

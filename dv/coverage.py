@@ -203,6 +203,10 @@ def main():
     parser.add_argument("--plan", type=Path, default=ROOT / "doc" / "test_plan.rst")
     parser.add_argument("--top-options", default="",
                         help="Verilator options of the top-level build")
+    parser.add_argument("--unit-options", default="",
+                        help="Verilator options of every other build, as in make test")
+    parser.add_argument("--unit-options-except", default="",
+                        help="file lists whose builds do not take --unit-options")
     parser.add_argument("--known", type=Path, default=ROOT / "dv" / "known_issues.txt")
     parser.add_argument("--exclusions", type=Path, default=ROOT / "dv" / "coverage_exclusions.txt")
     parser.add_argument("--build", default="build/tests")
@@ -251,6 +255,8 @@ def main():
                                         arguments.top_build_jobs, arguments.timeout_scale)
         else:
             test.timeout *= arguments.timeout_scale
+    run_tests.add_build_options([test for test, _, _ in chosen], shlex.split(arguments.unit_options),
+                                arguments.unit_options_except.split())
     needed = {}
     for test, top_level, _ in sorted(chosen, key=lambda item: not item[1]):
         if top_level or not arguments.top_build_only:

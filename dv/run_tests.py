@@ -49,6 +49,8 @@ class Test:
     opt_large: str = ""
     build_jobs: int = 0
     sim_files: str = ""
+    outlined: bool = False
+    build_options: list = field(default_factory=list)
 
 
 @dataclass
@@ -175,7 +177,16 @@ def move_to_top_build(test, top_files, outlined_files, top_options, build_jobs, 
     test.compile_options = list(top_options)
     test.build_jobs = build_jobs
     test.timeout *= timeout_scale
+    test.outlined = True
     return True
+
+
+def add_build_options(tests, options, kept_lists=()):
+    """Verilator options of every build but the outlined top level, those with opt_fast and
+    those of the kept file lists."""
+    for test in tests:
+        if not test.outlined and not test.opt_fast and test.files not in kept_lists:
+            test.build_options = list(options)
 
 
 def keep_sim_run(tests):
@@ -271,7 +282,7 @@ class Runner:
         self.large_builds = threading.BoundedSemaphore(arguments.large_builds)
 
     def build_key(self, test):
-        words = [test.files, test.top] + test.compile_options
+        words = [test.files, test.top] + test.compile_options + test.build_options
         if self.arguments.coverage:
             words += COVERAGE_OPTIONS
         if test.opt_large:
@@ -280,15 +291,18 @@ class Runner:
         return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
     def verilator_build(self, test):
-        if test.opt_fast:
-            with self.large_builds:
-                return self.verilator_build_one(test)
-        return self.verilator_build_one(test)
+        try:
+            if test.opt_fast:
+                with self.large_builds:
+                    return self.verilator_build_one(test)
+            return self.verilator_build_one(test)
+        except OSError as error:
+            return self.build_key(test), f"build error: {error}"
 
     def verilator_build_one(self, test):
         key = self.build_key(test)
         folder = self.build / "verilator" / key
-        options = test.compile_options
+        options = test.compile_options + test.build_options
         if test.opt_large:
             options = [word if word != "OPT_FAST=" + test.opt_fast else "OPT_FAST=" + test.opt_large
                        for word in options]
@@ -393,12 +407,16 @@ class Runner:
     def run_one(self, test, tool):
         if not (ROOT / test.files).exists():
             return Result(test, tool, False, f"missing file {test.files}", 0.0, False)
-        if tool == "verilator":
-            passed, reason, seconds = self.run_verilator(test)
-        elif tool == "python":
-            passed, reason, seconds = self.run_python(test)
-        else:
-            passed, reason, seconds = self.run_sim(test)
+        # a full disk fails the run rather than the runner
+        try:
+            if tool == "verilator":
+                passed, reason, seconds = self.run_verilator(test)
+            elif tool == "python":
+                passed, reason, seconds = self.run_python(test)
+            else:
+                passed, reason, seconds = self.run_sim(test)
+        except OSError as error:
+            return Result(test, tool, False, f"could not run: {error}", 0.0, False)
         ran = not re.match(r"(build |time-out|could not run|not built|no simulator)", reason)
         return Result(test, tool, passed, reason, seconds, ran)
 
@@ -435,6 +453,10 @@ def main():
     parser.add_argument("--top-build-jobs", type=int, default=2)
     parser.add_argument("--top-timeout-scale", type=int, default=2,
                         help="factor on the time-out of a top-level test under Verilator")
+    parser.add_argument("--unit-options", default="",
+                        help="Verilator options of every build but the outlined top level")
+    parser.add_argument("--unit-options-except", default="",
+                        help="file lists whose builds do not take --unit-options")
     arguments = parser.parse_args()
 
     tests = []
@@ -460,7 +482,6 @@ def main():
     runner = Runner(arguments)
 
     # top-level tests of the default build, outlined as for make coverage
-    top_keys = set()
     movable = [test for test in tests if "verilator" in test.tools
                and test.files == arguments.top_files and not test.compile_options]
     if arguments.top_build and movable:
@@ -469,7 +490,9 @@ def main():
             move_to_top_build(test, arguments.top_files, outlined,
                               shlex.split(arguments.top_options), arguments.top_build_jobs,
                               arguments.top_timeout_scale)
-            top_keys.add(runner.build_key(test))
+    add_build_options(tests, shlex.split(arguments.unit_options),
+                      arguments.unit_options_except.split())
+    top_keys = {runner.build_key(test) for test in tests if test.outlined}
 
     # builds, one per file list, top and compile options, the top level first
     needed = {}
