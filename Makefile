@@ -158,7 +158,7 @@ synth:
 # Line and branch coverage of rtl/ by every Verilator test and every passing
 # top-level test of the default build. The top-level build compiles a copy of
 # the testbench whose tasks are kept out of line (dv/README.rst).
-COVERAGE_TOP_OPTIONS := dv/tb/tb_top.vlt --output-split 3000 --output-split-cfuncs 300 \
+COVERAGE_TOP_OPTIONS := dv/tb/tb_top.vlt dv/coverage_off.vlt --output-split 3000 --output-split-cfuncs 300 \
   -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_SLOW=-O0
 COVERAGE_TOP_JOBS ?= $(if $(filter 1 2 3,$(JOBS)),$(JOBS),4)
 COVERAGE_RUN = $(PYTHON) dv/coverage.py --build $(BUILD)/tests --jobs $(JOBS) \
