@@ -120,7 +120,7 @@ lint-%: FORCE
 
 TEST_LISTS = $(wildcard dv/*/tests.list formal/tests.list)
 
-# Unit testbenches compile their fast code at -O0, in a quarter of the processor
+# Unit testbenches compile their fast code at -O0, in a quarter or less of the processor
 # time of -Os, because most of their runs take under a second. The scheduler
 # testbench keeps -Os, as its runs take five times as long at -O0.
 UNIT_BUILD_OPTIONS := -MAKEFLAGS OPT_FAST=-O0
