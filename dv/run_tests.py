@@ -2,6 +2,7 @@
 """Build and run the registered tests, in parallel, and print one line each."""
 
 import argparse
+import collections
 import concurrent.futures
 import hashlib
 import os
@@ -243,8 +244,45 @@ def run_command(command, timeout, log_path):
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
                 code = None
-    output = log_path.read_text(errors="replace")[len(header):]
-    return code, output, time.monotonic() - start
+    return code, read_log(log_path), time.monotonic() - start
+
+
+def read_log(log_path, tail=40):
+    """The lines of a log that judge() and the reports read, without the command line.
+
+    A planted fault can make a run print an error every cycle until its watchdog, and
+    such a log of 600 MB took over 2 GB to hold as one string. Only the first pass line,
+    the first error line and the last lines are kept, in their order, and the part
+    between the first error and the last lines is not read.
+    """
+    kept = {}
+    last = collections.deque(maxlen=tail)
+    passed = False
+    with open(log_path, "rb") as log:
+        offset = len(log.readline())
+        for raw in log:
+            line = raw.decode(errors="replace")
+            last.append((offset, line))
+            if ERROR_LINE.search(line):
+                kept[offset] = line
+                offset += len(raw)
+                size = log.seek(0, os.SEEK_END)
+                if size - offset > 65536:
+                    last.clear()
+                    log.seek(size - 65536)
+                    offset = size - 65536 + len(log.readline())
+                else:
+                    log.seek(offset)
+                for raw in log:
+                    last.append((offset, raw.decode(errors="replace")))
+                    offset += len(raw)
+                break
+            if not passed and PASS_LINE.search(line):
+                passed = True
+                kept[offset] = line
+            offset += len(raw)
+    kept.update(last)
+    return "".join(kept[offset] for offset in sorted(kept))
 
 
 def first_error(output):
