@@ -2,6 +2,7 @@
 """Build and run the registered tests, in parallel, and print one line each."""
 
 import argparse
+import collections
 import concurrent.futures
 import hashlib
 import os
@@ -49,6 +50,8 @@ class Test:
     opt_large: str = ""
     build_jobs: int = 0
     sim_files: str = ""
+    outlined: bool = False
+    build_options: list = field(default_factory=list)
 
 
 @dataclass
@@ -175,7 +178,16 @@ def move_to_top_build(test, top_files, outlined_files, top_options, build_jobs, 
     test.compile_options = list(top_options)
     test.build_jobs = build_jobs
     test.timeout *= timeout_scale
+    test.outlined = True
     return True
+
+
+def add_build_options(tests, options, kept_lists=()):
+    """Verilator options of every build but the outlined top level, those with opt_fast and
+    those of the kept file lists."""
+    for test in tests:
+        if not test.outlined and not test.opt_fast and test.files not in kept_lists:
+            test.build_options = list(options)
 
 
 def keep_sim_run(tests):
@@ -232,8 +244,45 @@ def run_command(command, timeout, log_path):
                 os.killpg(process.pid, signal.SIGKILL)
                 process.wait()
                 code = None
-    output = log_path.read_text(errors="replace")[len(header):]
-    return code, output, time.monotonic() - start
+    return code, read_log(log_path), time.monotonic() - start
+
+
+def read_log(log_path, tail=40):
+    """The lines of a log that judge() and the reports read, without the command line.
+
+    A planted fault can make a run print an error every cycle until its watchdog, and
+    such a log of 600 MB took over 2 GB to hold as one string. Only the first pass line,
+    the first error line and the last lines are kept, in their order, and the part
+    between the first error and the last lines is not read.
+    """
+    kept = {}
+    last = collections.deque(maxlen=tail)
+    passed = False
+    with open(log_path, "rb") as log:
+        offset = len(log.readline())
+        for raw in log:
+            line = raw.decode(errors="replace")
+            last.append((offset, line))
+            if ERROR_LINE.search(line):
+                kept[offset] = line
+                offset += len(raw)
+                size = log.seek(0, os.SEEK_END)
+                if size - offset > 65536:
+                    last.clear()
+                    log.seek(size - 65536)
+                    offset = size - 65536 + len(log.readline())
+                else:
+                    log.seek(offset)
+                for raw in log:
+                    last.append((offset, raw.decode(errors="replace")))
+                    offset += len(raw)
+                break
+            if not passed and PASS_LINE.search(line):
+                passed = True
+                kept[offset] = line
+            offset += len(raw)
+    kept.update(last)
+    return "".join(kept[offset] for offset in sorted(kept))
 
 
 def first_error(output):
@@ -271,7 +320,7 @@ class Runner:
         self.large_builds = threading.BoundedSemaphore(arguments.large_builds)
 
     def build_key(self, test):
-        words = [test.files, test.top] + test.compile_options
+        words = [test.files, test.top] + test.compile_options + test.build_options
         if self.arguments.coverage:
             words += COVERAGE_OPTIONS
         if test.opt_large:
@@ -280,15 +329,18 @@ class Runner:
         return f"{test.top}-{hashlib.sha1(text.encode()).hexdigest()[:10]}"
 
     def verilator_build(self, test):
-        if test.opt_fast:
-            with self.large_builds:
-                return self.verilator_build_one(test)
-        return self.verilator_build_one(test)
+        try:
+            if test.opt_fast:
+                with self.large_builds:
+                    return self.verilator_build_one(test)
+            return self.verilator_build_one(test)
+        except OSError as error:
+            return self.build_key(test), f"build error: {error}"
 
     def verilator_build_one(self, test):
         key = self.build_key(test)
         folder = self.build / "verilator" / key
-        options = test.compile_options
+        options = test.compile_options + test.build_options
         if test.opt_large:
             options = [word if word != "OPT_FAST=" + test.opt_fast else "OPT_FAST=" + test.opt_large
                        for word in options]
@@ -393,12 +445,16 @@ class Runner:
     def run_one(self, test, tool):
         if not (ROOT / test.files).exists():
             return Result(test, tool, False, f"missing file {test.files}", 0.0, False)
-        if tool == "verilator":
-            passed, reason, seconds = self.run_verilator(test)
-        elif tool == "python":
-            passed, reason, seconds = self.run_python(test)
-        else:
-            passed, reason, seconds = self.run_sim(test)
+        # a full disk fails the run rather than the runner
+        try:
+            if tool == "verilator":
+                passed, reason, seconds = self.run_verilator(test)
+            elif tool == "python":
+                passed, reason, seconds = self.run_python(test)
+            else:
+                passed, reason, seconds = self.run_sim(test)
+        except OSError as error:
+            return Result(test, tool, False, f"could not run: {error}", 0.0, False)
         ran = not re.match(r"(build |time-out|could not run|not built|no simulator)", reason)
         return Result(test, tool, passed, reason, seconds, ran)
 
@@ -435,6 +491,10 @@ def main():
     parser.add_argument("--top-build-jobs", type=int, default=2)
     parser.add_argument("--top-timeout-scale", type=int, default=2,
                         help="factor on the time-out of a top-level test under Verilator")
+    parser.add_argument("--unit-options", default="",
+                        help="Verilator options of every build but the outlined top level")
+    parser.add_argument("--unit-options-except", default="",
+                        help="file lists whose builds do not take --unit-options")
     arguments = parser.parse_args()
 
     tests = []
@@ -460,7 +520,6 @@ def main():
     runner = Runner(arguments)
 
     # top-level tests of the default build, outlined as for make coverage
-    top_keys = set()
     movable = [test for test in tests if "verilator" in test.tools
                and test.files == arguments.top_files and not test.compile_options]
     if arguments.top_build and movable:
@@ -469,7 +528,9 @@ def main():
             move_to_top_build(test, arguments.top_files, outlined,
                               shlex.split(arguments.top_options), arguments.top_build_jobs,
                               arguments.top_timeout_scale)
-            top_keys.add(runner.build_key(test))
+    add_build_options(tests, shlex.split(arguments.unit_options),
+                      arguments.unit_options_except.split())
+    top_keys = {runner.build_key(test) for test in tests if test.outlined}
 
     # builds, one per file list, top and compile options, the top level first
     needed = {}
