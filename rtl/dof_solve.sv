@@ -58,7 +58,8 @@ module dof_solve
   // The scheduler gives each group the next contexts of a ring in the order
   // in which dof_grad accepts groups, and tensors arrive in that order, so the
   // count of accepted tensors names the context. Both sides restart the count
-  // at an abort, in which no tensor is accepted.
+  // at an abort. tensor_ready ignores the abort, so that no path runs from
+  // abort to the port, and a tensor taken in the abort cycle is discarded.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tensor_context <= '0;
@@ -74,9 +75,9 @@ module dof_solve
     numbered.ctx = tensor_context;
   end
 
-  assign tensor_ready = !abort && !tensor_accepted_last && divider_available
+  assign tensor_ready = !tensor_accepted_last && divider_available
       && !context_loaded[tensor_context];
-  assign tensor_accept = tensor_valid && tensor_ready;
+  assign tensor_accept = tensor_valid && tensor_ready && !abort;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
