@@ -255,8 +255,10 @@ taken again 32 pixels after it was last taken, whatever the length of the
 groups between, and the group after a short group does not wait for the
 contexts of the group two before it. dof_grad delivers tensors in the same
 order, and dof_solve names each tensor by its own count of accepted tensors,
-which matches the ring. Both counts restart at an abort, in which neither
-dof_grad nor the solver accepts a tensor. The pixel of each context (level,
+which matches the ring. Both counts restart at an abort. The group and tensor
+ports stay open in the abort cycle, because a ready or valid that fell with the
+abort would put the abort on a combinational path through the unit, and a group
+or tensor passed in that cycle is dropped on both sides. The pixel of each context (level,
 row and column) is written at its first issue and read back at its updates.
 
 A group starts once its first context has no update outstanding, the G side

@@ -116,7 +116,9 @@ module dof_grad
   // An abort empties every queue and pipeline. The flush lasts long enough
   // for the deepest queue and the confidence pipeline to drain, and it is
   // extended while a store request from before the abort is still waiting.
-  // The ports close in the cycle of the abort itself.
+  // The ports stay open in the cycle of the abort itself, so that no path runs
+  // from abort to a port, and a group or tensor passed in that cycle is
+  // dropped on both sides.
   logic [FLUSH_W-1:0] flush_count;
   logic flushing;
   logic holding;
@@ -135,6 +137,7 @@ module dof_grad
 
   // groups in, numbered by parity
   logic parity;
+  logic group_take;
   logic intake_valid;
   logic intake_ready;
   logic groups_room;
@@ -156,7 +159,7 @@ module dof_grad
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       parity <= 1'b0;
-    end else if (group_valid && group_ready) begin
+    end else if (group_take) begin
       parity <= !parity;
     end
   end
@@ -168,7 +171,7 @@ module dof_grad
   ) u_groups (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (group_valid && group_ready),
+      .in_valid (group_take),
       .in_ready (groups_room),
       .in_data  (intake_in),
       .out_valid(intake_valid),
@@ -178,7 +181,8 @@ module dof_grad
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign group_ready = groups_room && !flushing && !abort;
+  assign group_ready = groups_room && !flushing;
+  assign group_take  = group_valid && group_ready && !abort;
 
   // level geometry
   logic [WIDTH_W-1:0] level_width_now;
@@ -654,7 +658,7 @@ module dof_grad
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign tensor_valid = output_valid && !flushing && !abort;
+  assign tensor_valid = output_valid && !flushing;
   assign tensor = output_head;
   assign tensor_accept = tensor_valid && tensor_ready;
 
@@ -729,8 +733,8 @@ module dof_grad
   a_flush_covers_abort :
   assert property (@(posedge clk) disable iff (!rst_n) abort |=> flushing);
 
-  a_closed_at_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !group_ready && !tensor_valid);
+  a_no_group_at_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) abort |-> !group_take);
 
   // the window check starts once a whole read latency has been sampled out of reset
   sequence s_template_out_of_reset; rst_n [* TEMPLATE_READ_LATENCY] ##1 1'b1; endsequence

@@ -23,9 +23,11 @@ module tb;
   int unsigned groups_accepted;
   logic stopped;
 
+  // a group or tensor passed in the abort cycle is dropped, as the scheduler
+  // and the solver do
   always @(posedge clk) begin
     if (!rst_n) groups_accepted <= 0;
-    else if (group_valid && group_ready) groups_accepted <= groups_accepted + 1;
+    else if (group_valid && group_ready && !abort) groups_accepted <= groups_accepted + 1;
   end
   dof_ring_ptr_t frame_base;
   logic [FRAME_CNT_W-1:0] frame_base_number;
@@ -267,7 +269,7 @@ module tb;
     end else begin
       took_last <= tensor_valid && tensor_ready;
       tensor_ready <= !(tensor_valid && tensor_ready) && ($urandom_range(99) < ready_percent);
-      if (tensor_valid && tensor_ready) begin
+      if (tensor_valid && tensor_ready && !abort) begin
         logic [103:0] want;
         logic [47:0] entry;
         logic [CTX_W-1:0] want_ctx;
