@@ -855,9 +855,12 @@ the partial row, the held rows and every completed flow row not yet sent are
 then dropped together. The credits of the dropped completed rows are returned
 as if those rows had been written. The AXI master drops requests and beats
 only while it is halted, and its halt can end before the words ahead of the
-abort have drained. dof_post therefore offers no request or beat from the end
-of the halt until the drop, so that no row of the aborted frame is written
-and none is left in front of the next frame.
+abort have drained. dof_post therefore offers no request or beat from the
+cycle after the abort until the drop, so that no row of the aborted frame is
+written and none is left in front of the next frame. In the abort cycle itself
+its offers stand, because a valid that fell with the abort would put the abort
+on a combinational path through the unit, and the halted master drops what it
+takes in that cycle.
 
 An abort that reaches the back end in or after the cycle of the frame's last
 flow row completion leaves that frame to end complete. Sched neither flushes

@@ -141,8 +141,11 @@ module dof_post
 
   // The master drops requests and beats only while it is halted, and the halt
   // can end before the words ahead of the abort have drained. Rows of the
-  // aborted frame are therefore kept from the master until they are dropped.
-  assign held_back = abort_held && !frame_abort;
+  // aborted frame are therefore kept from the master from the cycle after the
+  // abort until they are dropped. The abort cycle itself is left open, so that
+  // no path runs from frame_abort to the master, and the halted master drops
+  // what it takes then.
+  assign held_back = abort_held;
 
   logic      filtered_valid;
   dof_word_t filtered_word;
