@@ -131,11 +131,17 @@ module dof_post
       && !row_push && !prior_result_valid && !prior_busy;
   assign row_free = 32'(row_count) < POST_ROW_BUFFERS && !row_push;
 
+  // frame_written comes from a register, one cycle behind the abort, so the
+  // statistics are flushed from the cycle after the abort
+  logic abort_late;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       abort_held <= 1'b0;
+      abort_late <= 1'b0;
     end else begin
       abort_held <= aborting && !discard;
+      abort_late <= frame_abort;
     end
   end
 
@@ -192,7 +198,7 @@ module dof_post
       .rst_n     (rst_n),
       .width     (cfg.width),
       .height    (cfg.height),
-      .flush     (aborting && !frame_written),
+      .flush     ((abort_late || abort_held) && !frame_written),
       .word_valid(median_valid),
       .word      (median_word),
       .line_end  (median_line_end),
