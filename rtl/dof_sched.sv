@@ -148,6 +148,7 @@ module dof_sched
   logic                           pop;
   logic                           pending;
   logic                           drop_newest;
+  logic                           drop_now;
   logic         [FRAME_CNT_W-1:0] newest_frame;
   logic                           newest_final;
   logic                           newest_prior;
@@ -165,6 +166,7 @@ module dof_sched
 
   // the back frame's last flow row was written by the time an abort came
   logic committed;
+  logic written_now;
 
   // nothing is taken while in reset
   logic running;
@@ -191,7 +193,7 @@ module dof_sched
       .cfg_front    (cfg_front),
       .front_end    (front_rows_valid),
       .front_outcome(front_outcome),
-      .drop         (frame_drop),
+      .drop         (drop_now),
       .abort        (frame_abort),
       .front_busy   (front_busy),
       .front_tag    (front_tag),
@@ -209,29 +211,34 @@ module dof_sched
   assign newest_frame = (queued == 2'd2) ? tail.frame.frame : head.frame.frame;
   assign newest_final = (queued == 2'd2) ? tail_final : head_final;
   assign newest_prior = (queued == 2'd2) ? tail_prior : head_prior;
-  assign frame_drop = start_accept && pending && !frame_abort;
+  assign drop_now = start_accept && pending && !frame_abort;
   assign front_ready = running && queued != 2'd2;
   assign push = front_valid && front_ready;
-  assign drop_newest = frame_drop || frame_abort && queued == 2'd2;
+  assign drop_newest = drop_now || frame_abort && queued == 2'd2;
 
   // a frame that reaches the queue during an abort is aborted at once
   logic abort_push;
   assign abort_push = push && frame_abort;
 
-  // A drop in the cycle of a frame end is reported one cycle later, after the
-  // older frame. Starts are at least two cycles apart, so one is held at most.
+  // The queue drops a frame in the cycle of its accept, and the band and the
+  // record see the drop one cycle later, from registers, so that no path runs
+  // from start_accept or frame_abort to them. A drop whose record meets a
+  // frame end is recorded one cycle later again, after the older frame.
+  // Starts are at least three cycles apart, so one drop is held at most.
   logic                   drop_held;
   logic [FRAME_CNT_W-1:0] drop_held_frame;
   logic                   drop_held_prior;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      frame_drop      <= 1'b0;
       drop_held       <= 1'b0;
       drop_held_frame <= '0;
       drop_held_prior <= 1'b0;
     end else begin
-      drop_held <= frame_drop && back_end;
-      if (frame_drop) begin
+      frame_drop <= drop_now;
+      drop_held  <= drop_now || drop_held && back_end;
+      if (drop_now) begin
         drop_held_frame <= newest_frame;
         drop_held_prior <= newest_prior;
       end
@@ -285,11 +292,13 @@ module dof_sched
   logic [  FRAME_CNT_W-1:0] abort_frames  [ABORT_RECORDS];
   logic [ABORT_RECORDS-1:0] abort_priors;
 
-  assign abort_tail = drop_newest && !frame_drop;
+  assign abort_tail = drop_newest && !drop_now;
   assign abort_age = abort_frames[0] - head.frame.frame;
-  assign head_ahead = queued != '0 && (state == BACK_ABORT || frame_abort || committed)
+  // A record made at an abort is seen one cycle later, when its head is
+  // already in BACK_ABORT or committed, so the abort itself is not needed here.
+  assign head_ahead = queued != '0 && (state == BACK_ABORT || committed)
       && !abort_age[FRAME_CNT_W-1] && abort_age != '0;
-  assign abort_release = abort_count != '0 && !back_end && !frame_drop && !drop_held && !head_ahead;
+  assign abort_release = abort_count != '0 && !back_end && !drop_held && !head_ahead;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,10 +335,6 @@ module dof_sched
       report_outcome = back_outcome;
       report_frame   = head.frame.frame;
       report_prior   = head_prior;
-    end else if (frame_drop) begin
-      report_outcome = OUTCOME_DROPPED;
-      report_frame   = newest_frame;
-      report_prior   = newest_prior;
     end else if (drop_held) begin
       report_outcome = OUTCOME_DROPPED;
       report_frame   = drop_held_frame;
@@ -341,7 +346,7 @@ module dof_sched
     end
   end
 
-  assign report_valid = back_end || frame_drop || drop_held || abort_release;
+  assign report_valid = back_end || drop_held || abort_release;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -431,7 +436,10 @@ module dof_sched
     end
   end
 
-  // frames go to the band in front order, as they start
+  // Frames go to the band in front order, as they start. A frame still on
+  // offer when it is dropped or aborted is withdrawn after that cycle, and
+  // the band drops it there without taking it, so that its ready need not
+  // follow the drop or the abort.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       band_frame_valid <= 1'b0;
@@ -439,7 +447,7 @@ module dof_sched
     end else if (push && !frame_abort) begin
       band_frame_valid <= 1'b1;
       band_frame       <= front;
-    end else if (band_frame_ready) begin
+    end else if (band_frame_ready || frame_drop || frame_abort) begin
       band_frame_valid <= 1'b0;
     end
   end
@@ -477,7 +485,7 @@ module dof_sched
           if (queued != '0 && frame_abort) begin
             state        <= BACK_ABORT;
             back_aborted <= 1'b1;
-          end else if (queued != '0 && !frame_drop) begin
+          end else if (queued != '0 && !drop_now) begin
             state        <= BACK_CONFIG;
             back_start   <= 1'b1;
             back_aborted <= 1'b0;
@@ -507,7 +515,7 @@ module dof_sched
           end
         end
         BACK_RUN: begin
-          if (frame_abort && !back_written) begin
+          if (frame_abort && !written_now) begin
             state        <= BACK_ABORT;
             back_aborted <= 1'b1;
           end else if (frame_done && !busy && head_final && !frame_start
@@ -555,8 +563,18 @@ module dof_sched
   // An abort that reaches the back end in or after the cycle of the frame's
   // last flow row write response leaves the frame to end complete. Its band
   // entry is still dropped at the abort, and its statistics are kept. The
-  // prior map rows count among the flow writes here.
-  assign back_written = state == BACK_RUN && head_final
+  // prior map rows count among the flow writes here. Post takes the flag one
+  // cycle late, from a register, and keeps its statistics through the first
+  // cycle of an abort to match.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_written <= 1'b0;
+    end else begin
+      back_written <= written_now;
+    end
+  end
+
+  assign written_now = state == BACK_RUN && head_final
       && (flow_rows == head.rows || flow_row_done && flow_rows + 1'b1 == head.rows)
       && (prior_written || prior_row_done && prior_written_rows + 1'b1 == prior_height);
   assign back_flushed = back_aborted || committed;
@@ -566,7 +584,7 @@ module dof_sched
       committed <= 1'b0;
     end else if (state == BACK_END) begin
       committed <= 1'b0;
-    end else if (frame_abort && back_written) begin
+    end else if (frame_abort && written_now) begin
       committed <= 1'b1;
     end
   end
@@ -591,7 +609,7 @@ module dof_sched
   assign release_running = state == BACK_RUN || (state == BACK_ABORT || state == BACK_END) && launched;
   assign release_end = state == BACK_END && launched;
 
-  assign flush = state == BACK_ABORT || (state == BACK_RUN && frame_abort && !back_written);
+  assign flush = state == BACK_ABORT || (state == BACK_RUN && frame_abort && !written_now);
   assign back_busy = state != BACK_IDLE;
 
   // back_end is taken while the frame is still at the head of the queue
@@ -602,16 +620,19 @@ module dof_sched
   // truncation is taken from the front end's outcome rather than the row count.
   assign front_cut = front_outcome == OUTCOME_TRUNCATED;
 
-  // outcome reported with back_end
-  always_comb begin
-    if (back_aborted) begin
-      back_outcome = OUTCOME_ABORTED;
+  // Outcome reported with back_end, registered in the cycle before it, so
+  // that the record does not follow cfg. Every term is settled by then.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      back_outcome <= OUTCOME_NONE;
+    end else if (back_aborted) begin
+      back_outcome <= OUTCOME_ABORTED;
     end else if (head_cut || head.rows != cfg.height) begin
-      back_outcome = OUTCOME_TRUNCATED;
+      back_outcome <= OUTCOME_TRUNCATED;
     end else if (!head.frame.reference_ok) begin
-      back_outcome = OUTCOME_NO_REFERENCE;
+      back_outcome <= OUTCOME_NO_REFERENCE;
     end else begin
-      back_outcome = OUTCOME_COMPLETE;
+      back_outcome <= OUTCOME_COMPLETE;
     end
   end
   assign back_frame = head.frame;
@@ -679,7 +700,8 @@ module dof_sched
     end
   end
 
-  assign prior_start = prior_due && !frame_abort;
+  // a start in the first cycle of an abort is dropped by the band's flush
+  assign prior_start = prior_due;
   assign back_prior  = head_prior;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -842,7 +864,7 @@ module dof_sched
   // a group is announced to grad once the issue side has room for it, up to
   // three groups ahead of the one issuing
   assign group_valid  = generated_valid && next_free;
-  assign group_accept = group_valid && group_ready;
+  assign group_accept = group_valid && group_ready && !flush;
 
   // A frame cut can lower the level heights while a group waits for grad, so
   // a waiting group keeps the height it was announced with. Its rows were
@@ -994,20 +1016,26 @@ module dof_sched
 
   a_drop_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_drop |-> queued == 2'd2 || queued == 2'd1 && state == BACK_IDLE && !back_start);
+      drop_now |-> queued == 2'd2 || queued == 2'd1 && state == BACK_IDLE && !back_start);
 
   a_drop_then_room :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_drop |=> queued != 2'd2 && !back_start);
+  assert property (@(posedge clk) disable iff (!rst_n) drop_now |=> queued != 2'd2 && !back_start);
+
+  a_drop_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) drop_now |=> frame_drop && drop_held);
 
   a_drop_report :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_drop && !back_end |-> report_valid && report_outcome == OUTCOME_DROPPED);
+      drop_held && !back_end |-> report_valid && report_outcome == OUTCOME_DROPPED);
 
   a_drop_report_held :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_drop && back_end |=> drop_held);
+  assert property (@(posedge clk) disable iff (!rst_n) drop_held && back_end |=> drop_held);
+
+  a_drop_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !(drop_now && drop_held && back_end));
 
   a_drop_not_reference :
-  assert property (@(posedge clk) disable iff (!rst_n) frame_drop |=> ##1 !front_tag.reference_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) drop_now |=> ##1 !front_tag.reference_ok);
 
   a_abort_record_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1031,12 +1059,12 @@ module dof_sched
 
   a_abort_ends_head :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_abort && queued != '0 && state != BACK_END && !back_written && !committed
+      frame_abort && queued != '0 && state != BACK_END && !written_now && !committed
       |=> back_aborted && (state == BACK_ABORT || state == BACK_END));
 
   a_written_head_completes :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_abort && back_written |=> committed && !back_aborted
+      frame_abort && written_now |=> committed && !back_aborted
       && (state == BACK_RUN || state == BACK_END));
 
   a_abort_no_take :
@@ -1057,7 +1085,9 @@ module dof_sched
   assert property (@(posedge clk) disable iff (!rst_n) queued != '0 && head_cut |-> head_final);
 
   a_report_one :
-  assert property (@(posedge clk) disable iff (!rst_n) !(drop_held && (back_end || frame_drop)));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {back_end, drop_held && !back_end, abort_release}
+  ));
 
   a_front_held :
   assume property (@(posedge clk) disable iff (!rst_n)
@@ -1072,7 +1102,15 @@ module dof_sched
   ));
 
   a_band_took_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> !band_frame_valid || band_frame_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> !band_frame_valid || band_frame_ready || frame_drop);
+
+  a_band_frame_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      band_frame_valid && !band_frame_ready && !frame_drop && !frame_abort |=> band_frame_valid
+      && $stable(
+      band_frame
+  ));
 
   a_rows_for_frame :
   assert property (@(posedge clk) disable iff (!rst_n) rows_queued |-> queued != '0 || push);
@@ -1432,10 +1470,10 @@ module dof_sched
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       check_prior_open <= 1'b0;
-    end else if (prior_start) begin
-      check_prior_open <= 1'b1;
     end else if (frame_abort || back_end) begin
       check_prior_open <= 1'b0;
+    end else if (prior_start) begin
+      check_prior_open <= 1'b1;
     end
   end
 

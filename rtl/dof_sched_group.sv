@@ -177,7 +177,9 @@ module dof_sched_group
   // groups of the row
   assign remaining   = width - WIDTH_W'(x);
   assign last_group  = remaining <= WIDTH_W'(GROUP_PIX);
-  assign group_valid = row_active && settle == '0 && !flush;
+  // the group stays on offer in the first cycle of a flush, where the owner
+  // of the port drops it, so that no path runs from the abort to the port
+  assign group_valid = row_active && settle == '0;
 
   always_comb begin
     group            = '0;

@@ -110,6 +110,7 @@ module tb;
   logic                            back_busy;
   logic                            back_pending;
   logic                            frame_drop;
+  logic                            drop_expected = 1'b0;
   logic                            report_valid;
   dof_outcome_e                    report_outcome;
   logic          [FRAME_CNT_W-1:0] report_frame;
@@ -1915,8 +1916,10 @@ module tb;
         end
       end
     end
-    if (rst_n && frame_drop !== (start_accept && dropping_next))
+    // the band sees the drop one cycle after the start that caused it
+    if (rst_n && frame_drop !== drop_expected)
       fail("drop without a start while a frame is pending");
+    drop_expected <= rst_n && start_accept && dropping_next;
     if (rst_n && back_start && dropped(int'(back_frame.frame)))
       fail("the dropped frame reached the back end");
   end
