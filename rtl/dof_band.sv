@@ -258,7 +258,6 @@ module dof_band
   logic flight_full;
   logic [$clog2(BAND_OUTSTANDING+1)-1:0] flight_count;
   logic request_valid;
-  logic request_waiting;
 
   assign flight_full = 32'(flight_count) >= BAND_OUTSTANDING;
 
@@ -335,18 +334,9 @@ module dof_band
   end
 
   // A row taken in the cycle of the abort command reaches the port in the
-  // first cycle of the halt, which can also be the last cycle of the drain,
-  // so it is withdrawn at once. A request that was already waiting stays for
-  // that cycle to keep the hold rule, and the master drops it.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      request_waiting <= 1'b0;
-    end else begin
-      request_waiting <= band_req_valid && !band_req_ready;
-    end
-  end
-
-  assign band_req_valid = request_valid && (!frame_abort || request_waiting);
+  // first cycle of the halt and is withdrawn after it. The master takes and
+  // drops it in that cycle, even when the drain ends there.
+  assign band_req_valid = request_valid;
 
   // Row length of every level, from the static configuration. A read covers
   // whole 64-byte blocks, so a row of an odd number of words is followed by
@@ -400,14 +390,15 @@ module dof_band
     flight_in.end_word = level_end_word[chosen];
   end
 
-  // prior beats bypass the store and are never held back
+  // Prior beats bypass the store but wait with the J beats for room in the
+  // fill buffer, so that the ready does not depend on the tag of the beat.
   logic store_rsp_valid;
   logic store_rsp_ready;
   logic prior_rsp_valid;
 
-  assign prior_rsp_valid = band_rsp_valid && band_rsp_tag.prior;
+  assign prior_rsp_valid = band_rsp_valid && band_rsp_tag.prior && store_rsp_ready;
   assign store_rsp_valid = band_rsp_valid && !band_rsp_tag.prior;
-  assign band_rsp_ready  = prior_rsp_valid || store_rsp_ready;
+  assign band_rsp_ready  = store_rsp_ready;
 
   // prior map of the back-end frame, whose entry is the oldest at its start
   seq_t prior_seq;
@@ -960,7 +951,7 @@ module dof_band
 
   a_drained_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
-      axi_drained |-> frame_abort && !band_rsp_valid && !band_req_valid)
+      axi_drained |-> frame_abort && !band_rsp_valid && (!band_req_valid || !check_abort_q))
   else $error("band traffic after the master drained");
 
   for (genvar level = 0; level < MAX_LEVELS; level++) begin : g_cursor_check

@@ -59,9 +59,9 @@ module dof_band_entries
   logic accept_frame;
   logic drop_offered;
 
-  // A frame offered during an abort is in flight, so it is taken and dropped,
-  // and so is a frame still offered when it is dropped.
-  assign frame_ready  = flush || drop_offered || (!mod_busy && !entry_valid[alloc_seq[0]]);
+  // A frame offered during an abort, or still offered when it is dropped, is
+  // withdrawn by the scheduler in that cycle and never taken here.
+  assign frame_ready  = !mod_busy && !entry_valid[alloc_seq[0]];
   assign accept_frame = frame_valid && frame_ready && !flush && !frame_drop;
 
   // The final row count of a truncated frame can arrive while the frame still

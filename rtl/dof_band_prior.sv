@@ -207,8 +207,9 @@ module dof_band_prior
     end
   end
 
-  // A beat taken in the cycle before an abort is withdrawn in the abort's
-  // first cycle, so that the scheduler sees none once its flush has begun.
+  // A beat taken in the cycle before an abort still reaches the scheduler in
+  // the abort's first cycle, where its flush drops it, so that no path runs
+  // from the abort to the port.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
@@ -217,7 +218,7 @@ module dof_band_prior
     end
   end
 
-  assign prior_beat_valid = beat_valid_q && !flush;
+  assign prior_beat_valid = beat_valid_q;
 
   always_ff @(posedge clk) begin
     if (rsp_valid) begin
@@ -283,8 +284,8 @@ module dof_band_prior
   else $error("prior beat outside the frame that read it");
 
   a_beat_after_abort :
-  assert property (@(posedge clk) disable iff (!rst_n) flush |-> !prior_beat_valid)
-  else $error("prior beat during an abort");
+  assert property (@(posedge clk) disable iff (!rst_n) $past(flush) |-> !prior_beat_valid)
+  else $error("prior beat after the first cycle of an abort");
 
   a_beat_count :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -149,7 +149,8 @@ module dof_band_store
 
   // beats of a dropped or retired frame are taken and thrown away
   assign flight_dropped = !flight_head_live;
-  assign rsp_ready = flush || !beat_half || 32'(fill_count) < FILL_DEPTH;
+  // no beat arrives while flushing, because the halted master offers none
+  assign rsp_ready = !beat_half || 32'(fill_count) < FILL_DEPTH;
   assign beat_fire = rsp_valid && rsp_ready && !flush;
   assign row_end_beat = beat_fire && beat_half && word_index == flight_head.last_word;
   assign fill_push = beat_fire && beat_half && word_index <= flight_head.last_word

@@ -582,10 +582,14 @@ module tb;
   end
 
   // Scheduler side of the prior map: every beat against the map in DRAM, rows
-  // in order from row 0, released late. An abort clears it.
+  // in order from row 0, released late. An abort clears it, and a beat in its
+  // first cycle is dropped.
+  logic prior_abort_seen;
+
   always @(posedge clk) begin
-    if (rst_n && band_rsp_valid && band_rsp_tag.prior && !band_rsp_ready) begin
-      fail("prior beat held back by the band");
+    if (rst_n && band_rsp_valid && band_rsp_tag.prior && !band_rsp_ready
+        && 32'(dut.u_store.fill_count) < dut.u_store.FILL_DEPTH) begin
+      fail("prior beat held back while the fill buffer has room");
     end
     if (rst_n && band_rsp_valid && band_rsp_tag.prior && band_rsp.last) begin
       prior_rows_answered++;
@@ -601,7 +605,7 @@ module tb;
     if (frame_abort) prior_read_frame.delete();
     if (rst_n && prior_beat_valid) begin
       if (frame_abort) begin
-        fail("prior beat during an abort");
+        if (prior_abort_seen) fail("prior beat after the first cycle of an abort");
       end else if (!prior_open) begin
         fail("prior beat outside a frame that reads the map");
       end else if (prior_received >= prior_next_read) begin
@@ -645,6 +649,7 @@ module tb;
       end
     end
     if (frame_abort) prior_open = 1'b0;
+    prior_abort_seen = rst_n && frame_abort;
   end
 
   always @(negedge clk) begin
@@ -889,7 +894,8 @@ module tb;
       end
       frame.rows = HEIGHT_W'(height);
       @(posedge clk);
-      while (!frame_ready) @(posedge clk);
+      // the scheduler withdraws a frame that is dropped or aborted on offer
+      while (!frame_ready && !frame_drop && !frame_abort) @(posedge clk);
       #0.5 frame_valid = 1'b0;
     end
   end
