@@ -214,6 +214,9 @@ module dof_csr
 
   // engine side
   cfg_t                    candidate;
+  cfg_t                    candidate_taken;
+  logic                    candidate_taken_ok;
+  logic                    start_decided;
   cfg_t                    front_copy;
   cfg_t                    registers;
   logic                    candidate_ok;
@@ -228,7 +231,7 @@ module dof_csr
   logic                    frame_event;
   logic                    outcome_valid;
   cfg_t  [            1:0] frame_copy;
-  logic  [FRAME_CNT_W-1:0] frame_copy_number[2];
+  logic  [FRAME_CNT_W-1:0] frame_copy_number  [2];
   cfg_t                    taken_copy;
   logic  [           31:0] bp_cycles;
 
@@ -430,14 +433,34 @@ module dof_csr
     if (back_busy && !same_layout(candidate, cfg_back)) candidate_ok = 1'b0;
   end
 
-  // the reset values fail the check, so a start is rejected in a register-file reset
-  assign start_accept = start_request && candidate_ok;
-  assign start_reject = start_request && !candidate_ok;
+  // The candidate and its check are registered in every cycle, and a start
+  // request, which dof_ingest sends one cycle after the start, is answered one
+  // cycle later again from these registers. The frame thus takes the registers
+  // as they stood in the cycle of its start, and no path runs from the request
+  // or the busy flags to the answer. The reset values fail the check, so a
+  // start in a register-file reset is rejected. A start in the cycle before
+  // presetn falls is accepted, one cycle into that reset, with the registers
+  // it found.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_taken    <= '0;
+      candidate_taken_ok <= 1'b0;
+      start_accept       <= 1'b0;
+      start_reject       <= 1'b0;
+    end else begin
+      candidate_taken    <= candidate;
+      candidate_taken_ok <= candidate_ok;
+      start_accept       <= start_decided;
+      start_reject       <= start_request && !candidate_taken_ok;
+    end
+  end
+
+  assign start_decided = start_request && candidate_taken_ok;
 
   // Configuration copies. Each accepted frame also keeps its own copy, by
   // the parity of its number, because a newer start can replace the front
   // copy before the back end takes the frame.
-  assign taken_copy   = frame_copy[back_frame[0]];
+  assign taken_copy = frame_copy[back_frame[0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -449,17 +472,17 @@ module dof_csr
       if (back_take) begin
         cfg_back <= taken_copy;
       end
-      if (start_accept) begin
-        front_copy                       <= candidate;
-        frame_copy[next_frame[0]]        <= candidate;
+      if (start_decided) begin
+        front_copy                       <= candidate_taken;
+        frame_copy[next_frame[0]]        <= candidate_taken;
         frame_copy_number[next_frame[0]] <= next_frame;
       end
     end
   end
 
-  // The front end takes its geometry in the cycle of the accept, before the
-  // copy is written, so the accepted candidate is passed straight through.
-  assign cfg_front   = start_accept ? candidate : front_copy;
+  // the copy is written at the edge before the accept, where the front end
+  // takes its geometry
+  assign cfg_front   = front_copy;
 
   // commands
   assign start_write = command_write && word == CMD && pstrb[0] && pwdata[0];
@@ -577,7 +600,7 @@ module dof_csr
       event_live.row = row_event;
       event_live.stream = stream_events;
       event_live.accepted = start_accept;
-      event_live.rejected = start_request && start_reject;
+      event_live.rejected = start_reject;
       event_live.error = axi_error_valid;
       event_live.error_count = axi_error_count;
       event_live.error_info = axi_error;
@@ -732,6 +755,40 @@ module dof_csr
     end
   end
 
+  // Engine state as the status registers show it, one cycle late, so that no
+  // path runs from another unit to prdata.
+  typedef struct packed {
+    logic                   front_busy;
+    logic                   back_busy;
+    logic                   pending;
+    logic                   draining;
+    logic                   ref_valid;
+    logic                   dropping;
+    logic                   prior_valid;
+    logic [FRAME_CNT_W-1:0] next_frame;
+    logic [23:0]            line_cycles;
+  } engine_status_t;
+
+  engine_status_t status;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status <= '0;
+    end else begin
+      status <= '{
+          front_busy: front_busy,
+          back_busy: back_busy,
+          pending: pending,
+          draining: draining,
+          ref_valid: ref_valid,
+          dropping: dropping,
+          prior_valid: prior_valid,
+          next_frame: next_frame,
+          line_cycles: line_cycles
+      };
+    end
+  end
+
   // read data
   always_comb begin
     read_data = '0;
@@ -742,21 +799,21 @@ module dof_csr
       CTRL: read_data = ctrl;
       CMD: read_data = '0;
       STATUS: begin
-        read_data[0] = front_busy || back_busy || pending || draining;
-        read_data[1] = front_busy;
-        read_data[2] = back_busy;
+        read_data[0] = status.front_busy || status.back_busy || status.pending || status.draining;
+        read_data[1] = status.front_busy;
+        read_data[2] = status.back_busy;
         // the scheduler queues a frame at its first pixel, so a queued frame
         // reads as pending only once its front end has ended
-        read_data[3] = pending && !front_busy;
+        read_data[3] = status.pending && !status.front_busy;
         read_data[4] = start_held;
-        read_data[5] = ref_valid;
-        read_data[6] = draining;
-        read_data[7] = dropping;
-        read_data[8] = prior_valid;
-        read_data[31:16] = 16'(next_frame);
+        read_data[5] = status.ref_valid;
+        read_data[6] = status.draining;
+        read_data[7] = status.dropping;
+        read_data[8] = status.prior_valid;
+        read_data[31:16] = 16'(status.next_frame);
       end
       ROW_PROGRESS: read_data = {16'(rows_frame), 4'd0, 12'(rows_done)};
-      LINE_CYCLES: read_data = {8'd0, line_cycles};
+      LINE_CYCLES: read_data = {8'd0, status.line_cycles};
       BP_CYCLES: read_data = bp_cycles;
       LAST_FRAME: read_data = {16'(last_number), 11'd0, last_prior, 1'b0, last_outcome};
       VALID_COUNT: read_data = valid_count;
@@ -843,11 +900,17 @@ module dof_csr
 
   a_start_answered_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_request |-> start_accept != start_reject);
+      start_request |=> start_accept != start_reject);
 
   a_start_answer_requested :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      start_accept || start_reject |-> start_request);
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept || start_reject |-> $past(
+      start_request
+  ));
+
+  a_start_copy_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) start_accept |-> cfg_front == $past(
+      candidate, 2
+  ));
 
   initial begin
     a_tile_block : assert (TILES == 64);
@@ -858,7 +921,7 @@ module dof_csr
 
   // crossings in either reset
   a_no_accept_in_register_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !presetn |-> !start_accept);
+  assert property (@(posedge clk) disable iff (!rst_n) !presetn ##1 start_request |=> start_reject);
 
   a_no_control_in_register_reset :
   assert property (@(posedge clk) !presetn |-> !cmd.enable && !cmd.source_memory);

@@ -108,7 +108,7 @@ module dof_ingest
   logic                          start_early;
   logic                          early_wait;
   logic                          early_answered;
-  logic                          early_aborted;
+  logic                          start_abort_held;
   logic                          start_aborted;
   logic                          own_start_aborted;
   logic                          early_accept;
@@ -181,19 +181,31 @@ module dof_ingest
   // ABORT command is stray, like the beats after it.
   assign start_early = s_axis_tvalid && s_axis_tready && port_user && start_allowed
       && !cmd.abort_frame && !cmd.source_memory && idle && !early_wait && !early_answered;
-  assign frame_start = start_early || start_late || memory_start;
+
+  // The request leaves through a register, so that no path runs from the
+  // port or the commands to it. The register file takes the configuration of
+  // the start cycle and answers one cycle after the request.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_start <= 1'b0;
+      start_taken <= 1'b0;
+    end else begin
+      frame_start <= start_early || start_late || memory_start;
+      start_taken <= memory_start;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      early_wait     <= 1'b0;
-      early_answered <= 1'b0;
-      early_aborted  <= 1'b0;
-      early_accept   <= 1'b0;
-      early_width    <= '0;
-      early_height   <= '0;
-      early_12bit    <= 1'b0;
+      early_wait       <= 1'b0;
+      early_answered   <= 1'b0;
+      start_abort_held <= 1'b0;
+      early_accept     <= 1'b0;
+      early_width      <= '0;
+      early_height     <= '0;
+      early_12bit      <= 1'b0;
     end else begin
-      if ((start_early || early_wait) && (frame_accept || frame_reject)) begin
+      if (early_wait && (frame_accept || frame_reject)) begin
         early_wait     <= 1'b0;
         early_answered <= 1'b1;
         early_accept   <= frame_accept;
@@ -204,18 +216,19 @@ module dof_ingest
         early_wait <= 1'b1;
       end
       if (state == START && answer) begin
-        early_answered <= 1'b0;
-        early_aborted  <= 1'b0;
-      end else if (abort_request && (early_wait || early_answered)) begin
-        early_aborted <= 1'b1;
+        early_answered   <= 1'b0;
+        start_abort_held <= 1'b0;
+      end else if (abort_request && (early_wait || early_answered || state == START)) begin
+        start_abort_held <= 1'b1;
       end
     end
   end
 
   // An early start's beat can reach the head only after a short drain has
-  // ended, so an abort in between is kept for it. Its frame then ends aborted
-  // and its start beat is dropped, so that the beat cannot start a frame again.
-  assign start_aborted = abort_request || early_aborted;
+  // ended, and the answer to any start comes two cycles after it, so an abort
+  // in between is kept for the start. Its frame then ends aborted and its
+  // start beat is dropped, so that the beat cannot start a frame again.
+  assign start_aborted = abort_request || start_abort_held;
 
   assign answer = early_answered || (!early_wait && (frame_accept || frame_reject));
   assign answer_accept = early_answered ? early_accept : frame_accept;
@@ -242,8 +255,7 @@ module dof_ingest
   // memory source start
   assign memory_start = idle && source_mode && cmd.source_memory && cmd.start && start_allowed
       && !abort_request && !pending;
-  assign start_taken = memory_start;
-  assign source_answer = (memory_start || state == FETCH) && (frame_accept || frame_reject);
+  assign source_answer = state == FETCH && (frame_accept || frame_reject);
   assign source_go = source_answer && frame_accept && !abort_request;
 
   // The reader stops on the drain of the AXI master rather than on the abort
@@ -278,9 +290,16 @@ module dof_ingest
   assign last_column = x == width - WIDTH_W'(1);
   assign last_row = y == height - HEIGHT_W'(1);
   // An early start means that nothing ahead of its beat is held, and a start
-  // beat at the head ends the discarded input.
-  assign dropping = state == DROP && !idle && !early_wait && !early_answered
-      && !(head_valid && head_start);
+  // beat at the head ends the discarded input. The flag is registered, so that
+  // the commands and the drain reach the status register through a flop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dropping <= 1'b0;
+    end else begin
+      dropping <= state == DROP && !idle && !early_wait && !early_answered
+          && !(head_valid && head_start);
+    end
+  end
   assign abort_request = cmd.abort_frame || drain;
   assign start_allowed = cmd.enable && !drain;
 
@@ -637,7 +656,7 @@ module dof_ingest
   assert property (@(posedge clk) disable iff (!rst_n) early_wait || early_answered |-> !start_late)
   else $error("frame start repeated for a started beat");
 
-  assert property (@(posedge clk) disable iff (!rst_n) early_aborted |-> early_wait || early_answered)
+  assert property (@(posedge clk) disable iff (!rst_n) start_abort_held |-> early_wait || early_answered || state == START)
   else $error("abort kept without an early start");
 
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -659,9 +678,13 @@ module dof_ingest
   else $error("frame accepted and rejected at once");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      (frame_accept || frame_reject) |-> state == START && !early_answered || start_early
-      || early_wait || memory_start || state == FETCH)
+      (frame_accept || frame_reject) |-> state == START && !early_answered && !start_late
+      || early_wait || state == FETCH)
   else $error("frame answer without a frame start");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_start |-> !(frame_accept || frame_reject) ##1 (frame_accept || frame_reject))
+  else $error("frame start not answered in the cycle after its request");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       pixel_valid && pixel.line_end |-> !pixel.first || width == WIDTH_W'(1))

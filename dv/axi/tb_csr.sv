@@ -395,17 +395,21 @@ module tb;
     write_reg(12'h204, {16'd0, value.prior_pitch});
   endtask
 
-  // one-cycle frame-start request, answered before the rising edge
+  // Frame start in the current cycle. As dof_ingest does, the one-cycle
+  // request follows in the next cycle, and the answer and the front copy come
+  // at the edge that ends the request.
   task automatic request_start(output logic accepted);
+    @(negedge clk);
     start_request = 1'b1;
-    #0.5;
+    @(posedge clk);
+    #0.1;
     accepted = start_accept;
     if (start_accept == start_reject) fail("frame start not answered exactly once");
     @(negedge clk);
     start_request = 1'b0;
 
-    // the accepted candidate passes straight through to cfg_front, so the
-    // copy is read only after the request has fallen
+    // the records follow the answer one cycle later, through the event stage
+    @(negedge clk);
     #0.1;
   endtask
 
@@ -467,6 +471,7 @@ module tb;
   endfunction
 
   task automatic test_registers();
+    logic accepted;
     stats_frame = 16'd7;
     // reset values
     expect_reg(12'h000, 32'h444F_0100);
@@ -556,11 +561,8 @@ module tb;
 
     // frame start copies the registers; a bad configuration is rejected
     write_reg(12'h008, 32'd1);
-    start_request = 1'b1;
-    #0.5;
-    if (!start_reject || start_accept) fail("reset configuration was not rejected");
-    @(negedge clk);
-    start_request = 1'b0;
+    request_start(accepted);
+    if (accepted) fail("reset configuration was not rejected");
     expect_reg(12'h048, 32'd1);
     expect_reg(12'h070, 32'h0000_2000);
     write_reg(12'h080, {4'd0, 12'd64, 4'd0, 12'd160});
@@ -573,11 +575,8 @@ module tb;
       write_reg(12'h0C0 + 12'(4 * level), 32'h0001_0000 * 32'(level));
       write_reg(12'h0E0 + 12'(4 * level), 32'd320);
     end
-    start_request = 1'b1;
-    #0.5;
-    if (!start_accept || start_reject) fail("valid configuration was not accepted");
-    @(negedge clk);
-    start_request = 1'b0;
+    request_start(accepted);
+    if (!accepted) fail("valid configuration was not accepted");
     if (cfg_front.width != WIDTH_W'(160) || cfg_front.height != HEIGHT_W'(64)
         || cfg_front.levels != LEVELS_W'(2) || cfg_front.window_sel != 2'd3
         || cfg_front.iterations != ITER_W'(1) || cfg_front.conf_threshold != 8'h40
@@ -596,20 +595,15 @@ module tb;
     back_take = 1'b0;
     if (cfg_back !== cfg_front) fail("back copy differs from the front copy");
     write_reg(12'h008, 32'd5);
-    start_request = 1'b1;
-    @(negedge clk);
-    start_request = 1'b0;
+    request_start(accepted);
     if (cfg_front.width != WIDTH_W'(160)) fail("CFG_HOLD start did not reuse the front copy");
     write_reg(12'h008, 32'd1);
 
     // a geometry change while a frame is in flight is rejected
     write_reg(12'h080, {4'd0, 12'd32, 4'd0, 12'd160});
     back_busy = 1'b1;
-    start_request = 1'b1;
-    #0.5;
-    if (!start_reject) fail("geometry change in flight was accepted");
-    @(negedge clk);
-    start_request = 1'b0;
+    request_start(accepted);
+    if (accepted) fail("geometry change in flight was accepted");
     back_busy = 1'b0;
 
     // row progress and the row interrupt every third row
@@ -721,8 +715,9 @@ module tb;
       string outcome;
       fall = 1.75 + 0.5 * real'(phase);
       want_new = fall > 25.0;
-      // a fall inside the request's cycle clears the registers before the edge
-      want_answer = fall > 24.5;
+      // a fall inside the start cycle clears the registers before the edge
+      // that takes them, and the answer follows the same edge
+      want_answer = fall > 25.0;
       write_setup(setup_old);
       accept_start("old configuration");
       if (cfg_outcome(cfg_front) != "old") fail("front copy does not hold the old configuration");

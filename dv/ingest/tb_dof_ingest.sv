@@ -148,6 +148,7 @@ module tb
   int unsigned got_early;
   bit stream_done;
   int unsigned starts_on_beat;
+  logic start_beat_before;
 
   // backpressure per frame, counted by the driver on every beat but the start beat
   int sending_frame = -1;
@@ -449,15 +450,11 @@ module tb
     end
   end
 
-  logic same_cycle;
-
+  // the register file answers in the cycle after the request
   always_comb begin
     frame_accept = 1'b0;
     frame_reject = 1'b0;
-    if (frame_start && same_cycle) begin
-      frame_accept = !frames[starts].reject;
-      frame_reject = frames[starts].reject;
-    end else if (pending) begin
+    if (pending) begin
       frame_accept = !pending_reject;
       frame_reject = pending_reject;
     end
@@ -468,12 +465,10 @@ module tb
       starts <= 0;
       pending <= 1'b0;
       pending_reject <= 1'b0;
-      same_cycle <= 1'b0;
     end else begin
       if (frame_accept || frame_reject) begin
         starts <= starts + 1;
         pending <= 1'b0;
-        same_cycle <= chance(50);
       end else if (frame_start) begin
         pending <= 1'b1;
         pending_reject <= frames[starts].reject;
@@ -576,7 +571,9 @@ module tb
         ends_checked++;
       end
     end
-    if (rst_n && frame_start && s_axis_tvalid && s_axis_tready && s_axis_tuser) starts_on_beat++;
+    // the request follows its start by one cycle
+    if (rst_n && frame_start && start_beat_before) starts_on_beat++;
+    start_beat_before <= rst_n && s_axis_tvalid && s_axis_tready && s_axis_tuser;
 
     // The design saves one count, so a frame is checked only when every
     // earlier frame had reached the head as the next start beat was accepted.

@@ -87,8 +87,11 @@ module tb;
   assign cmd.abort_frame = abort_next
       || abort_on_beat && s_axis_tvalid && s_axis_tready && s_axis_tuser;
 
-  // every start is accepted in its own cycle
-  assign frame_accept = frame_start;
+  // every start is accepted in the cycle after its request
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) frame_accept <= 1'b0;
+    else frame_accept <= frame_start;
+  end
   assign pixel_ready = 1'b1;
 
   always_comb begin
@@ -132,9 +135,10 @@ module tb;
   // monitor
   always @(posedge clk) begin
     if (rst_n) begin
+      // the request follows its start by one cycle
       if (frame_start) begin
         starts++;
-        start_cycles.push_back(cycle);
+        start_cycles.push_back(cycle - 1);
       end
       if (cmd.abort_frame) abort_cycle = cycle;
       if (pixel_valid && pixel_ready) begin

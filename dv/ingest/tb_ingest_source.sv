@@ -180,7 +180,6 @@ module tb
   // configuration port, answering in the same or the next cycle
   int unsigned starts;
   logic answer_due;
-  logic answer_now;
 
   always_comb begin
     cfg_front = '0;
@@ -193,7 +192,7 @@ module tb
     end
     frame_accept = 1'b0;
     frame_reject = 1'b0;
-    if (frame_start && answer_now || answer_due) begin
+    if (answer_due) begin
       frame_accept = !frames[starts].reject;
       frame_reject = frames[starts].reject;
     end
@@ -203,12 +202,10 @@ module tb
     if (!rst_n) begin
       starts <= 0;
       answer_due <= 1'b0;
-      answer_now <= 1'b1;
     end else begin
       if (frame_accept || frame_reject) begin
         starts <= starts + 1;
         answer_due <= 1'b0;
-        answer_now <= chance(50);
       end else if (frame_start) begin
         answer_due <= 1'b1;
       end
@@ -238,8 +235,16 @@ module tb
     end
   end
 
+  // the request follows the start by one cycle
+  logic pending_before;
+  logic drain_before;
+
   always @(posedge clk) begin
-    if (rst_n && frame_start && (pending || drain)) fail("frame start while pending or draining");
+    if (rst_n && frame_start && (pending_before || drain_before)) begin
+      fail("frame start while pending or draining");
+    end
+    pending_before <= pending;
+    drain_before   <= drain;
     if (rst_n && start_taken && !start_held) fail("start taken while none is held");
     if (rst_n && s_axis_tready) tready_high++;
     if (rst_n && events != '0) event_count++;
