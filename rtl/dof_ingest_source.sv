@@ -106,7 +106,8 @@ module dof_ingest_source
   assign last_column = column == row_width - WIDTH_W'(1);
   assign out_valid = unpacking && !skipping && rsp_valid;
   assign out_fire = out_valid && out_ready;
-  assign rsp_ready = skipping || out_fire && (lane == LANE_W'(LANES - 1) || last_column);
+  // the ready leaves out rsp_valid, so that it does not follow the beat
+  assign rsp_ready = skipping || unpacking && out_ready && (lane == LANE_W'(LANES - 1) || last_column);
 
   always_comb begin
     out_beat      = '0;
