@@ -115,6 +115,53 @@ group only when every input that it needs is present and an output credit is
 free. Transfers between the front end, the back end and dof_axi use
 valid/ready with skid buffers.
 
+Ports between units
+~~~~~~~~~~~~~~~~~~~
+
+The unit layouts give each side of a boundary half of the clock period, so no
+output of a unit may depend combinationally on an input of the same unit.
+Three kinds of path are left because the interface requires them. The APB
+outputs of dof_csr answer the access in its own cycle. An ABORT write reaches
+dof_ingest in its access cycle, so that a start beat accepted in that cycle is
+dropped as stray input. Every handshake output falls with the last flop of its
+reset synchronizer. The handshakes below were registered for this, and their
+timing is part of the design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Handshake
+     - Timing
+   * - Frame start (dof_ingest, dof_csr)
+     - dof_ingest sends the request one cycle after the start, and dof_csr
+       answers one cycle after the request. dof_csr registers the candidate
+       configuration and its check in every cycle, so the frame takes the
+       registers and busy flags of its start cycle. The front copy is written
+       at the edge before the accept. An abort while a start waits for its
+       answer is kept, and the frame then ends aborted.
+   * - Drop (dof_sched to dof_band and dof_csr)
+     - The queue drops the pending frame in the cycle of the accept. The band
+       and the record see the drop one cycle later, and a record that meets a
+       frame end waits one more cycle.
+   * - Frame offer (dof_sched to dof_band)
+     - A frame still on offer when it is dropped or aborted is withdrawn by
+       the scheduler after that cycle. The band drops it without taking it, and
+       its ready depends on its own entries only.
+   * - Abort at the group, tensor, flow row, band read and prior ports
+     - The ports stay open in the first cycle of an abort. A transfer in that
+       cycle is dropped by both sides, and the halted AXI master drops the
+       requests and beats that it takes.
+   * - Band read responses (dof_axi to dof_band)
+     - The ready depends on room in the fill buffer only. Prior beats wait
+       with the J beats.
+   * - Written flag (dof_sched to dof_post)
+     - One cycle late. dof_post flushes the statistics of an aborted frame from
+       the cycle after the abort.
+   * - Engine state (STATUS, LINE_CYCLES)
+     - dof_csr shows the engine state one cycle late, and DROPPING two cycles
+       late, because dof_ingest registers it as well.
+
 Frames and configuration
 ------------------------
 
@@ -255,10 +302,8 @@ taken again 32 pixels after it was last taken, whatever the length of the
 groups between, and the group after a short group does not wait for the
 contexts of the group two before it. dof_grad delivers tensors in the same
 order, and dof_solve names each tensor by its own count of accepted tensors,
-which matches the ring. Both counts restart at an abort. The group and tensor
-ports stay open in the abort cycle, because a ready or valid that fell with the
-abort would put the abort on a combinational path through the unit, and a group
-or tensor passed in that cycle is dropped on both sides. The pixel of each context (level,
+which matches the ring. Both counts restart at an abort, and neither counts a
+group or tensor passed in the abort cycle (`Ports between units`_). The pixel of each context (level,
 row and column) is written at its first issue and read back at its updates.
 
 A group starts once its first context has no update outstanding, the G side
@@ -857,10 +902,7 @@ as if those rows had been written. The AXI master drops requests and beats
 only while it is halted, and its halt can end before the words ahead of the
 abort have drained. dof_post therefore offers no request or beat from the
 cycle after the abort until the drop, so that no row of the aborted frame is
-written and none is left in front of the next frame. In the abort cycle itself
-its offers stand, because a valid that fell with the abort would put the abort
-on a combinational path through the unit, and the halted master drops what it
-takes in that cycle.
+written and none is left in front of the next frame.
 
 An abort that reaches the back end in or after the cycle of the frame's last
 flow row completion leaves that frame to end complete. Sched neither flushes
