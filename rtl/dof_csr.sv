@@ -488,13 +488,22 @@ module dof_csr
   assign start_write = command_write && word == CMD && pstrb[0] && pwdata[0];
   assign abort_write = command_write && word == CMD && pstrb[0] && pwdata[1];
 
+  // start_taken comes one cycle after the take, so a START written in the
+  // cycle of the take is kept as the next held start
+  logic start_rewritten;
+
   always_ff @(posedge clk or negedge link_rst_n) begin
     if (!link_rst_n) begin
-      start_held <= 1'b0;
-    end else if (start_write && ctrl[0] && ctrl[1]) begin
-      start_held <= 1'b1;
-    end else if (abort_write || start_taken || (!front_busy && !(ctrl[0] && ctrl[1]))) begin
-      start_held <= 1'b0;
+      start_held      <= 1'b0;
+      start_rewritten <= 1'b0;
+    end else begin
+      start_rewritten <= start_write && ctrl[0] && ctrl[1];
+      if (start_write && ctrl[0] && ctrl[1]) begin
+        start_held <= 1'b1;
+      end else if (abort_write || start_taken && !start_rewritten
+          || (!front_busy && !(ctrl[0] && ctrl[1]))) begin
+        start_held <= 1'b0;
+      end
     end
   end
 
@@ -756,7 +765,10 @@ module dof_csr
   end
 
   // Engine state as the status registers show it, one cycle late, so that no
-  // path runs from another unit to prdata.
+  // path runs from another unit to prdata. A start counts as busy from its
+  // request, so that BUSY does not drop between a taken START and the accept.
+  // The copy loads in every cycle, in reset too, so the first read after
+  // rst_n already shows the engine's reset state.
   typedef struct packed {
     logic                   front_busy;
     logic                   back_busy;
@@ -771,22 +783,18 @@ module dof_csr
 
   engine_status_t status;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      status <= '0;
-    end else begin
-      status <= '{
-          front_busy: front_busy,
-          back_busy: back_busy,
-          pending: pending,
-          draining: draining,
-          ref_valid: ref_valid,
-          dropping: dropping,
-          prior_valid: prior_valid,
-          next_frame: next_frame,
-          line_cycles: line_cycles
-      };
-    end
+  always_ff @(posedge clk) begin
+    status <= '{
+        front_busy: front_busy || start_request || start_accept,
+        back_busy: back_busy,
+        pending: pending,
+        draining: draining,
+        ref_valid: ref_valid,
+        dropping: dropping,
+        prior_valid: prior_valid,
+        next_frame: next_frame,
+        line_cycles: line_cycles
+    };
   end
 
   // read data

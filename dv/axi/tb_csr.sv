@@ -442,14 +442,18 @@ module tb;
     return "mixed";
   endfunction
 
-  // tb engine: a held start is taken as soon as it is presented
+  // tb engine: a held start is taken as soon as it is presented, and, as
+  // dof_ingest does, start_taken follows the take by one cycle
   logic take_starts;
   int unsigned starts_taken;
   int unsigned pin_high_edges;
   int unsigned completion_edges;
   int unsigned completions;
 
-  assign start_taken = take_starts && cmd.start && cmd.enable && cmd.source_memory;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_taken <= 1'b0;
+    else start_taken <= take_starts && cmd.start && cmd.enable && cmd.source_memory && !start_taken;
+  end
 
   // rising edges that have sampled both pins high, and that count at each
   // completed access
