@@ -138,8 +138,11 @@ timing is part of the design.
        answers one cycle after the request. dof_csr registers the candidate
        configuration and its check in every cycle, so the frame takes the
        registers and busy flags of its start cycle. The front copy is written
-       at the edge before the accept. An abort while a start waits for its
-       answer is kept, and the frame then ends aborted.
+       at the edge before the accept. The scheduler tags the frame with the
+       reference and prior flags of the cycle after the start, as an accept in
+       the start cycle would, and a clear in between still clears the prior
+       flag. An abort while a start waits for its answer is kept, and the
+       frame then ends aborted.
    * - Drop (dof_sched to dof_band and dof_csr)
      - The queue drops the pending frame in the cycle of the accept. The band
        and the record see the drop one cycle later, and a record that meets a

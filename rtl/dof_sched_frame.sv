@@ -82,8 +82,33 @@ module dof_sched_frame
     end
   end
 
+  // The accept comes two cycles after the frame start, and the tag one cycle
+  // after the accept, so the tag takes the flags as they stood in the cycle
+  // after the start, as an accept in the start cycle would have. A clear in
+  // the two cycles since comes after the start and still clears the prior
+  // flag, and the drop made by this accept leaves the frame without a
+  // reference.
+  logic [1:0] reference_history;
+  logic [1:0] prior_history;
+  logic [1:0] clear_history;
+  logic       dropped_at_accept;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reference_history <= '0;
+      prior_history     <= '0;
+      clear_history     <= '0;
+      dropped_at_accept <= 1'b0;
+    end else begin
+      reference_history <= {reference_history[0], reference};
+      clear_history     <= {clear_history[0], reference_clear};
+      prior_history     <= {prior_history[0], prior};
+      dropped_at_accept <= drop;
+    end
+  end
+
   assign ref_valid = reference;
-  assign usable    = reference && layout_of(cfg_front) == last_layout;
+  assign usable = reference_history[1] && !dropped_at_accept && layout_of(cfg_front) == last_layout;
 
   // The prior flag is updated with the tag, a cycle after the accept. A clear
   // in that cycle comes after the start, so it wins over the update.
@@ -93,7 +118,7 @@ module dof_sched_frame
     end else if (reference_clear) begin
       prior <= 1'b0;
     end else if (tag_due) begin
-      prior <= cfg_front.prior_enable && usable;
+      prior <= cfg_front.prior_enable && usable && clear_history == '0;
     end
   end
 
@@ -128,7 +153,7 @@ module dof_sched_frame
         front_tag.frame        <= next_frame - 1'b1;
         front_tag.buffer       <= next_frame[0] ^ 1'b1;
         front_tag.reference_ok <= usable;
-        front_prior            <= prior && usable && cfg_front.prior_enable;
+        front_prior            <= prior_history[1] && usable && cfg_front.prior_enable;
         last_layout            <= layout_of(cfg_front);
       end
     end
@@ -155,10 +180,31 @@ module dof_sched_frame
   logic                      check_uses_prior;
   logic                      check_clear_event;
   logic                      check_reference_now;
+  logic    [            1:0] check_flag_history;
+  logic    [            1:0] check_cleared_history;
+  logic    [            1:0] check_clear_history;
+  logic                      check_drop_before;
 
   assign check_clear_event = !enable || start_reject || drop || abort
       || front_end && front_outcome != OUTCOME_COMPLETE;
-  assign check_reference_now = check_flag && layout_of(cfg_front) == check_layout;
+  // the tag sees the flag of the cycle after the start and the drop of its accept
+  assign check_reference_now = check_flag_history[1] && !check_drop_before && layout_of(
+      cfg_front
+  ) == check_layout;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_flag_history    <= '0;
+      check_cleared_history <= '1;
+      check_clear_history   <= '0;
+      check_drop_before     <= 1'b0;
+    end else begin
+      check_flag_history    <= {check_flag_history[0], check_flag};
+      check_cleared_history <= {check_cleared_history[0], check_cleared};
+      check_clear_history   <= {check_clear_history[0], check_clear_event};
+      check_drop_before     <= drop;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -169,9 +215,9 @@ module dof_sched_frame
     end else if (check_due) begin
       check_last_enable <= cfg_front.prior_enable;
       check_last_reference <= check_reference_now;
-      check_cleared <= check_clear_event;
+      check_cleared <= check_clear_event || check_clear_history != '0;
       check_uses_prior     <= cfg_front.prior_enable && check_reference_now
-          && check_last_enable && check_last_reference && !check_cleared;
+          && check_last_enable && check_last_reference && !check_cleared_history[1];
     end else if (check_clear_event) begin
       check_cleared <= 1'b1;
     end
@@ -198,7 +244,7 @@ module dof_sched_frame
       end
       if (check_due) begin
         check_layout    <= layout_of(cfg_front);
-        check_reference <= check_flag && layout_of(cfg_front) == check_layout;
+        check_reference <= check_reference_now;
       end
     end
   end
