@@ -221,7 +221,9 @@ always @(posedge clk) begin
       cover_status_seen = 1'b1;
       if ((prdata & DOF_STATUS_PENDING_MASK) != 0) cover_hit(CP_PENDING_FRAME);
       if ((prdata & DOF_STATUS_START_HELD_MASK) != 0) cover_hit(CP_START_HELD);
-      if ((prdata & DOF_STATUS_DRAINING_MASK) == 0) cover_draining = 1'b0;
+      // STATUS shows the drain a few cycles after the error response, so a
+      // read in between must not end it
+      cover_draining = (prdata & DOF_STATUS_DRAINING_MASK) != 0;
     end
   end
 
