@@ -106,8 +106,15 @@ module dof_formal_noref_flag
   logic                      model_due;
   logic                      frame_without;
   logic                      reference_after;
+  logic    [            1:0] model_flag_history;
+  logic    [            1:0] model_prior_history;
+  logic    [            1:0] model_clear_history;
+  logic                      model_drop_before;
 
-  assign model_reference = model_flag && layout_of(cfg_front) == model_layout;
+  // the tag takes the flag of the cycle after the start, two cycles before
+  // it, and the drop of its own accept
+  assign model_reference = model_flag_history[1] && !model_drop_before
+      && layout_of(cfg_front) == model_layout;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -160,20 +167,34 @@ module dof_formal_noref_flag
     end else if (model_due) begin
       model_last_enable    <= cfg_front.prior_enable;
       model_last_reference <= model_reference;
-      model_cleared        <= model_clear;
+      model_cleared        <= model_clear || model_clear_history != '0;
     end else if (model_clear) begin
       model_cleared <= 1'b1;
     end
   end
 
   // the tag of every accepted frame
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_flag_history  <= '0;
+      model_prior_history <= '0;
+      model_clear_history <= '0;
+      model_drop_before   <= 1'b0;
+    end else begin
+      model_flag_history  <= {model_flag_history[0], model_flag};
+      model_prior_history <= {model_prior_history[0], model_prior};
+      model_clear_history <= {model_clear_history[0], model_clear};
+      model_drop_before   <= drop;
+    end
+  end
+
   logic expected_reference;
   logic expected_prior;
 
   always_ff @(posedge clk) begin
     if (model_due) begin
       expected_reference <= model_reference;
-      expected_prior     <= model_prior && model_reference && cfg_front.prior_enable;
+      expected_prior     <= model_prior_history[1] && model_reference && cfg_front.prior_enable;
     end
   end
 
@@ -197,6 +218,12 @@ module dof_formal_noref_flag
   p_state :
   assert property (@(posedge clk) disable iff (!rst_n)
       u_frame.tag_due == model_due && layout_t'(u_frame.last_layout) == model_layout);
+  p_history :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      u_frame.reference_history == model_flag_history
+      && u_frame.prior_history == model_prior_history
+      && u_frame.clear_history == model_clear_history
+      && u_frame.dropped_at_accept == model_drop_before);
 
   // a frame with a reference after one without
   c_reference_after :
