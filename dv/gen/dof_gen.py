@@ -134,6 +134,14 @@ CASES = {
     "prior_cut2_32x16_l4": ("translate", 32, 16, 12, 4, 1, 1, False, 0, 421),
     "prior_cut7_31x18_l1": ("translate", 31, 18, 12, 1, 0, 2, False, 0, 422),
     "prior_levels_27x17": ("translate", 27, 17, 12, 2, 1, 1, False, 0, 423),
+    "rule_17x96_l4": ("translate", 17, 96, 12, 4, 3, 1, False, 0, 601),
+    "rule_24x96_l4": ("translate", 24, 96, 12, 4, 3, 1, False, 0, 602),
+    "rule_32x96_l4": ("translate", 32, 96, 12, 4, 3, 1, False, 0, 603),
+    "rule_48x96_l4": ("translate", 48, 96, 12, 4, 3, 1, False, 0, 604),
+    "rule_100x96_l4": ("translate", 100, 96, 12, 4, 3, 1, False, 0, 605),
+    "rule_40x64_l3_w7_k2": ("translate", 40, 64, 12, 3, 1, 2, False, 0, 606),
+    "rule_24x48_l2_w5_k3": ("translate", 24, 48, 12, 2, 0, 3, False, 0, 607),
+    "rule_32x128_l5": ("translate", 32, 128, 12, 5, 3, 1, False, 0, 608),
 }
 
 # full-size cases, written only when named and never committed
@@ -169,6 +177,11 @@ OPTIONS = {
     "narrow_17x512_l4": {"frames": 2, "velocity": (1.0, -1.0)},
     **{name: {"velocity": (1.0, -1.0)} for name in
        ("narrow_17x96_l4", "narrow_32x96_l4", "narrow_64x96_l4", "narrow_17x96_l4_k2")},
+    # four frames each for the stream rate rule, sized for the parameter builds
+    **{name: {"frames": 4, "max_width": 320, "velocity": (1.0, -1.0)} for name in
+       ("rule_17x96_l4", "rule_24x96_l4", "rule_32x96_l4", "rule_48x96_l4", "rule_100x96_l4",
+        "rule_40x64_l3_w7_k2", "rule_24x48_l2_w5_k3")},
+    "rule_32x128_l5": {"frames": 4, "max_levels": 5, "velocity": (1.0, -1.0)},
     "switch_64x32_l3": {"frames": 5, "velocity": (6.0, -2.0), "frame_configs": [
         {}, {},
         {"window_sel": 3, "iterations": 3, "median_en": True, "conf_threshold": 221},
