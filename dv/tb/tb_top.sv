@@ -410,6 +410,7 @@ module tb;
   `include "tb_front.svh"
   `include "tb_drop.svh"
   `include "tb_edge.svh"
+  `include "tb_rate_rule.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -522,6 +523,7 @@ module tb;
       "drop_sweep": test_drop_sweep();
       "edge_prior_levels": test_edge_prior_levels();
       "edge_stats_reset": test_edge_stats_reset();
+      "rate_rule": test_rate_rule();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
