@@ -142,6 +142,10 @@ CASES = {
     "rule_40x64_l3_w7_k2": ("translate", 40, 64, 12, 3, 1, 2, False, 0, 606),
     "rule_24x48_l2_w5_k3": ("translate", 24, 48, 12, 2, 0, 3, False, 0, 607),
     "rule_32x128_l5": ("translate", 32, 128, 12, 5, 3, 1, False, 0, 608),
+    "rule_16x48_l1_w5": ("translate", 16, 48, 12, 1, 0, 1, False, 0, 611),
+    "rule_17x48_l2": ("translate", 17, 48, 12, 2, 3, 1, False, 0, 612),
+    "rule_24x64_l3": ("translate", 24, 64, 12, 3, 3, 1, False, 0, 613),
+    "rule7_17x96_l4": ("translate", 17, 96, 12, 4, 3, 1, False, 0, 614),
 }
 
 # full-size cases, written only when named and never committed
@@ -180,8 +184,11 @@ OPTIONS = {
     # four frames each for the stream rate rule, sized for the parameter builds
     **{name: {"frames": 4, "max_width": 320, "velocity": (1.0, -1.0)} for name in
        ("rule_17x96_l4", "rule_24x96_l4", "rule_32x96_l4", "rule_48x96_l4", "rule_100x96_l4",
-        "rule_40x64_l3_w7_k2", "rule_24x48_l2_w5_k3")},
+        "rule_40x64_l3_w7_k2", "rule_24x48_l2_w5_k3", "rule_24x64_l3")},
+    **{name: {"frames": 4, "max_levels": 2, "velocity": (1.0, -1.0)} for name in
+       ("rule_16x48_l1_w5", "rule_17x48_l2")},
     "rule_32x128_l5": {"frames": 4, "max_levels": 5, "velocity": (1.0, -1.0)},
+    "rule7_17x96_l4": {"frames": 4, "v_range": 7, "velocity": (1.0, -1.0)},
     "switch_64x32_l3": {"frames": 5, "velocity": (6.0, -2.0), "frame_configs": [
         {}, {},
         {"window_sel": 3, "iterations": 3, "median_en": True, "conf_threshold": 221},
