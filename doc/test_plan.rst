@@ -960,10 +960,10 @@ only part of the row.
        32 x 128 at L = 5 in the MAX_LEVELS 5 build, 16 x 48 at L = 1, W = 5 and 17 x 48 at
        L = 2, W = 11 in the MAX_LEVELS 2 build, 32 x 96 at L = 4 in the WARP_ROWS 1 build,
        24 x 64 at L = 3 in the WARP_ROWS 2 build, 17 x 96 at L = 4 in the V_RANGE 7 and
-       MAX_WIDTH 3840 builds, and 17 and 48 x 96 at L = 4 in the default build, K = 1 and
-       W = 11 where not given, memory latency 20 to 120 cycles. Frame 0 runs at the default
-       line period. Once it has ended, frames 1 to 3 run at LINE_CYCLES plus one cycle per
-       line with 16 line periods of blanking
+       MAX_WIDTH 3840 builds and in the default build, K = 1 and W = 11 where not given,
+       memory latency 20 to 120 cycles. Frame 0 runs at the default line period. Once it
+       has ended, frames 1 to 3 run at LINE_CYCLES plus one cycle per line with 16 line
+       periods of blanking
      - No cycle with ``s_axis_tvalid`` high and ``s_axis_tready`` low, counted at the port,
        and BP_CYCLES equal to that count for every frame. LINE_CYCLES 0 before frame 0 and
        then equal to the formula of doc/interface.rst (Schedule rate) with the pass length
