@@ -181,14 +181,16 @@ OPTIONS = {
     "narrow_17x512_l4": {"frames": 2, "velocity": (1.0, -1.0)},
     **{name: {"velocity": (1.0, -1.0)} for name in
        ("narrow_17x96_l4", "narrow_32x96_l4", "narrow_64x96_l4", "narrow_17x96_l4_k2")},
-    # four frames each for the stream rate rule, sized for the parameter builds
+    # the stream rate rule, with eight frames where a frame is short enough, so that a slow
+    # growth of the row latency shows
+    **{name: {"frames": 8, "max_width": 320, "velocity": (1.0, -1.0)} for name in
+       ("rule_17x96_l4", "rule_24x96_l4", "rule_32x96_l4", "rule_24x48_l2_w5_k3")},
     **{name: {"frames": 4, "max_width": 320, "velocity": (1.0, -1.0)} for name in
-       ("rule_17x96_l4", "rule_24x96_l4", "rule_32x96_l4", "rule_48x96_l4", "rule_100x96_l4",
-        "rule_40x64_l3_w7_k2", "rule_24x48_l2_w5_k3", "rule_24x64_l3")},
-    **{name: {"frames": 4, "max_levels": 2, "velocity": (1.0, -1.0)} for name in
+       ("rule_48x96_l4", "rule_100x96_l4", "rule_40x64_l3_w7_k2", "rule_24x64_l3")},
+    **{name: {"frames": 8, "max_levels": 2, "velocity": (1.0, -1.0)} for name in
        ("rule_16x48_l1_w5", "rule_17x48_l2")},
     "rule_32x128_l5": {"frames": 4, "max_levels": 5, "velocity": (1.0, -1.0)},
-    "rule7_17x96_l4": {"frames": 4, "v_range": 7, "velocity": (1.0, -1.0)},
+    "rule7_17x96_l4": {"frames": 8, "v_range": 7, "velocity": (1.0, -1.0)},
     "switch_64x32_l3": {"frames": 5, "velocity": (6.0, -2.0), "frame_configs": [
         {}, {},
         {"window_sel": 3, "iterations": 3, "median_en": True, "conf_threshold": 221},
