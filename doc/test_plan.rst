@@ -955,20 +955,21 @@ only part of the row.
        fails with backpressure in frame 2 (dv/known_issues.txt)
      -
    * - top_rate_rule
-     - Four frames each of 17, 24, 32, 48 and 100 x 96 at L = 4, W = 11, K = 1, 40 x 64 at
+     - Frames of 17, 24, 32, 48 and 100 x 96 at L = 4, W = 11, K = 1, 40 x 64 at
        L = 3, W = 7, K = 2 and 24 x 48 at L = 2, W = 5, K = 3 in the MAX_WIDTH 320 build,
        32 x 128 at L = 5 in the MAX_LEVELS 5 build, 16 x 48 at L = 1, W = 5 and 17 x 48 at
        L = 2, W = 11 in the MAX_LEVELS 2 build, 32 x 96 at L = 4 in the WARP_ROWS 1 build,
        24 x 64 at L = 3 in the WARP_ROWS 2 build, 17 x 96 at L = 4 in the V_RANGE 7 and
        MAX_WIDTH 3840 builds and in the default build, K = 1 and W = 11 where not given,
-       memory latency 20 to 120 cycles. Frame 0 runs at the default line period. Once it
-       has ended, frames 1 to 3 run at LINE_CYCLES plus one cycle per line with 16 line
-       periods of blanking
+       memory latency 20 to 120 cycles, eight frames where a frame is short and four
+       otherwise. Frame 0 runs at the default line period. Once it has ended, the later
+       frames run at LINE_CYCLES plus one cycle per line with 16 line periods of blanking
      - No cycle with ``s_axis_tvalid`` high and ``s_axis_tready`` low, counted at the port,
        and BP_CYCLES equal to that count for every frame. LINE_CYCLES 0 before frame 0 and
        then equal to the formula of doc/interface.rst (Schedule rate) with the pass length
-       of doc/algorithm.rst, computed by the test. The worst row latency of frame 3 no more
-       than half a line period plus the spread of the memory latency above that of frame 2.
+       of doc/algorithm.rst, computed by the test. The worst row latency of every frame from
+       frame 3 on no more than half a line period plus the spread of the memory latency above
+       that of frame 2.
        Every word, pyramid row and counter
      - param_*_rate_rule_* and top_rate_rule_*. The 17, 24 and 32 x 96 frames at L = 4
        fail in every build that runs them but the WARP_ROWS 1 build, and both

@@ -137,6 +137,9 @@ task automatic test_rate_rule();
 
   setup_case();
   frames = test_case.frames;
+  if ($value$plusargs("rule_frames=%d", frames) && frames > test_case.frames) begin
+    frames = test_case.frames;
+  end
   if (frames < 4) begin
     fail("the rate rule needs a case of four frames or more");
     finish_test();
@@ -214,7 +217,7 @@ task automatic test_rate_rule();
          ));
   end
   // Frame 1 starts with the back end idle, and frame 2 can settle a few hundred cycles above
-  // it without any loss of rate, so growth is checked from frame 3 on. The random memory
+  // it without any loss of rate, so every later frame is held to frame 2. The random memory
   // latency moves a row's completion by up to its spread, which is allowed on top of half a
   // line period.
   tolerance = longint'(line_period / 2 + u_dram.latency_max - u_dram.latency_min);
@@ -228,11 +231,10 @@ task automatic test_rate_rule();
       fail($sformatf("frame %0d saw %0d cycles of backpressure", frame, rate_rule_stalls[frame]));
     end
     if (worst[frame] < 0) fail($sformatf("frame %0d has no row latency", frame));
-    if (frame >= 3 && worst[frame] > worst[frame-1] + tolerance) begin
+    if (frame >= 3 && worst[frame] > worst[2] + tolerance) begin
       fail($sformatf(
-           "worst row latency grows from %0d cycles in frame %0d to %0d in frame %0d",
-           worst[frame-1],
-           frame - 1,
+           "worst row latency grows from %0d cycles in frame 2 to %0d in frame %0d",
+           worst[2],
            worst[frame],
            frame
            ));
