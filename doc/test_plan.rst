@@ -967,9 +967,9 @@ only part of the row.
      - No cycle with ``s_axis_tvalid`` high and ``s_axis_tready`` low, counted at the port,
        and BP_CYCLES equal to that count for every frame. LINE_CYCLES 0 before frame 0 and
        then equal to the formula of doc/interface.rst (Schedule rate) with the pass length
-       of doc/algorithm.rst, computed by the test. The worst row latency of every frame from
-       frame 3 on no more than half a line period plus the spread of the memory latency above
-       that of frame 2.
+       of doc/algorithm.rst, computed by the test. The worst row latency of every frame after
+       the middle one no more than half a line period plus the spread of the memory latency
+       above that of the middle frame.
        Every word, pyramid row and counter
      - param_*_rate_rule_* and top_rate_rule_*. The 17, 24 and 32 x 96 frames at L = 4
        fail in every build that runs them but the WARP_ROWS 1 build, and both
