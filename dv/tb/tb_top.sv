@@ -411,6 +411,7 @@ module tb;
   `include "tb_drop.svh"
   `include "tb_edge.svh"
   `include "tb_stats_rule.svh"
+  `include "tb_rate_rule.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -526,6 +527,7 @@ module tb;
       "stats_rule": test_stats_rule();
       "stats_keep": test_stats_keep();
       "stats_abort_window": test_stats_abort_window();
+      "rate_rule": test_rate_rule();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
