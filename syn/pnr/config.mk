@@ -35,4 +35,9 @@ export HOLD_SLACK_MARGIN ?= $(if $(filter $(HOLD_WIDE_UNITS),$(DESIGN_NAME)),40,
 export PRE_FLOORPLAN_TCL = $(DOF_PNR_DIR)/floorplan_start.tcl
 export POST_FLOORPLAN_TCL = $(DOF_PNR_DIR)/floorplan_end.tcl
 export POST_CTS_TCL = $(DOF_PNR_DIR)/cts_end.tcl
+# Detailed routing of dof_grad runs on one thread, which holds about 30 MB
+# less than two, because its peak lies within 0.1 GB of the 4 GB allowed for
+# a build.
+SINGLE_THREAD_ROUTE_UNITS = dof_grad
+export PRE_DETAIL_ROUTE_TCL = $(if $(filter $(SINGLE_THREAD_ROUTE_UNITS),$(DESIGN_NAME)),$(DOF_PNR_DIR)/route_start.tcl)
 export POST_FINAL_REPORT_TCL = $(DOF_PNR_DIR)/signoff.tcl

@@ -1,0 +1,1 @@
+set_thread_count 1
