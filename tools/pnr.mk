@@ -40,8 +40,11 @@ EQUIV_REF_COMMAND = gatesyn ref --top $(PNR_TOP) $(addprefix --blackbox ,$(MACRO
   -o $(EQUIV_DIR)/in/ref.v --findings $(EQUIV_DIR)/findings.txt $(PNR_DEFINES) -f $(DESIGN_LIST) \
   $(MACRO_MODELS)
 
+# The memory budget covers the search and the Lean checker together. Under
+# 3.7 the dof_grad check leaves its stage ladder part way and still proves the
+# netlist, within the 4 GB allowed for a build, where 7 let it take 4.9 GB.
 EQUIV_WALL_S ?= 3600
-EQUIV_RSS_GB ?= 7
+EQUIV_RSS_GB ?= 3.7
 
 define EQUIV_JOB
 input_paths:
