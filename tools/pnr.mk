@@ -15,13 +15,20 @@ PNR_SYNTH_COMMAND = gatesyn --top $(PNR_TOP) $(addprefix --lib ,$(PNR_CELL_LIBS)
   --sdc $(PNR_SDC) --same-polarity --keep-macros --threads $(PNR_CORES) --stages $(PNR_STAGES) \
   --stat $(PNR_BUILD)/synth/cells.txt -o $(PNR_NETLIST) $(PNR_DEFINES) -f $(DESIGN_LIST)
 
+# Detailed routing of dof_grad leaves out laypnr's timing (-no_timing), as the
+# stock router does, because the timing model lifted that step to 4.4 GB. The
+# other arguments are the flow's defaults.
+PNR_UNTIMED_ROUTE_UNITS := dof_grad
+PNR_ROUTE_ARGS = $(if $(filter $(PNR_TOP),$(PNR_UNTIMED_ROUTE_UNITS)), \
+  DETAILED_ROUTE_ARGS='-droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 -no_timing')
+
 # the stock flow with the router in place of openroad; the netlist and
 # constraints above stand for its own synthesis
 PNR_FLOW_COMMAND = MAKEFLAGS= make -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_FLOW_DIR)) \
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) \
   DOF_TOP=$(PNR_TOP) DOF_NETLIST=$(abspath $(PNR_NETLIST)) DOF_SDC=$(abspath $(PNR_SDC)) \
-  DOF_MACROS='$(MACRO_NAMES)' DOF_PNR_DIR=$(abspath syn/pnr) \
+  DOF_MACROS='$(MACRO_NAMES)' DOF_PNR_DIR=$(abspath syn/pnr) $(PNR_ROUTE_ARGS) \
   -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish
 
 # reference of the RTL with the macros as boxes, and the job for the routed
@@ -33,8 +40,11 @@ EQUIV_REF_COMMAND = gatesyn ref --top $(PNR_TOP) $(addprefix --blackbox ,$(MACRO
   -o $(EQUIV_DIR)/in/ref.v --findings $(EQUIV_DIR)/findings.txt $(PNR_DEFINES) -f $(DESIGN_LIST) \
   $(MACRO_MODELS)
 
+# The memory budget covers the search and the Lean checker together. Under
+# 3.7 the dof_grad check leaves its stage ladder part way and still proves the
+# netlist, within the 4 GB allowed for a build, where 7 let it take 4.9 GB.
 EQUIV_WALL_S ?= 3600
-EQUIV_RSS_GB ?= 7
+EQUIV_RSS_GB ?= 3.7
 
 define EQUIV_JOB
 input_paths:
