@@ -490,7 +490,7 @@ below were measured in the simulator at a fixed memory latency of 20 cycles
    * - top_stream_rate_17x96_l4_w11_k1
      - 71
      - 72
-     - 82.93, 82.40
+     - 82.89, 81.64
    * - top_stream_rate_32x96_l4_w11_k1
      - 131
      - 133
@@ -498,10 +498,13 @@ below were measured in the simulator at a fixed memory latency of 20 cycles
    * - param_width320_stream_rate_17x96
      - 71
      - 72
-     - 84.25, 84.43
+     - 84.49, 85.38 (fails)
 
-Frame 2 of 17 x 96 takes the back end 8,024 cycles against the 8,064 cycles
-between frame starts, so it keeps pace with little to spare. In
+A 17 x 96 frame takes the back end about 8,024 cycles against the 8,064
+cycles between frame starts, so it keeps pace with little to spare. A shift of
+a few cycles in the frame start, such as the two cycles of the registered
+frame start handshake, is enough to make the worst row latency of the
+MAX_WIDTH 320 build grow by about one line period a frame. In
 top_hunt_narrow_rate (17 x 512, line period 104) the worst row latency is
 74.49 and 74.33 line periods in its two frames.
 

@@ -294,7 +294,9 @@ only part of the row.
        frames up to 64 x 16, one or two levels (the ready and group logic also
        in a four-level build), slots of 2 and 3 cycles
      - Each group issues its last pixel-iteration in the schedule's slot, a
-       queued group waits at most 48 cycles, and a started group waits for
+       queued group whose coarse rows are complete waits at most 48 cycles
+       (the concurrent form allows 88, for an early row that waits for its
+       coarse rows), and a started group waits for
        contexts of an earlier group only in its first 16 cycles. A
        row is granted only when its inputs are present, within 3 cycles, and
        its first group is offered within 8. Each level-0 row's last result

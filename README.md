@@ -24,13 +24,13 @@ testbenches, the top-level testbench with its reference model, the proofs of
 `formal/`, the deliberate test bugs of `dv/mutants/`, and the synthesis,
 layout, equivalence and gate-level flows. Since release 1.0 both reset pins
 assert asynchronously, the scheduler's issue side keeps the documented
-schedule (contexts from a ring of 32, four groups announced, the coarse
-guesses of two groups built ahead, slots counted from each frame start), and
+schedule (contexts from a ring of 32, the coarse guesses of two groups built
+ahead, slots counted from each frame start), and
 dof_grad and dof_pyr register their inputs, with dof_warp requesting its
 templates one cycle earlier so that the warp latency is unchanged. Three abort
 faults found by the abort sweeps at a frame start are mended: the AXI master
-ends a drain only once every client's queues are empty, the band withdraws a
-read presented in the first cycle of an abort, and post drops the flow rows it
+ends a drain only once every client's queues are empty, the AXI master drops a
+read offered in the first cycle of an abort, and post drops the flow rows it
 has not sent. Frames dropped while pending, in any number and at any point of
 their input, now end and leave nothing held: the band marks the reads in
 flight of a dropped entry as dead and moves its interlock past frames dropped
@@ -39,7 +39,16 @@ back end takes, and the scheduler releases the I rows of a dropped frame at
 its drop. An ABORT is taken while the front end pads a short line or marks a
 frame end, the statistics tiles pass through the register file's event stage,
 and dof_pyr queues the I word reads of dof_grad, so no combinational path
-joins the two units. The AXI master's burst counts, outstanding limits and page and
+joins the two units. The issue queue holds eight groups, and while fewer than
+four wait, a row whose coarse rows are chosen but not yet complete may be
+chosen, so that dof_grad prepares it while those rows issue. dof_post divides
+the frame statistics tile row by tile row during the frame and passes them on
+20 cycles after the frame's last word. Every handshake between two units now
+leaves one of them from a register, so no path runs combinationally from an
+input of a unit to one of its outputs, but for the APB port, the ABORT write
+into dof_ingest, the port enables of the reset synchronizer
+(`doc/architecture.rst`, Ports between units) and the statistics event of
+dof_post (Known issues). The AXI master's burst counts, outstanding limits and page and
 length rules are proved without a bound. CI runs each test once and the
 deliberate test bugs in the simulator. The rate figures were measured on the
 present RTL, and the CI, test, coverage, proof and mutant rows say which run
@@ -127,64 +136,62 @@ passes. The lint waivers, each with its reason, are in `rtl/lint_waivers.vlt`.
 `make ci` starts the proofs in the background at a lower priority (`nice`
 10) with one job per processor. Beside them, at normal priority, it runs lint
 (the eight builds in parallel), elaboration, the deliberate test bugs, the
-tests and coverage one after another. The proofs then take the processors that
-the other steps leave idle, and all of them once those steps end. The
-scheduler's reach task and the band proof, the longest, start first. The job
-count of every step is the number of processors that `.ci/run` is given.
+tests and coverage one after another. The proofs take the processors that the
+other steps leave idle, and all of them once those steps end. The job count of
+every step is the number of processors that `.ci/run` is given.
 
-The tests start with the top-level Verilator build, which takes the longest,
-and each top-level test of the default build runs once, on that build, with
-coverage. Coverage merges the data of `make test` and runs only the top-level
-tests that `make test` ran in the simulator and that are not known failures
-(the 33 tests that reset a domain). A unit test registered for both simulators
-runs under Verilator alone, but for the tests that reset a domain and the first
-test of each testbench build, which keep their simulator run for the checks on
-unknown values (`dv/README.rst`). This leaves 103 simulator runs in `make
-test`. Every Verilator build takes the runtime library's objects from
-a cache in the build folder (`dv/objcache.py`), because compiling that library
-was about 23 of the 28 CPU seconds of a small unit testbench. The runs then start
-in the order of their time-outs, longest first, so that the parameter corners and
-the longest top-level tests do not end the step alone.
+The tests start with the top-level Verilator build, and each top-level test of
+the default build runs once on it, with coverage. That build compiles its fast
+C++ at -O1 and its slow C++ at -O0, in as many groups as it has jobs. Its
+testbench files carry no line counters (`dv/coverage_off.vlt`), because only
+`rtl/` is reported. The unit testbenches compile at -O0, which takes a quarter
+or less of the processor time of -Os, but the builds of `dv/sched/sched.f`
+keep -Os, because their runs take five to six times as long at -O0. A unit test
+registered for both simulators runs under Verilator alone, but for the tests
+that reset a domain and the first test of each testbench build, which keep
+their simulator run for the checks on unknown values (`dv/README.rst`).
+Coverage merges the data of `make test` and runs under Verilator only the
+top-level tests of the default build that `make test` ran in the simulator
+(the tests that reset a domain). Every Verilator build takes the runtime
+library's objects from a cache in the build folder (`dv/objcache.py`). The runs
+start in the order of their time-outs, longest first. The test runner keeps
+only the lines of a log that decide its verdict, so a deliberate test bug that
+prints an error every cycle costs no memory.
 
-Each deliberate test bug is compiled and run in the simulator, which takes
-seconds per copy, and the unmutated test runs first in the same way. The two
-equivalence proofs of the table start first, because M22 takes the longest. The
-simulator compiles each testbench and option set once and keeps the image in
-`build/sim-cache` for the other runs of it. The log closes with the wall-clock
-and processor time of every step (`build/ci_times.txt`), and `.ci/run` adds its
-own total and the number of processors it was given. The processor time of a
-step counts every process that the step waited for, the proofs included in
-their own step and in the total.
+Each deliberate test bug is compiled and run in the simulator, and the
+unmutated test runs first in the same way. The simulator compiles each
+testbench and option set once and keeps the image in `build/sim-cache`. The
+log closes with the wall-clock and processor time of every step
+(`build/ci_times.txt`), each read in a subshell of its own, so the proofs count
+only in their own step and in the total, and `.ci/run` adds its own total and
+the number of processors it was given.
 
-Three runs of `.ci/run` on clean clones with an empty HOME were made on this
-machine (8 processors, 23 GB). The 2-processor run was held to processors 0
-and 1 (`taskset -c 0,1`), every other process of the machine kept off them,
-and `.ci/run` took its job count from the two processors it was given. It ran
-on 7fedecd, whose RTL is that of main, and had not finished when it was stopped after 89 min 18 s, in its test step, with
-292 test runs passed, 2 known failures and none failed. The 6-processor runs were held to processors 2 to 7, beside the
-2-processor run and, for the first, unit layouts at a lower priority. The
-first, on 7fedecd, failed one test, `top_drop_sweep`, whose Verilator build
-aborted in free() on leaving its first round (it passed in the simulator). Its
-case names came from an array of strings, and with a function in their place
-(689271d, a change of the testbench alone) it passes under Verilator too. The
-second ran on 689271d, whose code is that of main.
+Two runs of `.ci/run` were made on clean clones of 0290f0d with an empty HOME
+on this machine (8 processors, 23 GB), side by side. The 2-processor run was
+held to processors 0 and 1 (`taskset -c 0,1`), every other process of the
+machine kept off them, and took its job count from them. The 6-processor run
+was held to processors 2 to 7, beside unit layouts, the 1080p measurements and
+other work, which kept the load of the machine between 25 and 45 for most of
+it. Both failed the same two tests, `param_width320_stream_rate_17x96` and
+`param_width320_rate_rule_17x96_l4`, which are listed in
+`dv/known_issues.txt` since e58764a (a change of that file alone).
 
 | Run | lint | elab | mutants | test | coverage | formal | Whole run | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
-| 2 processors, 7fedecd | 1 min 6 s | 1 s | 3 min 59 s | not finished | not run | 80 min 20 s | stopped at 89 min 18 s | not measured | not measured |
-| 6 processors, 7fedecd | 1 min 18 s | 1 s | 2 min 25 s | 34 min 36 s (failed) | 1 min 46 s (failed) | 40 min 39 s | 40 min 40 s | 213.6 min | not measured |
-| 6 processors, 689271d | 31 s | 1 s | 2 min 20 s | 32 min 18 s | 1 min 37 s | 33 min 57 s | 36 min 48 s | 213.2 min | 5.21 GB |
+| 2 processors, 0290f0d | 1 min 7 s | 1 s | 5 min 3 s | 96 min 9 s | 1 min 52 s | 91 min 53 s | 104 min 13 s | 206.4 min | 1.66 GB |
+| 6 processors, 0290f0d | 1 min 29 s | 2 s | 3 min 36 s | 63 min 55 s | 2 min 28 s | 75 min 50 s | 75 min 51 s | 238.1 min | 1.11 GB |
 
 The formal column is the wall-clock time of the proofs, which run beside the
 other steps from the start. The peak is the largest resident set of one
-process, as the time command reports it for the run.
+process, as the time command reports it for the run. The processor time of the
+6-processor run is inflated by the load beside it.
 
-| Step | 6 processors, 7fedecd | 6 processors, 689271d |
+| Step | 2 processors, 0290f0d | 6 processors, 0290f0d |
 |---|---|---|
 | `make lint`, `make elab` | 8 builds clean, rtl/ formatted; elaboration clean | 8 builds clean, rtl/ formatted; elaboration clean |
 | `make mutants-ci` | 32 killed, 2 proved equivalent, 1 waived, of 35 | 32 killed, 2 proved equivalent, 1 waived, of 35 |
-| `make test` | 725 passed, 1 failed (`top_drop_sweep` under Verilator), 5 known failures (listed) | 726 passed, 0 failed, 5 known failures (listed) |
-| `make coverage` | 651 runs merged, 1 failed, 99.1 % of lines, 99.0 % of branches | 652 runs merged, 99.1 % of lines, 99.0 % of branches |
+| `make test` | 753 passed, 2 failed (listed since), 4 known failures | 753 passed, 2 failed (listed since), 4 known failures |
+| `make coverage` | 668 runs merged, 99.1 % of lines, 99.1 % of branches | 668 runs merged, 99.1 % of lines, 99.1 % of branches |
 | `make formal-ci` | 49 tasks PASS | 49 tasks PASS |
 
 ### Layout
@@ -207,7 +214,7 @@ sides of a boundary. The virtual clock carries no uncertainty, because the
 receiving unit charges that of the clock to the whole path. Ports that are
 pins of `dof_top` keep the maximum delays of 25 % that `syn/dof.sdc` gives the
 block, with the same minimum delays. A combinational path from an input to an
-output of one unit cannot meet these budgets, and eight units have such paths
+output of one unit cannot meet these budgets, and two units still have such paths
 (Known issues). The fakeram macros come from the platform and are listed in ADDITIONAL_LEFS and
 ADDITIONAL_LIBS. Timing is optimized at the slow corner (WC) and reported at
 both WC and the fast corner (BC).
@@ -229,31 +236,27 @@ dof_band, dof_grad and dof_pyr are repaired with a hold margin of 40 ps, which
 
 Cells count the standard cells after layout (hold buffers included, fill and
 tap cells not). Run time and peak memory cover synthesis and the flow
-together, and the peak is the largest resident set of one process. The runs
-ran at a lower priority with three processors each, beside the tests of other
-work. Every unit has every signal net routed and no router DRC violation. TNS
+together, and the peak is the largest resident set of one process. The seven
+units of 3c226fd were laid out two at a time at a lower priority on six
+processors, beside CI runs and the 1080p measurements, and dof_grad again
+alone on a quiet machine with its final settings. The rows of dof_axi,
+dof_warp and dof_pyr come from earlier runs at three processors each. Every unit has every signal net routed and no router DRC violation. TNS
 is zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
-| dof_ingest | 8f6e684 | 4,019 | 4 | -262.2 (TNS -991.4) / -204.9 (TNS -791.5) | +32.4 / +7.4 | failed setup | 1 min | 0.4 GB |
-| dof_csr | 8f6e684 | 39,704 | 0 | -410.1 (TNS -157,313.2) / -286.9 (TNS -108,154.0) | +46.9 / +1.8 | failed setup | 1 min | 0.7 GB |
-| dof_sched | 66c958d | 55,275 | 7 | -339.3 (TNS -7,763.0) / -244.9 (TNS -5,738.8) | +37.1 / +6.9 | failed setup | 3 min | 1.0 GB |
-| dof_solve | 2f19a85 | 41,875 | 0 | -202.3 (TNS -202.3) / -176.2 (TNS -176.2) | +29.8 / +5.1 | failed setup | 5 min | 0.7 GB |
-| dof_post | 796ef25 | 57,639 | 8 | -224.4 (TNS -689.5) / -185.3 (TNS -551.3) | +49.3 / +8.8 | failed setup | 3 min | 1.0 GB |
+| dof_ingest | 3c226fd | 4,146 | 4 | +76.3 / +198.2 | +21.8 / +3.9 | passed | 1 min | 0.42 GB |
+| dof_csr | 3c226fd | 39,954 | 0 | -231.8 (TNS -231.8) / -191.7 (TNS -191.7) | +40.4 / +1.4 | failed setup | 2 min | 0.72 GB |
+| dof_sched | 3c226fd | 58,878 | 7 | -76.5 (TNS -76.5) / +364.0 | +42.7 / +5.2 | failed setup at WC | 4 min | 0.98 GB |
+| dof_solve | 3c226fd | 42,454 | 0 | +57.0 / +445.0 | +34.3 / +7.9 | passed | 2 min | 0.71 GB |
+| dof_post | 3c226fd | 66,302 | 8 | -212.4 (TNS -212.4) / -180.8 (TNS -180.8) | +40.9 / +6.4 | failed setup | 17 min | 1.11 GB |
 | dof_axi | 796ef25 | 63,243 | 12 | +135.9 / +212.2 | +44.7 / +2.2 | passed | 3 min | 1.0 GB |
-| dof_band | 8f6e684 | 103,281 | 32 | -235.2 (TNS -2,431.7) / -192.5 (TNS -765.0) | +58.6 / +12.5 | failed setup, hold margin 40 ps | 6 min | 2.4 GB |
+| dof_band | 3c226fd | 114,204 | 32 | -38.7 (TNS -325.2) / +381.4 | +87.4 / +15.6 | failed setup at WC, hold margin 40 ps | 53 min | 2.33 GB |
 | dof_warp | 2f19a85 | 144,844 | 0 | +5.8 / +395.1 | +43.7 / +4.5 | passed | 10 min | 2.0 GB |
 | dof_pyr | 45ff1f0 | 154,928 | 80 | -73.6 (TNS -5,760.2) / +342.6 | +96.1 / +23.7 | failed setup at WC, hold margin 40 ps | 10 min | 3.7 GB |
-| dof_grad | 45ff1f0 | 274,464 | 122 | -223.7 (TNS -16,333.0) / -190.4 (TNS -375.3) | +65.8 / +6.4 | failed setup, hold margin 40 ps | 15 min | 4.4 GB |
+| dof_grad | 3c226fd | 283,531 | 122 | -139.2 (TNS -14,123.2) / +290.3 | +80.7 / +8.2 | failed setup at WC, hold margin 40 ps, detailed routing without the timing model on one thread | 18 min | 3.97 GB |
 
-Eight units miss setup. Every worst path but that of dof_pyr runs
-combinationally from an input to an output of the unit (Known issues lists
-them). dof_pyr has no such path. It misses on outputs from registers
-(`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by
-53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid`
-into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a
-clock tree insertion of 441 ps at WC that its outputs pay in full.
+Six units miss setup. dof_csr and dof_post still have a path from an input to an output of the unit: in dof_csr from `engine_enable` to `cmd[0]` (-231.8 ps), because a command reaches the engine in the cycle of its APB access (`doc/architecture.rst`, Ports between units), and in dof_post from `frame_end` to `stats_valid` (-212.4 ps). The others miss on registered paths at WC only: dof_grad from the read pointer of its tensor FIFO to the output `tensor` (-139.2 ps), dof_sched from the queue head to `report_valid` (-76.5 ps), dof_band from a warp window request to the row address of a J bank (-38.7 ps), and dof_pyr, laid out before these changes, on outputs from registers (`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by 53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid` into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a clock tree insertion of 441 ps at WC that its outputs pay in full. dof_grad is routed in detail without the router's timing model and on one thread (`syn/pnr/config.mk`), which keeps its layout within 4 GB (4.36 GB with both), at a cost of about 3 ps of setup at WC on main's RTL.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -271,37 +274,40 @@ and registers need not pair one to one. An unknown value of the RTL (a constant
 x, an index past the end of an array or a memory read) may take any value in
 the netlist, so a proof does not cover those bits. Only a proof passes, and a
 check that ends without an answer or refuses its inputs fails. The job gives
-the check one hour and 7 GB.
+the check one hour and a memory budget of 3.7 GB, under which the check of
+dof_grad peaks at 3.56 GB (4.93 GB at the earlier budget of 7 GB).
 
 Each routed netlist of the Layout table was proved equal to the RTL of the
-commit in its row, whose RTL of that unit is that of main. Every check read the
-inner stages of synthesis and ran under the job above. Output and macro pin
+commit in its row, whose RTL of that unit is that of main. Every check ran
+under the job above and read the inner stages of synthesis, but for dof_grad,
+whose check drops that guide under the memory budget and proves the netlist
+without it. On a busy machine a check under this budget can end without an
+answer, which fails it. The peaks of dof_axi, dof_warp and dof_pyr are the
+report's MiB divided by 1,000, and the others are converted to GB. Output and macro pin
 bits count the bits that were compared. Run time, processor time and peak
 memory are those of the check alone, as its report gives them.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| dof_ingest | 8f6e684 | 143 | 80 | proved | 1 s | 3 s | 0.3 GB |
-| dof_csr | 8f6e684 | 1,012 | 0 | proved | 6 s | 16 s | 1.0 GB |
-| dof_sched | 66c958d | 686 | 711 | proved | 13 s | 38 s | 1.7 GB |
-| dof_solve | 2f19a85 | 73 | 0 | proved | 50 s | 32 s | 1.2 GB |
-| dof_post | 796ef25 | 2,282 | 659 | proved | 20 s | 38 s | 1.6 GB |
+| dof_ingest | 3c226fd | 143 | 80 | proved | 1 s | 4 s | 0.30 GB |
+| dof_csr | 3c226fd | 1,012 | 0 | proved | 6 s | 18 s | 0.99 GB |
+| dof_sched | 3c226fd | 686 | 711 | proved | 15 s | 43 s | 1.83 GB |
+| dof_solve | 3c226fd | 73 | 0 | proved | 9 s | 26 s | 1.23 GB |
+| dof_post | 3c226fd | 2,282 | 659 | proved | 12 s | 35 s | 1.73 GB |
 | dof_axi | 796ef25 | 655 | 888 | proved | 17 s | 39 s | 1.5 GB |
-| dof_band | 8f6e684 | 1,141 | 3,424 | proved | 27 s | 82 s | 2.8 GB |
+| dof_band | 3c226fd | 1,141 | 3,424 | proved | 50 s | 129 s | 2.79 GB |
 | dof_warp | 2f19a85 | 250 | 0 | proved | 121 s | 125 s | 3.2 GB |
 | dof_pyr | 45ff1f0 | 1,417 | 6,976 | proved | 53 s | 129 s | 3.4 GB |
-| dof_grad | 45ff1f0 | 1,753 | 8,878 | proved | 157 s | 333 s | 4.6 GB |
+| dof_grad | 3c226fd | 1,753 | 8,878 | proved | 318 s | 709 s | 3.56 GB |
 
 ## Measured results
 
-Every figure below names the target that measured it. The first `make synth`
-row was measured on the RTL of main, and the other `make synth` rows on the
-RTL of d89a304, which differs from main in dof_band,
-dof_csr, dof_grad, dof_ingest, dof_pyr and the scheduler, where dropped
-frames, aborts in the padding, the statistics stage and the I word reads of
-dof_grad were mended since. The `make measure-1080p` rows of the present
-scheduler were measured on the RTL of 9740dce, which differs from main in
-dof_post's handling of an abort and in the same changes. The
+Every figure below names the target that measured it. The `make synth`,
+`make gate-sim`, `make measure-1080p` and `make measure-1080p-prior` rows were
+measured on the RTL of 3c226fd, which is that of main. The per-unit synthesis
+rows and the store table below come from d89a304, whose dof_band, dof_csr,
+dof_grad, dof_ingest, dof_post, dof_pyr, dof_solve and scheduler differ from
+main. The
 run of two images of two frames at a fixed latency runs one image per
 simulator process (`measure_1080p_schedule_image0` and `_image1`), and
 `dv/params/measure_1080p.py` compares the row completion cycles of the two
@@ -312,35 +318,34 @@ logs.
 | Mean angular error, fixed point against float64, 1920x1080, L=4, W=11, K=1, five sequences | within 0.004 degrees (limit 0.5) | `make accuracy` |
 | Confident pixels within 1/8 px of float64, same runs | 98.85 % to 99.98 % (limit 95 %) | `make accuracy` |
 | Same at 320x180, every sequence | differences at most 0.06 degrees, at least 99.97 % | `make test` (`model_accuracy_320x180`) |
-| Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure, RTL of 80724c2 | 0 cycles (target 0) | `make measure-1080p` |
-| Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.72 line periods (target 96) | `make measure-1080p` |
-| Single 1920x1080 frame without a reference, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles, RTL of 7b9584f | 0 backpressure cycles, worst row latency 71.69 line periods, every flow word equal to the model | `make measure-1080p` (`measure_1080p_first_random`) |
-| Three 1920x1080 frames, same settings, RTL of 9740dce | 0 backpressure cycles in every frame, worst row latency 71.66, 71.69 and 71.64 line periods (target 96), every flow word equal to the model | `make measure-1080p` (`measure_1080p_random`) |
-| Single 1920x1080 frame without a reference, two images, DRAM latency fixed at 600 cycles, RTL of 7b9584f | equal row completion cycles for both images, 0 backpressure cycles, worst row latency 71.50 line periods | `make measure-1080p` (`measure_1080p_first_schedule`) |
-| Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of 9740dce | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.50 line periods in each frame (target 96); on 70f644b the same figures, with the flow words and pyramids of the first image equal to the model | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
+| Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure, RTL of 3c226fd | 0 cycles in every frame (target 0) | `make measure-1080p` (`measure_1080p_random`) |
+| Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.68, 71.65 and 71.67 line periods (target 96), every flow word and pyramid equal to the model | `make measure-1080p` (`measure_1080p_random`) |
+| Single 1920x1080 frame without a reference, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles, RTL of 3c226fd | 0 backpressure cycles, worst row latency 71.63 line periods, every flow word equal to the model | `make measure-1080p` (`measure_1080p_first_random`) |
+| Single 1920x1080 frame without a reference, two images, DRAM latency fixed at 600 cycles, RTL of 3c226fd | equal row completion cycles for both images, 0 backpressure cycles | `make measure-1080p` (`measure_1080p_first_schedule`) |
+| Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of 3c226fd | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.49 line periods in each frame (target 96) | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
-| Cycles per input line against LINE_CYCLES, 48 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, guesses of two groups built ahead | 53 within their allowance, at most 0.6 % above LINE_CYCLES (349.1 against 347, `sched_line_rate_128x96_l3_w5_k1`); 2 at L=1, K=1 about 2 % above it (W 5 and 7, 258.2 and 257.9 against 248), where the testbench frees flow row buffers later than a 120-pixel row allows; with buffers back within 199 cycles both run at 248.0 | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
-| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 % | default build: no backpressure in any; 64 wide (K=1) and 17 wide (K=2) keep pace; 17 and 32 wide at K=1 fall behind (worst row latency from 112.9 to 137.0 and from 80.8 to 83.1 line periods between frames 1 and 2). MAX_WIDTH 320 build, 17 wide at K=1: 194 cycles of backpressure in frame 2 | `make test` (`top_stream_rate_*`, `param_width320_stream_rate_17x96`) |
-| Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, guesses of two groups built ahead | 0 cycles in both frames; latency of frame 0 from 71.9 to 114.5 line periods (134.2 before the guesses were built ahead), about 114 cycles per input line against a LINE_CYCLES of 71 | `make test` (`top_hunt_narrow_rate`) |
+| Cycles per input line against LINE_CYCLES, 48 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, issue queue of eight groups with early rows, RTL of 5e41ec4 (main's scheduler without the registered frame handshake) | 53 within their allowance, at most 0.8 % above LINE_CYCLES (331.6 against 329, `sched_line_rate_120x64_l4_w5_k1`); 2 at L=1, K=1 about 3 % above it (W 5 and 7, 256.5 and 255.1 against 248 under Verilator in `.ci/run` on 0290f0d), where the testbench frees flow row buffers later than a 120-pixel row allows; with buffers back within 199 cycles both run at 248.0 | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
+| Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 %, RTL of 0290f0d | default build: no backpressure in any; 17, 32 and 64 wide at K=1 and 17 wide at K=2 keep pace (worst row latency 82.89 and 81.64, 76.83 and 76.32, 74.57 and 74.34, 75.71 and 75.48 line periods in frames 1 and 2). MAX_WIDTH 320 build, 17 wide at K=1: no backpressure, worst row latency 84.49 and 85.38 (growth above the 0.5 allowed, listed) | `make test` (`top_stream_rate_*`, `param_width320_stream_rate_17x96`) |
+| Stream backpressure and row latency at 17x512, L=4, W=11, K=1, line period 104, fixed memory latency, RTL of 0290f0d | 0 cycles in both frames; worst row latency 74.49 and 74.33 line periods (114.5 in frame 0 before the eight-group queue and early rows) | `make test` (`top_hunt_narrow_rate`) |
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 44be056 (main) | 427,771 um2 (macros 345,705, cells 82,066), 102,885 flops, no latches, 1,029,120 bytes of macros, the estimate meeting the clock by 13 ps | `make synth` |
+| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 3c226fd | 427,397 um2 (macros 345,705, cells 81,692), 105,870 flops, no latches, 408 macros, 1,029,120 bytes of macros, the estimate meeting the clock by 1 ps (+0.6 ps, dof_warp bilinear products) | `make synth` |
 | SRAM macros of the default build | 408 (fakeram_256x128 x 117, fakeram_256x64 x 117, fakeram7_128x64 x 117, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,029,120 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
-| Worst setup slacks by the synthesis tool's layout estimate, whole design | +4.2 ps at 1,739 ps, +7.7, +8.4 and +9.1 ps (dof_warp bilinear products); worst path of each unit in the table below | `make synth` |
-| Worst setup slack before buffering | -267.0 ps (a b-side register of dof_solve to the next stage), 4,865 end points failing | `make synth` |
-| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 7fedecd, whose RTL is that of main | 552,477 cells, 220,060 um2, the estimate meeting the clock by 18 ps | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main | every net routed and no router DRC violation in every unit; dof_axi and dof_warp meet setup and hold at both corners, dof_pyr misses setup at WC by 73.6 ps, and seven units miss setup at both corners by 202.3 to 410.1 ps at WC on combinational paths from an input to an output (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
-| Equivalence of the routed unit netlists with their RTL, RTL of main | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
-| Synthesized layout build from unknown values, same netlist | every control output known and low from X with both pins low and the clock stopped, then with each pin alone pulsed | `make gate-sim` (`gate-reset`) |
+| Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of 3c226fd | +0.6 ps at 1,739 ps (dof_warp bilinear products); worst path of each unit in the table below (d89a304) | `make synth` |
+| Worst setup slack before buffering, RTL of 3c226fd | -259.0 ps (`u_sched.u_issue.current[143]` to `issue[30]`), 4,348 end points failing | `make synth` |
+| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 3c226fd | 564,679 cells, 221,955 um2, the estimate meeting the clock by 43 ps | `make pnr-synth` (run by `make gate-sim`) |
+| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of 3c226fd for the seven units changed since the last layouts, of main for the others | every net routed and no router DRC violation in every unit; dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_csr and dof_post miss setup at both corners on paths from an input to an output (-231.8 and -212.4 ps at WC); dof_grad, dof_pyr, dof_sched and dof_band miss setup at WC by 139.2, 73.6, 76.5 and 38.7 ps on registered paths (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Equivalence of the routed unit netlists with their RTL | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
+| Synthesized layout build from unknown values, same netlist | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
-| Proofs, `make formal-ci`, `.ci/run` on 689271d (6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal`; depths and reach in `formal/README.rst` | `make formal` |
-| Deliberate test bugs, `.ci/run` on 689271d (6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 (five drawn over the lines of the prior flow, all killed) | `make mutants-ci` |
-| Registered tests, `.ci/run` on 689271d (6 processors) | 726 runs passed, 0 failed, 5 tests known to fail (`dv/known_issues.txt`) | `make test` |
-| Line and branch coverage of `rtl/`, `.ci/run` on 689271d, 652 unit and top-level runs under Verilator | 99.1 % of lines, 99.0 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+| Proofs, `make formal-ci`, `.ci/run` on 0290f0d (2 and 6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal` | `make formal-ci` |
+| Deliberate test bugs, `.ci/run` on 0290f0d (2 and 6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 | `make mutants-ci` |
+| Registered tests, `.ci/run` on 0290f0d (2 and 6 processors) | 753 runs passed, 2 failed that are listed since e58764a, 4 runs of tests known to fail (`dv/known_issues.txt`) | `make test` |
+| Line and branch coverage of `rtl/`, `.ci/run` on 0290f0d, 668 unit and top-level runs under Verilator | 99.1 % of lines, 99.1 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
 | Prior flow in the models, 1920x1080, L=4, W=11, K=1, 60 px per frame, frames 2 to 20 with the map | within 0.002 degrees of float64 in every frame; 91.3 % to 94.2 % within 1/8 px in frames 3 to 7 (limit 95 %), 95.0 % to 99.7 % in the others; against the known motion 35.3 degrees in frame 2 falling below 1 degree from frame 10, 50 to 53 degrees without the map | `make accuracy-prior-1080p` (stopped after frame 20) |
-| Three 1920x1080 frames with PRIOR_ENABLE set, the third using the map, DRAM latency random from 20 to 1,150 cycles, on a merge of the unit branches before the last changes of the band and the scheduler (not the RTL of main) | 0 backpressure cycles in every frame, worst row latency 71.68, 71.70 and 71.64 line periods (target 96), every flow and prior word equal to the model, one pass of 135 prior rows read | `make measure-1080p-prior` (`measure_1080p_prior_random`) |
-| Row completion cycles of two images with PRIOR_ENABLE set at a fixed DRAM latency | not measured: the run of the second image ended after frame 1 of 3, when its process was stopped | `make measure-1080p-prior` |
+| Three 1920x1080 frames with PRIOR_ENABLE set, the third using the map, DRAM latency random from 20 to 1,150 cycles, RTL of 3c226fd | 0 backpressure cycles in every frame, worst row latency 71.71, 71.68 and 71.70 line periods (target 96), every flow word, prior word and pyramid equal to the model, 135 prior rows read in frame 2 | `make measure-1080p-prior` (`measure_1080p_prior_random`) |
+| Row completion cycles of two images with PRIOR_ENABLE set at a fixed DRAM latency, RTL of 3c226fd | equal for every row (3,240 over three frames), 0 backpressure cycles, worst row latency 71.49 line periods in each frame | `make measure-1080p-prior` |
 | Cycles per input line with PRIOR_ENABLE set and a frame using the map, against LINE_CYCLES | 522.0 against 521 (L=4, W=11), 348.7 against 347 (L=3, W=5), 459.7 against 460 (L=2, W=9), 248.0 against 248 (L=1, W=5) | `make test` (`sched_prior_line_rate_*`) |
 | Prior flow in the models, 320x180, L=4, W=11, K=1, translation, rotation and two objects, frames 2 to 4 with the map | mean angular error within 0.05 degrees of float64 (limit 0.5), at least 99.91 % of confident pixels within 1/8 px (limit 95 %) | `python3 dv/model/dof_prior_accuracy.py --size 320x180 --levels 4 --window-sel 3 --frames 5 translate rotate two_object` |
 | Prior flow in the models, 60 px per frame at 960x540, L=3, W=7, K=1, frames 2 to 19 with the map | within 0.03 degrees of float64 in every frame; 98.8 % to 96.1 % within 1/8 px in frames 2 to 4, 94.4 % falling to 80.6 % in frames 5 to 19 (limit 95 %) | `make accuracy-prior` |
@@ -487,8 +492,7 @@ Tests that are known to fail are listed, with a reason each, in
 `dv/known_issues.txt`. They still run in every `make test` and are reported
 there. Beyond the failing tests:
 
-- `.ci/run` does not finish within the 90 minutes that the team allows on 2 processors. The 2-processor run on 7fedecd had passed 292 of the 731 test runs and failed none when it was stopped after 89 min 18 s (CI run time and memory). The 6-processor run on 689271d used 213.2 processor minutes, so 2 processors need at least 107 minutes even when both are busy throughout, which is close to the two hours of a CI run. The tests of dropped, cut and aborted frames, the prior-map assertion cases and the statistics reset sweep added 25 runs of about 3 minutes in all (184 s in that run) and were not offset by shorter runs elsewhere, and neither was the prior flow before them (about 13 processor minutes).
-- The largest process of `.ci/run` reaches 5.21 GB of resident memory (the 6-processor run on 689271d, as the time command reports it), above the 4 GB allowed for a build (2.28 GB before the prior flow). The process was not identified.
+- `.ci/run` does not finish within the 90 minutes that the team allows on 2 processors. The 2-processor run on 0290f0d took 104 min 13 s and 206.4 processor minutes (CI run time and memory), against at least 107 minutes estimated for the code before. Unit builds at -O0, a top-level build without testbench line counters, and the statistics and rate rule tests of the default build run once on the coverage build took processor time off, and the new statistics, rate rule and post tests added some of it back. In that run the 297 top-level runs under Verilator took about 116 minutes together, the builds about 39, the 25 parameter corner runs in the simulator about 23 and the proofs 32 processor minutes (the sums of the run times that the test log prints). Running the parameter corners under Verilator, which ran the new statistics tests five to ten times faster than the simulator, was not tried. A higher C++ optimization of the top-level build and other proof engines did not make them shorter. Two attempts were made at this figure.
 - The prior flow misses the 1/8 px half of the accuracy target while a motion beyond the capture range is being caught up. At 1920x1080, L=4, W=11, K=1 and 60 px per frame, 91.3 % to 94.2 % of the fixed-point vectors lie within 1/8 px of the float64 model in frames 3 to 7 (limit 95 %), and 95.0 % to 99.7 % in the other frames that use the map (`make accuracy-prior-1080p`, Prior flow accuracy). The mean angular error stays within 0.002 degrees of the float64 model.
 - Prior flow proofs: readiness terms 6 and 7 are proved unbounded at the ready unit (`row` `prior`, `prior_frames`), but the whole-scheduler task (`sched` `prior`, depth 44) reaches no coarsest-level issue of a frame that uses the map, so its term properties hold vacuously there, and it runs outside CI with `post` `prior` (each over two processor minutes). The post proofs are bounded (depths 20 and 24 at a 16 x 8 frame, memory always ready in one of them), the band ownership task holds in cycles 0 to 29 of its depth of 40 (cycle 30 had not answered after 10 minutes, so it runs outside CI) and uses frames without a reference, so J and prior reads sharing the read port, a cut frame and a read error are not covered by it, and the credits that the scheduler and post give back after an abort are checked each on its own side but not together (`formal/README.rst`).
 - The band and the scheduler's prior store rely on each other's timing. The band reads a frame's prior rows from the cycle after the back end takes it, so rows can arrive before the scheduler's frame start, and the store keeps them as the frame's first rows; it is emptied at every frame end and at an abort, which discards the rows a cut frame read past its own height. A read error in the middle of a prior row passes the beats before the failed one without a last beat, and the abort that follows clears the store.
@@ -498,14 +502,17 @@ there. Beyond the failing tests:
 - On 60 px per frame at 960x540, L=3, W=7, K=1 (a level-2 motion of 15 px), the motion is not tracked after 19 frames (28.6 degrees with the map), and from frame 5 on fewer than 95 % of the fixed-point vectors lie within 1/8 px of the float64 model (80.6 % at the lowest), while the mean angular error stays within 0.03 degrees of it (`make accuracy-prior`).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Two attempts were made at the layout.
-- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), eight of the ten units miss setup, seven of them at both corners. Their worst paths run combinationally from an input to an output of the unit, which such budgets cannot meet however short the logic: in dof_ingest the commands and `pending` to `frame_start` and `start_taken` (-262.2 ps at WC), in dof_csr the frame start handshake and the busy flags to the front configuration copy and `start_accept` (-410.1 ps), in dof_sched the configuration, `start_accept` and `frame_abort` to its reports, `frame_drop` and `group_valid` (-339.3 ps), in dof_solve `abort` to `tensor_ready` (-202.3 ps), in dof_post `frame_abort` to its write requests and `frame_end` to `stats_valid` (-224.4 ps), in dof_band `frame_abort` to its reads, the response tag to `band_rsp_ready` and `frame_drop` to `frame_ready` (-235.2 ps), and in dof_grad `abort` to `tensor_valid` and `group_ready` (-223.7 ps). One combinational path runs through four units, from a command in dof_csr through `frame_start` (dof_ingest), `start_accept` (dof_csr) and `frame_drop` (dof_sched) to `frame_ready` (dof_band). dof_pyr misses by 73.6 ps at WC on registered outputs and inputs (Layout). Each of these paths must be registered in one of the units that it crosses, which changes the cycle in which aborts, frame starts and drops take effect, and was not done. Until then only synthesis of the whole design (`make synth`) times the paths between units. The budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks. The handshake between dof_grad and dof_pyr, which ran combinationally through both units, is registered in dof_pyr.
-- dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps in earlier layouts). The margin added 40,496 cells to dof_grad in its earlier layouts and 21,507 cells to dof_pyr. The layouts of dof_grad peak at 4.4 GB and its equivalence check at 4.6 GB, above the 4 GB allowed for a build; both run outside CI.
+- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), six of the ten units miss setup. The handshakes between units were registered on one side for these budgets, and dof_ingest and dof_solve now pass, but two paths from an input to an output remain: in dof_csr from `engine_enable` to `cmd[0]` (-231.8 ps at WC, -191.7 at BC), because a command reaches the engine in the cycle of its APB access, and in dof_post from `frame_end` to `stats_valid` (-212.4 ps at WC, -180.8 at BC), which would move the statistics event a cycle after LAST_FRAME if registered. dof_grad (-139.2 ps, the read pointer of its tensor FIFO to the output `tensor`), dof_sched (-76.5 ps, the queue head to `report_valid`), dof_pyr (-73.6 ps, registered ports with a clock tree insertion of 441 ps) and dof_band (-38.7 ps, a warp window request to a J bank address) miss at WC only, on registered paths. This is the fourth layout of these units. Until these paths close, only synthesis of the whole design (`make synth`) times the paths between units, and the budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks.
+- dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps in earlier layouts). The margin added 40,496 cells to dof_grad in its earlier layouts and 21,507 cells to dof_pyr. The layout of dof_grad peaks at 3.97 GB only because its detailed routing runs without the router's timing model and on one thread, and its equivalence check at 3.56 GB only under a memory budget of 3.7 GB that drops the stage guide, so both are within 0.5 GB of the 4 GB allowed for a build, and a check under that budget on a busy machine can end without an answer. Both run outside CI.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
-- Narrow frames at four levels fall behind the stream, so the rule of `doc/interface.rst` (Schedule rate) does not hold at 17 and 32 pixels wide with L=4, W=11 and K=1. In the MAX_WIDTH 320 build, whose input line buffer holds 18 lines of 17 pixels, the stream sees 194 cycles of backpressure in frame 2 at LINE_CYCLES plus 1 % (`param_width320_stream_rate_17x96`, 78 before dof_pyr queued the I word reads of dof_grad). In the default build the buffer (113 such lines) hides it, and the worst row latency grows instead, from 112.9 to 137.0 and from 80.8 to 83.1 line periods between frames 1 and 2 (`top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`, `.ci/run` on 7fedecd). A frame that the back end takes behind the stream spends 879 cycles (17 wide) or 1,170 (32 wide) before its first level-0 slot, while the first row of each level waits for the coarser rows above it and for dof_grad's preload passes, and 1,191 cycles from its last slot to the next frame, 1,156 of them while `dof_post_stats` divides its 64 tiles one after another. In between, the head group waits for its first tensor or guess in 11 % to 13 % of the slots at 17 wide and about 5 % at 32 wide, because a group takes about 91 cycles from entering the four-group issue queue to its first solve. Such frames run at about 85 and 137 cycles per input line against LINE_CYCLES of 71 and 131, and with the I stores full (`top_hunt_narrow_rate`, 17x512, line period 104) at 113.3. Three attempts were made. The third measured these costs and tried both repairs: making the back end as fast as LINE_CYCLES says would change the specified schedule (the issue queue, the frame start and the statistics pass), and a LINE_CYCLES that bounds the per-group cost (about 97 cycles at 17 wide) still does not cover the 113.3 of full I stores, whose feedback through row release, pyramid writes and readiness was not bounded. The rule is therefore not repaired, and the 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
+- Narrow frames keep pace with the stream only where the 16 line periods of vertical blanking absorb the idle slots of each frame, so the rule of `doc/interface.rst` (Schedule rate) does not hold for every narrow frame. With the issue queue of eight groups, early rows and the statistics passed on 20 cycles after the last word, 17x96 and 32x96 frames at L=4, W=11, K=1 in the default build see no backpressure and keep their worst row latency (82.89 and 81.64, 76.83 and 76.32 line periods in frames 1 and 2, `top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`, `.ci/run` on 0290f0d), and so do 24, 32, 48 and 100 pixels wide in the MAX_WIDTH 320 build (`param_width320_rate_rule_*`). At 17 pixels wide a frame takes the back end within about 0.5 % of the time between frame starts, and in the MAX_WIDTH 320 build the worst row latency grows by about one line period a frame (84.49 to 85.38 line periods in `param_width320_stream_rate_17x96`, 6,145 to 6,303 cycles between frames 4 and 5 in `param_width320_rate_rule_17x96_l4`, both listed), with no backpressure yet. Taller narrow frames fall behind inside the frame: at LINE_CYCLES plus 1 % a 17x400 frame runs at about 86 cycles per input line against 71 and a 24x300 frame at about 113 against 98 (measured in the simulator on 5e41ec4, from cases generated outside the repository, so no committed test covers them), and at one and two levels 16x48 (W=5) and 17x48 (W=11) frames complete a level-0 row every 41 to 46 and 87 to 90 cycles against LINE_CYCLES of 33 and 66 (`param_levels2_rate_rule_16x48_l1_w5`, `param_levels2_rate_rule_17x48_l2`, listed). Most of the idle slots are early rows that wait at the head of the issue queue for their coarse rows to complete, and at one level rows also wait for the two flow row buffers. Four attempts were made. The fourth removed the statistics wait and most of the per-group wait, and eight coarse rows per level and lower keys for coarse rows were tried and not kept. A LINE_CYCLES that bounds these costs was not derived. The 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
+- The registered handshakes between units move some internal cycles. A pending frame is judged at the accept, two cycles after the start beat, so the back end can still take it in between instead of its being dropped. STATUS shows the engine one cycle late and DROPPING two cycles late. A start in the cycle before `presetn` falls is accepted one cycle into that reset, with the registers it found. The status copy in dof_csr that STATUS and LINE_CYCLES read has no reset of its own and loads in every cycle, in reset too, so it holds the engine's reset state one cycle after `rst_n` falls. The top-level cover of the drain follows STATUS.DRAINING as read, which no longer shows the drain within the read latency of the error response. No unit was synthesized alone for these changes before its layout.
+- The statistics are passed on within 20 cycles of the frame's last word because words reach `dof_post_stats` at least two cycles apart and a tile row ends at least 17 cycles after the one before it in every accepted geometry (`doc/architecture.rst`, Statistics). No assertion checks the two-cycle spacing at its input.
+- The concurrent form `a_group_gap` allows a queued group 48 plus 40 cycles, the 40 for an early row that waits for the last update of its coarse rows. The 40 is derived from the loop latency, not proved, and the row bound's composition in `formal/` does not count that wait.
+- In the grad unit testbench, an abort at cycle 700 of the `noise_w11` vectors (`+abort_at=700`) fires the assertions of `dof_grad_fetch.sv` at lines 318 and 321, on the RTL of main before these changes as well. That run is not a registered test, and the cause was not traced.
 - Dropped frames: the band reports a dropped frame to the first interlock only once the frame at its receive cursor has received all its rows, so the pyramid writes of the frame after a drop can wait that long. Words of a dropped or retired entry that already sit in the band's fill buffer are still written to the J store, into slots that no frame reads, and are not counted. The scheduler's release of a dropped frame's I rows while nothing is queued relies on dof_pyr handing each new frame to the scheduler before any of its rows is finished, which `a_queued_held` checks in simulation and no proof covers, because the ring proof models one frame at a time and the scheduler proofs have no drops. The J release keeps its rule of the back-end frame, and the `ring` `slots` environment allows any number of drops with steps of up to 4,096 rows, looser than the design. Some of the new assertions of the band (`a_received_live`, `a_live_from_push`, `a_push_live`) restate its RTL rather than the invariant that was broken.
 - In a first version of `top_edge_stats_reset_sweep` with a random memory latency, one run started with `irq_frame` already high while LAST_FRAME still named the previous frame. Whether the design or the test sequence caused it was not found out. The test now runs at a fixed latency and checks INT_STATUS at the start of every run, and it steps the reset by 256 cycles outside a window of 19 cycles around the statistics event.
-- `make measure-1080p` and `make measure-1080p-prior` were not run again after dof_grad came to pair its I word responses by order and dof_pyr to queue its reads. The scheduler, grad and top-level rate tests of `make test` ran on that RTL.
 - The row bound of the specification is not proved as one property. The rate, ready, group and coarse proofs give 1,067 of its 1,326 cycles at the proof size (64x16, L=2, W=5, K=1), and the G side's answer time, grad's acceptance and preload, the solver's loop latency and the memory stay outside them (`formal/README.rst`, Not proved). No proof of the whole bound with the memory, the G side, grad's acceptance and the solver's loop abstracted to environments bounded by the specification's figures was written. The whole bound is a concurrent assertion (`a_row_bound`) in every scheduler and top-level test.
 - The scheduler's bounded proofs reach only the first issues and the first result of a frame (depths 41 and 42), and the band proof only the first frame (depth 36). The watched-pixel form of the scheduler's readiness, iteration and result order properties, whose environment runs any number of frames, is bounded at the same depth in `make formal` (`sched` `watch_bmc`), where it reaches the first issues of the first frame and no result of a watched pixel. Its k-induction (`watch`, depth 24) now carries the row buffer count as an invariant and fails the induction step on `p_watch_solved`, from a state that reset cannot reach in which a frame ends before the watched pixel's final update, and its PDR run (`watch_pdr`) did not converge. Both run only in `make formal-long`, so none of these properties is proved for a second iteration, row or group, a level change, the end of a frame or a second frame. The proofs of frames without a reference and of the rings across frames take the pace of the pyramid and the issue side as given, check the band's marking of J rows without reads only for the first rows of a frame (depth 32, 40 in `make formal-long`), the scheduler's I base slots in no passing task (the `slots` task of `make formal-long` has not completed; a partial run passed cycles 0 to 46, which hold the first frame start) and the pyramid's I slots to depth 24, where a k-induction (`make formal-long`) does not close, and cover the band's J writes across frames only for the first frame (`formal/README.rst`). The band `wrap` task (depth 48, which would reach the second frame's first reads, where the ring wraps) and the line store data tasks did not finish and run only in `make formal-long`, and the band has no watched-row or unbounded proof. The AXI master's burst counts, outstanding limits and the issue and retirement of every burst are proved unbounded with a watched burst per identifier (`axi` `watch`, k-induction at depth 6), and `limits_cover` reaches all three limits, both in `make formal`. The page, length and stability rules are proved unbounded as well (`rules`). The unbounded PDR task (`full`) passed on earlier RTL but had not converged after 17 minutes on the release and runs in `make formal-long`, and the AXI conservation and write data properties are proved only to depths 10 to 14.
 - The rate proof's `gap` task (`p_group_gap`, k-induction at depth 50) is undecided on the reworked issue side and runs only in `make formal-long`. A first strengthening (`p_fetch_in_range`, a fetch holds a count of 1 to 16 and builds nothing while it reads) failed its induction step on a queued group count outside 1 to 16, and with the queue and current count invariants kept in the task the induction step had not answered its last query after 7 minutes, when it was stopped. `make formal` runs the same properties bounded at depth 24 (`gap_bmc`), which checks the invariants but is too short for a wait of 48 cycles, so `p_group_gap` itself is not checked by any task of `make formal`. The `slots` and `wait` tasks pass. The concurrent form `a_group_gap` holds in every scheduler and top-level test that was run. The rate proof's cover task (`reach`), which shows a group of three passes and a wait at half its bound, reached neither cover within 44 steps and 33 minutes on the reworked issue side (before the rework it reached them in cycles 27 and 70), so it runs only in `make formal-long`, and no cover of the rate harness runs in CI.
