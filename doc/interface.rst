@@ -561,6 +561,9 @@ by ``presetn``.
        cycle after the frame's first pixel is accepted up to the cycle in
        which its last pixel is accepted, for the last frame whose front end
        ended. Saturates at 0xFFFFFFFF. A memory-source frame reports 0.
+       While more than one frame start waits in the input buffer (frames
+       cut short that arrive faster than the front end ends them), it can
+       hold cycles of a later frame.
 
 Every field resets to 0.
 
@@ -871,7 +874,9 @@ and LINE_CYCLES is 7810. With K = 1 the figure does not depend on the loop
 latency. The stream sees no backpressure from the back end while LINE_CYCLES
 is below the line period of the source and the vertical blanking is at least
 16 line periods (Minimum vertical blanking), in which the back end absorbs the
-start of each frame.
+start of each frame. Narrow frames can take more cycles per line than
+LINE_CYCLES and then see backpressure (17 x 400 at L = 4, W = 11 and K = 1
+takes about 86 cycles per line against 71).
 
 Flow word and DRAM layout
 -------------------------

@@ -22,45 +22,13 @@ for every pixel. Registers are reached over APB4.
 Release 1.0 contains the RTL of the ten units behind `dof_top` with their unit
 testbenches, the top-level testbench with its reference model, the proofs of
 `formal/`, the deliberate test bugs of `dv/mutants/`, and the synthesis,
-layout, equivalence and gate-level flows. Since release 1.0 both reset pins
-assert asynchronously, the scheduler's issue side keeps the documented
-schedule (contexts from a ring of 32, the coarse guesses of two groups built
-ahead, slots counted from each frame start), and
-dof_grad and dof_pyr register their inputs, with dof_warp requesting its
-templates one cycle earlier so that the warp latency is unchanged. Three abort
-faults found by the abort sweeps at a frame start are mended: the AXI master
-ends a drain only once every client's queues are empty, the AXI master drops a
-read offered in the first cycle of an abort, and post drops the flow rows it
-has not sent. Frames dropped while pending, in any number and at any point of
-their input, now end and leave nothing held: the band marks the reads in
-flight of a dropped entry as dead and moves its interlock past frames dropped
-before their entry was ready, dof_grad copies the base of the frame that the
-back end takes, and the scheduler releases the I rows of a dropped frame at
-its drop. An ABORT is taken while the front end pads a short line or marks a
-frame end, the statistics tiles pass through the register file's event stage,
-and dof_pyr queues the I word reads of dof_grad, so no combinational path
-joins the two units. The issue queue holds eight groups, and while fewer than
-four wait, a row whose coarse rows are chosen but not yet complete may be
-chosen, so that dof_grad prepares it while those rows issue. dof_post divides
-the frame statistics tile row by tile row during the frame and passes them on
-20 cycles after the frame's last word. Every handshake between two units now
-leaves one of them from a register, so no path runs combinationally from an
-input of a unit to one of its outputs, but for the APB port, the ABORT write
-into dof_ingest, the port enables of the reset synchronizer
-(`doc/architecture.rst`, Ports between units) and the statistics event of
-dof_post (Known issues). The AXI master's burst counts, outstanding limits and page and
-length rules are proved without a bound. CI runs each test once and the
-deliberate test bugs in the simulator. The rate figures were measured on the
-present RTL, and the CI, test, coverage, proof and mutant rows say which run
-they come from. The accuracy rows without the prior map come from an earlier run of
-the reference model, which is unchanged for frames with PRIOR_ENABLE clear. The rows of `make measure-1080p` and `make synth`
-and the layout, equivalence and gate-level rows say which RTL they were
-measured on. The prior flow, the first item of the later work, is built:
-with FLOW_CFG.PRIOR_ENABLE set, every frame writes the final flow of its
-coarsest level to DRAM as its prior map, and the next frame starts its
-coarsest level from that map instead of the zero guess, so that steady motion
-beyond the capture range of the pyramid is tracked after the first frames.
-The known issues at the end are part of the state of the block.
+layout, equivalence and gate-level flows. The prior flow, the first item of
+the later work, is built as well: with FLOW_CFG.PRIOR_ENABLE set, every frame
+writes the final flow of its coarsest level to DRAM as its prior map, and the
+next frame starts its coarsest level from that map instead of the zero guess,
+so that steady motion beyond the capture range of the pyramid is tracked after
+the first frames. The known issues at the end are part of the state of the
+block.
 
 ## Features
 
@@ -70,7 +38,10 @@ without a usable reference writes every word as 0, and the frames after it
 write every flow word equal to the bit-exact model, with the pyramid in DRAM
 and the frame statistics equal to the model as well. Random configurations,
 DRAM latency up to 1,150 cycles with backpressure, errors on every AXI client,
-aborts and resets under traffic are part of the top-level tests.
+aborts and resets under traffic are part of the top-level tests. Every
+handshake between two units leaves one of them from a register, but for the
+few paths that `doc/architecture.rst` (Ports between units) and the known
+issues name.
 
 | Feature | State |
 |---|---|
@@ -307,7 +278,8 @@ Every figure below names the target that measured it. The `make synth`,
 measured on the RTL of 3c226fd, which is that of main. The per-unit synthesis
 rows and the store table below come from d89a304, whose dof_band, dof_csr,
 dof_grad, dof_ingest, dof_post, dof_pyr, dof_solve and scheduler differ from
-main. The
+main. The accuracy rows without the prior map come from an earlier run of the
+reference model, which is unchanged for frames with PRIOR_ENABLE clear. The
 run of two images of two frames at a fixed latency runs one image per
 simulator process (`measure_1080p_schedule_image0` and `_image1`), and
 `dv/params/measure_1080p.py` compares the row completion cycles of the two
@@ -506,7 +478,7 @@ there. Beyond the failing tests:
 - dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps in earlier layouts). The margin added 40,496 cells to dof_grad in its earlier layouts and 21,507 cells to dof_pyr. The layout of dof_grad peaks at 3.97 GB only because its detailed routing runs without the router's timing model and on one thread, and its equivalence check at 3.56 GB only under a memory budget of 3.7 GB that drops the stage guide, so both are within 0.5 GB of the 4 GB allowed for a build, and a check under that budget on a busy machine can end without an answer. Both run outside CI.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
-- Narrow frames keep pace with the stream only where the 16 line periods of vertical blanking absorb the idle slots of each frame, so the rule of `doc/interface.rst` (Schedule rate) does not hold for every narrow frame. With the issue queue of eight groups, early rows and the statistics passed on 20 cycles after the last word, 17x96 and 32x96 frames at L=4, W=11, K=1 in the default build see no backpressure and keep their worst row latency (82.89 and 81.64, 76.83 and 76.32 line periods in frames 1 and 2, `top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`, `.ci/run` on 0290f0d), and so do 24, 32, 48 and 100 pixels wide in the MAX_WIDTH 320 build (`param_width320_rate_rule_*`). At 17 pixels wide a frame takes the back end within about 0.5 % of the time between frame starts, and in the MAX_WIDTH 320 build the worst row latency grows by about one line period a frame (84.49 to 85.38 line periods in `param_width320_stream_rate_17x96`, 6,145 to 6,303 cycles between frames 4 and 5 in `param_width320_rate_rule_17x96_l4`, both listed), with no backpressure yet. Taller narrow frames fall behind inside the frame: at LINE_CYCLES plus 1 % a 17x400 frame runs at about 86 cycles per input line against 71 and a 24x300 frame at about 113 against 98 (measured in the simulator on 5e41ec4, from cases generated outside the repository, so no committed test covers them), and at one and two levels 16x48 (W=5) and 17x48 (W=11) frames complete a level-0 row every 41 to 46 and 87 to 90 cycles against LINE_CYCLES of 33 and 66 (`param_levels2_rate_rule_16x48_l1_w5`, `param_levels2_rate_rule_17x48_l2`, listed). Most of the idle slots are early rows that wait at the head of the issue queue for their coarse rows to complete, and at one level rows also wait for the two flow row buffers. Four attempts were made. The fourth removed the statistics wait and most of the per-group wait, and eight coarse rows per level and lower keys for coarse rows were tried and not kept. A LINE_CYCLES that bounds these costs was not derived. The 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
+- Narrow frames keep pace with the stream only where the 16 line periods of vertical blanking absorb the idle slots of each frame, and `doc/interface.rst` (Schedule rate) states that narrow frames can take more cycles per line than LINE_CYCLES. With the issue queue of eight groups, early rows and the statistics passed on 20 cycles after the last word, 17x96 and 32x96 frames at L=4, W=11, K=1 in the default build see no backpressure and keep their worst row latency (82.89 and 81.64, 76.83 and 76.32 line periods in frames 1 and 2, `top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`, `.ci/run` on 0290f0d), and so do 24, 32, 48 and 100 pixels wide in the MAX_WIDTH 320 build (`param_width320_rate_rule_*`). At 17 pixels wide a frame takes the back end within about 0.5 % of the time between frame starts, and in the MAX_WIDTH 320 build the worst row latency grows by about one line period a frame (84.49 to 85.38 line periods in `param_width320_stream_rate_17x96`, 6,145 to 6,303 cycles between frames 4 and 5 in `param_width320_rate_rule_17x96_l4`, both listed), with no backpressure yet. Taller narrow frames fall behind inside the frame: at LINE_CYCLES plus 1 % a 17x400 frame runs at about 86 cycles per input line against 71 and a 24x300 frame at about 113 against 98 (measured in the simulator on 5e41ec4, from cases generated outside the repository, so no committed test covers them), and at one and two levels 16x48 (W=5) and 17x48 (W=11) frames complete a level-0 row every 41 to 46 and 87 to 90 cycles against LINE_CYCLES of 33 and 66 (`param_levels2_rate_rule_16x48_l1_w5`, `param_levels2_rate_rule_17x48_l2`, listed). Most of the idle slots are early rows that wait at the head of the issue queue for their coarse rows to complete, and at one level rows also wait for the two flow row buffers. Four attempts were made. The fourth removed the statistics wait and most of the per-group wait, and eight coarse rows per level and lower keys for coarse rows were tried and not kept. A LINE_CYCLES that bounds these costs was not derived. The 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
 - The registered handshakes between units move some internal cycles. A pending frame is judged at the accept, two cycles after the start beat, so the back end can still take it in between instead of its being dropped. STATUS shows the engine one cycle late and DROPPING two cycles late. A start in the cycle before `presetn` falls is accepted one cycle into that reset, with the registers it found. The status copy in dof_csr that STATUS and LINE_CYCLES read has no reset of its own and loads in every cycle, in reset too, so it holds the engine's reset state one cycle after `rst_n` falls. The top-level cover of the drain follows STATUS.DRAINING as read, which no longer shows the drain within the read latency of the error response. No unit was synthesized alone for these changes before its layout.
 - The statistics are passed on within 20 cycles of the frame's last word because words reach `dof_post_stats` at least two cycles apart and a tile row ends at least 17 cycles after the one before it in every accepted geometry (`doc/architecture.rst`, Statistics). No assertion checks the two-cycle spacing at its input.
 - The concurrent form `a_group_gap` allows a queued group 48 plus 40 cycles, the 40 for an early row that waits for the last update of its coarse rows. The 40 is derived from the loop latency, not proved, and the row bound's composition in `formal/` does not count that wait.
