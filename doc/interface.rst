@@ -513,7 +513,8 @@ by ``presetn``.
    * - STATUS
      - 4
      - START_HELD
-     - A START is held.
+     - A START is held, or has been taken and is not yet counted in
+       FRAMES_STARTED or FRAMES_REJECTED.
    * - STATUS
      - 5
      - REF_VALID
@@ -522,7 +523,7 @@ by ``presetn``.
      - 6
      - DRAINING
      - After an abort or AXI error, outstanding AXI transactions are
-       draining.
+       draining, or frames that the drain aborted are not yet all recorded.
    * - STATUS
      - 7
      - DROPPING

@@ -457,10 +457,31 @@ module dof_csr
 
   assign start_decided = start_request && candidate_taken_ok;
 
+  // The scheduler moves its flags and the frame number at the answer, but
+  // updates the prior flag and reports a drop one cycle later. The answer
+  // is therefore counted one cycle late, and the status copy holds the flags
+  // that the answer moves for that cycle, so that a read shows every effect
+  // of a start or none.
+  logic accept_late;
+  logic reject_late;
+  logic answer_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      accept_late <= 1'b0;
+      reject_late <= 1'b0;
+    end else begin
+      accept_late <= start_accept;
+      reject_late <= start_reject;
+    end
+  end
+
+  assign answer_late = accept_late || reject_late;
+
   // Configuration copies. Each accepted frame also keeps its own copy, by
   // the parity of its number, because a newer start can replace the front
   // copy before the back end takes the frame.
-  assign taken_copy = frame_copy[back_frame[0]];
+  assign taken_copy  = frame_copy[back_frame[0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -507,6 +528,21 @@ module dof_csr
     end
   end
 
+  // A taken START reads as held until its answer is counted, three cycles
+  // after start_taken.
+  logic [1:0] take_trail;
+  logic       take_shown;
+
+  always_ff @(posedge clk or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      take_trail <= '0;
+      take_shown <= 1'b0;
+    end else begin
+      take_trail <= {take_trail[0], start_taken};
+      take_shown <= start_taken || take_trail != '0;
+    end
+  end
+
   assign cmd.enable = ctrl[0];
   assign cmd.source_memory = ctrl[1];
   assign cmd.start = start_held;
@@ -525,23 +561,38 @@ module dof_csr
   assign cmd.abort_frame = abort_command;
   assign cmd.abort_write = abort_write;
 
-  // row progress of the back end's frame
+  // Row progress of the back end's frame. The count takes each row one cycle
+  // late, so that it is read in the cycle in which its ROW interrupt is
+  // recorded. The back end's take clears it at once, as BACK_BUSY shows it.
+  logic row_done_late;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rows_done   <= '0;
-      rows_frame  <= '0;
-      rows_to_irq <= '0;
-    end else if (back_take) begin
-      rows_done   <= '0;
-      rows_frame  <= back_frame;
-      rows_to_irq <= taken_copy.row_irq_interval;
-    end else if (flow_row_done) begin
-      rows_done <= rows_done + 1'b1;
-      if (rows_to_irq == HEIGHT_W'(1)) begin
-        rows_to_irq <= cfg_back.row_irq_interval;
-      end else if (rows_to_irq != '0) begin
-        rows_to_irq <= rows_to_irq - 1'b1;
+      rows_frame    <= '0;
+      rows_to_irq   <= '0;
+      row_done_late <= 1'b0;
+    end else begin
+      row_done_late <= flow_row_done && !back_take;
+      if (back_take) begin
+        rows_frame  <= back_frame;
+        rows_to_irq <= taken_copy.row_irq_interval;
+      end else if (flow_row_done) begin
+        if (rows_to_irq == HEIGHT_W'(1)) begin
+          rows_to_irq <= cfg_back.row_irq_interval;
+        end else if (rows_to_irq != '0) begin
+          rows_to_irq <= rows_to_irq - 1'b1;
+        end
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_done <= '0;
+    end else if (back_take) begin
+      rows_done <= '0;
+    end else if (row_done_late) begin
+      rows_done <= rows_done + 1'b1;
     end
   end
 
@@ -608,8 +659,8 @@ module dof_csr
       event_live.prior = record_prior;
       event_live.row = row_event;
       event_live.stream = stream_events;
-      event_live.accepted = start_accept;
-      event_live.rejected = start_reject;
+      event_live.accepted = accept_late;
+      event_live.rejected = reject_late;
       event_live.error = axi_error_valid;
       event_live.error_count = axi_error_count;
       event_live.error_info = axi_error;
@@ -766,11 +817,14 @@ module dof_csr
 
   // Engine state as the status registers show it, one cycle late, so that no
   // path runs from another unit to prdata. A start counts as busy from its
-  // request, so that BUSY does not drop between a taken START and the accept.
-  // The copy loads in every cycle, in reset too, so the first read after
-  // rst_n already shows the engine's reset state.
+  // request until its answer is counted. Aborted frames are recorded after the
+  // drain, so DRAINING stays set until the last of them is. BP_CYCLES goes
+  // through the copy as well, so that it changes with FRONT_BUSY. The copy
+  // loads in every cycle, in reset too, so the first read after rst_n already
+  // shows the engine's reset state.
   typedef struct packed {
     logic                   front_busy;
+    logic                   start_open;
     logic                   back_busy;
     logic                   pending;
     logic                   draining;
@@ -779,22 +833,25 @@ module dof_csr
     logic                   prior_valid;
     logic [FRAME_CNT_W-1:0] next_frame;
     logic [23:0]            line_cycles;
+    logic [31:0]            bp_cycles;
   } engine_status_t;
 
   engine_status_t status;
 
   always_ff @(posedge clk) begin
-    status <= '{
-        front_busy: front_busy || start_request || start_accept,
-        back_busy: back_busy,
-        pending: pending,
-        draining: draining,
-        ref_valid: ref_valid,
-        dropping: dropping,
-        prior_valid: prior_valid,
-        next_frame: next_frame,
-        line_cycles: line_cycles
-    };
+    status.start_open  <= start_request || start_accept || start_reject || answer_late;
+    status.back_busy   <= back_busy;
+    status.draining    <= draining || abort_count != '0;
+    status.dropping    <= dropping;
+    status.line_cycles <= line_cycles;
+    status.bp_cycles   <= bp_cycles;
+    if (!answer_late) begin
+      status.front_busy  <= front_busy;
+      status.pending     <= pending;
+      status.ref_valid   <= ref_valid;
+      status.prior_valid <= prior_valid;
+      status.next_frame  <= next_frame;
+    end
   end
 
   // read data
@@ -807,22 +864,24 @@ module dof_csr
       CTRL: read_data = ctrl;
       CMD: read_data = '0;
       STATUS: begin
-        read_data[0] = status.front_busy || status.back_busy || status.pending || status.draining;
-        read_data[1] = status.front_busy;
+        read_data[0] = status.front_busy || status.start_open || status.back_busy
+            || status.pending || status.draining;
+        read_data[1] = status.front_busy || status.start_open;
         read_data[2] = status.back_busy;
         // the scheduler queues a frame at its first pixel, so a queued frame
         // reads as pending only once its front end has ended
         read_data[3] = status.pending && !status.front_busy;
-        read_data[4] = start_held;
-        read_data[5] = status.ref_valid;
+        read_data[4] = start_held || take_shown;
+        // the scheduler clears both flags from the second cycle of a drain
+        read_data[5] = status.ref_valid && !status.draining;
         read_data[6] = status.draining;
         read_data[7] = status.dropping;
-        read_data[8] = status.prior_valid;
+        read_data[8] = status.prior_valid && !status.draining;
         read_data[31:16] = 16'(status.next_frame);
       end
       ROW_PROGRESS: read_data = {16'(rows_frame), 4'd0, 12'(rows_done)};
       LINE_CYCLES: read_data = {8'd0, status.line_cycles};
-      BP_CYCLES: read_data = bp_cycles;
+      BP_CYCLES: read_data = status.bp_cycles;
       LAST_FRAME: read_data = {16'(last_number), 11'd0, last_prior, 1'b0, last_outcome};
       VALID_COUNT: read_data = valid_count;
       STATS_FRAME: read_data = {15'd0, stats_held, 16'(stats_number)};
@@ -1016,6 +1075,48 @@ module dof_csr
   a_drop_event :
   assert property (@(posedge clk) disable iff (!rst_n || !presetn)
       rst_n && record_valid && record_outcome == OUTCOME_DROPPED |=> int_events[INT_DROPPED] && !frame_event);
+
+  // a taken START reads as held until a read shows it counted
+  a_take_shown_until_counted :
+  assert property (@(posedge clk) disable iff (!link_rst_n)
+      start_taken |-> ##1 (start_held || take_shown) [*3]);
+
+  a_take_counted_when_cleared :
+  assert property (@(posedge clk) disable iff (!link_rst_n)
+      take_shown && take_trail == '0 && !start_held && $past(
+      start_request, 3
+  ) |=> frames_started != $past(
+      frames_started
+  ) || frames_rejected != $past(
+      frames_rejected
+  ));
+
+  // the flags that an answer moves are held for its late cycle
+  a_flags_held_at_answer :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_late |=> $stable(
+      {status.front_busy, status.pending, status.next_frame}
+  ) && $stable(
+      {status.ref_valid, status.prior_valid}
+  ));
+
+  // a start reads as busy from its request until it is counted
+  a_start_busy_until_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) start_request |=> status.start_open [* 3]);
+
+  // DRAINING as read falls only once every aborted frame has been recorded
+  a_drain_shown_until_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !status.draining |-> abort_count == '0 && !$past(
+      abort_replay
+  ));
+
+  // ROW_PROGRESS counts a row in the cycle in which its ROW event is recorded
+  a_row_with_event :
+  assert property (@(posedge clk) disable iff (!link_rst_n) event_stage.row && !back_take && !$past(
+      back_take
+  ) |=> rows_done == $past(
+      rows_done
+  ) + 1'b1);
 `endif
 
 endmodule
