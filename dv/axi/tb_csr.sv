@@ -59,6 +59,15 @@ module tb;
   logic irq_row;
   logic irq_error;
 
+  // scheduler model of the status tests
+  logic model_on;
+  logic model_accepted;
+  logic model_tagged;
+  logic model_cleared;
+  logic model_drop;
+  logic [FRAME_CNT_W-1:0] model_frame;
+  logic ref_flag;
+
   string test;
   int unsigned errors;
   longint unsigned cycle;
@@ -124,7 +133,7 @@ module tb;
       .pready           (pready),
       .prdata           (prdata),
       .pslverr          (pslverr),
-      .start_request    (start_request),
+      .start_request    (start_request || model_on && start_taken),
       .start_accept     (start_accept),
       .start_reject     (start_reject),
       .start_taken      (start_taken),
@@ -133,21 +142,21 @@ module tb;
       .cfg_front        (cfg_front),
       .cfg_back         (cfg_back),
       .cmd              (cmd),
-      .front_busy       (front_busy),
+      .front_busy       (front_busy || model_accepted),
       .back_busy        (back_busy),
-      .pending          (pending),
-      .ref_valid        (1'b0),
-      .prior_valid      (prior_valid),
+      .pending          (pending && !model_cleared),
+      .ref_valid        (ref_flag && !model_cleared),
+      .prior_valid      (prior_valid && !model_cleared || model_tagged),
       .draining         (draining),
       .dropping         (dropping),
-      .next_frame       (next_frame),
+      .next_frame       (model_on ? model_frame : next_frame),
       .line_cycles      (24'd7810),
       .front_end        (front_end),
       .bp_count         (bp_count),
       .flow_row_done    (flow_row_done),
-      .frame_end_valid  (frame_end_valid),
-      .frame_end_outcome(frame_end_outcome),
-      .frame_end_number (frame_end_number),
+      .frame_end_valid  (frame_end_valid || model_drop),
+      .frame_end_outcome(model_drop ? OUTCOME_DROPPED : frame_end_outcome),
+      .frame_end_number (model_drop ? 16'd90 : frame_end_number),
       .frame_end_prior  (frame_end_prior),
       .stream_events    (stream_events),
       .axi_error_valid  (axi_error_valid),
@@ -408,8 +417,8 @@ module tb;
     @(negedge clk);
     start_request = 1'b0;
 
-    // the records follow the answer one cycle later, through the event stage
-    @(negedge clk);
+    // the records follow the answer two cycles later, as the scheduler's flags
+    repeat (2) @(negedge clk);
     #0.1;
   endtask
 
@@ -453,6 +462,31 @@ module tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) start_taken <= 1'b0;
     else start_taken <= take_starts && cmd.start && cmd.enable && cmd.source_memory && !start_taken;
+  end
+
+  // As the scheduler does, an answer moves the frame number, the front end's
+  // flag and a drop at the edge that ends it, and the prior flag and the drop
+  // record one cycle later.
+  logic model_accept_due;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      model_accepted   <= 1'b0;
+      model_tagged     <= 1'b0;
+      model_cleared    <= 1'b0;
+      model_drop       <= 1'b0;
+      model_frame      <= '0;
+      model_accept_due <= 1'b0;
+    end else if (model_on) begin
+      model_accept_due <= start_accept && !(pending && !model_cleared);
+      model_drop       <= start_accept && pending && !model_cleared;
+      if (start_accept) begin
+        model_frame    <= model_frame + 1'b1;
+        model_accepted <= 1'b1;
+      end
+      if (start_reject || start_accept && pending) model_cleared <= 1'b1;
+      if (model_accept_due) model_tagged <= 1'b1;
+    end
   end
 
   // rising edges that have sampled both pins high, and that count at each
@@ -1324,6 +1358,218 @@ module tb;
     if (irq_error) fail("irq_error high after DROPPED was cleared");
   endtask
 
+  // Status consistency. Each run repeats one engine event from reset and reads
+  // one register a given number of cycles after it, so the registers of one
+  // cycle are compared across runs. A read after a command follows its write
+  // back to back. A read after an engine event starts with it.
+  typedef enum {
+    RUN_ACCEPT,
+    RUN_REJECT,
+    RUN_DROP,
+    RUN_DRAIN,
+    RUN_ROW,
+    RUN_FRONT_END
+  } status_run_e;
+
+  localparam int unsigned STATUS_DELAYS = 8;
+
+  task automatic status_event(status_run_e kind);
+    case (kind)
+      RUN_DROP: begin
+        start_request = 1'b1;
+        @(negedge clk);
+        start_request = 1'b0;
+      end
+      RUN_DRAIN: draining = 1'b0;
+      RUN_ROW: begin
+        flow_row_done = 1'b1;
+        @(negedge clk);
+        flow_row_done = 1'b0;
+      end
+      RUN_FRONT_END: begin
+        bp_count  = 32'd17;
+        front_end = 1'b1;
+        @(negedge clk);
+        front_end  = 1'b0;
+        front_busy = 1'b0;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic status_run(status_run_e kind, int unsigned delay, logic [11:0] addr,
+                            output logic [31:0] value);
+    setup_t setup;
+    reset_both();
+    model_on = kind inside {RUN_ACCEPT, RUN_REJECT};
+    setup = first_setup();
+    if (kind == RUN_REJECT) setup.src_pitch = 16'd256;
+    write_setup(setup);
+    ref_flag = kind != RUN_ACCEPT;
+    prior_valid = kind != RUN_ACCEPT;
+    front_busy = kind == RUN_FRONT_END;
+
+    case (kind)
+      RUN_ACCEPT, RUN_REJECT: begin
+        write_reg(12'h008, 32'd3);
+        write_reg(12'h00C, 32'd1);
+      end
+      RUN_DROP: begin
+        write_reg(12'h008, 32'd1);
+        accept_start("pending frame");
+        model_on = 1'b1;
+        pending  = 1'b1;
+        @(negedge clk);
+      end
+      RUN_DRAIN: begin
+        draining = 1'b1;
+        for (int unsigned frame = 0; frame < 2; frame++) begin
+          frame_end_valid   = 1'b1;
+          frame_end_outcome = OUTCOME_ABORTED;
+          frame_end_number  = 16'(17 + frame);
+          @(negedge clk);
+        end
+        frame_end_valid = 1'b0;
+        @(negedge clk);
+      end
+      RUN_ROW: begin
+        write_reg(12'h008, 32'd1);
+        accept_start("row run");
+        back_take  = 1'b1;
+        back_frame = 16'h0123;
+        @(negedge clk);
+        back_take = 1'b0;
+        for (int unsigned row = 0; row < 2; row++) begin
+          @(negedge clk);
+          flow_row_done = 1'b1;
+          @(negedge clk);
+          flow_row_done = 1'b0;
+        end
+        @(negedge clk);
+      end
+      default: ;
+    endcase
+
+    fork
+      status_event(kind);
+      begin
+        repeat (delay) @(negedge clk);
+        read_reg(addr, value);
+      end
+    join
+    model_on = 1'b0;
+    ref_flag = 1'b0;
+    prior_valid = 1'b0;
+    pending = 1'b0;
+    front_busy = 1'b0;
+    bp_count = '0;
+  endtask
+
+  typedef logic [31:0] status_reads_t[STATUS_DELAYS];
+
+  task automatic status_reads(status_run_e kind, logic [11:0] addr, output status_reads_t reads);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_run(kind, delay, addr, reads[delay]);
+    end
+  endtask
+
+  function automatic void status_check(string what, int unsigned delay, logic good);
+    if (!good) fail($sformatf("%s, %0d cycles after the event", what, delay));
+  endfunction
+
+  task automatic test_status_events();
+    status_reads_t status;
+    status_reads_t first;
+    status_reads_t second;
+    status_reads_t third;
+    take_starts = 1'b1;
+
+    // memory-source START accepted: held until counted, counted with its number and prior flag
+    status_reads(RUN_ACCEPT, 12'h010, status);
+    status_reads(RUN_ACCEPT, 12'h030, first);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("accepted START neither held nor counted", delay,
+                   status[delay][4] || first[delay] == 32'd1);
+      status_check("accepted START held and counted", delay,
+                   !(status[delay][4] && first[delay] == 32'd1));
+      status_check("NEXT_FRAME apart from FRAMES_STARTED", delay,
+                   (status[delay][31:16] == 16'd1) == (first[delay] == 32'd1));
+      status_check("PRIOR_VALID apart from FRAMES_STARTED", delay,
+                   status[delay][8] == (first[delay] == 32'd1));
+      status_check("accepted START not busy", delay, status[delay][1:0] == 2'b11
+                   || status[delay][4]);
+    end
+    if (first[STATUS_DELAYS-1] != 32'd1) fail("accepted START not counted");
+
+    // memory-source START rejected
+    status_reads(RUN_REJECT, 12'h010, status);
+    status_reads(RUN_REJECT, 12'h048, first);
+    status_reads(RUN_REJECT, 12'h070, second);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("rejected START neither held nor counted", delay,
+                   status[delay][4] || first[delay] == 32'd1);
+      status_check("rejected START held and counted", delay,
+                   !(status[delay][4] && first[delay] == 32'd1));
+      status_check("INVALID_CONFIG apart from FRAMES_REJECTED", delay,
+                   second[delay][13] == (first[delay] == 32'd1));
+      status_check("REF_VALID apart from FRAMES_REJECTED", delay,
+                   status[delay][5] == (first[delay] != 32'd1));
+      status_check("PRIOR_VALID apart from FRAMES_REJECTED", delay,
+                   status[delay][8] == (first[delay] != 32'd1));
+    end
+    if (first[STATUS_DELAYS-1] != 32'd1) fail("rejected START not counted");
+
+    // stream start that drops the pending frame
+    status_reads(RUN_DROP, 12'h010, status);
+    status_reads(RUN_DROP, 12'h030, first);
+    status_reads(RUN_DROP, 12'h040, second);
+    status_reads(RUN_DROP, 12'h070, third);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("FRAMES_DROPPED apart from FRAMES_STARTED", delay,
+                   first[delay] == second[delay] + 32'd1);
+      status_check("NEXT_FRAME apart from FRAMES_STARTED", delay,
+                   (status[delay][31:16] == 16'd1) == (first[delay] == 32'd2));
+      status_check("DROPPED apart from FRAMES_DROPPED", delay,
+                   third[delay][12] == (second[delay] == 32'd1));
+      status_check("PENDING apart from FRAMES_DROPPED", delay,
+                   status[delay][3] == (second[delay] != 32'd1));
+      status_check("REF_VALID apart from FRAMES_DROPPED", delay,
+                   status[delay][5] == (second[delay] != 32'd1));
+      status_check("PRIOR_VALID apart from FRAMES_DROPPED", delay,
+                   status[delay][8] == (second[delay] != 32'd1));
+    end
+    if (second[STATUS_DELAYS-1] != 32'd1) fail("dropped frame not counted");
+
+    // frames aborted in a drain are recorded before DRAINING reads 0
+    status_reads(RUN_DRAIN, 12'h010, status);
+    status_reads(RUN_DRAIN, 12'h03C, first);
+    status_reads(RUN_DRAIN, 12'h020, second);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("drain ended before its frames were recorded", delay,
+                   status[delay][6] || first[delay] == 32'd2 && second[delay][31:16] == 16'd18);
+      status_check("DRAINING without BUSY", delay, !status[delay][6] || status[delay][0]);
+    end
+    if (status[STATUS_DELAYS-1][6]) fail("DRAINING still set after the records");
+
+    // ROW_PROGRESS reaches the interval with the ROW interrupt
+    status_reads(RUN_ROW, 12'h014, first);
+    status_reads(RUN_ROW, 12'h070, second);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("ROW apart from ROW_PROGRESS", delay,
+                   second[delay][1] == (first[delay] == {16'h0123, 16'd3}));
+    end
+    if (first[STATUS_DELAYS-1] != {16'h0123, 16'd3}) fail("rows not counted");
+
+    // BP_CYCLES takes the frame's count as FRONT_BUSY falls
+    status_reads(RUN_FRONT_END, 12'h010, status);
+    status_reads(RUN_FRONT_END, 12'h01C, first);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("BP_CYCLES apart from FRONT_BUSY", delay,
+                   status[delay][1] == (first[delay] != 32'd17));
+    end
+    if (first[STATUS_DELAYS-1] != 32'd17) fail("BP_CYCLES not taken");
+  endtask
+
   // coarsest-level width as the specification's level sizes give it
   function automatic int unsigned coarse_width(int unsigned width, int unsigned levels);
     int unsigned size;
@@ -1678,6 +1924,8 @@ module tb;
     errors = 0;
     cycle = 0;
     take_starts = 1'b0;
+    model_on = 1'b0;
+    ref_flag = 1'b0;
     starts_taken = 0;
     pin_high_edges = 0;
     completion_edges = 0;
@@ -1743,6 +1991,7 @@ module tb;
       "prior_check": test_prior_check();
       "prior_layout": test_prior_layout();
       "prior_records": test_prior_records();
+      "status_events": test_status_events();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 
