@@ -838,10 +838,25 @@ module dof_csr
 
   engine_status_t status;
 
+  // The AXI master halts at the edge at which it reports the error, so a drain
+  // that an error starts is shown one cycle late, with the error's records.
+  logic draining_seen;
+  logic drain_hidden;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_seen <= 1'b0;
+    end else begin
+      draining_seen <= draining;
+    end
+  end
+
+  assign drain_hidden = draining && !draining_seen && axi_error_valid;
+
   always_ff @(posedge clk) begin
     status.start_open  <= start_request || start_accept || start_reject || answer_late;
     status.back_busy   <= back_busy;
-    status.draining    <= draining || abort_count != '0;
+    status.draining    <= draining && !drain_hidden || abort_count != '0;
     status.dropping    <= dropping;
     status.line_cycles <= line_cycles;
     status.bp_cycles   <= bp_cycles;
@@ -1105,8 +1120,9 @@ module dof_csr
 
   // DRAINING as read falls only once every aborted frame has been recorded
   a_drain_shown_until_recorded :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !status.draining |-> abort_count == '0 && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      status.draining
+  ) |-> abort_count == '0 && !$past(
       abort_replay
   ));
 
