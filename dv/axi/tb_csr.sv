@@ -484,7 +484,7 @@ module tb;
         model_frame    <= model_frame + 1'b1;
         model_accepted <= 1'b1;
       end
-      if (start_reject || start_accept && pending) model_cleared <= 1'b1;
+      if (start_reject || start_accept && pending || draining) model_cleared <= 1'b1;
       if (model_accept_due) model_tagged <= 1'b1;
     end
   end
@@ -1367,6 +1367,7 @@ module tb;
     RUN_REJECT,
     RUN_DROP,
     RUN_DRAIN,
+    RUN_ERROR,
     RUN_ROW,
     RUN_FRONT_END
   } status_run_e;
@@ -1381,6 +1382,16 @@ module tb;
         start_request = 1'b0;
       end
       RUN_DRAIN: draining = 1'b0;
+      RUN_ERROR: begin
+        axi_error_valid  = 1'b1;
+        axi_error_count  = 2'd1;
+        axi_error.addr   = 40'h12_3456_7800;
+        axi_error.client = 2'd2;
+        axi_error.resp   = 2'b10;
+        draining         = 1'b1;
+        @(negedge clk);
+        axi_error_valid = 1'b0;
+      end
       RUN_ROW: begin
         flow_row_done = 1'b1;
         @(negedge clk);
@@ -1401,7 +1412,7 @@ module tb;
                             output logic [31:0] value);
     setup_t setup;
     reset_both();
-    model_on = kind inside {RUN_ACCEPT, RUN_REJECT};
+    model_on = kind inside {RUN_ACCEPT, RUN_REJECT, RUN_ERROR};
     setup = first_setup();
     if (kind == RUN_REJECT) setup.src_pitch = 16'd256;
     write_setup(setup);
@@ -1462,6 +1473,7 @@ module tb;
     prior_valid = 1'b0;
     pending = 1'b0;
     front_busy = 1'b0;
+    draining = 1'b0;
     bp_count = '0;
   endtask
 
@@ -1550,6 +1562,20 @@ module tb;
       status_check("DRAINING without BUSY", delay, !status[delay][6] || status[delay][0]);
     end
     if (status[STATUS_DELAYS-1][6]) fail("DRAINING still set after the records");
+
+    // an error response: its drain, its capture and the cleared flags in one read
+    status_reads(RUN_ERROR, 12'h010, status);
+    status_reads(RUN_ERROR, 12'h060, first);
+    status_reads(RUN_ERROR, 12'h070, second);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("DRAINING apart from AXI_ERR_INFO.VALID", delay,
+                   status[delay][6] == first[delay][0]);
+      status_check("AXI_ERROR apart from AXI_ERR_INFO.VALID", delay,
+                   second[delay][14] == first[delay][0]);
+      status_check("REF_VALID apart from DRAINING", delay, status[delay][5] == !status[delay][6]);
+      status_check("PRIOR_VALID apart from DRAINING", delay, status[delay][8] == !status[delay][6]);
+    end
+    if (!first[STATUS_DELAYS-1][0]) fail("error not captured");
 
     // ROW_PROGRESS reaches the interval with the ROW interrupt
     status_reads(RUN_ROW, 12'h014, first);
