@@ -128,6 +128,8 @@ module dof_ingest
   logic                          line_beat;
   logic                          pad_abort;
   logic                          pad_cut;
+  logic                          stray_pop;
+  logic                          extra_row;
 
   logic                          port_user;
   logic                          port_start_fire;
@@ -545,6 +547,15 @@ module dof_ingest
     end
   end
 
+  // Every beat popped while an abort is in effect is counted as stray, in any
+  // state. The state leaves TAIL only at the edge after the abort arrives, and
+  // a start beat accepted in the write cycle can be at the head by then as a
+  // plain beat.
+  assign stray_pop = head_pop && !source_mode && (abort_request || state == SEEK
+      || state == DROP || state == START || own_start_aborted);
+  assign extra_row = state == TAIL && head_pop && !overrun && !row_open && !head.user
+      && !abort_request;
+
   // frame and stream events
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -563,10 +574,8 @@ module dof_ingest
       events.short_line <= line_beat && head.last && !last_column;
       events.long_line <= line_beat && last_column && !head.last;
       events.truncated <= active_beat && cut_beat;
-      events.extra_rows <= cmd.enable && state == TAIL && head_pop && !overrun && !row_open
-          && !head.user;
-      events.early_pixels <= cmd.enable && !source_mode && head_pop
-          && (state == SEEK || state == DROP || state == START || own_start_aborted);
+      events.extra_rows <= cmd.enable && extra_row;
+      events.early_pixels <= cmd.enable && stray_pop;
     end
   end
 
@@ -753,6 +762,20 @@ module dof_ingest
   assert property (@(posedge clk) disable iff (!rst_n)
       frame_end && frame_outcome == OUTCOME_COMPLETE |-> frame_rows == height)
   else $error("complete frame short of its rows");
+
+  // beats popped during an abort
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_request |=> !events.extra_rows && !events.short_line && !events.long_line
+      && !events.truncated)
+  else $error("extra row or line event counted during an abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.enable && abort_request && head_pop && !source_mode |=> events.early_pixels)
+  else $error("beat popped during an abort not counted as stray");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_request && head_pop |-> state != ACTIVE || own_start_aborted)
+  else $error("frame pixel taken from the head during an abort");
 
   // an abort while a frame holds the front end ends that frame aborted
   logic check_abort_held;
