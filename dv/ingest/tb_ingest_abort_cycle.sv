@@ -45,6 +45,7 @@ module tb;
   logic source_rsp_ready;
   dof_read_rsp_t source_rsp;
   logic pixel_valid;
+  logic pixel_ready;
   dof_pixel_t pixel;
   logic frame_end;
   dof_outcome_e frame_outcome;
@@ -88,7 +89,7 @@ module tb;
       .source_rsp_ready(source_rsp_ready),
       .source_rsp      (source_rsp),
       .pixel_valid     (pixel_valid),
-      .pixel_ready     (1'b1),
+      .pixel_ready     (pixel_ready),
       .pixel           (pixel),
       .frame_end       (frame_end),
       .frame_outcome   (frame_outcome),
@@ -165,6 +166,16 @@ module tb;
     cfg_front.input_12bit = 1'b1;
     cfg_front.src_base = SOURCE_BASE;
     cfg_front.src_pitch = PITCH_W'(256);
+  end
+
+  // Output stalls apply in the sweeps only, whose checks do not depend on how
+  // far the front end has got when the abort arrives.
+  int unsigned ready_percent;
+  bit stalling = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pixel_ready <= 1'b1;
+    else pixel_ready <= !stalling || $urandom_range(99) < ready_percent;
   end
 
   // stream source
@@ -279,7 +290,7 @@ module tb;
         record.cycle = cycle;
         ends.push_back(record);
       end
-      if (pixel_valid) begin
+      if (pixel_valid && pixel_ready) begin
         if (pixel.first) begin
           first_pixels.push_back(pixel.pixel);
           in_frame = 1'b1;
@@ -438,6 +449,7 @@ module tb;
     mark = take_mark();
     push_rows(CLEAN_BASE, 1'b1, HEIGHT);
     wait_sent();
+    while (ends.size() == mark.ends && cycle < WATCHDOG) @(posedge clk);
     repeat (SETTLE) @(posedge clk);
     want.push_back(OUTCOME_COMPLETE);
     expect_frames({name, ", clean frame"}, mark, want);
@@ -615,6 +627,7 @@ module tb;
     int unsigned drain_kept = drain_cycles;
     // the drain lasts past the last beat, so no start beat of the stream ends it
     drain_cycles = 4 * FRAME_BEATS;
+    stalling = 1'b1;
     for (int unsigned offset = 0; offset < OFFSETS; offset++) begin
       mark_t mark;
       string name;
@@ -688,6 +701,7 @@ module tb;
       clean_stream_frame(name);
     end
     drain_cycles = drain_kept;
+    stalling = 1'b0;
   endtask
 
   // memory-source frames, with the abort written 0 to OFFSETS cycles after START
@@ -748,6 +762,7 @@ module tb;
   initial begin
     string states[$] = '{"SEEK", "DROP", "TAIL", "START", "ACTIVE", "PAD", "MARK", "FETCH"};
     if (!$value$plusargs("drain=%d", drain_cycles)) drain_cycles = 6;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 100;
     rst_n = 1'b0;
     s_axis_tvalid = 1'b0;
     s_axis_tdata = '0;
