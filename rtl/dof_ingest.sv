@@ -254,9 +254,10 @@ module dof_ingest
     end
   end
 
-  // memory source start
+  // A held START is not taken in the cycle of an ABORT write, which discards
+  // it, as a start beat accepted then is dropped.
   assign memory_start = idle && source_mode && cmd.source_memory && cmd.start && start_allowed
-      && !abort_request && !pending;
+      && !abort_request && !cmd.abort_write && !pending;
   assign source_answer = state == FETCH && (frame_accept || frame_reject);
   assign source_go = source_answer && frame_accept && !abort_request;
 
@@ -741,6 +742,10 @@ module dof_ingest
 
   assert property (@(posedge clk) disable iff (!rst_n) cmd.abort_frame |-> !start_early)
   else $error("frame start taken in the abort cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.abort_write |-> !start_early && !memory_start)
+  else $error("frame start taken in the cycle of an abort write");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       (state == START && answer && answer_accept || state == FETCH && source_answer
