@@ -704,7 +704,10 @@ module tb;
     stalling = 1'b0;
   endtask
 
-  // memory-source frames, with the abort written 0 to OFFSETS cycles after START
+  // Memory-source frames, with the ABORT written 0 to OFFSETS cycles after
+  // START. A START taken before the write cycle runs a frame that ends
+  // aborted, and one still held in the write cycle is discarded unless it
+  // came in the same write.
   task automatic source_sweep();
     source_memory <= 1'b1;
     repeat (SETTLE) @(posedge clk);
@@ -746,7 +749,7 @@ module tb;
             fail($sformatf("%s: frame ended with outcome %0d", name, ends[index].outcome));
         end
         for (int unsigned index = mark.requests; index < requests.size(); index++) begin
-          if (requests[index] > abort_cycle + 1)
+          if (requests[index] > abort_cycle)
             fail($sformatf(
                  "%s: frame requested %0d cycles after the abort write",
                  name,
