@@ -78,8 +78,9 @@ function automatic int beat_queue_frame(dof_tb_case frame_case, int case_frame,
   int length;
   stream = next_stream++;
   rows = (shape.cut_rows >= 0) ? shape.cut_rows + 1 : frame_case.height;
-  beat = '{default: 0};
   beat.stream = stream;
+  beat.kind = BEAT_PIXEL;
+  beat.cycle = 0;
   for (int row = 0; row < rows; row++) begin
     length = frame_case.width;
     if (row == shape.short_row) length = shape.short_length;
@@ -325,17 +326,57 @@ endtask
 // order, so the held beats are the last ones before the ABORT, and the line ends and line
 // starts before them were counted as the frame's lines or as extra rows. A start beat that
 // was taken can still hold its pixel in the input buffer, so it may be among them.
+function automatic beat_counts_t beat_expected(int first_index, int early_beats, int held,
+                                               int memory_starts);
+  beat_counts_t expected;
+  int starts;
+  expected = '{default: 0};
+  starts = 0;
+  // the first start beat meets an idle front end and is taken at once
+  for (int index = first_index; index < first_index + early_beats; index++) begin
+    if (beats_taken[index].user && (index == first_index || index < first_index + early_beats - held))
+    begin
+      starts++;
+    end
+    if (index >= first_index + early_beats - held) continue;
+    if (beats_taken[index].short_end) expected.short_lines++;
+    if (beats_taken[index].kind == BEAT_EXTRA && beats_taken[index].column == 0) begin
+      expected.extra_rows++;
+    end
+  end
+  expected.started = starts + memory_starts;
+  expected.aborted = starts + memory_starts;
+  return expected;
+endfunction
+
+// beats from the ABORT on that continue an extra row begun before it
+function automatic int beat_continued(int first_index, int early_beats);
+  int count;
+  count = 0;
+  for (int index = first_index + early_beats; index < beats_taken.size(); index++) begin
+    if (beats_taken[index].kind != BEAT_EXTRA || beats_taken[index].column == 0) continue;
+    for (int line = first_index; line < first_index + early_beats; line++) begin
+      if (beats_taken[line].kind == BEAT_EXTRA && beats_taken[line].column == 0 &&
+          beats_taken[line].row == beats_taken[index].row) begin
+        count++;
+      end
+    end
+  end
+  return count;
+endfunction
+
 task automatic beat_account(int first_index, longint unsigned abort_cycle, bit late_start,
-                            string when);
+                            int memory_starts, string when);
   beat_counts_t now;
   beat_counts_t expected;
+  beat_counts_t candidate;
   logic [31:0] interrupts;
   logic [31:0] free;
-  int unsigned early_beats;
-  int unsigned late_beats;
-  int unsigned held;
-  int starts;
-  int unsigned stray_after;
+  int early_beats;
+  int late_beats;
+  int continued;
+  int held;
+  int stray_after;
   early_beats = 0;
   late_beats = 0;
   for (int index = first_index; index < beats_taken.size(); index++) begin
@@ -343,18 +384,34 @@ task automatic beat_account(int first_index, longint unsigned abort_cycle, bit l
     else late_beats++;
   end
   beat_read_counts(now);
-  stray_after = now.stray - beat_before.stray;
+  stray_after = int'(now.stray - beat_before.stray);
 
-  expected = '{default: 0};
   free = 32'h0;
   if (late_start) begin
     // the start beat came after the drain, so nothing was dropped
     held = 0;
+    expected = '{default: 0};
     expected.started = 1;
     expected.no_reference = 1;
   end else begin
-    held = (stray_after >= late_beats) ? stray_after - late_beats : 0;
-    if (stray_after < late_beats || held > early_beats) begin
+    // The later beats of an extra row begun before the ABORT may count as beats of that row
+    // rather than as stray input, because the specification does not say which. Either is
+    // taken, but for every such beat alike.
+    continued = beat_continued(first_index, early_beats);
+    held = stray_after - late_beats;
+    expected = beat_expected(first_index, early_beats, (held < 0) ? 0 : held, memory_starts);
+    if (continued != 0 && (held < 0 || expected.extra_rows != now.extra_rows - beat_before.extra_rows))
+    begin
+      candidate = beat_expected(first_index, early_beats, held + continued, memory_starts);
+      if (held + continued >= 0 && held + continued <= early_beats &&
+          candidate.extra_rows == now.extra_rows - beat_before.extra_rows) begin
+        held += continued;
+        expected = candidate;
+        $display("the %0d later beats of an extra row begun before the ABORT %s are not stray",
+                 continued, when);
+      end
+    end
+    if (held < 0 || held > early_beats) begin
       fail($sformatf(
            "STRAY_PIXELS grew by %0d %s: %0d beats from the ABORT on and %0d before it",
            stray_after,
@@ -362,24 +419,8 @@ task automatic beat_account(int first_index, longint unsigned abort_cycle, bit l
            late_beats,
            early_beats
            ));
-      held = 0;
     end
     expected.stray = stray_after;
-    starts = 0;
-    // the first start beat meets an idle front end and is taken at once
-    for (int index = first_index; index < first_index + int'(early_beats); index++) begin
-      if (beats_taken[index].user &&
-          (index == first_index || index < first_index + int'(early_beats) - int'(held))) begin
-        starts++;
-      end
-      if (index >= first_index + int'(early_beats) - int'(held)) continue;
-      if (beats_taken[index].short_end) expected.short_lines++;
-      if (beats_taken[index].kind == BEAT_EXTRA && beats_taken[index].column == 0) begin
-        expected.extra_rows++;
-      end
-    end
-    expected.started = starts;
-    expected.aborted = starts;
   end
   beat_check_counts(expected, when);
 
@@ -466,6 +507,12 @@ task automatic beat_iteration(string phase, int offset);
       shape.row_gap = 4;
       row = test_case.height;
     end
+    "extra_second": begin
+      shape.extra_rows = 2;
+      shape.row_gap_row = test_case.height;
+      shape.row_gap = 4;
+      row = test_case.height + 1;
+    end
     "start_waits": begin
       shape.cut_rows = 3;
       shape.cut_pixels = 1;
@@ -499,7 +546,7 @@ task automatic beat_iteration(string phase, int offset);
   end
   if (late_start) check_end(fresh);
   else beat_wait_quiet(when);
-  beat_account(first_index, abort_cycle, late_start, when);
+  beat_account(first_index, abort_cycle, late_start, 0, when);
   check_error_bits(32'h0, {"after the abort ", when});
 
   u_dram.memory.clear_log();
@@ -508,23 +555,142 @@ task automatic beat_iteration(string phase, int offset);
   beat_recover(late_start, when);
 endtask
 
+longint unsigned source_beat_cycles[$];
+
+always @(posedge clk) begin
+  if (rst_n && m_axi_rvalid && m_axi_rready && m_axi_rid == 2'(DOF_AXI_ID_SOURCE)) begin
+    source_beat_cycles.push_back(cycle);
+  end
+end
+
+// A memory-source frame whose source read beats are held by the memory from beat source_beat
+// on. The ABORT write completes offset cycles after that beat, which the memory presents in
+// the cycle after the hold is released, with band reads held until then.
+task automatic beat_memory_iteration(int source_beat, int offset);
+  logic [31:0] unused;
+  logic error;
+  longint unsigned release_cycle;
+  longint unsigned abort_cycle;
+  longint unsigned beat_cycle;
+  string when;
+  int first_index;
+  int first_source;
+  int stream;
+  when = $sformatf("%0d cycles after source beat %0d", offset, source_beat);
+  first_index = beats_taken.size();
+  first_source = source_beat_cycles.size();
+  rows_paused = 1'b1;
+  u_dram.hold[DOF_AXI_ID_SOURCE] = 1'b1;
+  start_frame(1, 0, 1'b1, beat_number, stream);
+
+  // let the frame's beats through up to the chosen one
+  forever begin
+    @(negedge clk);
+    if (source_beat_cycles.size() - first_source +
+            ((m_axi_rvalid && m_axi_rid == 2'(DOF_AXI_ID_SOURCE)) ? 1 : 0) >= source_beat) begin
+      break;
+    end
+    u_dram.hold[DOF_AXI_ID_SOURCE] = 1'b0;
+  end
+  u_dram.hold[DOF_AXI_ID_SOURCE] = 1'b1;
+  u_dram.hold[DOF_AXI_ID_BAND] = 1'b1;
+  while (!(u_dram.read_beats[DOF_AXI_ID_SOURCE].size() != 0 &&
+           u_dram.read_beats[DOF_AXI_ID_SOURCE][0].due + 4 <= u_dram.cycle)) begin
+    @(negedge clk);
+  end
+  repeat (4) @(negedge clk);
+  if (m_axi_rvalid) fail($sformatf("read data presented while the memory holds it %s", when));
+
+  if (offset < 0) begin
+    fork
+      u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, DOF_CMD_ABORT_MASK, 4'hf, 1'b1, unused, error);
+    join_none
+    repeat (-offset) @(negedge clk);
+    release_cycle = cycle;
+    u_dram.hold[DOF_AXI_ID_SOURCE] = 1'b0;
+    wait fork;
+  end else begin
+    release_cycle = cycle;
+    u_dram.hold[DOF_AXI_ID_SOURCE] = 1'b0;
+    repeat (offset) @(negedge clk);
+    u_apb.access(DOF_CMD_OFFSET[11:0], 1'b1, DOF_CMD_ABORT_MASK, 4'hf, 1'b1, unused, error);
+  end
+  if (error) fail("ABORT write returned pslverr");
+  abort_cycle = u_apb.done_cycle;
+  repeat (4) @(posedge clk);
+  u_dram.hold[DOF_AXI_ID_BAND] = 1'b0;
+
+  beat_cycle = 0;
+  for (int index = first_source; index < source_beat_cycles.size(); index++) begin
+    if (source_beat_cycles[index] > release_cycle) begin
+      beat_cycle = source_beat_cycles[index];
+      break;
+    end
+  end
+  if (beat_cycle != release_cycle + 1 || longint'(abort_cycle) - longint'(beat_cycle) != offset)
+  begin
+    fail($sformatf(
+         "ABORT completed at cycle %0d against a source beat at cycle %0d, released at %0d, wanted %0d after it",
+         abort_cycle,
+         beat_cycle,
+         release_cycle,
+         offset
+         ));
+  end
+
+  beat_wait_quiet(when);
+  check_no_requests(abort_cycle, cycle, when);
+  beat_account(first_index, abort_cycle, 1'b0, 1, when);
+  check_error_bits(32'h0, {"after the abort ", when});
+  u_dram.memory.clear_log();
+  scoreboard.reset_rows();
+  rows_paused = 1'b0;
+  beat_memory_recover(when);
+endtask
+
+task automatic beat_memory_recover(string when);
+  dof_tb_expect fresh;
+  dof_tb_expect next;
+  int stream;
+  start_frame(1, 0, 1'b1, beat_number, stream);
+  fresh = expect_end(test_case, layout, stream, 1, beat_number, DOF_OUTCOME_NO_REFERENCE);
+  beat_number++;
+  check_end(fresh);
+  start_frame(2, 0, 1'b1, beat_number, stream);
+  next = expect_end(test_case, layout, stream, 2, beat_number, DOF_OUTCOME_COMPLETE);
+  beat_number++;
+  check_end(next);
+  wait_idle();
+  check_log_empty();
+  beat_read_counts(beat_before);
+  reg_write(DOF_INT_STATUS_OFFSET, DOF_INT_ALL_MASK);
+  repeat (2) @(posedge clk);
+  $display("recovered %s", when);
+endtask
+
 // +phase names the beat, +first_offset and +last_offset the cycles of the ABORT after it
 task automatic test_abort_beat();
   dof_tb_expect frame;
   string phase;
   int first_offset;
   int last_offset;
+  int source_beat;
   int stream;
+  bit memory_source;
   phase = "start";
+  source_beat = 0;
   first_offset = -3;
   last_offset = 3;
   void'($value$plusargs("phase=%s", phase));
   void'($value$plusargs("first_offset=%d", first_offset));
   void'($value$plusargs("last_offset=%d", last_offset));
-  setup_recovery(1'b0);
+  void'($value$plusargs("source_beat=%d", source_beat));
+  memory_source = phase == "memory";
+  setup_recovery(memory_source);
 
   // one whole frame, so that the first ABORT meets an idle engine with a reference
-  stream = beat_clean_frame(0, first_vblank_lines);
+  if (memory_source) start_frame(0, 0, 1'b1, 0, stream);
+  else stream = beat_clean_frame(0, first_vblank_lines);
   frame = expect_end(test_case, layout, stream, 0, 0, DOF_OUTCOME_NO_REFERENCE);
   beat_number = 1;
   check_end(frame);
@@ -535,6 +701,7 @@ task automatic test_abort_beat();
   repeat (2) @(posedge clk);
 
   for (int offset = first_offset; offset <= last_offset; offset++) begin
-    beat_iteration(phase, offset);
+    if (memory_source) beat_memory_iteration(source_beat, offset);
+    else beat_iteration(phase, offset);
   end
 endtask
