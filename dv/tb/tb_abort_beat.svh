@@ -18,7 +18,7 @@ typedef struct {
 
 // Every beat of these tests is queued through beat_push, so the plan pops in step with the
 // beats that the port accepts.
-planned_beat_t beat_plan[$];
+planned_beat_t beat_plan  [$];
 planned_beat_t beats_taken[$];
 
 always @(posedge clk) begin
@@ -27,8 +27,14 @@ always @(posedge clk) begin
     beat = beat_plan.pop_front();
     beat.cycle = cycle;
     if (s_axis_tuser !== beat.user || s_axis_tlast !== beat.last) begin
-      fail($sformatf("beat plan out of step at cycle %0d: tuser %b tlast %b, planned %b %b", cycle,
-                     s_axis_tuser, s_axis_tlast, beat.user, beat.last));
+      fail($sformatf(
+           "beat plan out of step at cycle %0d: tuser %b tlast %b, planned %b %b",
+           cycle,
+           s_axis_tuser,
+           s_axis_tlast,
+           beat.user,
+           beat.last
+           ));
     end
     beats_taken.push_back(beat);
   end
@@ -69,8 +75,7 @@ function automatic beat_shape_t beat_shape(int unsigned first_gap, int unsigned 
   return shape;
 endfunction
 
-function automatic int beat_queue_frame(dof_tb_case frame_case, int case_frame,
-                                        beat_shape_t shape);
+function automatic int beat_queue_frame(dof_tb_case frame_case, int case_frame, beat_shape_t shape);
   planned_beat_t beat;
   int unsigned gap;
   int stream;
@@ -107,15 +112,16 @@ function automatic int beat_queue_frame(dof_tb_case frame_case, int case_frame,
       beat.short_end = 1'b0;
       beat_push(frame_case.frame[case_frame].pixels[column],
                 (column == 0) ? ((row == 0 && shape.row_gap_row == frame_case.height) ?
-                                 shape.row_gap : shape.hblank) : 0, beat);
+                                 shape.row_gap : shape.hblank) : 0,
+                beat);
     end
   end
   return stream;
 endfunction
 
 function automatic int beat_clean_frame(int case_frame, int unsigned blank_lines);
-  return beat_queue_frame(test_case, case_frame, beat_shape(
-                          blank_lines * line_period, line_period - test_case.width));
+  return beat_queue_frame(test_case, case_frame,
+                          beat_shape(blank_lines * line_period, line_period - test_case.width));
 endfunction
 
 function automatic int beat_taken_index(int stream, int row, int column);
@@ -129,8 +135,8 @@ function automatic int beat_taken_index(int stream, int row, int column);
 endfunction
 
 // The ABORT write completes offset cycles after the planned beat is accepted. The write is
-// timed from a gap before the beat's run of back-to-back beats, so tready must stay high
-// from the run's first beat to this one, which the caller checks afterwards.
+// timed from a gap in the stream before the beat, so it lands as planned only while tready
+// stays high up to the beat, which is checked once the beat has been accepted.
 task automatic beat_timed_abort(int stream, int row, int column, int offset,
                                 output longint unsigned abort_cycle,
                                 output longint unsigned beat_cycle);
@@ -242,7 +248,7 @@ function automatic void beat_compare(string name, int actual, int expected, stri
   end
 endfunction
 
-// the counters that the abort fixes, as growth since before
+// counters as read before the abort, compared as growth
 beat_counts_t beat_before;
 
 task automatic beat_check_counts(beat_counts_t expected, string when);
@@ -253,8 +259,8 @@ task automatic beat_check_counts(beat_counts_t expected, string when);
   beat_compare("FRAMES_TRUNCATED", now.truncated - beat_before.truncated, expected.truncated, when);
   beat_compare("FRAMES_ABORTED", now.aborted - beat_before.aborted, expected.aborted, when);
   beat_compare("FRAMES_DROPPED", now.dropped - beat_before.dropped, expected.dropped, when);
-  beat_compare("FRAMES_NO_REF", now.no_reference - beat_before.no_reference,
-               expected.no_reference, when);
+  beat_compare("FRAMES_NO_REF", now.no_reference - beat_before.no_reference, expected.no_reference,
+               when);
   beat_compare("FRAMES_REJECTED", now.rejected - beat_before.rejected, expected.rejected, when);
   beat_compare("SHORT_LINES", now.short_lines - beat_before.short_lines, expected.short_lines,
                when);
@@ -265,16 +271,15 @@ task automatic beat_check_counts(beat_counts_t expected, string when);
 endtask
 
 task automatic beat_wait_quiet(string when);
+  logic [31:0] quiet_mask;
   logic [31:0] status;
   longint unsigned limit;
+  quiet_mask = DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK | DOF_STATUS_DROPPING_MASK;
   limit = cycle + frame_limit(2 * test_case.height);
   while (!u_stream.idle() && cycle < limit) @(posedge clk);
   forever begin
     reg_read(DOF_STATUS_OFFSET, status);
-    if ((status & (DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK | DOF_STATUS_DROPPING_MASK)) == 0)
-    begin
-      break;
-    end
+    if ((status & quiet_mask) == 0) break;
     if (cycle > limit) begin
       fail($sformatf("STATUS 0x%08h long after the abort %s", status, when));
       finish_test();
@@ -297,19 +302,19 @@ endtask
 
 int beat_number = 0;
 
-// A frame without a reference after the abort and one against it, the second equal to the
-// model. A frame that has already started without a reference is passed in.
+// A frame without a reference after the abort, unless one has already run, and a frame against
+// it that must equal the model
 task automatic beat_recover(bit fresh_done, string when);
   dof_tb_expect fresh;
   dof_tb_expect next;
   int stream;
   if (!fresh_done) begin
     stream = beat_clean_frame(1, 2);
-    fresh = expect_end(test_case, layout, stream, 1, beat_number, DOF_OUTCOME_NO_REFERENCE);
+    fresh  = expect_end(test_case, layout, stream, 1, beat_number, DOF_OUTCOME_NO_REFERENCE);
     beat_number++;
   end
   stream = beat_clean_frame(2, vblank_lines);
-  next = expect_end(test_case, layout, stream, 2, beat_number, DOF_OUTCOME_COMPLETE);
+  next   = expect_end(test_case, layout, stream, 2, beat_number, DOF_OUTCOME_COMPLETE);
   beat_number++;
   if (!fresh_done) check_end(fresh);
   check_end(next);
@@ -329,16 +334,18 @@ endtask
 function automatic beat_counts_t beat_expected(int first_index, int early_beats, int held,
                                                int memory_starts);
   beat_counts_t expected;
+  int taken_beats;
   int starts;
   expected = '{default: 0};
+  taken_beats = early_beats - held;
   starts = 0;
   // the first start beat meets an idle front end and is taken at once
   for (int index = first_index; index < first_index + early_beats; index++) begin
-    if (beats_taken[index].user && (index == first_index || index < first_index + early_beats - held))
+    if (beats_taken[index].user && (index == first_index || index < first_index + taken_beats))
     begin
       starts++;
     end
-    if (index >= first_index + early_beats - held) continue;
+    if (index >= first_index + taken_beats) continue;
     if (beats_taken[index].short_end) expected.short_lines++;
     if (beats_taken[index].kind == BEAT_EXTRA && beats_taken[index].column == 0) begin
       expected.extra_rows++;
@@ -377,8 +384,9 @@ task automatic beat_account(int first_index, longint unsigned abort_cycle, bit l
   int continued;
   int held;
   int stray_after;
+  int extra_after;
   early_beats = 0;
-  late_beats = 0;
+  late_beats  = 0;
   for (int index = first_index; index < beats_taken.size(); index++) begin
     if (beats_taken[index].cycle < abort_cycle) early_beats++;
     else late_beats++;
@@ -400,11 +408,11 @@ task automatic beat_account(int first_index, longint unsigned abort_cycle, bit l
     continued = beat_continued(first_index, early_beats);
     held = stray_after - late_beats;
     expected = beat_expected(first_index, early_beats, (held < 0) ? 0 : held, memory_starts);
-    if (continued != 0 && (held < 0 || expected.extra_rows != now.extra_rows - beat_before.extra_rows))
-    begin
+    extra_after = now.extra_rows - beat_before.extra_rows;
+    if (continued != 0 && (held < 0 || expected.extra_rows != extra_after)) begin
       candidate = beat_expected(first_index, early_beats, held + continued, memory_starts);
       if (held + continued >= 0 && held + continued <= early_beats &&
-          candidate.extra_rows == now.extra_rows - beat_before.extra_rows) begin
+          candidate.extra_rows == extra_after) begin
         held += continued;
         expected = candidate;
         $display("the %0d later beats of an extra row begun before the ABORT %s are not stray",
@@ -438,8 +446,8 @@ task automatic beat_account(int first_index, longint unsigned abort_cycle, bit l
   end
   if (late_start) interrupts = 32'h0;
   beat_check_interrupts(interrupts, free, when);
-  $display("ABORT %s at cycle %0d: %0d beats before it, %0d from it on, %0d held, STRAY_PIXELS +%0d, %0d frames started",
-           when, abort_cycle, early_beats, late_beats, held, stray_after, expected.started);
+  $display("ABORT %s at cycle %0d: %0d beats before it and %0d from it on, %0d held, %0d started",
+           when, abort_cycle, early_beats, late_beats, held, expected.started);
   beat_number += expected.started;
   reg_expect(DOF_STATUS_OFFSET, field(beat_number, DOF_STATUS_NEXT_FRAME_SHIFT), {
              "STATUS after the abort ", when}, DOF_STATUS_NEXT_FRAME_MASK);
@@ -514,7 +522,7 @@ task automatic beat_iteration(string phase, int offset);
       row = test_case.height + 1;
     end
     "start_waits": begin
-      shape.cut_rows = 3;
+      shape.cut_rows   = 3;
       shape.cut_pixels = 1;
     end
     default: begin
@@ -523,15 +531,15 @@ task automatic beat_iteration(string phase, int offset);
     end
   endcase
 
-  first_index = beats_taken.size();
-  frame_stream = beat_queue_frame(test_case, 1, shape);
+  first_index   = beats_taken.size();
+  frame_stream  = beat_queue_frame(test_case, 1, shape);
   target_stream = frame_stream;
   if (phase == "start_waits") begin
     target_stream = beat_queue_frame(test_case, 1, beat_shape(0, line_period - test_case.width));
   end
 
   // with the ABORT at or before an idle start the frame may start only after the drain
-  idle_start = phase == "start" && offset <= 0;
+  idle_start  = phase == "start" && offset <= 0;
   rows_paused = !idle_start;
   if (idle_start) begin
     fresh = expect_end(test_case, layout, frame_stream, 1, beat_number, DOF_OUTCOME_NO_REFERENCE);
@@ -593,7 +601,7 @@ task automatic beat_memory_iteration(int source_beat, int offset);
     u_dram.hold[DOF_AXI_ID_SOURCE] = 1'b0;
   end
   u_dram.hold[DOF_AXI_ID_SOURCE] = 1'b1;
-  u_dram.hold[DOF_AXI_ID_BAND] = 1'b1;
+  u_dram.hold[DOF_AXI_ID_BAND]   = 1'b1;
   while (!(u_dram.read_beats[DOF_AXI_ID_SOURCE].size() != 0 &&
            u_dram.read_beats[DOF_AXI_ID_SOURCE][0].due + 4 <= u_dram.cycle)) begin
     @(negedge clk);
@@ -630,7 +638,7 @@ task automatic beat_memory_iteration(int source_beat, int offset);
   if (beat_cycle != release_cycle + 1 || longint'(abort_cycle) - longint'(beat_cycle) != offset)
   begin
     fail($sformatf(
-         "ABORT completed at cycle %0d against a source beat at cycle %0d, released at %0d, wanted %0d after it",
+         "ABORT completed at cycle %0d, source beat at %0d after its release at %0d, wanted %0d",
          abort_cycle,
          beat_cycle,
          release_cycle,
