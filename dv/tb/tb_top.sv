@@ -413,6 +413,7 @@ module tb;
   `include "tb_stats_rule.svh"
   `include "tb_rate_rule.svh"
   `include "tb_status_start.svh"
+  `include "tb_abort_beat.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -531,6 +532,7 @@ module tb;
       "rate_rule": test_rate_rule();
       "start_take": test_start_take();
       "start_driver": test_start_driver();
+      "abort_beat": test_abort_beat();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
