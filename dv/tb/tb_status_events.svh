@@ -531,7 +531,6 @@ task automatic events_begin_pass(int pass);
   events_entries.delete();
   events_row_rises.delete();
   for (int source = 0; source < 3; source++) events_waiting[source].delete();
-  next_stream = 0;
   u_apb.gap_percent = 0;
   u_dram.latency_min = 40;
   u_dram.latency_max = 40;
@@ -826,8 +825,7 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
   events_change(check, DOF_AXI_ERR_INFO_OFFSET, '1, 0, error_info);
   events_change(check, DOF_AXI_ERR_ADDR_LO_OFFSET, '1, 0, error_addr[31:0]);
   events_steady(check, DOF_FRAMES_ABORTED_OFFSET, '1, 2);
-  events_done(check, DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK | DOF_STATUS_BUSY_MASK,
-              DOF_STATUS_BUSY_MASK);
+  events_done(check, DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK, 0);
   aborted = events_expect("frame 5 aborted by the error", 0);
   events_change(aborted, DOF_LAST_FRAME_OFFSET, '1, record(4, DOF_OUTCOME_ABORTED),
                 record(5, DOF_OUTCOME_ABORTED));
