@@ -68,7 +68,7 @@ always @(posedge clk) begin
         if (events_waiting[source].size() != 0) begin
           check = events_waiting[source].pop_front();
           events_checks[check].bound = 1'b1;
-          events_checks[check].rise  = cycle;
+          events_checks[check].rise = cycle;
           $display("%s: interrupt rose at cycle %0d", events_checks[check].name, cycle);
         end
       end
@@ -115,14 +115,8 @@ endfunction
 
 function automatic void events_hold(int check, logic [31:0] offset, logic [31:0] mask,
                                     logic [31:0] value, int first, int last);
-  events_entries.push_back('{
-      check: check,
-      offset: offset[11:0],
-      mask: mask,
-      value: value & mask,
-      first: first,
-      last: last
-  });
+  events_entries.push_back('{check: check, offset: offset[11:0], mask: mask,
+                           value: value & mask, first: first, last: last});
 endfunction
 
 // A record of the event changes from before to after in the cycle of INT_STATUS, so a read
@@ -153,14 +147,14 @@ function automatic events_state_t events_state(string name, int next, int front,
   events_state_t state;
   int bits[7];
   logic [31:0] masks[7];
-  state.name = name;
-  state.mask = DOF_STATUS_START_HELD_MASK | DOF_STATUS_PRIOR_VALID_MASK;
+  state.name  = name;
+  state.mask  = DOF_STATUS_START_HELD_MASK | DOF_STATUS_PRIOR_VALID_MASK;
   state.value = '0;
   if (next != EVENTS_FREE) begin
     state.mask |= DOF_STATUS_NEXT_FRAME_MASK;
     state.value |= field(next, DOF_STATUS_NEXT_FRAME_SHIFT);
   end
-  bits  = '{front, back, pending, busy, reference, draining, 0};
+  bits = '{front, back, pending, busy, reference, draining, 0};
   masks = '{
       DOF_STATUS_FRONT_BUSY_MASK,
       DOF_STATUS_BACK_BUSY_MASK,
@@ -186,7 +180,7 @@ function automatic void events_sequence(string part, events_state_t states[$],
   int found;
   int reads;
   current = 0;
-  reads = 0;
+  reads   = 0;
   foreach (events_reads[index]) begin
     if (events_reads[index].offset != DOF_STATUS_OFFSET[11:0]) continue;
     if (events_reads[index].cycle < first || events_reads[index].cycle > last) continue;
@@ -221,11 +215,9 @@ function automatic void events_check_status(events_read_t read);
   if (!data[DOF_STATUS_BUSY_SHIFT] &&
       (data & (DOF_STATUS_FRONT_BUSY_MASK | DOF_STATUS_BACK_BUSY_MASK | DOF_STATUS_PENDING_MASK |
                DOF_STATUS_DRAINING_MASK)) != 0) begin
-    events_fail($sformatf(
-                "STATUS 0x%08h at cycle %0d: BUSY clear with a frame or a drain shown",
-                data,
-                read.cycle
-                ));
+    events_fail(
+        $sformatf(
+        "STATUS 0x%08h at cycle %0d: BUSY clear with a frame or a drain shown", data, read.cycle));
   end
   if (data[DOF_STATUS_PENDING_SHIFT] && !data[DOF_STATUS_BACK_BUSY_SHIFT]) begin
     events_fail($sformatf(
@@ -233,11 +225,9 @@ function automatic void events_check_status(events_read_t read);
   end
   if (data[DOF_STATUS_DRAINING_SHIFT] &&
       (data & (DOF_STATUS_REF_VALID_MASK | DOF_STATUS_PRIOR_VALID_MASK)) != 0) begin
-    events_fail($sformatf(
-                "STATUS 0x%08h at cycle %0d: DRAINING with a reference or prior flag",
-                data,
-                read.cycle
-                ));
+    events_fail(
+        $sformatf(
+        "STATUS 0x%08h at cycle %0d: DRAINING with a reference or prior flag", data, read.cycle));
   end
 endfunction
 
@@ -313,7 +303,9 @@ function automatic void events_check_order(longint unsigned first, longint unsig
       DOF_LAST_FRAME_OFFSET: begin
         if (next_seen && idle && next_frame != 0 &&
             (events_reads[index].data[2:0] == 3'd0 ||
-             !events_newer(events_reads[index].data[31:16], next_frame - 16'd1))) begin
+             !events_newer(
+                events_reads[index].data[31:16], next_frame - 16'd1
+            ))) begin
           events_fail($sformatf(
                       "LAST_FRAME 0x%08h at cycle %0d, but STATUS at cycle %0d was idle with NEXT_FRAME %0d",
                       events_reads[index].data,
@@ -322,7 +314,7 @@ function automatic void events_check_order(longint unsigned first, longint unsig
                       next_frame
                       ));
         end
-        last_seen = 1'b1;
+        last_seen  = 1'b1;
         last_frame = events_reads[index].data;
         last_cycle = events_reads[index].cycle;
       end
@@ -376,8 +368,9 @@ function automatic void events_check_rows(longint unsigned first, longint unsign
                   data[31:16]
                   ));
     end
-    if (seen && ((data[31:16] == previous[31:16] && data[11:0] < previous[11:0]) ||
-                 !events_newer(data[31:16], previous[31:16]))) begin
+    if (seen && ((data[31:16] == previous[31:16] && data[11:0] < previous[11:0]) || !events_newer(
+            data[31:16], previous[31:16]
+        ))) begin
       events_fail($sformatf(
                   "ROW_PROGRESS 0x%08h at cycle %0d after 0x%08h", data, cycle_read, previous));
     end
@@ -579,14 +572,15 @@ task automatic events_frames(int pass, logic [31:0] group[$]);
 
   states.push_back(events_state("idle", 0, 0, 0, 0, 0, 0));
   for (int number = 0; number < 2; number++) begin
-    states.push_back(events_state($sformatf("frame %0d in the front end", number), number + 1, 1, 0,
-                                  0, 1, number));
-    states.push_back(events_state($sformatf("frame %0d in both ends", number), number + 1, 1, 1, 0,
-                                  1, number));
-    states.push_back(events_state($sformatf("frame %0d in the back end", number), number + 1, 0, 1,
-                                  0, 1, 1));
-    states.push_back(events_state($sformatf("idle after frame %0d", number), number + 1, 0, 0, 0,
-                                  0, 1));
+    states.push_back(events_state(
+                     $sformatf("frame %0d in the front end", number), number + 1, 1, 0, 0, 1, number
+                     ));
+    states.push_back(events_state(
+                     $sformatf("frame %0d in both ends", number), number + 1, 1, 1, 0, 1, number));
+    states.push_back(events_state(
+                     $sformatf("frame %0d in the back end", number), number + 1, 0, 1, 0, 1, 1));
+    states.push_back(events_state(
+                     $sformatf("idle after frame %0d", number), number + 1, 0, 0, 0, 0, 1));
   end
   states.push_back(events_state("frame 2 in the front end", 3, 1, 0, 0, 1, 1));
   states.push_back(events_state("frame 2 in both ends", 3, 1, 1, 0, 1, 1));
@@ -613,16 +607,16 @@ task automatic events_frames(int pass, logic [31:0] group[$]);
 
   // frame 1 against it
   check = events_expect("frame 1 ends complete", 0);
-  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(0, DOF_OUTCOME_NO_REFERENCE),
-                record(1, DOF_OUTCOME_COMPLETE));
+  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(0, DOF_OUTCOME_NO_REFERENCE), record(
+                1, DOF_OUTCOME_COMPLETE));
   events_change(check, DOF_FRAMES_COMPLETE_OFFSET, '1, 0, 1);
   events_change(check, DOF_STATS_FRAME_OFFSET, '1, DOF_STATS_FRAME_VALID_MASK,
                 DOF_STATS_FRAME_VALID_MASK | 1);
   events_change(check, DOF_VALID_COUNT_OFFSET, '1, 0, events_stats(1, 0));
   events_change(check, DOF_TILE_MEAN_OFFSET(0), '1, 0, events_stats(1, 1));
   events_steady(check, DOF_FRAMES_NO_REF_OFFSET, '1, 1);
-  events_done(check, DOF_ROW_PROGRESS_OFFSET, '1, field(1, DOF_ROW_PROGRESS_FRAME_SHIFT) |
-              test_case.height);
+  events_done(check, DOF_ROW_PROGRESS_OFFSET, '1, field(1, DOF_ROW_PROGRESS_FRAME_SHIFT
+              ) | test_case.height);
   events_done(check, DOF_STATUS_OFFSET, 32'h0000_00ff, DOF_STATUS_REF_VALID_MASK);
   stream = queue_case_frame(1, 2);
   scoreboard.expect_rows(stream, 1, test_case.width, test_case.height);
@@ -633,8 +627,8 @@ task automatic events_frames(int pass, logic [31:0] group[$]);
   check = events_expect("frame 3 dropped by frame 4", 2);
   events_change(check, DOF_FRAMES_DROPPED_OFFSET, '1, 0, 1);
   events_change(check, DOF_FRAMES_STARTED_OFFSET, '1, 4, 5);
-  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(1, DOF_OUTCOME_COMPLETE),
-                record(3, DOF_OUTCOME_DROPPED));
+  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(1, DOF_OUTCOME_COMPLETE), record(
+                3, DOF_OUTCOME_DROPPED));
   events_steady(check, DOF_FRAMES_COMPLETE_OFFSET, '1, 1);
   events_steady(check, DOF_STATS_FRAME_OFFSET, '1, DOF_STATS_FRAME_VALID_MASK | 1);
   events_done(check, DOF_STATUS_OFFSET,
@@ -650,8 +644,8 @@ task automatic events_frames(int pass, logic [31:0] group[$]);
   repeat (4 * line_period) @(posedge clk);
 
   check = events_expect("frame 2 ends complete behind the drop", 0);
-  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(3, DOF_OUTCOME_DROPPED),
-                record(2, DOF_OUTCOME_COMPLETE));
+  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(3, DOF_OUTCOME_DROPPED), record(
+                2, DOF_OUTCOME_COMPLETE));
   events_change(check, DOF_FRAMES_COMPLETE_OFFSET, '1, 1, 2);
   events_change(check, DOF_STATS_FRAME_OFFSET, '1, DOF_STATS_FRAME_VALID_MASK | 1,
                 DOF_STATS_FRAME_VALID_MASK | 2);
@@ -664,16 +658,16 @@ task automatic events_frames(int pass, logic [31:0] group[$]);
   events_wait(check, DOF_INT_FRAME_MASK | DOF_INT_ROW_MASK);
 
   check = events_expect("frame 4 ends without a reference", 0);
-  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(2, DOF_OUTCOME_COMPLETE),
-                record(4, DOF_OUTCOME_NO_REFERENCE));
+  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(2, DOF_OUTCOME_COMPLETE), record(
+                4, DOF_OUTCOME_NO_REFERENCE));
   events_change(check, DOF_FRAMES_NO_REF_OFFSET, '1, 1, 2);
   events_change(check, DOF_STATS_FRAME_OFFSET, '1, DOF_STATS_FRAME_VALID_MASK | 2,
                 DOF_STATS_FRAME_VALID_MASK | 4);
   events_change(check, DOF_VALID_COUNT_OFFSET, '1, events_stats(2, 0), 0);
   events_change(check, DOF_TILE_MEAN_OFFSET(0), '1, events_stats(2, 1), 0);
   events_steady(check, DOF_FRAMES_COMPLETE_OFFSET, '1, 2);
-  events_done(check, DOF_ROW_PROGRESS_OFFSET, '1, field(4, DOF_ROW_PROGRESS_FRAME_SHIFT) |
-              test_case.height);
+  events_done(check, DOF_ROW_PROGRESS_OFFSET, '1, field(4, DOF_ROW_PROGRESS_FRAME_SHIFT
+              ) | test_case.height);
   events_done(check, DOF_STATUS_OFFSET, 32'h0000_00ff, DOF_STATUS_REF_VALID_MASK);
   events_wait(check, DOF_INT_FRAME_MASK | DOF_INT_ROW_MASK);
   events_wait_idle("after frame 4");
@@ -715,13 +709,21 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
   states.push_back(events_state("frame 3 in the front end", 4, 1, EVENTS_FREE, 0, 1, 0));
   states.push_back(events_state("frame 3 in the back end", 4, 0, 1, 0, 1, 1));
   states.push_back(events_state("frame 4 in the front end", 5, 1, 1, 0, 1, 1));
-  states.push_back(events_state("drain of frames 3 and 4", 5, EVENTS_FREE, EVENTS_FREE,
-                                EVENTS_FREE, 1, 0, 1));
+  states.push_back(events_state(
+                   "drain of frames 3 and 4", 5, EVENTS_FREE, EVENTS_FREE, EVENTS_FREE, 1, 0, 1));
   states.push_back(events_state("drain ended", 5, 0, 0, 0, EVENTS_FREE, 0));
   states.push_back(events_state("idle after the abort", 5, 0, 0, 0, 0, 0));
   states.push_back(events_state("frame 5 in the front end", 6, 1, EVENTS_FREE, 0, 1, 0));
-  states.push_back(events_state("frame 5 in both ends, error taken", 6, EVENTS_FREE, EVENTS_FREE,
-                                EVENTS_FREE, 1, 0, EVENTS_FREE));
+  states.push_back(events_state(
+                   "frame 5 in both ends, error taken",
+                   6,
+                   EVENTS_FREE,
+                   EVENTS_FREE,
+                   EVENTS_FREE,
+                   1,
+                   0,
+                   EVENTS_FREE
+                   ));
   states.push_back(events_state("idle after the error", 6, 0, 0, 0, 0, 0));
 
   check = events_expect("frame 0 ends without a reference", 0);
@@ -746,8 +748,8 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
   events_wait(check, DOF_INT_TRUNCATED_MASK);
 
   check = events_expect("frame 1 ends truncated", 0);
-  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(0, DOF_OUTCOME_NO_REFERENCE),
-                record(1, DOF_OUTCOME_TRUNCATED));
+  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(0, DOF_OUTCOME_NO_REFERENCE), record(
+                1, DOF_OUTCOME_TRUNCATED));
   events_change(check, DOF_FRAMES_TRUNCATED_OFFSET, '1, 0, 1);
   events_change(check, DOF_STATS_FRAME_OFFSET, '1, DOF_STATS_FRAME_VALID_MASK,
                 DOF_STATS_FRAME_VALID_MASK | 1);
@@ -755,16 +757,16 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
   events_wait(check, DOF_INT_FRAME_MASK | DOF_INT_ROW_MASK);
 
   check = events_expect("frame 2 ends without a reference", 0);
-  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(1, DOF_OUTCOME_TRUNCATED),
-                record(2, DOF_OUTCOME_NO_REFERENCE));
+  events_change(check, DOF_LAST_FRAME_OFFSET, '1, record(1, DOF_OUTCOME_TRUNCATED), record(
+                2, DOF_OUTCOME_NO_REFERENCE));
   events_change(check, DOF_FRAMES_NO_REF_OFFSET, '1, 1, 2);
   events_change(check, DOF_STATS_FRAME_OFFSET, '1, DOF_STATS_FRAME_VALID_MASK | 1,
                 DOF_STATS_FRAME_VALID_MASK | 2);
   events_done(check, DOF_VALID_COUNT_OFFSET, '1, 0);
   events_done(check, DOF_TILE_MEAN_OFFSET(0), '1, 0);
   events_steady(check, DOF_FRAMES_TRUNCATED_OFFSET, '1, 1);
-  events_done(check, DOF_ROW_PROGRESS_OFFSET, '1, field(2, DOF_ROW_PROGRESS_FRAME_SHIFT) |
-              test_case.height);
+  events_done(check, DOF_ROW_PROGRESS_OFFSET, '1, field(2, DOF_ROW_PROGRESS_FRAME_SHIFT
+              ) | test_case.height);
   events_done(check, DOF_STATUS_OFFSET, 32'h0000_00ff, DOF_STATUS_REF_VALID_MASK);
   events_wait(check, DOF_INT_FRAME_MASK | DOF_INT_ROW_MASK);
   events_wait_idle("after frame 2");
@@ -779,7 +781,8 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
   events_steady(check, DOF_LAST_FRAME_OFFSET, '1, record(2, DOF_OUTCOME_NO_REFERENCE));
   events_done(check, DOF_STATUS_OFFSET,
               DOF_STATUS_NEXT_FRAME_MASK | DOF_STATUS_REF_VALID_MASK | DOF_STATUS_BUSY_MASK |
-                  DOF_STATUS_FRONT_BUSY_MASK, field(3, DOF_STATUS_NEXT_FRAME_SHIFT));
+                  DOF_STATUS_FRONT_BUSY_MASK,
+              field(3, DOF_STATUS_NEXT_FRAME_SHIFT));
   void'(queue_case_frame(3, 2));
   events_wait(check, 0);
   events_wait_stream();
@@ -793,8 +796,8 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
   stream = queue_case_frame(5, 1);
   wait_row_accepted(stream, 2);
   check = events_expect("frames 3 and 4 aborted", 0);
-  events_hold(check, DOF_LAST_FRAME_OFFSET, '1, record(2, DOF_OUTCOME_NO_REFERENCE),
-              -EVENTS_WINDOW, -2);
+  events_hold(check, DOF_LAST_FRAME_OFFSET, '1, record(2, DOF_OUTCOME_NO_REFERENCE), -EVENTS_WINDOW,
+              -2);
   events_hold(check, DOF_LAST_FRAME_OFFSET, '1, record(3, DOF_OUTCOME_ABORTED), -1, -1);
   events_hold(check, DOF_LAST_FRAME_OFFSET, '1, record(4, DOF_OUTCOME_ABORTED), 0, EVENTS_WINDOW);
   events_hold(check, DOF_FRAMES_ABORTED_OFFSET, '1, 0, -EVENTS_WINDOW, -2);
@@ -814,7 +817,8 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
 
   // frame 5 and an SLVERR on its first pyramid write
   error_addr = layout.pyr_addr(1, 0, 0, 0);
-  error_info = DOF_AXI_ERR_INFO_VALID_MASK | field(DOF_AXI_ID_PYRAMID, DOF_AXI_ERR_INFO_CLIENT_SHIFT) |
+  error_info = DOF_AXI_ERR_INFO_VALID_MASK |
+      field(DOF_AXI_ID_PYRAMID, DOF_AXI_ERR_INFO_CLIENT_SHIFT) |
       field(2, DOF_AXI_ERR_INFO_RESP_SHIFT) | field(1, DOF_AXI_ERR_INFO_COUNT_SHIFT);
   u_dram.error_addr = error_addr;
   u_dram.error_id = int'(DOF_AXI_ID_PYRAMID);
@@ -827,8 +831,8 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
   events_steady(check, DOF_FRAMES_ABORTED_OFFSET, '1, 2);
   events_done(check, DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK, 0);
   aborted = events_expect("frame 5 aborted by the error", 0);
-  events_change(aborted, DOF_LAST_FRAME_OFFSET, '1, record(4, DOF_OUTCOME_ABORTED),
-                record(5, DOF_OUTCOME_ABORTED));
+  events_change(aborted, DOF_LAST_FRAME_OFFSET, '1, record(4, DOF_OUTCOME_ABORTED), record(
+                5, DOF_OUTCOME_ABORTED));
   events_change(aborted, DOF_FRAMES_ABORTED_OFFSET, '1, 2, 3);
   events_steady(aborted, DOF_STATS_FRAME_OFFSET, '1, DOF_STATS_FRAME_VALID_MASK | 2);
   events_done(aborted, DOF_AXI_ERR_INFO_OFFSET, '1, error_info);
