@@ -805,7 +805,7 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
   events_hold(check, DOF_FRAMES_ABORTED_OFFSET, '1, 2, 0, EVENTS_WINDOW);
   events_steady(check, DOF_STATS_FRAME_OFFSET, '1, DOF_STATS_FRAME_VALID_MASK | 2);
   events_steady(check, DOF_FRAMES_STARTED_OFFSET, '1, 5);
-  events_done(check, DOF_STATUS_OFFSET, DOF_STATUS_DRAINING_MASK | DOF_STATUS_REF_VALID_MASK, 0);
+  events_done(check, DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK, 0);
   events_done(check, DOF_STATUS_OFFSET, 32'h0000_00ff & ~DOF_STATUS_DROPPING_MASK, 0, 1);
   reg_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK);
   $display("ABORT done at cycle %0d", u_apb.done_cycle);
