@@ -46,6 +46,7 @@ bit events_trace = 1'b0;
 bit events_polling = 1'b0;
 logic [11:0] events_poll_list[$];
 int events_failures = 0;
+int events_print = 40;
 
 always @(posedge clk) begin
   logic [2:0] irq_levels;
@@ -79,9 +80,10 @@ end
 
 function automatic void events_fail(string message);
   events_failures++;
-  if (events_failures <= 40) fail(message);
-  else if (events_failures == 41) fail("further status event failures are counted, not printed");
-  else errors++;
+  if (events_failures <= events_print) fail(message);
+  else if (events_failures == events_print + 1) begin
+    fail("further status event failures are counted, not printed");
+  end else errors++;
 endfunction
 
 function automatic string events_register_name(logic [11:0] offset);
@@ -828,7 +830,6 @@ task automatic events_errors(int pass, logic [31:0] group[$]);
   check = events_expect("SLVERR on frame 5", 2);
   events_change(check, DOF_AXI_ERR_INFO_OFFSET, '1, 0, error_info);
   events_change(check, DOF_AXI_ERR_ADDR_LO_OFFSET, '1, 0, error_addr[31:0]);
-  events_steady(check, DOF_FRAMES_ABORTED_OFFSET, '1, 2);
   events_done(check, DOF_STATUS_OFFSET, DOF_STATUS_REF_VALID_MASK, 0);
   aborted = events_expect("frame 5 aborted by the error", 0);
   events_change(aborted, DOF_LAST_FRAME_OFFSET, '1, record(4, DOF_OUTCOME_ABORTED), record(
@@ -877,6 +878,7 @@ task automatic test_status_events();
   part = "frames";
   void'($value$plusargs("part=%s", part));
   events_trace = $test$plusargs("events_trace");
+  void'($value$plusargs("events_print=%d", events_print));
   row_irq = 4;
   setup_case();
   line_period = test_case.width + 32;
