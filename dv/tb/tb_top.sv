@@ -414,6 +414,7 @@ module tb;
   `include "tb_rate_rule.svh"
   `include "tb_status_start.svh"
   `include "tb_abort_beat.svh"
+  `include "tb_status_events.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -533,6 +534,7 @@ module tb;
       "start_take": test_start_take();
       "start_driver": test_start_driver();
       "abort_beat": test_abort_beat();
+      "status_events": test_status_events();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
