@@ -1106,7 +1106,9 @@ The search image J of a frame is the pyramid of the frame before it. The
 engine keeps a reference flag. It is set when an accepted frame's front end
 ends with all its rows, and cleared by ``rst_n``, in every cycle in which
 ENABLE is 0, by a truncation, an abort or AXI error, a dropped frame and a
-rejected frame start. A frame has a usable reference when the flag is set at
+rejected frame start. A truncation clears it when the front end of the cut
+frame ends, after the padding of its last line, so INT_STATUS.TRUNCATED can
+be seen a line earlier than the cleared flag. A frame has a usable reference when the flag is set at
 its start and its geometry and pyramid layout equal those of the frame before
 it. A frame without one issues no band reads, runs on the normal schedule,
 writes every flow word as zero, and ends with outcome no reference (unless it
