@@ -816,15 +816,14 @@ module dof_csr
   end
 
   // Engine state as the status registers show it, one cycle late, so that no
-  // path runs from another unit to prdata. A start counts as busy from its
-  // request until its answer is counted. Aborted frames are recorded after the
+  // path runs from another unit to prdata. Aborted frames are recorded after the
   // drain, so DRAINING stays set until the last of them is. BP_CYCLES goes
   // through the copy as well, so that it changes with FRONT_BUSY. The copy
   // loads in every cycle, in reset too, so the first read after rst_n already
   // shows the engine's reset state.
   typedef struct packed {
     logic                   front_busy;
-    logic                   start_open;
+    logic                   truncating;
     logic                   back_busy;
     logic                   pending;
     logic                   draining;
@@ -853,8 +852,36 @@ module dof_csr
 
   assign drain_hidden = draining && !draining_seen && axi_error_valid;
 
+  // The scheduler clears the reference and prior flags a cycle or more after
+  // an ABORT write, a drain or the cut of a frame, because it sees the abort
+  // only through the drain and the cut only at the end of the padding. Both
+  // flags read 0 from the cycle in which the registers show the cause.
+  logic abort_seen;
+  logic truncating;
+  logic flags_clearing;
+
+  always_ff @(posedge clk or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      abort_seen <= 1'b0;
+    end else begin
+      abort_seen <= abort_command;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      truncating <= 1'b0;
+    end else if (front_end) begin
+      truncating <= 1'b0;
+    end else if (stream_events.truncated) begin
+      truncating <= 1'b1;
+    end
+  end
+
+  assign flags_clearing = abort_command || abort_seen || status.draining || status.truncating;
+
   always_ff @(posedge clk) begin
-    status.start_open  <= start_request || start_accept || start_reject || answer_late;
+    status.truncating  <= truncating;
     status.back_busy   <= back_busy;
     status.draining    <= draining && !drain_hidden || abort_count != '0;
     status.dropping    <= dropping;
@@ -879,19 +906,17 @@ module dof_csr
       CTRL: read_data = ctrl;
       CMD: read_data = '0;
       STATUS: begin
-        read_data[0] = status.front_busy || status.start_open || status.back_busy
-            || status.pending || status.draining;
-        read_data[1] = status.front_busy || status.start_open;
+        read_data[0] = status.front_busy || status.back_busy || status.pending || status.draining;
+        read_data[1] = status.front_busy;
         read_data[2] = status.back_busy;
         // the scheduler queues a frame at its first pixel, so a queued frame
         // reads as pending only once its front end has ended
         read_data[3] = status.pending && !status.front_busy;
         read_data[4] = start_held || take_shown;
-        // the scheduler clears both flags from the second cycle of a drain
-        read_data[5] = status.ref_valid && !status.draining;
+        read_data[5] = status.ref_valid && !flags_clearing;
         read_data[6] = status.draining;
         read_data[7] = status.dropping;
-        read_data[8] = status.prior_valid && !status.draining;
+        read_data[8] = status.prior_valid && !flags_clearing;
         read_data[31:16] = 16'(status.next_frame);
       end
       ROW_PROGRESS: read_data = {16'(rows_frame), 4'd0, 12'(rows_done)};
@@ -1113,10 +1138,6 @@ module dof_csr
   ) && $stable(
       {status.ref_valid, status.prior_valid}
   ));
-
-  // a start reads as busy from its request until it is counted
-  a_start_busy_until_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) start_request |=> status.start_open [* 3]);
 
   // DRAINING as read falls only once every aborted frame has been recorded
   a_drain_shown_until_recorded :
