@@ -65,6 +65,7 @@ module tb;
   logic model_tagged;
   logic model_cleared;
   logic model_drop;
+  logic model_halt;
   logic [FRAME_CNT_W-1:0] model_frame;
   logic ref_flag;
 
@@ -147,7 +148,7 @@ module tb;
       .pending          (pending && !model_cleared),
       .ref_valid        (ref_flag && !model_cleared),
       .prior_valid      (prior_valid && !model_cleared || model_tagged),
-      .draining         (draining),
+      .draining         (draining || model_halt),
       .dropping         (dropping),
       .next_frame       (model_on ? model_frame : next_frame),
       .line_cycles      (24'd7810),
@@ -477,7 +478,12 @@ module tb;
       model_drop       <= 1'b0;
       model_frame      <= '0;
       model_accept_due <= 1'b0;
+      model_halt       <= 1'b0;
     end else if (model_on) begin
+      // the AXI master halts at the abort, and the scheduler clears its flags
+      // from the drain and at the end of a cut frame's padding
+      if (cmd.abort_frame) model_halt <= 1'b1;
+      if (model_halt || front_end) model_cleared <= 1'b1;
       model_accept_due <= start_accept && !(pending && !model_cleared);
       model_drop       <= start_accept && pending && !model_cleared;
       if (start_accept) begin
@@ -1368,6 +1374,8 @@ module tb;
     RUN_DROP,
     RUN_DRAIN,
     RUN_ERROR,
+    RUN_ABORT,
+    RUN_CUT,
     RUN_ROW,
     RUN_FRONT_END
   } status_run_e;
@@ -1392,6 +1400,15 @@ module tb;
         @(negedge clk);
         axi_error_valid = 1'b0;
       end
+      RUN_CUT: begin
+        stream_events.truncated = 1'b1;
+        @(negedge clk);
+        stream_events.truncated = 1'b0;
+        repeat (3) @(negedge clk);
+        front_end = 1'b1;
+        @(negedge clk);
+        front_end = 1'b0;
+      end
       RUN_ROW: begin
         flow_row_done = 1'b1;
         @(negedge clk);
@@ -1412,7 +1429,7 @@ module tb;
                             output logic [31:0] value);
     setup_t setup;
     reset_both();
-    model_on = kind inside {RUN_ACCEPT, RUN_REJECT, RUN_ERROR};
+    model_on = kind inside {RUN_ACCEPT, RUN_REJECT, RUN_ERROR, RUN_ABORT, RUN_CUT};
     setup = first_setup();
     if (kind == RUN_REJECT) setup.src_pitch = 16'd256;
     write_setup(setup);
@@ -1425,6 +1442,7 @@ module tb;
         write_reg(12'h008, 32'd3);
         write_reg(12'h00C, 32'd1);
       end
+      RUN_ABORT: write_reg(12'h00C, 32'd2);
       RUN_DROP: begin
         write_reg(12'h008, 32'd1);
         accept_start("pending frame");
@@ -1577,6 +1595,23 @@ module tb;
     end
     if (!first[STATUS_DELAYS-1][0]) fail("error not captured");
 
+    // an ABORT write clears both flags from the first read after it
+    status_reads(RUN_ABORT, 12'h010, status);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("REF_VALID after an ABORT write", delay, !status[delay][5]);
+      status_check("PRIOR_VALID after an ABORT write", delay, !status[delay][8]);
+    end
+    if (!status[STATUS_DELAYS-1][6]) fail("no drain after an ABORT write");
+
+    // a cut frame clears both flags with INT_STATUS.TRUNCATED, before its padding ends
+    status_reads(RUN_CUT, 12'h010, status);
+    status_reads(RUN_CUT, 12'h070, first);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("REF_VALID apart from TRUNCATED", delay, status[delay][5] == !first[delay][9]);
+      status_check("PRIOR_VALID apart from TRUNCATED", delay, status[delay][8] == !first[delay][9]);
+    end
+    if (!first[STATUS_DELAYS-1][9]) fail("cut not recorded");
+
     // ROW_PROGRESS reaches the interval with the ROW interrupt
     status_reads(RUN_ROW, 12'h014, first);
     status_reads(RUN_ROW, 12'h070, second);
@@ -1585,6 +1620,20 @@ module tb;
                    second[delay][1] == (first[delay] == {16'h0123, 16'd3}));
     end
     if (first[STATUS_DELAYS-1] != {16'h0123, 16'd3}) fail("rows not counted");
+
+    // a row reported in the cycle of a take belongs to the frame before it
+    reset_both();
+    write_setup(first_setup());
+    write_reg(12'h008, 32'd1);
+    accept_start("take with a row");
+    back_take     = 1'b1;
+    back_frame    = 16'h0123;
+    flow_row_done = 1'b1;
+    @(negedge clk);
+    back_take     = 1'b0;
+    flow_row_done = 1'b0;
+    repeat (2) @(negedge clk);
+    expect_reg(12'h014, {16'h0123, 16'd0});
 
     // BP_CYCLES takes the frame's count as FRONT_BUSY falls
     status_reads(RUN_FRONT_END, 12'h010, status);
