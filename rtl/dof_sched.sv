@@ -12,6 +12,7 @@ module dof_sched
     input  dof_cmd_t                          cmd,
     input  dof_cfg_t                          cfg_front,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                              start_request,
     input  logic                              start_accept,
     input  logic                              start_reject,
     output logic                              front_busy,
@@ -215,6 +216,13 @@ module dof_sched
   assign front_ready = running && queued != 2'd2;
   assign push = front_valid && front_ready;
   assign drop_newest = drop_now || frame_abort && queued == 2'd2;
+
+  // The back end takes no frame in the cycle of a start request, because the
+  // drop is decided at the answer one cycle later and a frame pending at the
+  // start must still be pending there.
+  logic take_held;
+
+  assign take_held = start_request || drop_now;
 
   // a frame that reaches the queue during an abort is aborted at once
   logic abort_push;
@@ -485,7 +493,7 @@ module dof_sched
           if (queued != '0 && frame_abort) begin
             state        <= BACK_ABORT;
             back_aborted <= 1'b1;
-          end else if (queued != '0 && !drop_now) begin
+          end else if (queued != '0 && !take_held) begin
             state        <= BACK_CONFIG;
             back_start   <= 1'b1;
             back_aborted <= 1'b0;
@@ -1042,6 +1050,13 @@ module dof_sched
 
   a_drop_not_reference :
   assert property (@(posedge clk) disable iff (!rst_n) drop_now |=> ##1 !front_tag.reference_ok);
+
+  a_request_no_take :
+  assert property (@(posedge clk) disable iff (!rst_n) start_request |=> !back_start);
+
+  a_request_pending_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_request && pending && !frame_abort ##1 start_accept && !frame_abort |-> drop_now);
 
   a_abort_record_room :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -468,6 +468,7 @@ module dof_top
       .cfg               (cfg_back),
       .cmd               (cmd),
       .cfg_front         (cfg_front),
+      .start_request     (ingest_frame_start),
       .start_accept      (frame_accept),
       .start_reject      (frame_reject),
       .front_busy        (front_busy),

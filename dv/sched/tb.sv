@@ -43,7 +43,11 @@ module tb;
   // frames from drop_frame on dropped back to back, each with drop_rows rows when set
   int unsigned drop_count = 1;
   int unsigned drop_rows = 0;
+  // with drop_request the start of drop_frame is requested in the cycle after
+  // the back end ends and accepted one cycle later, as the register file answers
+  int unsigned drop_request = 0;
   int unsigned drops_seen = 0;
+  logic start_request;
   logic start_accept;
   logic start_taken;
   logic dropping_next;
@@ -152,6 +156,7 @@ module tb;
       .cfg             (cfg),
       .cmd             (cmd),
       .cfg_front       ((prior_enable != 0) ? cfg_front : cfg),
+      .start_request   (start_request),
       .start_accept    (start_accept),
       .start_reject    (1'b0),
       .front_busy      (),
@@ -597,6 +602,7 @@ module tb;
     void'($value$plusargs("drop_at_end=%d", drop_at_end));
     void'($value$plusargs("drop_count=%d", drop_count));
     void'($value$plusargs("drop_rows=%d", drop_rows));
+    void'($value$plusargs("drop_request=%d", drop_request));
     void'($value$plusargs("prior_enable=%d", prior_enable));
     void'($value$plusargs("prior_case=%s", prior_case));
     void'($value$plusargs("prior_used=%s", prior_used_list));
@@ -832,6 +838,7 @@ module tb;
       front_rows       <= '0;
       front            <= '0;
       front_pushed     <= 0;
+      start_request    <= 1'b0;
       start_accept     <= 1'b0;
       start_taken      <= 1'b0;
       blank_wait       <= 10;
@@ -847,7 +854,8 @@ module tb;
       end
     end else begin
       front_rows_valid <= 1'b0;
-      start_accept     <= 1'b0;
+      start_request    <= 1'b0;
+      start_accept     <= start_request;
       if (front_valid && front_ready) begin
         front_valid <= 1'b0;
       end
@@ -863,15 +871,22 @@ module tb;
         front_outcome    <= (prior_enable != 0) ? OUTCOME_ABORTED : OUTCOME_COMPLETE;
         front_index      <= front_index + 1;
         blank_wait       <= 10;
-      end else if (!front_active && front_index < frames && !front_valid && !frame_abort) begin
+      end else if (!front_active && front_index < frames && !front_valid && !frame_abort
+          && !start_request) begin
         if (blank_wait != 0) begin
           blank_wait <= blank_wait - 1;
         end else if (dropping_next && !start_taken) begin
           // The start is taken while the frame before it waits for the back
           // end, or with drop_at_end in the cycle after the back end ends, when
-          // the waiting frame has not been taken yet.
-          if (int'(back_frame.frame) == drop_frame - 1 && (drop_at_end != 0 ? back_end :
-              back_busy && back_pending && !back_end)) begin
+          // the waiting frame has not been taken yet. With drop_request the
+          // request falls in that cycle instead.
+          if (int'(back_frame.frame) == drop_frame - 1 && drop_request != 0 && back_end) begin
+            start_request <= 1'b1;
+            start_taken   <= 1'b1;
+            start_sent    <= 1'b1;
+            start_wait    <= 4;
+          end else if (int'(back_frame.frame) == drop_frame - 1 && drop_request == 0 &&
+              (drop_at_end != 0 ? back_end : back_busy && back_pending && !back_end)) begin
             start_accept <= 1'b1;
             start_taken  <= 1'b1;
             start_sent   <= 1'b1;

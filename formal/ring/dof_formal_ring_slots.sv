@@ -6,6 +6,7 @@ module dof_formal_ring_slots
     input dof_cfg_t                        cfg,
     input dof_cmd_t                        cmd,
     input dof_cfg_t                        cfg_front,
+    input logic                            start_request,
     input logic                            start_accept,
     input logic                            start_reject,
     input logic                            front_valid,
@@ -76,6 +77,7 @@ module dof_formal_ring_slots
       .cfg             (cfg),
       .cmd             (cmd),
       .cfg_front       (cfg_front),
+      .start_request   (start_request),
       .start_accept    (start_accept),
       .start_reject    (start_reject),
       .front_busy      (front_busy),
@@ -140,8 +142,9 @@ module dof_formal_ring_slots
       .line_cycles     (line_cycles)
   );
 
-  // A frame offered to the back end is held until it is taken, and starts
-  // are at least two cycles apart. Every frame starts each level at most
+  // A frame offered to the back end is held until it is taken, starts are
+  // at least two cycles apart, and a start request is answered in the next
+  // cycle, though an answer may also come without one. Every frame starts each level at most
   // 4,096 rows after the frame offered before it, and the first one at most
   // 4,096 rows after counter 0, as the pyramid places frames of up to 4,095
   // rows from counter 0 after reset.
@@ -155,6 +158,7 @@ module dof_formal_ring_slots
   logic          front_waiting;
   dof_front_t    held_front;
   logic          accepted;
+  logic          requested;
   dof_ring_ptr_t offered_base;
   logic [3:0]    offer_age;
 
@@ -162,6 +166,7 @@ module dof_formal_ring_slots
     front_waiting <= front_valid && !front_ready;
     held_front    <= front;
     accepted      <= start_accept;
+    requested     <= start_request;
     if (!rst_n) begin
       offered_base <= '0;
       offer_age    <= '1;
@@ -180,6 +185,7 @@ module dof_formal_ring_slots
       assume (rst_n);
       assume (!front_waiting || front_valid && front == held_front);
       assume (!(start_accept && accepted));
+      assume (!requested || start_accept || start_reject);
     end
     assume (!(start_accept && start_reject));
     for (int unsigned level = 0; level < MAX_LEVELS; level++) begin

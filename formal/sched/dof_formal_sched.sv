@@ -344,6 +344,7 @@ module dof_formal_sched
       .cfg             (cfg),
       .cmd             (cmd),
       .cfg_front       (cfg_front),
+      .start_request   (1'b0),
       .start_accept    (1'b0),
       .start_reject    (1'b0),
       .front_busy      (front_busy),
