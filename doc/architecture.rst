@@ -144,9 +144,11 @@ timing is part of the design.
        flag. An abort while a start waits for its answer is kept, and the
        frame then ends aborted.
    * - Drop (dof_sched to dof_band and dof_csr)
-     - The queue drops the pending frame in the cycle of the accept. The band
-       and the record see the drop one cycle later, and a record that meets a
-       frame end waits one more cycle.
+     - The queue drops the pending frame in the cycle of the accept. The back
+       end takes no frame in the cycle of the request, so a frame pending at
+       the start is still pending at the accept. The band and the record see
+       the drop one cycle later, and a record that meets a frame end waits one
+       more cycle.
    * - Frame offer (dof_sched to dof_band)
      - A frame still on offer when it is dropped or aborted is withdrawn by
        the scheduler after that cycle. The band drops it without taking it, and
