@@ -484,7 +484,12 @@ Status (engine state)
 ~~~~~~~~~~~~~~~~~~~~~
 
 These registers reflect the engine, are reset by ``rst_n`` and are unaffected
-by ``presetn``.
+by ``presetn``. STATUS, LINE_CYCLES and BP_CYCLES are read from a copy of the
+engine's state that the register file loads in every cycle, so a read that
+completes in cycle N shows the engine as it was in cycle N-1, and DROPPING as
+it was in cycle N-2. The fields that a frame start changes (START_HELD,
+FRONT_BUSY, PENDING, REF_VALID, PRIOR_VALID and NEXT_FRAME) change in the read
+that first shows the start counted in FRAMES_STARTED or FRAMES_REJECTED.
 
 .. list-table::
    :header-rows: 1
@@ -1106,9 +1111,8 @@ The search image J of a frame is the pyramid of the frame before it. The
 engine keeps a reference flag. It is set when an accepted frame's front end
 ends with all its rows, and cleared by ``rst_n``, in every cycle in which
 ENABLE is 0, by a truncation, an abort or AXI error, a dropped frame and a
-rejected frame start. A truncation clears it when the front end of the cut
-frame ends, after the padding of its last line, so INT_STATUS.TRUNCATED can
-be seen a line earlier than the cleared flag. A frame has a usable reference when the flag is set at
+rejected frame start. A truncation clears it at the cut, so that REF_VALID
+reads 0 from the read that shows INT_STATUS.TRUNCATED. A frame has a usable reference when the flag is set at
 its start and its geometry and pyramid layout equal those of the frame before
 it. A frame without one issues no band reads, runs on the normal schedule,
 writes every flow word as zero, and ends with outcome no reference (unless it
@@ -1434,6 +1438,9 @@ Events and status reach the register file through one register stage of the
 register-file domain, which takes an event only while the engine is out of
 reset. Every record (INT_STATUS, the counters, LAST_FRAME, error capture and
 the statistics) changes one cycle after the engine's event, from that stage.
+The records of a frame start (FRAMES_STARTED, FRAMES_REJECTED, a frame dropped
+at that start, INT_STATUS.INVALID_CONFIG and DROPPED) change one cycle later
+still, with the STATUS fields of the start.
 An event in the cycle in which ``rst_n`` falls is either recorded or lost.
 When it is recorded, each counter and status bit takes it exactly once, but a
 frame number, error address or statistics word recorded with it may hold zeros
