@@ -412,6 +412,7 @@ module tb;
   `include "tb_edge.svh"
   `include "tb_stats_rule.svh"
   `include "tb_rate_rule.svh"
+  `include "tb_drop_race.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -528,6 +529,7 @@ module tb;
       "stats_keep": test_stats_keep();
       "stats_abort_window": test_stats_abort_window();
       "rate_rule": test_rate_rule();
+      "drop_race": test_drop_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
