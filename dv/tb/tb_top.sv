@@ -415,6 +415,7 @@ module tb;
   `include "tb_status_start.svh"
   `include "tb_abort_beat.svh"
   `include "tb_status_events.svh"
+  `include "tb_drop_race.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -535,6 +536,7 @@ module tb;
       "start_driver": test_start_driver();
       "abort_beat": test_abort_beat();
       "status_events": test_status_events();
+      "drop_race": test_drop_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
