@@ -201,6 +201,44 @@ only part of the row.
        at the ports, so the start in its exact cycle is one of the attempts
        but is not singled out
      -
+   * - top_drop_race
+     - A stream start beat accepted at every cycle from 4 cycles before the
+       last flow write response of the frame in the back end to 4 cycles after
+       the take of the pending frame, each pass from reset at a fixed latency
+     - A frame pending in the accept cycle, by the read timing of STATUS, is
+       dropped and the new frame has no reference. Either outcome where the
+       take meets the start. Counters, records, words and pyramids agree
+     - top_drop_race, param_width320_drop_race
+     -
+   * - top_start_take
+     - Memory-source STARTs idle, behind a busy front end and rejected, with
+       STATUS read back to back at every cycle phase, and a polling driver
+     - Every read shows the START held or taken and counted, never neither.
+       Every START starts one frame or counts one rejection
+     - top_start_take, top_start_driver, param_width320_start_take,
+       param_width320_start_driver
+     -
+   * - top_status_events
+     - STATUS and three other registers read back to back around frame
+       starts, ends, a drop, a truncation, a rejection, an abort of two frames
+       and an SLVERR, at every read phase
+     - Records change one cycle before their interrupt output rises, every
+       STATUS read is a state of the scenario in order, and the fields of one
+       event change in one read
+     - top_status_events_frames, param_width320_status_events_frames.
+       top_status_events_errors and param_width320_status_events_errors fail
+       (dv/known_issues.txt)
+     -
+   * - top_abort_beat
+     - ABORT completing from 3 cycles before to 3 after a start beat after
+       idle, and against a mid-row beat, a row end, the frame end, the padding
+       of a short line, extra rows, a waiting start beat and source read beats
+     - A start beat accepted in the cycle of the ABORT is stray, no extra row
+       or line event is counted from the abort, and the frames after it match
+       the model
+     - top_abort_beat_* (14), top_abort_beat_issue_l1_sim and
+       param_width320_abort_beat_* (14)
+     -
    * - top_enable_mid_frame
      - ENABLE cleared in the middle of a frame, a frame streamed while it is
        0, then ENABLE set again
@@ -1463,13 +1501,16 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        locked bursts, the RAM wrapper and its macro choice, the reset
        synchronizer at every phase of the pin edge (``dv/README.rst``)
    * - dof_csr
-     - csr_* (15 tests)
+     - csr_* (17 tests)
      - reset values and access types, W1C, frame-start copy and rejection,
        CFG_HOLD, row progress, frame-end records, error capture, commands,
        each reset around a frame start and a frame-end event, accesses in the
        first cycle after a reset, an aborted frame's record across
        ``presetn``, STATUS.PENDING, and the prior registers, their
-       configuration check and frame records. csr_stats_across_reset lets
+       configuration check and frame records. csr_status_events reads STATUS
+       and the records around a start, a drop, a drain end, an error response,
+       an ABORT write, a cut and a row, and every field of one event must
+       change in one read. csr_stats_across_reset lets
        ``rst_n`` fall between the stage edge and the record edge of a
        statistics event, and every TILE_MEAN register must still hold the
        frame's tiles
@@ -1480,7 +1521,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        abort and reset in mid-traffic, full-width flow rows, the prior flag
        in every response tag
    * - dof_ingest
-     - ingest_* (27 tests)
+     - ingest_* (38 tests)
      - 12-bit, 8-bit and mixed input, short and long lines, cut frames, extra
        rows, early pixels, a rejected start, a full line buffer, output
        backpressure and abort. With a two-cycle drain, a start beat accepted
@@ -1496,7 +1537,13 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        and at the end marker, where every frame in flight must end aborted
        and only the clean frame after the drain may start
        (ingest_abort_in_short_line_pad, ingest_abort_in_cut_pad,
-       ingest_abort_in_end_marker and ingest_abort_line_end_long_drain)
+       ingest_abort_in_end_marker and ingest_abort_line_end_long_drain).
+       With the ABORT write seen at the port one cycle before the state
+       machine, as in the register file, an abort on a beat after reset, while
+       dropping, after a complete frame, inside a frame and in the padding, on
+       every beat of three cut or short streams and at every cycle after a
+       memory-source START, in the MAX_WIDTH 320, 1920 and 3840 builds
+       (ingest_abort_cycle_*)
    * - dof_line_store
      - line_store_random, line_store_random_seed7
      - window and word ports against a reference array, with every read due
