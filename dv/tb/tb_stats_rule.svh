@@ -482,7 +482,7 @@ task automatic test_stats_keep();
   stats_complete(1, 4, vblank_lines, DOF_OUTCOME_COMPLETE);
 
   // frame 5 aborted, frame 6 without a reference cut after two rows, frame 7, frame 8
-  stats_abort(2, 5, 9, 4);
+  stats_abort(2, 5, 8, 4);
   faults = clean();
   faults.cut_rows = 2;
   stream = queue_stream(test_case, 0, vblank_lines, faults);
