@@ -137,32 +137,37 @@ log closes with the wall-clock and processor time of every step
 only in their own step and in the total, and `.ci/run` adds its own total and
 the number of processors it was given.
 
-Two runs of `.ci/run` were made on clean clones of 0290f0d with an empty HOME
-on this machine (8 processors, 23 GB), side by side. The 2-processor run was
-held to processors 0 and 1 (`taskset -c 0,1`), every other process of the
-machine kept off them, and took its job count from them. The 6-processor run
-was held to processors 2 to 7, beside unit layouts, the 1080p measurements and
-other work, which kept the load of the machine between 25 and 45 for most of
-it. Both failed the same two tests, `param_width320_stream_rate_17x96` and
-`param_width320_rate_rule_17x96_l4`, which are listed in
-`dv/known_issues.txt` since e58764a (a change of that file alone).
+Two runs of `.ci/run` were made on clean clones with an empty HOME on this
+machine (8 processors, 23 GB), side by side. The 2-processor run was held to
+processors 0 and 1 (`taskset -c 0,1`), every other process of the machine kept
+off them, and took its job count from them. It ran on fdc2bae, which has the
+RTL of main and every test of main but `top_drop_race` and
+`param_width320_drop_race`, and which lists neither the two failures of
+`top_status_events_errors` and `param_width320_status_events_errors` (listed
+since in ee59d13) nor the change of `top_stats_keep_23x13_l3`, whose ABORT
+came after the last flow write response of its frame on that RTL and which
+aborts at eight rows instead of nine since 5c85cc4. The 6-processor run was
+held to processors 2 to 7, beside the 2-processor run's end and the layout and
+synthesis runs, on 5c85cc4, whose code and tests are those of main. The
+2-processor run on 0290f0d took 104 min 13 s on the machine of that time,
+which was not measured again here, so the difference is not a measure of the
+code alone.
 
 | Run | lint | elab | mutants | test | coverage | formal | Whole run | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
-| 2 processors, 0290f0d | 1 min 7 s | 1 s | 5 min 3 s | 96 min 9 s | 1 min 52 s | 91 min 53 s | 104 min 13 s | 206.4 min | 1.66 GB |
-| 6 processors, 0290f0d | 1 min 29 s | 2 s | 3 min 36 s | 63 min 55 s | 2 min 28 s | 75 min 50 s | 75 min 51 s | 238.1 min | 1.11 GB |
+| 2 processors, fdc2bae | 44 s | 1 s | 2 min 35 s | 55 min 16 s | 1 min 10 s | 43 min 30 s | 59 min 46 s | 118.4 min | 1.83 GB |
+| 6 processors, 5c85cc4 | 19 s | 0 s | 1 min 7 s | 16 min 58 s | 38 s | 14 min 27 s | 19 min 2 s | 111.7 min | 1.83 GB |
 
 The formal column is the wall-clock time of the proofs, which run beside the
 other steps from the start. The peak is the largest resident set of one
-process, as the time command reports it for the run. The processor time of the
-6-processor run is inflated by the load beside it.
+process, as the time command reports it for the run.
 
-| Step | 2 processors, 0290f0d | 6 processors, 0290f0d |
+| Step | 2 processors, fdc2bae | 6 processors, 5c85cc4 |
 |---|---|---|
 | `make lint`, `make elab` | 8 builds clean, rtl/ formatted; elaboration clean | 8 builds clean, rtl/ formatted; elaboration clean |
 | `make mutants-ci` | 32 killed, 2 proved equivalent, 1 waived, of 35 | 32 killed, 2 proved equivalent, 1 waived, of 35 |
-| `make test` | 753 passed, 2 failed (listed since), 4 known failures | 753 passed, 2 failed (listed since), 4 known failures |
-| `make coverage` | 668 runs merged, 99.1 % of lines, 99.1 % of branches | 668 runs merged, 99.1 % of lines, 99.1 % of branches |
+| `make test` | 797 passed, 3 failed (the two `status_events_errors` runs, listed since, and `top_stats_keep_23x13_l3`, changed since), 6 known failures | 800 passed, 0 failed, 8 known failures |
+| `make coverage` | 693 runs merged, 99.1 % of lines, 99.1 % of branches | 695 runs merged, 99.1 % of lines, 99.1 % of branches |
 | `make formal-ci` | 49 tasks PASS | 49 tasks PASS |
 
 ### Layout
@@ -207,18 +212,21 @@ dof_band, dof_grad and dof_pyr are repaired with a hold margin of 40 ps, which
 
 Cells count the standard cells after layout (hold buffers included, fill and
 tap cells not). Run time and peak memory cover synthesis and the flow
-together, and the peak is the largest resident set of one process. The seven
-units of 3c226fd were laid out two at a time at a lower priority on six
-processors, beside CI runs and the 1080p measurements, and dof_grad again
-alone on a quiet machine with its final settings. The rows of dof_axi,
-dof_warp and dof_pyr come from earlier runs at three processors each. Every unit has every signal net routed and no router DRC violation. TNS
+together, and the peak is the largest resident set of one process. dof_csr
+and dof_sched were laid out on fdc2bae, whose RTL of every unit is that of
+main, and dof_ingest on 4351ca6, whose RTL of dof_ingest is that of main, each
+on three processors beside CI runs and the 1080p measurements. The rows of
+3c226fd were laid out two at a time at a lower priority on six processors, and
+dof_grad again alone on a quiet machine with its final settings. The rows of
+dof_axi, dof_warp and dof_pyr come from earlier runs at three processors
+each. Every unit has every signal net routed and no router DRC violation. TNS
 is zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
-| dof_ingest | 3c226fd | 4,146 | 4 | +76.3 / +198.2 | +21.8 / +3.9 | passed | 1 min | 0.42 GB |
-| dof_csr | 3c226fd | 39,954 | 0 | -231.8 (TNS -231.8) / -191.7 (TNS -191.7) | +40.4 / +1.4 | failed setup | 2 min | 0.72 GB |
-| dof_sched | 3c226fd | 58,878 | 7 | -76.5 (TNS -76.5) / +364.0 | +42.7 / +5.2 | failed setup at WC | 4 min | 0.98 GB |
+| dof_ingest | 4351ca6 | 4,033 | 4 | +71.9 / +185.0 | +25.3 / +9.4 | passed | 35 s | 0.42 GB |
+| dof_csr | fdc2bae | 40,121 | 0 | -233.2 (TNS -233.2) / -192.5 (TNS -192.5) | +37.3 / +0.3 | failed setup | 3 min | 0.72 GB |
+| dof_sched | fdc2bae | 58,702 | 7 | -78.5 (TNS -78.5) / +360.0 | +37.7 / +6.1 | failed setup at WC | 2 min | 0.99 GB |
 | dof_solve | 3c226fd | 42,454 | 0 | +57.0 / +445.0 | +34.3 / +7.9 | passed | 2 min | 0.71 GB |
 | dof_post | 3c226fd | 66,302 | 8 | -212.4 (TNS -212.4) / -180.8 (TNS -180.8) | +40.9 / +6.4 | failed setup | 17 min | 1.11 GB |
 | dof_axi | 796ef25 | 63,243 | 12 | +135.9 / +212.2 | +44.7 / +2.2 | passed | 3 min | 1.0 GB |
@@ -227,7 +235,7 @@ is zero where it is not given.
 | dof_pyr | 45ff1f0 | 154,928 | 80 | -73.6 (TNS -5,760.2) / +342.6 | +96.1 / +23.7 | failed setup at WC, hold margin 40 ps | 10 min | 3.7 GB |
 | dof_grad | 3c226fd | 283,531 | 122 | -139.2 (TNS -14,123.2) / +290.3 | +80.7 / +8.2 | failed setup at WC, hold margin 40 ps, detailed routing without the timing model on one thread | 18 min | 3.97 GB |
 
-Six units miss setup. dof_csr and dof_post still have a path from an input to an output of the unit: in dof_csr from `engine_enable` to `cmd[0]` (-231.8 ps), because a command reaches the engine in the cycle of its APB access (`doc/architecture.rst`, Ports between units), and in dof_post from `frame_end` to `stats_valid` (-212.4 ps). The others miss on registered paths at WC only: dof_grad from the read pointer of its tensor FIFO to the output `tensor` (-139.2 ps), dof_sched from the queue head to `report_valid` (-76.5 ps), dof_band from a warp window request to the row address of a J bank (-38.7 ps), and dof_pyr, laid out before these changes, on outputs from registers (`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by 53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid` into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a clock tree insertion of 441 ps at WC that its outputs pay in full. dof_grad is routed in detail without the router's timing model and on one thread (`syn/pnr/config.mk`), which keeps its layout within 4 GB (4.36 GB with both), at a cost of about 3 ps of setup at WC on main's RTL.
+Six units miss setup. dof_csr and dof_post still have a path from an input to an output of the unit: in dof_csr from `apb_enable` to `cmd[0]` (-233.2 ps), because a command reaches the engine in the cycle of its APB access (`doc/architecture.rst`, Ports between units), and in dof_post from `frame_end` to `stats_valid` (-212.4 ps). The others miss on registered paths at WC only: dof_grad from the read pointer of its tensor FIFO to the output `tensor` (-139.2 ps), dof_sched from its record of aborted frames to `report_valid` (-78.5 ps), dof_band from a warp window request to the row address of a J bank (-38.7 ps), and dof_pyr, laid out before these changes, on outputs from registers (`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by 53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid` into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a clock tree insertion of 441 ps at WC that its outputs pay in full. dof_grad is routed in detail without the router's timing model and on one thread (`syn/pnr/config.mk`), which keeps its layout within 4 GB (4.36 GB with both), at a cost of about 3 ps of setup at WC on main's RTL.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -260,9 +268,9 @@ memory are those of the check alone, as its report gives them.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| dof_ingest | 3c226fd | 143 | 80 | proved | 1 s | 4 s | 0.30 GB |
-| dof_csr | 3c226fd | 1,012 | 0 | proved | 6 s | 18 s | 0.99 GB |
-| dof_sched | 3c226fd | 686 | 711 | proved | 15 s | 43 s | 1.83 GB |
+| dof_ingest | 4351ca6 | 143 | 80 | proved | 1 s | 3 s | 0.28 GB |
+| dof_csr | fdc2bae | 1,012 | 0 | proved | 8 s | 12 s | 0.98 GB |
+| dof_sched | fdc2bae | 686 | 711 | proved | 24 s | 36 s | 1.84 GB |
 | dof_solve | 3c226fd | 73 | 0 | proved | 9 s | 26 s | 1.23 GB |
 | dof_post | 3c226fd | 2,282 | 659 | proved | 12 s | 35 s | 1.73 GB |
 | dof_axi | 796ef25 | 655 | 888 | proved | 17 s | 39 s | 1.5 GB |
@@ -275,10 +283,9 @@ memory are those of the check alone, as its report gives them.
 
 Every figure below names the target that measured it. The `make synth`,
 `make gate-sim`, `make measure-1080p` and `make measure-1080p-prior` rows were
-measured on the RTL of 3c226fd, which is that of main. The per-unit synthesis
-rows and the store table below come from d89a304, whose dof_band, dof_csr,
-dof_grad, dof_ingest, dof_post, dof_pyr, dof_solve and scheduler differ from
-main. The accuracy rows without the prior map come from an earlier run of the
+measured on the RTL of fdc2bae, which is that of main. The store table below
+comes from the same run, and the per-unit synthesis rows from the commits that
+its text names. The accuracy rows without the prior map come from an earlier run of the
 reference model, which is unchanged for frames with PRIOR_ENABLE clear. The
 run of two images of two frames at a fixed latency runs one image per
 simulator process (`measure_1080p_schedule_image0` and `_image1`), and
@@ -290,11 +297,11 @@ logs.
 | Mean angular error, fixed point against float64, 1920x1080, L=4, W=11, K=1, five sequences | within 0.004 degrees (limit 0.5) | `make accuracy` |
 | Confident pixels within 1/8 px of float64, same runs | 98.85 % to 99.98 % (limit 95 %) | `make accuracy` |
 | Same at 320x180, every sequence | differences at most 0.06 degrees, at least 99.97 % | `make test` (`model_accuracy_320x180`) |
-| Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure, RTL of 3c226fd | 0 cycles in every frame (target 0) | `make measure-1080p` (`measure_1080p_random`) |
+| Stream backpressure, three 1920x1080 frames, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles with backpressure, RTL of fdc2bae | 0 cycles in every frame (target 0) | `make measure-1080p` (`measure_1080p_random`) |
 | Worst time from the end of input row y to the write response of the last word of output row y, same run | 71.68, 71.65 and 71.67 line periods (target 96), every flow word and pyramid equal to the model | `make measure-1080p` (`measure_1080p_random`) |
-| Single 1920x1080 frame without a reference, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles, RTL of 3c226fd | 0 backpressure cycles, worst row latency 71.63 line periods, every flow word equal to the model | `make measure-1080p` (`measure_1080p_first_random`) |
-| Single 1920x1080 frame without a reference, two images, DRAM latency fixed at 600 cycles, RTL of 3c226fd | equal row completion cycles for both images, 0 backpressure cycles | `make measure-1080p` (`measure_1080p_first_schedule`) |
-| Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of 3c226fd | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.49 line periods in each frame (target 96) | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
+| Single 1920x1080 frame without a reference, L=4, W=11, K=1, one line per 8,500 cycles, DRAM latency random from 20 to 1,150 cycles, RTL of fdc2bae | 0 backpressure cycles, worst row latency 71.63 line periods, every flow word equal to the model | `make measure-1080p` (`measure_1080p_first_random`) |
+| Single 1920x1080 frame without a reference, two images, DRAM latency fixed at 600 cycles, RTL of fdc2bae | equal row completion cycles for both images, 0 backpressure cycles | `make measure-1080p` (`measure_1080p_first_schedule`) |
+| Two 1920x1080 frames, the second against the first, two images, DRAM latency fixed at 600 cycles, RTL of fdc2bae | equal row completion cycles for both images in all 2,160 rows of the two frames, 0 backpressure cycles in every frame, worst row latency 71.49 line periods in each frame (target 96) | `make measure-1080p` (`measure_1080p_schedule_image0`, `measure_1080p_schedule_image1`) |
 | Row completion cycles for two different images at a fixed DRAM latency | equal for every row (target equal) | `make measure-1080p` |
 | Cycles per input line against LINE_CYCLES, 48 scheduler and 7 top-level rate tests covering every W of 5, 7, 9, 11, K of 1 to 3 and L of 1 to 5, issue queue of eight groups with early rows, RTL of 5e41ec4 (main's scheduler without the registered frame handshake) | 53 within their allowance, at most 0.8 % above LINE_CYCLES (331.6 against 329, `sched_line_rate_120x64_l4_w5_k1`); 2 at L=1, K=1 about 3 % above it (W 5 and 7, 256.5 and 255.1 against 248 under Verilator in `.ci/run` on 0290f0d), where the testbench frees flow row buffers later than a 120-pixel row allows; with buffers back within 199 cycles both run at 248.0 | `make test` (`sched_line_rate_*`, `top_line_rate_*`) |
 | Narrow frames at L=4, W=11, three frames, the later two at LINE_CYCLES plus 1 %, RTL of 0290f0d | default build: no backpressure in any; 17, 32 and 64 wide at K=1 and 17 wide at K=2 keep pace (worst row latency 82.89 and 81.64, 76.83 and 76.32, 74.57 and 74.34, 75.71 and 75.48 line periods in frames 1 and 2). MAX_WIDTH 320 build, 17 wide at K=1: no backpressure, worst row latency 84.49 and 85.38 (growth above the 0.5 allowed, listed) | `make test` (`top_stream_rate_*`, `param_width320_stream_rate_17x96`) |
@@ -302,22 +309,22 @@ logs.
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 3c226fd | 427,397 um2 (macros 345,705, cells 81,692), 105,870 flops, no latches, 408 macros, 1,029,120 bytes of macros, the estimate meeting the clock by 1 ps (+0.6 ps, dof_warp bilinear products) | `make synth` |
+| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of fdc2bae | 427,537 um2 (macros 345,705, cells 81,832), 105,912 flops, no latches, 408 macros, 1,029,120 bytes of macros, the estimate missing the clock by 0.9 ps (dof_warp adder tree, Known issues) | `make synth` |
 | SRAM macros of the default build | 408 (fakeram_256x128 x 117, fakeram_256x64 x 117, fakeram7_128x64 x 117, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,029,120 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
-| Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of 3c226fd | +0.6 ps at 1,739 ps (dof_warp bilinear products); worst path of each unit in the table below (d89a304) | `make synth` |
-| Worst setup slack before buffering, RTL of 3c226fd | -259.0 ps (`u_sched.u_issue.current[143]` to `issue[30]`), 4,348 end points failing | `make synth` |
-| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 3c226fd | 564,679 cells, 221,955 um2, the estimate meeting the clock by 43 ps | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of 3c226fd for the seven units changed since the last layouts, of main for the others | every net routed and no router DRC violation in every unit; dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_csr and dof_post miss setup at both corners on paths from an input to an output (-231.8 and -212.4 ps at WC); dof_grad, dof_pyr, dof_sched and dof_band miss setup at WC by 139.2, 73.6, 76.5 and 38.7 ps on registered paths (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of fdc2bae | -0.9 ps at 1,739 ps (`u_warp.u_tree_y` level 3 to level 4 sum, RTL of dof_warp unchanged since the +0.6 ps of 3c226fd); worst path of each unit in the table below | `make synth` |
+| Worst setup slack before buffering, RTL of fdc2bae | -220.3 ps (`u_grad.u_column.s3_iy[1]` to `s4_enter_yy[26]`), 3,569 end points failing | `make synth` |
+| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of fdc2bae | 566,686 cells, 222,001 um2, the estimate meeting the clock by 29 ps | `make pnr-synth` (run by `make gate-sim`) |
+| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main for every unit (commits in the unit table under Layout) | every net routed and no router DRC violation in every unit; dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_csr and dof_post miss setup at both corners on paths from an input to an output (-233.2 and -212.4 ps at WC); dof_grad, dof_pyr, dof_sched and dof_band miss setup at WC by 139.2, 73.6, 78.5 and 38.7 ps on registered paths (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
 | Equivalence of the routed unit netlists with their RTL | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, same netlist | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
-| Proofs, `make formal-ci`, `.ci/run` on 0290f0d (2 and 6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal` | `make formal-ci` |
-| Deliberate test bugs, `.ci/run` on 0290f0d (2 and 6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 | `make mutants-ci` |
-| Registered tests, `.ci/run` on 0290f0d (2 and 6 processors) | 753 runs passed, 2 failed that are listed since e58764a, 4 runs of tests known to fail (`dv/known_issues.txt`) | `make test` |
-| Line and branch coverage of `rtl/`, `.ci/run` on 0290f0d, 668 unit and top-level runs under Verilator | 99.1 % of lines, 99.1 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+| Proofs, `make formal-ci`, `.ci/run` on fdc2bae and 5c85cc4 (2 and 6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal` | `make formal-ci` |
+| Deliberate test bugs, `.ci/run` on fdc2bae and 5c85cc4 (2 and 6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 | `make mutants-ci` |
+| Registered tests, `.ci/run` on 5c85cc4 (6 processors) | 800 runs passed, 0 failed, 8 runs of tests known to fail (`dv/known_issues.txt`) | `make test` |
+| Line and branch coverage of `rtl/`, `.ci/run` on 5c85cc4, 695 unit and top-level runs under Verilator | 99.1 % of lines, 99.1 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
 | Prior flow in the models, 1920x1080, L=4, W=11, K=1, 60 px per frame, frames 2 to 20 with the map | within 0.002 degrees of float64 in every frame; 91.3 % to 94.2 % within 1/8 px in frames 3 to 7 (limit 95 %), 95.0 % to 99.7 % in the others; against the known motion 35.3 degrees in frame 2 falling below 1 degree from frame 10, 50 to 53 degrees without the map | `make accuracy-prior-1080p` (stopped after frame 20) |
-| Three 1920x1080 frames with PRIOR_ENABLE set, the third using the map, DRAM latency random from 20 to 1,150 cycles, RTL of 3c226fd | 0 backpressure cycles in every frame, worst row latency 71.71, 71.68 and 71.70 line periods (target 96), every flow word, prior word and pyramid equal to the model, 135 prior rows read in frame 2 | `make measure-1080p-prior` (`measure_1080p_prior_random`) |
-| Row completion cycles of two images with PRIOR_ENABLE set at a fixed DRAM latency, RTL of 3c226fd | equal for every row (3,240 over three frames), 0 backpressure cycles, worst row latency 71.49 line periods in each frame | `make measure-1080p-prior` |
+| Three 1920x1080 frames with PRIOR_ENABLE set, the third using the map, DRAM latency random from 20 to 1,150 cycles, RTL of fdc2bae | 0 backpressure cycles in every frame, worst row latency 71.71, 71.68 and 71.70 line periods (target 96), every flow word, prior word and pyramid equal to the model, 135 prior rows read in frame 2 | `make measure-1080p-prior` (`measure_1080p_prior_random`) |
+| Row completion cycles of two images with PRIOR_ENABLE set at a fixed DRAM latency, RTL of fdc2bae | equal for every row (3,240 over three frames), 0 backpressure cycles, worst row latency 71.49 line periods in each frame | `make measure-1080p-prior` |
 | Cycles per input line with PRIOR_ENABLE set and a frame using the map, against LINE_CYCLES | 522.0 against 521 (L=4, W=11), 348.7 against 347 (L=3, W=5), 459.7 against 460 (L=2, W=9), 248.0 against 248 (L=1, W=5) | `make test` (`sched_prior_line_rate_*`) |
 | Prior flow in the models, 320x180, L=4, W=11, K=1, translation, rotation and two objects, frames 2 to 4 with the map | mean angular error within 0.05 degrees of float64 (limit 0.5), at least 99.91 % of confident pixels within 1/8 px (limit 95 %) | `python3 dv/model/dof_prior_accuracy.py --size 320x180 --levels 4 --window-sel 3 --frames 5 translate rotate two_object` |
 | Prior flow in the models, 60 px per frame at 960x540, L=3, W=7, K=1, frames 2 to 19 with the map | within 0.03 degrees of float64 in every frame; 98.8 % to 96.1 % within 1/8 px in frames 2 to 4, 94.4 % falling to 80.6 % in frames 5 to 19 (limit 95 %) | `make accuracy-prior` |
@@ -432,13 +439,13 @@ of the store, and the fill is the data over the capacity.
 The layout estimate of a whole-design run names only the latest paths of the
 top module, so the worst path of each unit comes from a run of that unit alone
 at the default build (`make synth TOP=<unit>`). Its ports are timed against
-the port delays of `syn/dof.sdc`. dof_csr, dof_sched, dof_post and dof_band
-ran on d89a304, whose RTL of dof_post is that of main. The other units ran on 144714a. The RTL
+the port delays of `syn/dof.sdc`. dof_csr, dof_ingest and dof_sched ran on
+fdc2bae, whose RTL is that of main. dof_post and dof_band ran on d89a304,
+whose RTL of dof_post is that of main. The other units ran on 144714a. The RTL
 of dof_warp, dof_solve and dof_axi reads the same there as on main but for
 `dof_pkg`, which has gained the prior definitions, the configuration fields
-among them, since then, and dof_grad, dof_pyr and dof_ingest have changed as
-well, so these rows were not measured on the RTL of main. dof_ingest ran on 70f644b,
-whose RTL of that unit reads the same as that of 144714a. The area includes
+among them, since then, and dof_grad and dof_pyr have changed as well, so
+these rows were not measured on the RTL of main. The area includes
 the macros. dof_solve misses the estimate by 1.5 ps on a 32-bit subtraction of
 its b side, one add in its stage, and its layout on the RTL of main meets
 setup by 55.1 ps at WC, so the RTL was not changed. dof_pyr meets the estimate
@@ -447,9 +454,9 @@ that fails in its layout (see Layout).
 
 | Unit | Slack (ps) | From | To | Area (um2) | Flops |
 |---|---|---|---|---|---|
-| dof_ingest | +23.4 | `u_source.addr_low[0]` | `u_source.addr_low[30]` | 1,734 | 495 |
-| dof_csr | +0.6 | `ctrl[2]` | `cfg_front[458]` | 3,021 | 4,608 |
-| dof_sched | +1.6 | `u_issue.current_valid` | `u_issue.context_owner[114]` | 16,657 | 9,032 |
+| dof_ingest | +52.6 | `u_source.addr_low[0]` | `u_source.addr_low[31]` | 1,736 | 498 |
+| dof_csr | +4.4 | `ctrl[2]` | `candidate_taken_ok` | 4,161 | 7,138 |
+| dof_sched | +1.6 | `u_issue.prepared[2]` | `u_coarse.guess_ready[3]` | 17,164 | 9,835 |
 | dof_solve | -1.5 | `u_bside.s5_b_bx[0]` | `u_bside.s6_nv[31]` | 4,599 | 7,159 |
 | dof_post | +36.1 | `u_median.out_valid` | `u_stats.row_sums[614]` | 17,878 | 10,540 |
 | dof_axi | +20.7 | `u_pyramid.u_split.u_offer.read_ptr` | `u_flow.u_tracker.g_flops.u_fifo.entries[2][42]` | 9,892 | 10,354 |
@@ -464,7 +471,7 @@ Tests that are known to fail are listed, with a reason each, in
 `dv/known_issues.txt`. They still run in every `make test` and are reported
 there. Beyond the failing tests:
 
-- `.ci/run` does not finish within the 90 minutes that the team allows on 2 processors. The 2-processor run on 0290f0d took 104 min 13 s and 206.4 processor minutes (CI run time and memory), against at least 107 minutes estimated for the code before. Unit builds at -O0, a top-level build without testbench line counters, and the statistics and rate rule tests of the default build run once on the coverage build took processor time off, and the new statistics, rate rule and post tests added some of it back. In that run the 297 top-level runs under Verilator took about 116 minutes together, the builds about 39, the 25 parameter corner runs in the simulator about 23 and the proofs 32 processor minutes (the sums of the run times that the test log prints). Running the parameter corners under Verilator, which ran the new statistics tests five to ten times faster than the simulator, was not tried. A higher C++ optimization of the top-level build and other proof engines did not make them shorter. Two attempts were made at this figure.
+- The whole-design estimate of `make synth` on fdc2bae misses the clock by 0.9 ps, on the adder tree of dof_warp (`u_warp.u_tree_y`, a sum of level 3 into level 4), whose RTL is the same as on 3c226fd, where the estimate met the clock by 0.6 ps. The estimate moves by a few picoseconds with the rest of the design, and the layout of dof_warp met setup by 5.8 ps at WC on 2f19a85, whose RTL of dof_warp is that of main. The RTL was not changed for it, and no attempt was made at this figure.
 - The prior flow misses the 1/8 px half of the accuracy target while a motion beyond the capture range is being caught up. At 1920x1080, L=4, W=11, K=1 and 60 px per frame, 91.3 % to 94.2 % of the fixed-point vectors lie within 1/8 px of the float64 model in frames 3 to 7 (limit 95 %), and 95.0 % to 99.7 % in the other frames that use the map (`make accuracy-prior-1080p`, Prior flow accuracy). The mean angular error stays within 0.002 degrees of the float64 model.
 - Prior flow proofs: readiness terms 6 and 7 are proved unbounded at the ready unit (`row` `prior`, `prior_frames`), but the whole-scheduler task (`sched` `prior`, depth 44) reaches no coarsest-level issue of a frame that uses the map, so its term properties hold vacuously there, and it runs outside CI with `post` `prior` (each over two processor minutes). The post proofs are bounded (depths 20 and 24 at a 16 x 8 frame, memory always ready in one of them), the band ownership task holds in cycles 0 to 29 of its depth of 40 (cycle 30 had not answered after 10 minutes, so it runs outside CI) and uses frames without a reference, so J and prior reads sharing the read port, a cut frame and a read error are not covered by it, and the credits that the scheduler and post give back after an abort are checked each on its own side but not together (`formal/README.rst`).
 - The band and the scheduler's prior store rely on each other's timing. The band reads a frame's prior rows from the cycle after the back end takes it, so rows can arrive before the scheduler's frame start, and the store keeps them as the frame's first rows; it is emptied at every frame end and at an abort, which discards the rows a cut frame read past its own height. A read error in the middle of a prior row passes the beats before the failed one without a last beat, and the abort that follows clears the store.
