@@ -334,6 +334,13 @@ module tb;
     beats.push_back(beat);
   endtask
 
+  // a whole frame whose start beat meets the ABORT write
+  task automatic push_frame_abort_at_start();
+    push_abort_beat(IN_W'(12'h200), 1'b1, 1'b0);
+    push_row(IN_W'(12'h201), 1'b0, WIDTH - 1);
+    push_rows(IN_W'(12'h210), 1'b0, HEIGHT - 1);
+  endtask
+
   task automatic wait_sent();
     while (beats.size() != 0 || s_axis_tvalid) @(posedge clk);
   endtask
@@ -485,9 +492,7 @@ module tb;
     // no frame since reset
     reset_dut();
     mark = take_mark();
-    push_abort_beat(IN_W'(12'h200), 1'b1, 1'b0);
-    push_row(IN_W'(12'h201), 1'b0, WIDTH - 1);
-    push_rows(IN_W'(12'h210), 1'b0, HEIGHT - 1);
+    push_frame_abort_at_start();
     wait_sent();
     wait_drain();
     expect_frames("start beat after reset", mark, none);
@@ -498,9 +503,7 @@ module tb;
     pulse_abort();
     wait_drain();
     mark = take_mark();
-    push_abort_beat(IN_W'(12'h200), 1'b1, 1'b0);
-    push_row(IN_W'(12'h201), 1'b0, WIDTH - 1);
-    push_rows(IN_W'(12'h210), 1'b0, HEIGHT - 1);
+    push_frame_abort_at_start();
     wait_sent();
     wait_drain();
     expect_frames("start beat while dropping", mark, none);
@@ -514,9 +517,7 @@ module tb;
     wait_sent();
     repeat (SETTLE) @(posedge clk);
     reject_next <= 1'b0;
-    push_abort_beat(IN_W'(12'h200), 1'b1, 1'b0);
-    push_row(IN_W'(12'h201), 1'b0, WIDTH - 1);
-    push_rows(IN_W'(12'h210), 1'b0, HEIGHT - 1);
+    push_frame_abort_at_start();
     wait_sent();
     wait_drain();
     expect_frames("start beat after a rejected frame", mark, none);
@@ -525,9 +526,7 @@ module tb;
 
     // after the last row: a start beat, a plain beat, a row after an extra row
     mark = take_mark();
-    push_abort_beat(IN_W'(12'h200), 1'b1, 1'b0);
-    push_row(IN_W'(12'h201), 1'b0, WIDTH - 1);
-    push_rows(IN_W'(12'h210), 1'b0, HEIGHT - 1);
+    push_frame_abort_at_start();
     wait_sent();
     wait_drain();
     expect_frames("start beat after a complete frame", mark, none);
