@@ -465,18 +465,34 @@ module dof_csr
   logic accept_late;
   logic reject_late;
   logic answer_late;
+  logic status_hold;
+  logic request_memory;
+  logic reject_stream;
+  logic reject_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_late <= 1'b0;
-      reject_late <= 1'b0;
+      accept_late    <= 1'b0;
+      reject_late    <= 1'b0;
+      request_memory <= 1'b0;
+      reject_stream  <= 1'b0;
+      reject_wait    <= 1'b0;
     end else begin
-      accept_late <= start_accept;
-      reject_late <= start_reject;
+      accept_late    <= start_accept;
+      reject_late    <= start_reject;
+      request_memory <= start_taken;
+      reject_stream  <= start_reject && !request_memory;
+      reject_wait    <= reject_stream;
     end
   end
 
+  // The front end starts dropping a rejected stream frame two or three cycles
+  // after the answer, the later one for a start beat that found it idle. A
+  // stream reject is therefore counted one cycle later again, and the copy
+  // of dropping is held in that cycle, so that DROPPING rises in the read
+  // that shows the count in both cases.
   assign answer_late = accept_late || reject_late;
+  assign status_hold = answer_late || reject_wait;
 
   // Configuration copies. Each accepted frame also keeps its own copy, by
   // the parity of its number, because a newer start can replace the front
@@ -660,7 +676,7 @@ module dof_csr
       event_live.row = row_event;
       event_live.stream = stream_events;
       event_live.accepted = accept_late;
-      event_live.rejected = reject_late;
+      event_live.rejected = reject_late && !reject_stream || reject_wait;
       event_live.error = axi_error_valid;
       event_live.error_count = axi_error_count;
       event_live.error_info = axi_error;
@@ -818,9 +834,7 @@ module dof_csr
   // Engine state as the status registers show it, one cycle late, so that no
   // path runs from another unit to prdata. Aborted frames are recorded after the
   // drain, so DRAINING stays set until the last of them is. BP_CYCLES goes
-  // through the copy as well, so that it changes with FRONT_BUSY. The copy
-  // loads in every cycle, in reset too, so the first read after rst_n already
-  // shows the engine's reset state.
+  // through the copy as well, so that it changes with FRONT_BUSY.
   typedef struct packed {
     logic                   front_busy;
     logic                   truncating;
@@ -830,6 +844,7 @@ module dof_csr
     logic                   ref_valid;
     logic                   dropping;
     logic                   prior_valid;
+    logic                   enable_before;
     logic [FRAME_CNT_W-1:0] next_frame;
     logic [23:0]            line_cycles;
     logic [31:0]            bp_cycles;
@@ -880,21 +895,63 @@ module dof_csr
 
   assign flags_clearing = abort_command || abort_seen || status.draining || status.truncating;
 
-  always_ff @(posedge clk) begin
-    status.truncating  <= truncating;
-    status.back_busy   <= back_busy;
-    status.draining    <= draining && !drain_hidden || abort_count != '0;
-    status.dropping    <= dropping;
-    status.line_cycles <= line_cycles;
-    status.bp_cycles   <= bp_cycles;
-    if (!answer_late) begin
-      status.front_busy  <= front_busy;
-      status.pending     <= pending;
-      status.ref_valid   <= ref_valid;
-      status.prior_valid <= prior_valid;
-      status.next_frame  <= next_frame;
+  // The scheduler clears both flags one cycle after ENABLE falls. ENABLE of
+  // the cycle before goes into the copy with the flags, and while ENABLE is 0
+  // a copied flag from before that clear is not shown.
+  logic enable_before;
+  logic flags_stale;
+
+  always_ff @(posedge clk or negedge link_rst_n) begin
+    if (!link_rst_n) begin
+      enable_before <= 1'b0;
+    end else begin
+      enable_before <= ctrl[0];
     end
   end
+
+  assign flags_stale = !ctrl[0] && status.enable_before;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status <= '0;
+    end else begin
+      status.truncating  <= truncating;
+      status.back_busy   <= back_busy;
+      status.draining    <= draining && !drain_hidden || abort_count != '0;
+      status.line_cycles <= line_cycles;
+      status.bp_cycles   <= bp_cycles;
+      if (!reject_wait) begin
+        status.dropping <= dropping;
+      end
+      if (!status_hold) begin
+        status.front_busy    <= front_busy;
+        status.pending       <= pending;
+        status.ref_valid     <= ref_valid;
+        status.prior_valid   <= prior_valid;
+        status.enable_before <= enable_before;
+        status.next_frame    <= next_frame;
+      end
+    end
+  end
+
+  // STATUS as read. The scheduler spends an idle cycle between the end of a
+  // frame and the take of the pending one, and holds the take through a start
+  // request, so a pending frame is shown in the back end until the take. The
+  // drain of an ABORT is shown from the first read after the write, with the
+  // cleared flags.
+  logic pending_shown;
+  logic back_busy_shown;
+  logic draining_shown;
+  logic ref_valid_shown;
+  logic prior_valid_shown;
+
+  // the scheduler queues a frame at its first pixel, so a queued frame reads
+  // as pending only once its front end has ended
+  assign pending_shown = status.pending && !status.front_busy;
+  assign back_busy_shown = status.back_busy || pending_shown;
+  assign draining_shown = status.draining || abort_seen;
+  assign ref_valid_shown = status.ref_valid && !flags_clearing && !flags_stale;
+  assign prior_valid_shown = status.prior_valid && !flags_clearing && !flags_stale;
 
   // read data
   always_comb begin
@@ -906,17 +963,15 @@ module dof_csr
       CTRL: read_data = ctrl;
       CMD: read_data = '0;
       STATUS: begin
-        read_data[0] = status.front_busy || status.back_busy || status.pending || status.draining;
+        read_data[0] = status.front_busy || back_busy_shown || draining_shown;
         read_data[1] = status.front_busy;
-        read_data[2] = status.back_busy;
-        // the scheduler queues a frame at its first pixel, so a queued frame
-        // reads as pending only once its front end has ended
-        read_data[3] = status.pending && !status.front_busy;
+        read_data[2] = back_busy_shown;
+        read_data[3] = pending_shown;
         read_data[4] = start_held || take_shown;
-        read_data[5] = status.ref_valid && !flags_clearing;
-        read_data[6] = status.draining;
+        read_data[5] = ref_valid_shown;
+        read_data[6] = draining_shown;
         read_data[7] = status.dropping;
-        read_data[8] = status.prior_valid && !flags_clearing;
+        read_data[8] = prior_valid_shown;
         read_data[31:16] = 16'(status.next_frame);
       end
       ROW_PROGRESS: read_data = {16'(rows_frame), 4'd0, 12'(rows_done)};
@@ -1133,7 +1188,7 @@ module dof_csr
 
   // the flags that an answer moves are held for its late cycle
   a_flags_held_at_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) answer_late |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) status_hold |=> $stable(
       {status.front_busy, status.pending, status.next_frame}
   ) && $stable(
       {status.ref_valid, status.prior_valid}
@@ -1146,6 +1201,39 @@ module dof_csr
   ) |-> abort_count == '0 && !$past(
       abort_replay
   ));
+
+  // STATUS shows each engine event whole
+  a_pending_in_back :
+  assert property (@(posedge clk) pending_shown |-> back_busy_shown);
+
+  a_abort_shown_whole :
+  assert property (@(posedge clk) disable iff (!link_rst_n)
+      abort_seen |-> draining_shown && !ref_valid_shown && !prior_valid_shown);
+
+  a_abort_discards_held :
+  assert property (@(posedge clk) disable iff (!link_rst_n) abort_seen && !$past(
+      start_write, 2
+  ) |-> !start_held);
+
+  a_flags_hidden_after_enable :
+  assert property (@(posedge clk) disable iff (!link_rst_n)
+      !ctrl[0] && status.enable_before |-> !ref_valid_shown && !prior_valid_shown);
+
+  a_enable_copied_with_flags :
+  assert property (@(posedge clk) disable iff (!link_rst_n)
+      !status_hold |=> status.enable_before == $past(
+      enable_before
+  ));
+
+  a_stream_reject_late :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      reject_stream |-> !event_live.rejected ##1 event_live.rejected);
+
+  a_dropping_held_at_reject :
+  assert property (@(posedge clk) disable iff (!rst_n) reject_wait |=> $stable(status.dropping));
+
+  a_copy_reset :
+  assert property (@(posedge clk) !rst_n |-> status == '0);
 
   // ROW_PROGRESS counts a row in the cycle in which its ROW event is recorded
   a_row_with_event :
