@@ -68,6 +68,8 @@ module tb;
   logic model_halt;
   logic [FRAME_CNT_W-1:0] model_frame;
   logic ref_flag;
+  logic enable_model;
+  logic enable_cleared;
 
   string test;
   int unsigned errors;
@@ -146,8 +148,8 @@ module tb;
       .front_busy       (front_busy || model_accepted),
       .back_busy        (back_busy),
       .pending          (pending && !model_cleared),
-      .ref_valid        (ref_flag && !model_cleared),
-      .prior_valid      (prior_valid && !model_cleared || model_tagged),
+      .ref_valid        (ref_flag && !model_cleared && !enable_cleared),
+      .prior_valid      ((prior_valid && !model_cleared || model_tagged) && !enable_cleared),
       .draining         (draining || model_halt),
       .dropping         (dropping),
       .next_frame       (model_on ? model_frame : next_frame),
@@ -418,8 +420,9 @@ module tb;
     @(negedge clk);
     start_request = 1'b0;
 
-    // the records follow the answer two cycles later, as the scheduler's flags
-    repeat (2) @(negedge clk);
+    // the records follow the answer two cycles later, as the scheduler's
+    // flags, and those of a rejected stream start three cycles later
+    repeat (3) @(negedge clk);
     #0.1;
   endtask
 
@@ -493,6 +496,12 @@ module tb;
       if (start_reject || start_accept && pending || draining) model_cleared <= 1'b1;
       if (model_accept_due) model_tagged <= 1'b1;
     end
+  end
+
+  // as the scheduler does, both flags are cleared in every cycle in which ENABLE is 0
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) enable_cleared <= 1'b0;
+    else if (enable_model && !cmd.enable) enable_cleared <= 1'b1;
   end
 
   // rising edges that have sampled both pins high, and that count at each
@@ -710,8 +719,9 @@ module tb;
     write_reg(12'h00C, 32'd1);
     expect_reg(12'h010, 32'h0123_0013);
     if (!cmd.start) fail("held start not presented");
+    // the first read after an ABORT with a frame in flight shows its drain
     write_reg(12'h00C, 32'd2);
-    expect_reg(12'h010, 32'h0123_0003);
+    expect_reg(12'h010, 32'h0123_0043);
     front_busy = 1'b0;
 
     // an access during a register-file reset waits for it to end
@@ -950,7 +960,7 @@ module tb;
     if (starts_taken != 1) fail($sformatf("START after rst_n taken %0d times", starts_taken));
     expect_reg(12'h010, 32'h0123_0000);
 
-    // STATUS read in the first cycle after rst_n rises
+    // STATUS read in the first cycle after rst_n rises shows the reset state
     rst_pin = 1'b0;
     repeat (4) @(negedge clk);
     @(posedge clk);
@@ -958,7 +968,7 @@ module tb;
     completed_earlier = completions;
     rst_pin = 1'b1;
     @(negedge clk);
-    expect_reg(12'h010, 32'h0123_0000);
+    expect_reg(12'h010, 32'h0000_0000);
     expect_completion("STATUS after rst_n", completed_earlier);
     expect_reg(12'h008, 32'd3);
 
@@ -1645,6 +1655,223 @@ module tb;
     if (first[STATUS_DELAYS-1] != 32'd17) fail("BP_CYCLES not taken");
   endtask
 
+  // STATUS shows each engine event whole. Each run repeats one event from
+  // reset and reads one register a given number of cycles after it, as the
+  // status_events runs do.
+  typedef enum {
+    WHOLE_TAKE,
+    WHOLE_ABORT,
+    WHOLE_ENABLE,
+    WHOLE_REJECT,
+    WHOLE_RESET
+  } whole_run_e;
+
+  task automatic whole_event(whole_run_e kind, int unsigned variant);
+    case (kind)
+      // the back end ends its frame, stays idle for variant cycles and takes the pending frame
+      WHOLE_TAKE: begin
+        back_busy = 1'b0;
+        repeat (variant) @(negedge clk);
+        back_busy = 1'b1;
+        pending   = 1'b0;
+      end
+      // a stream start rejected, with the front end dropping its beats variant cycles
+      // after the answer
+      WHOLE_REJECT: begin
+        start_request = 1'b1;
+        @(negedge clk);
+        start_request = 1'b0;
+        repeat (variant) @(negedge clk);
+        dropping = 1'b1;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic whole_run(whole_run_e kind, int unsigned variant, int unsigned delay,
+                           logic [11:0] addr, output logic [31:0] value);
+    setup_t setup;
+    reset_both();
+    setup = first_setup();
+    if (kind == WHOLE_REJECT) setup.levels = 3'd0;
+    write_setup(setup);
+    write_reg(12'h008, (kind == WHOLE_ABORT) ? 32'd3 : 32'd1);
+    ref_flag = 1'b1;
+    prior_valid = 1'b1;
+
+    case (kind)
+      WHOLE_TAKE: begin
+        back_busy = 1'b1;
+        pending   = 1'b1;
+        repeat (2) @(negedge clk);
+      end
+      WHOLE_ABORT: begin
+        // frames in flight and a START held behind the busy front end
+        model_on    = 1'b1;
+        take_starts = 1'b0;
+        front_busy  = 1'b1;
+        back_busy   = 1'b1;
+        write_reg(12'h00C, 32'd1);
+        expect_reg(12'h010, 32'h0000_0137);
+      end
+      WHOLE_ENABLE: begin
+        enable_model = 1'b1;
+        expect_reg(12'h010, 32'h0123_0120);
+      end
+      WHOLE_REJECT: model_on = 1'b1;
+      WHOLE_RESET: begin
+        // an engine whose status outputs are not reset with rst_n
+        front_busy = 1'b1;
+        back_busy  = 1'b1;
+        pending    = 1'b1;
+        draining   = 1'b1;
+        dropping   = 1'b1;
+        bp_count   = 32'd17;
+        front_end  = 1'b1;
+        @(negedge clk);
+        front_end = 1'b0;
+        rst_pin   = 1'b0;
+        @(negedge clk);
+      end
+      default: ;
+    endcase
+
+    fork
+      begin
+        case (kind)
+          WHOLE_ABORT: write_reg(12'h00C, 32'd2);
+          WHOLE_ENABLE: write_reg(12'h008, 32'd0);
+          default: whole_event(kind, variant);
+        endcase
+      end
+      // a stream start answered around the CTRL write
+      if (kind == WHOLE_ENABLE && variant != 0) begin
+        repeat (variant - 1) @(negedge clk);
+        start_request = 1'b1;
+        @(negedge clk);
+        start_request = 1'b0;
+      end
+      // the read waits through rst_n and completes in the first cycle after it
+      if (kind == WHOLE_RESET) begin
+        repeat (4) @(negedge clk);
+        #0.3 rst_pin = 1'b1;
+      end
+      if (kind != WHOLE_ABORT && kind != WHOLE_ENABLE) begin
+        repeat (delay) @(negedge clk);
+        read_reg(addr, value);
+      end
+    join
+    if (kind == WHOLE_ABORT || kind == WHOLE_ENABLE) begin
+      repeat (delay) @(negedge clk);
+      read_reg(addr, value);
+    end
+
+    model_on = 1'b0;
+    enable_model = 1'b0;
+    take_starts = 1'b0;
+    ref_flag = 1'b0;
+    prior_valid = 1'b0;
+    front_busy = 1'b0;
+    back_busy = 1'b0;
+    pending = 1'b0;
+    draining = 1'b0;
+    dropping = 1'b0;
+    bp_count = '0;
+  endtask
+
+  typedef logic [31:0] whole_reads_t[STATUS_DELAYS];
+
+  task automatic whole_reads(whole_run_e kind, int unsigned variant, logic [11:0] addr,
+                             output whole_reads_t reads);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      whole_run(kind, variant, delay, addr, reads[delay]);
+    end
+  endtask
+
+  // rules of every STATUS read
+  function automatic void whole_check_status(string what, int unsigned delay, logic [31:0] value);
+    status_check($sformatf("%s: PENDING with BACK_BUSY 0 in 0x%08h", what, value), delay,
+                 !(value[3] && !value[2]));
+    status_check($sformatf("%s: frame or drain without BUSY in 0x%08h", what, value), delay,
+                 value[0] || (value[3:1] == 3'b000 && !value[6]));
+  endfunction
+
+  // the take of a pending frame, after one idle cycle and after three
+  task automatic test_status_take();
+    whole_reads_t status;
+    for (int unsigned idle = 1; idle <= 3; idle += 2) begin
+      whole_reads(WHOLE_TAKE, idle, 12'h010, status);
+      for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+        whole_check_status("take", delay, status[delay]);
+        status_check("take: back end shown free", delay, status[delay][2]);
+        if (delay > 0 && status[delay-1][3] == 1'b0) begin
+          status_check("take: PENDING shown again", delay, !status[delay][3]);
+        end
+      end
+      if (status[STATUS_DELAYS-1][3:2] != 2'b01) fail("take not shown");
+    end
+  endtask
+
+  // ABORT with frames in flight and a START held: the first read after the write shows
+  // the drain, the discarded START and both flags cleared
+  task automatic test_status_abort();
+    whole_reads_t status;
+    whole_reads(WHOLE_ABORT, 0, 12'h010, status);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      whole_check_status("abort", delay, status[delay]);
+      status_check($sformatf("abort shown in part in 0x%08h", status[delay]), delay,
+                   status[delay][8:4] == 5'b00100);
+    end
+  endtask
+
+  // ENABLE cleared, alone and with a stream start answered around the write
+  task automatic test_status_enable();
+    whole_reads_t status;
+    for (int unsigned offset = 0; offset <= 4; offset++) begin
+      whole_reads(WHOLE_ENABLE, offset, 12'h010, status);
+      for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+        status_check($sformatf("REF_VALID after ENABLE cleared, start at %0d", offset), delay,
+                     !status[delay][5]);
+        status_check($sformatf("PRIOR_VALID after ENABLE cleared, start at %0d", offset), delay,
+                     !status[delay][8]);
+      end
+    end
+  endtask
+
+  // A rejected stream start whose beats the front end drops two cycles after the
+  // answer (a start taken at the head of the input buffer) or three (a start beat
+  // that found the front end idle). DROPPING rises in the read that shows the count.
+  task automatic test_status_reject_drop();
+    whole_reads_t status;
+    whole_reads_t count;
+    for (int unsigned lag = 2; lag <= 3; lag++) begin
+      whole_reads(WHOLE_REJECT, lag, 12'h010, status);
+      whole_reads(WHOLE_REJECT, lag, 12'h048, count);
+      for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+        status_check($sformatf("DROPPING apart from FRAMES_REJECTED, drop after %0d", lag), delay,
+                     status[delay][7] == (count[delay] == 32'd1));
+        status_check($sformatf("REF_VALID apart from FRAMES_REJECTED, drop after %0d", lag),
+                     delay, status[delay][5] == (count[delay] != 32'd1));
+        status_check($sformatf("PRIOR_VALID apart from FRAMES_REJECTED, drop after %0d", lag),
+                     delay, status[delay][8] == (count[delay] != 32'd1));
+      end
+      if (count[STATUS_DELAYS-1] != 32'd1) fail("rejected start not counted");
+    end
+  endtask
+
+  // the first read after rst_n shows the engine's reset state
+  task automatic test_status_reset();
+    logic [31:0] value;
+    logic [11:0] addrs[3];
+    addrs = '{12'h010, 12'h018, 12'h01C};
+    foreach (addrs[index]) begin
+      whole_run(WHOLE_RESET, 0, 0, addrs[index], value);
+      if (value !== 32'd0) begin
+        fail($sformatf("first read of %h after rst_n gave %h, expected 0", addrs[index], value));
+      end
+    end
+  endtask
+
   // coarsest-level width as the specification's level sizes give it
   function automatic int unsigned coarse_width(int unsigned width, int unsigned levels);
     int unsigned size;
@@ -2000,6 +2227,7 @@ module tb;
     cycle = 0;
     take_starts = 1'b0;
     model_on = 1'b0;
+    enable_model = 1'b0;
     ref_flag = 1'b0;
     starts_taken = 0;
     pin_high_edges = 0;
@@ -2067,6 +2295,11 @@ module tb;
       "prior_layout": test_prior_layout();
       "prior_records": test_prior_records();
       "status_events": test_status_events();
+      "status_take": test_status_take();
+      "status_abort": test_status_abort();
+      "status_enable": test_status_enable();
+      "status_reject_drop": test_status_reject_drop();
+      "status_reset": test_status_reset();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 
