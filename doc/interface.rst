@@ -485,11 +485,24 @@ Status (engine state)
 
 These registers reflect the engine, are reset by ``rst_n`` and are unaffected
 by ``presetn``. STATUS, LINE_CYCLES and BP_CYCLES are read from a copy of the
-engine's state that the register file loads in every cycle, so a read that
-completes in cycle N shows the engine as it was in cycle N-1, and DROPPING as
-it was in cycle N-2. The fields that a frame start changes (START_HELD,
-FRONT_BUSY, PENDING, REF_VALID, PRIOR_VALID and NEXT_FRAME) change in the read
-that first shows the start counted in FRAMES_STARTED or FRAMES_REJECTED.
+engine's state that the register file keeps one cycle behind the engine, and
+a few cycles more around a frame start. No read shows an engine event half
+done: every field that an event changes changes in one read, and the reads
+before it show the state before the event. In particular:
+
+- The fields that a frame start changes (START_HELD, FRONT_BUSY, PENDING,
+  REF_VALID, PRIOR_VALID, DROPPING and NEXT_FRAME) change in the read that
+  first shows the start counted in FRAMES_STARTED or FRAMES_REJECTED.
+- PENDING never reads 1 with BACK_BUSY 0. A pending frame reads as held by
+  the back end from the end of the frame before it until it is taken or
+  dropped.
+- The first read that completes after an ABORT write shows DRAINING 1,
+  REF_VALID 0 and PRIOR_VALID 0. It shows START_HELD 0 unless the same
+  access wrote START or a START taken before the ABORT is not yet counted.
+- While ENABLE stays 0, no read that completes after the CTRL write that
+  cleared it shows REF_VALID or PRIOR_VALID 1.
+- The first read after ``rst_n`` shows every field at its reset value,
+  whatever the engine did before the reset.
 
 .. list-table::
    :header-rows: 1
