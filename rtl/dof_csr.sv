@@ -845,6 +845,7 @@ module dof_csr
     logic                   dropping;
     logic                   prior_valid;
     logic                   enable_before;
+    logic                   take_held;
     logic [FRAME_CNT_W-1:0] next_frame;
     logic [23:0]            line_cycles;
     logic [31:0]            bp_cycles;
@@ -929,16 +930,18 @@ module dof_csr
         status.ref_valid     <= ref_valid;
         status.prior_valid   <= prior_valid;
         status.enable_before <= enable_before;
+        status.take_held     <= start_request || start_accept;
         status.next_frame    <= next_frame;
       end
     end
   end
 
   // STATUS as read. The scheduler spends an idle cycle between the end of a
-  // frame and the take of the pending one, and holds the take through a start
-  // request, so a pending frame is shown in the back end until the take. The
-  // drain of an ABORT is shown from the first read after the write, with the
-  // cleared flags.
+  // frame and the take of the pending one, so that cycle is shown as the
+  // take. A start request or its accept holds the take, and the accept then
+  // drops the frame, so in those cycles the frame is shown still pending
+  // behind a busy back end. The drain of an ABORT is shown from the first
+  // read after the write, with the cleared flags.
   logic pending_shown;
   logic back_busy_shown;
   logic draining_shown;
@@ -947,8 +950,9 @@ module dof_csr
 
   // the scheduler queues a frame at its first pixel, so a queued frame reads
   // as pending only once its front end has ended
-  assign pending_shown = status.pending && !status.front_busy;
-  assign back_busy_shown = status.back_busy || pending_shown;
+  assign pending_shown = status.pending && !status.front_busy
+      && (status.back_busy || status.take_held);
+  assign back_busy_shown = status.back_busy || status.pending && !status.front_busy;
   assign draining_shown = status.draining || abort_seen;
   assign ref_valid_shown = status.ref_valid && !flags_clearing && !flags_stale;
   assign prior_valid_shown = status.prior_valid && !flags_clearing && !flags_stale;
@@ -1205,6 +1209,11 @@ module dof_csr
   // STATUS shows each engine event whole
   a_pending_in_back :
   assert property (@(posedge clk) pending_shown |-> back_busy_shown);
+
+  a_take_held_copied :
+  assert property (@(posedge clk) disable iff (!rst_n) !status_hold |=> status.take_held == $past(
+      start_request || start_accept
+  ));
 
   a_abort_shown_whole :
   assert property (@(posedge clk) disable iff (!link_rst_n)
