@@ -1668,12 +1668,23 @@ module tb;
 
   task automatic whole_event(whole_run_e kind, int unsigned variant);
     case (kind)
-      // the back end ends its frame, stays idle for variant cycles and takes the pending frame
+      // The back end ends its frame, stays idle for variant cycles and takes the
+      // pending frame. With variant 0 a stream start request meets the end, holds
+      // the take, and its accept drops the pending frame.
       WHOLE_TAKE: begin
         back_busy = 1'b0;
-        repeat (variant) @(negedge clk);
-        back_busy = 1'b1;
-        pending   = 1'b0;
+        if (variant == 0) begin
+          start_request = 1'b1;
+          @(negedge clk);
+          start_request = 1'b0;
+          @(negedge clk);
+          pending    = 1'b0;
+          front_busy = 1'b1;
+        end else begin
+          repeat (variant) @(negedge clk);
+          back_busy = 1'b1;
+          pending   = 1'b0;
+        end
       end
       // a stream start rejected, with the front end dropping its beats variant cycles
       // after the answer
@@ -1701,6 +1712,12 @@ module tb;
 
     case (kind)
       WHOLE_TAKE: begin
+        // the frame in the back end and the pending one have the same layout
+        accept_start("frame in the back end");
+        back_take  = 1'b1;
+        back_frame = 16'h0123;
+        @(negedge clk);
+        back_take = 1'b0;
         back_busy = 1'b1;
         pending   = 1'b1;
         repeat (2) @(negedge clk);
@@ -1796,9 +1813,19 @@ module tb;
                  value[0] || (value[3:1] == 3'b000 && !value[6]));
   endfunction
 
-  // the take of a pending frame, after one idle cycle and after three
+  // the take of a pending frame, after one idle cycle and after three, and a pending
+  // frame dropped by a start that holds the take
   task automatic test_status_take();
     whole_reads_t status;
+    whole_reads(WHOLE_TAKE, 0, 12'h010, status);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      whole_check_status("drop", delay, status[delay]);
+      status_check($sformatf("drop: frame shown taken in 0x%08h", status[delay]), delay,
+                   status[delay][3] || status[delay][1]);
+      status_check($sformatf("drop: back end shown free while pending in 0x%08h", status[delay]),
+                   delay, status[delay][2] || status[delay][1]);
+    end
+    if (status[STATUS_DELAYS-1][3:1] != 3'b001) fail("drop not shown");
     for (int unsigned idle = 1; idle <= 3; idle += 2) begin
       whole_reads(WHOLE_TAKE, idle, 12'h010, status);
       for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
