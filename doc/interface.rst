@@ -493,9 +493,11 @@ before it show the state before the event. In particular:
 - The fields that a frame start changes (START_HELD, FRONT_BUSY, PENDING,
   REF_VALID, PRIOR_VALID, DROPPING and NEXT_FRAME) change in the read that
   first shows the start counted in FRAMES_STARTED or FRAMES_REJECTED.
-- PENDING never reads 1 with BACK_BUSY 0. A pending frame reads as held by
-  the back end from the end of the frame before it until it is taken or
-  dropped.
+- PENDING never reads 1 with BACK_BUSY 0. When the back end ends a frame
+  and takes the pending one, BACK_BUSY stays 1 and PENDING changes to 0 in
+  one read. A pending frame that a stream start drops as the back end
+  becomes free reads as pending, with BACK_BUSY 1, until the read that
+  shows the drop.
 - The first read that completes after an ABORT write shows DRAINING 1,
   REF_VALID 0 and PRIOR_VALID 0. It shows START_HELD 0 unless the same
   access wrote START or a START taken before the ABORT is not yet counted.
