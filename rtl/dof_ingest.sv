@@ -294,13 +294,16 @@ module dof_ingest
   assign last_row = y == height - HEIGHT_W'(1);
   // An early start means that nothing ahead of its beat is held, and a start
   // beat at the head ends the discarded input. The flag is registered, so that
-  // the commands and the drain reach the status register through a flop.
+  // the commands and the drain reach the status register through a flop. An
+  // early start that is rejected drops its input from the registered answer,
+  // before its beat reaches the head, so that the flag rises in the same
+  // cycle after the reject as for a start taken at the head.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dropping <= 1'b0;
     end else begin
       dropping <= state == DROP && !idle && !early_wait && !early_answered
-          && !(head_valid && head_start);
+          && !(head_valid && head_start) || early_answered && !early_accept;
     end
   end
   assign abort_request = cmd.abort_frame || drain;
@@ -643,6 +646,9 @@ module dof_ingest
   end
 
 `ifndef SYNTHESIS
+  // an early start that is rejected drops its input from the answer on
+  a_drop_from_early_reject :
+  assert property (@(posedge clk) disable iff (!rst_n) early_answered && !early_accept |=> dropping);
 
   // stream port closed in reset
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready)
