@@ -64,6 +64,7 @@ module tb;
   logic start_held;
   logic source_memory;
   logic reject_next;
+  logic dropping;
 
   dof_ingest dut (
       .clk             (clk),
@@ -96,11 +97,22 @@ module tb;
       .frame_rows      (frame_rows),
       .events          (events),
       .bp_cycles       (),
-      .dropping        ()
+      .dropping        (dropping)
   );
 
   int unsigned errors = 0;
   int unsigned cycle = 0;
+
+  // A rejected start drops the input behind its start beat from the second
+  // cycle after the reject, whether its beat found the front end idle or not.
+  logic [1:0] reject_trail = '0;
+
+  always @(posedge clk) begin
+    reject_trail <= {reject_trail[0], frame_reject && !halt && !cmd.abort_frame};
+    if (reject_trail[1] && !dropping) begin
+      fail("input of a rejected start not dropped two cycles after the reject");
+    end
+  end
 
   task automatic fail(string message);
     errors++;
