@@ -466,33 +466,18 @@ module dof_csr
   logic reject_late;
   logic answer_late;
   logic status_hold;
-  logic request_memory;
-  logic reject_stream;
-  logic reject_wait;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      accept_late    <= 1'b0;
-      reject_late    <= 1'b0;
-      request_memory <= 1'b0;
-      reject_stream  <= 1'b0;
-      reject_wait    <= 1'b0;
+      accept_late <= 1'b0;
+      reject_late <= 1'b0;
     end else begin
-      accept_late    <= start_accept;
-      reject_late    <= start_reject;
-      request_memory <= start_taken;
-      reject_stream  <= start_reject && !request_memory;
-      reject_wait    <= reject_stream;
+      accept_late <= start_accept;
+      reject_late <= start_reject;
     end
   end
 
-  // The front end starts dropping a rejected stream frame two or three cycles
-  // after the answer, the later one for a start beat that found it idle. A
-  // stream reject is therefore counted one cycle later again, and the copy
-  // of dropping is held in that cycle, so that DROPPING rises in the read
-  // that shows the count in both cases.
   assign answer_late = accept_late || reject_late;
-  assign status_hold = answer_late || reject_wait;
 
   // Configuration copies. Each accepted frame also keeps its own copy, by
   // the parity of its number, because a newer start can replace the front
@@ -676,7 +661,7 @@ module dof_csr
       event_live.row = row_event;
       event_live.stream = stream_events;
       event_live.accepted = accept_late;
-      event_live.rejected = reject_late && !reject_stream || reject_wait;
+      event_live.rejected = reject_late;
       event_live.error = axi_error_valid;
       event_live.error_count = axi_error_count;
       event_live.error_info = axi_error;
@@ -853,21 +838,6 @@ module dof_csr
 
   engine_status_t status;
 
-  // The AXI master halts at the edge at which it reports the error, so a drain
-  // that an error starts is shown one cycle late, with the error's records.
-  logic draining_seen;
-  logic drain_hidden;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      draining_seen <= 1'b0;
-    end else begin
-      draining_seen <= draining;
-    end
-  end
-
-  assign drain_hidden = draining && !draining_seen && axi_error_valid;
-
   // The scheduler clears the reference and prior flags a cycle or more after
   // an ABORT write, a drain or the cut of a frame, because it sees the abort
   // only through the drain and the cut only at the end of the padding. Both
@@ -896,6 +866,54 @@ module dof_csr
 
   assign flags_clearing = abort_command || abort_seen || status.draining || status.truncating;
 
+  // The AXI master halts at the edge after an error response and reports the
+  // error one cycle later, so a drain that no ABORT started is hidden until
+  // the error arrives. The scheduler clears its flags in that cycle, so the
+  // copy holds them with the drain, and both show with the error's records.
+  logic draining_seen;
+  logic drain_rise;
+  logic drain_waiting;
+  logic drain_hidden;
+
+  // Frames that the drain aborted can be recorded after it ends. Every
+  // accepted frame gets one record, in the order of the starts, so the drain
+  // is shown until the frames unrecorded in its last cycle have their records.
+  localparam int unsigned OWED_W = 3;
+
+  logic [OWED_W-1:0] unrecorded;
+  logic [OWED_W-1:0] unrecorded_next;
+  logic [OWED_W-1:0] drain_owed;
+  logic              records_due;
+
+  always_comb begin
+    unrecorded_next = unrecorded;
+    if (start_accept && unrecorded != '1) unrecorded_next = unrecorded_next + 1'b1;
+    if (record_valid && unrecorded_next != '0) unrecorded_next = unrecorded_next - 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      draining_seen <= 1'b0;
+      drain_waiting <= 1'b0;
+      unrecorded    <= '0;
+      drain_owed    <= '0;
+    end else begin
+      draining_seen <= draining;
+      drain_waiting <= drain_hidden && !axi_error_valid;
+      unrecorded    <= unrecorded_next;
+      if (draining) begin
+        drain_owed <= unrecorded_next;
+      end else if (record_valid && drain_owed != '0) begin
+        drain_owed <= drain_owed - 1'b1;
+      end
+    end
+  end
+
+  assign drain_rise   = draining && !draining_seen && !abort_seen;
+  assign drain_hidden = draining && (drain_rise || drain_waiting);
+  assign records_due  = !draining && drain_owed != '0;
+  assign status_hold  = answer_late || draining && drain_waiting;
+
   // The scheduler clears both flags one cycle after ENABLE falls. ENABLE of
   // the cycle before goes into the copy with the flags, and while ENABLE is 0
   // a copied flag from before that clear is not shown.
@@ -916,14 +934,12 @@ module dof_csr
     if (!rst_n) begin
       status <= '0;
     end else begin
-      status.truncating  <= truncating;
-      status.back_busy   <= back_busy;
-      status.draining    <= draining && !drain_hidden || abort_count != '0;
+      status.truncating <= truncating;
+      status.back_busy <= back_busy;
+      status.draining <= draining && !drain_hidden || abort_count != '0 || records_due;
       status.line_cycles <= line_cycles;
-      status.bp_cycles   <= bp_cycles;
-      if (!reject_wait) begin
-        status.dropping <= dropping;
-      end
+      status.bp_cycles <= bp_cycles;
+      status.dropping <= dropping;
       if (!status_hold) begin
         status.front_busy    <= front_busy;
         status.pending       <= pending;
@@ -953,7 +969,7 @@ module dof_csr
   assign pending_shown = status.pending && !status.front_busy
       && (status.back_busy || status.take_held);
   assign back_busy_shown = status.back_busy || status.pending && !status.front_busy;
-  assign draining_shown = status.draining || abort_seen;
+  assign draining_shown = status.draining || abort_command || abort_seen;
   assign ref_valid_shown = status.ref_valid && !flags_clearing && !flags_stale;
   assign prior_valid_shown = status.prior_valid && !flags_clearing && !flags_stale;
 
@@ -1233,13 +1249,6 @@ module dof_csr
       !status_hold |=> status.enable_before == $past(
       enable_before
   ));
-
-  a_stream_reject_late :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      reject_stream |-> !event_live.rejected ##1 event_live.rejected);
-
-  a_dropping_held_at_reject :
-  assert property (@(posedge clk) disable iff (!rst_n) reject_wait |=> $stable(status.dropping));
 
   a_copy_reset :
   assert property (@(posedge clk) !rst_n |-> status == '0);
