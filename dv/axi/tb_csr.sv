@@ -420,9 +420,8 @@ module tb;
     @(negedge clk);
     start_request = 1'b0;
 
-    // the records follow the answer two cycles later, as the scheduler's
-    // flags, and those of a rejected stream start three cycles later
-    repeat (3) @(negedge clk);
+    // the records follow the answer two cycles later, as the scheduler's flags
+    repeat (2) @(negedge clk);
     #0.1;
   endtask
 
@@ -1663,7 +1662,9 @@ module tb;
     WHOLE_ABORT,
     WHOLE_ENABLE,
     WHOLE_REJECT,
-    WHOLE_RESET
+    WHOLE_RESET,
+    WHOLE_ERROR,
+    WHOLE_LATE_RECORD
   } whole_run_e;
 
   task automatic whole_event(whole_run_e kind, int unsigned variant);
@@ -1694,6 +1695,36 @@ module tb;
         start_request = 1'b0;
         repeat (variant) @(negedge clk);
         dropping = 1'b1;
+      end
+      // as the AXI master does, the drain one cycle after the error response and
+      // the error one cycle after that
+      WHOLE_ERROR: begin
+        draining = 1'b1;
+        @(negedge clk);
+        axi_error_valid  = 1'b1;
+        axi_error_count  = 2'd1;
+        axi_error.addr   = 40'h12_3456_7800;
+        axi_error.client = 2'd2;
+        axi_error.resp   = 2'b10;
+        @(negedge clk);
+        axi_error_valid = 1'b0;
+      end
+      // an error drain that ends before the frame it aborted is recorded
+      WHOLE_LATE_RECORD: begin
+        draining = 1'b1;
+        @(negedge clk);
+        axi_error_valid = 1'b1;
+        axi_error_count = 2'd1;
+        @(negedge clk);
+        axi_error_valid = 1'b0;
+        repeat (2) @(negedge clk);
+        draining = 1'b0;
+        repeat (2) @(negedge clk);
+        frame_end_valid   = 1'b1;
+        frame_end_outcome = OUTCOME_ABORTED;
+        frame_end_number  = 16'h0123;
+        @(negedge clk);
+        frame_end_valid = 1'b0;
       end
       default: ;
     endcase
@@ -1735,7 +1766,12 @@ module tb;
         enable_model = 1'b1;
         expect_reg(12'h010, 32'h0123_0120);
       end
-      WHOLE_REJECT: model_on = 1'b1;
+      WHOLE_REJECT, WHOLE_ERROR: model_on = 1'b1;
+      WHOLE_LATE_RECORD: begin
+        accept_start("frame in flight");
+        front_busy = 1'b1;
+        repeat (2) @(negedge clk);
+      end
       WHOLE_RESET: begin
         // an engine whose status outputs are not reset with rst_n
         front_busy = 1'b1;
@@ -1865,13 +1901,12 @@ module tb;
     end
   endtask
 
-  // A rejected stream start whose beats the front end drops two cycles after the
-  // answer (a start taken at the head of the input buffer) or three (a start beat
-  // that found the front end idle). DROPPING rises in the read that shows the count.
+  // A rejected stream start whose beats the front end drops from the second cycle
+  // after the answer. DROPPING rises in the read that shows the count.
   task automatic test_status_reject_drop();
     whole_reads_t status;
     whole_reads_t count;
-    for (int unsigned lag = 2; lag <= 3; lag++) begin
+    for (int unsigned lag = 2; lag <= 2; lag++) begin
       whole_reads(WHOLE_REJECT, lag, 12'h010, status);
       whole_reads(WHOLE_REJECT, lag, 12'h048, count);
       for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
@@ -1884,6 +1919,37 @@ module tb;
       end
       if (count[STATUS_DELAYS-1] != 32'd1) fail("rejected start not counted");
     end
+  endtask
+
+  // an AXI error: the drain, the cleared flags and the error's records in one read
+  task automatic test_status_error();
+    whole_reads_t status;
+    whole_reads_t info;
+    whole_reads(WHOLE_ERROR, 0, 12'h010, status);
+    whole_reads(WHOLE_ERROR, 0, 12'h060, info);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      status_check("DRAINING apart from AXI_ERR_INFO.VALID", delay,
+                   status[delay][6] == info[delay][0]);
+      status_check("REF_VALID apart from AXI_ERR_INFO.VALID", delay,
+                   status[delay][5] == !info[delay][0]);
+      status_check("PRIOR_VALID apart from AXI_ERR_INFO.VALID", delay,
+                   status[delay][8] == !info[delay][0]);
+    end
+    if (!info[STATUS_DELAYS-1][0]) fail("error not captured");
+  endtask
+
+  // DRAINING stays until the frame in flight at the drain is recorded
+  task automatic test_status_late_record();
+    whole_reads_t status;
+    whole_reads_t aborted;
+    whole_reads(WHOLE_LATE_RECORD, 0, 12'h010, status);
+    whole_reads(WHOLE_LATE_RECORD, 0, 12'h03C, aborted);
+    for (int unsigned delay = 1; delay < STATUS_DELAYS; delay++) begin
+      if (!status[delay-1][6] && aborted[delay-1] == 32'd0) continue;
+      status_check("DRAINING apart from FRAMES_ABORTED", delay,
+                   status[delay][6] == (aborted[delay] == 32'd0));
+    end
+    if (aborted[STATUS_DELAYS-1] != 32'd1) fail("aborted frame not recorded");
   endtask
 
   // the first read after rst_n shows the engine's reset state
@@ -2327,6 +2393,8 @@ module tb;
       "status_enable": test_status_enable();
       "status_reject_drop": test_status_reject_drop();
       "status_reset": test_status_reset();
+      "status_error": test_status_error();
+      "status_late_record": test_status_late_record();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 
