@@ -501,6 +501,9 @@ before it show the state before the event. In particular:
 - The first read that completes after an ABORT write shows DRAINING 1,
   REF_VALID 0 and PRIOR_VALID 0. It shows START_HELD 0 unless the same
   access wrote START or a START taken before the ABORT is not yet counted.
+- A drain that an AXI error response starts shows DRAINING 1, REF_VALID 0
+  and PRIOR_VALID 0 in the read that first shows the error in AXI_ERR_INFO
+  and INT_STATUS.AXI_ERROR.
 - While ENABLE stays 0, no read that completes after the CTRL write that
   cleared it shows REF_VALID or PRIOR_VALID 1.
 - The first read after ``rst_n`` shows every field at its reset value,
@@ -543,7 +546,9 @@ before it show the state before the event. In particular:
      - 6
      - DRAINING
      - After an abort or AXI error, outstanding AXI transactions are
-       draining, or frames that the drain aborted are not yet all recorded.
+       draining, or frames that were accepted before the end of the drain
+       are not yet all recorded. DRAINING falls in the read that shows the
+       last of these records.
    * - STATUS
      - 7
      - DROPPING
