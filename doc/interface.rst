@@ -491,8 +491,9 @@ done: every field that an event changes changes in one read, and the reads
 before it show the state before the event. In particular:
 
 - The fields that a frame start changes (START_HELD, FRONT_BUSY, PENDING,
-  REF_VALID, PRIOR_VALID, DROPPING and NEXT_FRAME) change in the read that
-  first shows the start counted in FRAMES_STARTED or FRAMES_REJECTED.
+  REF_VALID, PRIOR_VALID and NEXT_FRAME, and DROPPING for a rejected stream
+  start) change in the read that first shows the start counted in
+  FRAMES_STARTED or FRAMES_REJECTED.
 - PENDING never reads 1 with BACK_BUSY 0. When the back end ends a frame
   and takes the pending one, BACK_BUSY stays 1 and PENDING changes to 0 in
   one read. A pending frame that a stream start drops as the back end
