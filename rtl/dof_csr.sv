@@ -867,9 +867,9 @@ module dof_csr
   assign flags_clearing = abort_command || abort_seen || status.draining || status.truncating;
 
   // The AXI master halts at the edge after an error response and reports the
-  // error one cycle later, so a drain that no ABORT started is hidden until
-  // the error arrives. The scheduler clears its flags in that cycle, so the
-  // copy holds them with the drain, and both show with the error's records.
+  // error one cycle later, so a drain that no ABORT started is hidden for up
+  // to two cycles, until the error arrives. The scheduler clears its flags
+  // then, so the copy holds them, and both show with the error's records.
   logic draining_seen;
   logic drain_rise;
   logic drain_waiting;
@@ -899,7 +899,7 @@ module dof_csr
       drain_owed    <= '0;
     end else begin
       draining_seen <= draining;
-      drain_waiting <= drain_hidden && !axi_error_valid;
+      drain_waiting <= drain_rise && !axi_error_valid;
       unrecorded    <= unrecorded_next;
       if (draining) begin
         drain_owed <= unrecorded_next;
@@ -1249,6 +1249,12 @@ module dof_csr
       !status_hold |=> status.enable_before == $past(
       enable_before
   ));
+
+  a_drain_hidden_two_cycles :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_hidden ##1 drain_hidden |=> !drain_hidden);
+
+  a_drain_shown_for_records :
+  assert property (@(posedge clk) disable iff (!rst_n) records_due |=> status.draining);
 
   a_copy_reset :
   assert property (@(posedge clk) !rst_n |-> status == '0);
