@@ -831,6 +831,7 @@ module dof_csr
     logic                   prior_valid;
     logic                   enable_before;
     logic                   take_held;
+    logic [FRAME_CNT_W-1:0] head_frame;
     logic [FRAME_CNT_W-1:0] next_frame;
     logic [23:0]            line_cycles;
     logic [31:0]            bp_cycles;
@@ -909,7 +910,7 @@ module dof_csr
     end
   end
 
-  assign drain_rise   = draining && !draining_seen && !abort_seen;
+  assign drain_rise   = draining && !draining_seen && !abort_command && !abort_seen;
   assign drain_hidden = draining && (drain_rise || drain_waiting);
   assign records_due  = !draining && drain_owed != '0;
   assign status_hold  = answer_late || draining && drain_waiting;
@@ -947,6 +948,7 @@ module dof_csr
         status.prior_valid   <= prior_valid;
         status.enable_before <= enable_before;
         status.take_held     <= start_request || start_accept;
+        status.head_frame    <= back_frame;
         status.next_frame    <= next_frame;
       end
     end
@@ -970,6 +972,12 @@ module dof_csr
       && (status.back_busy || status.take_held);
   assign back_busy_shown = status.back_busy || status.pending && !status.front_busy;
   assign draining_shown = status.draining || abort_command || abort_seen;
+
+  // ROW_PROGRESS shows the take in the same read, from the head of the queue
+  logic take_shown_early;
+
+  assign take_shown_early = status.pending && !status.front_busy && !status.back_busy
+      && !status.take_held;
   assign ref_valid_shown = status.ref_valid && !flags_clearing && !flags_stale;
   assign prior_valid_shown = status.prior_valid && !flags_clearing && !flags_stale;
 
@@ -994,7 +1002,10 @@ module dof_csr
         read_data[8] = prior_valid_shown;
         read_data[31:16] = 16'(status.next_frame);
       end
-      ROW_PROGRESS: read_data = {16'(rows_frame), 4'd0, 12'(rows_done)};
+      ROW_PROGRESS: begin
+        if (take_shown_early) read_data = {16'(status.head_frame), 16'd0};
+        else read_data = {16'(rows_frame), 4'd0, 12'(rows_done)};
+      end
       LINE_CYCLES: read_data = {8'd0, status.line_cycles};
       BP_CYCLES: read_data = status.bp_cycles;
       LAST_FRAME: read_data = {16'(last_number), 11'd0, last_prior, 1'b0, last_outcome};
@@ -1255,6 +1266,15 @@ module dof_csr
 
   a_drain_shown_for_records :
   assert property (@(posedge clk) disable iff (!rst_n) records_due |=> status.draining);
+
+  a_drain_shown_without_gap :
+  assert property (@(posedge clk) disable iff (!link_rst_n)
+      draining_shown && draining |=> draining_shown);
+
+  a_drain_ends_recorded :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      status.draining
+  ) |-> abort_count == '0 && drain_owed == '0);
 
   a_copy_reset :
   assert property (@(posedge clk) !rst_n |-> status == '0);
