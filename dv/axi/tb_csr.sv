@@ -1664,7 +1664,8 @@ module tb;
     WHOLE_REJECT,
     WHOLE_RESET,
     WHOLE_ERROR,
-    WHOLE_LATE_RECORD
+    WHOLE_LATE_RECORD,
+    WHOLE_ABORT_ERROR
   } whole_run_e;
 
   task automatic whole_event(whole_run_e kind, int unsigned variant);
@@ -1685,6 +1686,9 @@ module tb;
           repeat (variant) @(negedge clk);
           back_busy = 1'b1;
           pending   = 1'b0;
+          back_take = 1'b1;
+          @(negedge clk);
+          back_take = 1'b0;
         end
       end
       // a stream start rejected, with the front end dropping its beats variant cycles
@@ -1737,7 +1741,7 @@ module tb;
     setup = first_setup();
     if (kind == WHOLE_REJECT) setup.levels = 3'd0;
     write_setup(setup);
-    write_reg(12'h008, (kind == WHOLE_ABORT) ? 32'd3 : 32'd1);
+    write_reg(12'h008, (kind inside {WHOLE_ABORT, WHOLE_ABORT_ERROR}) ? 32'd3 : 32'd1);
     ref_flag = 1'b1;
     prior_valid = 1'b1;
 
@@ -1750,10 +1754,16 @@ module tb;
         @(negedge clk);
         back_take = 1'b0;
         back_busy = 1'b1;
+        for (int unsigned row = 0; row < 2; row++) begin
+          flow_row_done = 1'b1;
+          @(negedge clk);
+          flow_row_done = 1'b0;
+          @(negedge clk);
+        end
         pending   = 1'b1;
         repeat (2) @(negedge clk);
       end
-      WHOLE_ABORT: begin
+      WHOLE_ABORT, WHOLE_ABORT_ERROR: begin
         // frames in flight and a START held behind the busy front end
         model_on    = 1'b1;
         take_starts = 1'b0;
@@ -1792,10 +1802,25 @@ module tb;
     fork
       begin
         case (kind)
-          WHOLE_ABORT: write_reg(12'h00C, 32'd2);
+          WHOLE_ABORT, WHOLE_ABORT_ERROR: write_reg(12'h00C, 32'd2);
           WHOLE_ENABLE: write_reg(12'h008, 32'd0);
           default: whole_event(kind, variant);
         endcase
+        // a read after a command follows its write back to back
+        if (kind inside {WHOLE_ABORT, WHOLE_ABORT_ERROR, WHOLE_ENABLE}) begin
+          repeat (delay) @(negedge clk);
+          read_reg(addr, value);
+        end
+      end
+      // an error response one cycle before the ABORT write completes, or in its cycle
+      if (kind == WHOLE_ABORT_ERROR) begin
+        repeat (variant) @(negedge clk);
+        draining = 1'b1;
+        @(negedge clk);
+        axi_error_valid = 1'b1;
+        axi_error_count = 2'd1;
+        @(negedge clk);
+        axi_error_valid = 1'b0;
       end
       // a stream start answered around the CTRL write
       if (kind == WHOLE_ENABLE && variant != 0) begin
@@ -1809,15 +1834,11 @@ module tb;
         repeat (4) @(negedge clk);
         #0.3 rst_pin = 1'b1;
       end
-      if (kind != WHOLE_ABORT && kind != WHOLE_ENABLE) begin
+      if (!(kind inside {WHOLE_ABORT, WHOLE_ABORT_ERROR, WHOLE_ENABLE})) begin
         repeat (delay) @(negedge clk);
         read_reg(addr, value);
       end
     join
-    if (kind == WHOLE_ABORT || kind == WHOLE_ENABLE) begin
-      repeat (delay) @(negedge clk);
-      read_reg(addr, value);
-    end
 
     model_on = 1'b0;
     enable_model = 1'b0;
@@ -1853,6 +1874,7 @@ module tb;
   // frame dropped by a start that holds the take
   task automatic test_status_take();
     whole_reads_t status;
+    whole_reads_t rows;
     whole_reads(WHOLE_TAKE, 0, 12'h010, status);
     for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
       whole_check_status("drop", delay, status[delay]);
@@ -1864,8 +1886,11 @@ module tb;
     if (status[STATUS_DELAYS-1][3:1] != 3'b001) fail("drop not shown");
     for (int unsigned idle = 1; idle <= 3; idle += 2) begin
       whole_reads(WHOLE_TAKE, idle, 12'h010, status);
+      whole_reads(WHOLE_TAKE, idle, 12'h014, rows);
       for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
         whole_check_status("take", delay, status[delay]);
+        status_check($sformatf("take: ROW_PROGRESS 0x%08h apart from PENDING", rows[delay]), delay,
+                     rows[delay] == (status[delay][3] ? {16'h0123, 16'd2} : {16'h0123, 16'd0}));
         status_check("take: back end shown free", delay, status[delay][2]);
         if (delay > 0 && status[delay-1][3] == 1'b0) begin
           status_check("take: PENDING shown again", delay, !status[delay][3]);
@@ -1918,6 +1943,19 @@ module tb;
                      delay, status[delay][8] == (count[delay] != 32'd1));
       end
       if (count[STATUS_DELAYS-1] != 32'd1) fail("rejected start not counted");
+    end
+  endtask
+
+  // an error response meeting the ABORT write: the drain shows from the first
+  // read after the write, without a gap
+  task automatic test_status_abort_error();
+    whole_reads_t status;
+    for (int unsigned offset = 0; offset <= 3; offset++) begin
+      whole_reads(WHOLE_ABORT_ERROR, offset, 12'h010, status);
+      for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+        status_check($sformatf("abort with an error at %0d: 0x%08h", offset, status[delay]), delay,
+                     status[delay][8:4] == 5'b00100);
+      end
     end
   endtask
 
@@ -2394,6 +2432,7 @@ module tb;
       "status_reject_drop": test_status_reject_drop();
       "status_reset": test_status_reset();
       "status_error": test_status_error();
+      "status_abort_error": test_status_abort_error();
       "status_late_record": test_status_late_record();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
