@@ -495,10 +495,10 @@ before it show the state before the event. In particular:
   start) change in the read that first shows the start counted in
   FRAMES_STARTED or FRAMES_REJECTED.
 - PENDING never reads 1 with BACK_BUSY 0. When the back end ends a frame
-  and takes the pending one, BACK_BUSY stays 1 and PENDING changes to 0 in
-  one read. A pending frame that a stream start drops as the back end
-  becomes free reads as pending, with BACK_BUSY 1, until the read that
-  shows the drop.
+  and takes the pending one, BACK_BUSY stays 1, and PENDING changes to 0
+  in the read in which ROW_PROGRESS first shows the new frame with 0 rows.
+  A pending frame that a stream start drops as the back end becomes free
+  reads as pending, with BACK_BUSY 1, until the read that shows the drop.
 - The first read that completes after an ABORT write shows DRAINING 1,
   REF_VALID 0 and PRIOR_VALID 0. It shows START_HELD 0 unless the same
   access wrote START or a START taken before the ABORT is not yet counted.
