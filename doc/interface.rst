@@ -485,8 +485,8 @@ Status (engine state)
 
 These registers reflect the engine, are reset by ``rst_n`` and are unaffected
 by ``presetn``. STATUS, LINE_CYCLES and BP_CYCLES are read from a copy of the
-engine's state that the register file keeps one cycle behind the engine, and
-a few cycles more around a frame start. No read shows an engine event half
+engine's state that the register file keeps one cycle behind the engine, or
+a few cycles more where the rules below need it. No read shows an engine event half
 done: every field that an event changes changes in one read, and the reads
 before it show the state before the event. In particular:
 
