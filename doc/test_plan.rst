@@ -229,6 +229,26 @@ only part of the row.
        top_status_events_errors and param_width320_status_events_errors fail
        (dv/known_issues.txt)
      -
+   * - top_status_ref
+     - STATUS read back to back around an ABORT (frame in the front end, in
+       the back end, pending, memory START held), an SLVERR on a pyramid or a
+       flow write, ENABLE cleared (engine idle and busy), a truncation and
+       ``rst_n`` (mid-frame and in a drain), each event at every offset of the
+       read round, with and without the prior map in use
+     - The first STATUS read after an ABORT write shows START_HELD,
+       REF_VALID and PRIOR_VALID 0 and DRAINING 1, and earlier reads the
+       state before. After an error response the first read that shows any
+       of these does so for all, within 16 cycles (a testbench bound), and
+       AXI_ERR_INFO.VALID and INT_STATUS.AXI_ERROR change in that read. The
+       read that ends a drain in STATUS and the one that counts its last frame
+       in FRAMES_ABORTED agree. No read after the CTRL write that clears
+       ENABLE shows either flag. Both flags read 0 from the read that shows
+       INT_STATUS.TRUNCATED. Every read after ``rst_n`` falls shows STATUS,
+       LINE_CYCLES and BP_CYCLES at 0. The 16x8 frames of the reset test meet
+       no stream backpressure, so BP_CYCLES reads 0 before the fall as well
+       and is checked only for staying 0
+     - top_status_ref_* (6), param_width320_status_ref_* (6)
+     -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after
        idle, and against a mid-row beat, a row end, the frame end, the padding
