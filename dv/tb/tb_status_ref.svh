@@ -478,7 +478,7 @@ task automatic flags_abort_pass(int pass, int state);
                  "START held behind frame 1");
     end
   endcase
-  ready = cycle;
+  ready = flags_last_cycle[int'(DOF_STATUS_OFFSET)];
 
   // the ABORT, then the held responses let go so that the drain can end
   flags_write(DOF_CMD_OFFSET, DOF_CMD_ABORT_MASK, slot, done);
@@ -542,7 +542,7 @@ task automatic flags_error_pass(int pass, int state);
   stream = queue_case_frame(1, 2);
   flags_wait(DOF_STATUS_OFFSET, DOF_STATUS_NEXT_FRAME_MASK | FLAGS_ERROR_FIELDS, field(
              2, DOF_STATUS_NEXT_FRAME_SHIFT) | earlier, "frame 1 started");
-  ready = cycle;
+  ready = flags_last_cycle[int'(DOF_STATUS_OFFSET)];
   if (flags_error_seen) flags_fail_plain("the error response came before frame 1 was seen started");
   while (!flags_error_seen && cycle < ready + 20000) @(posedge clk);
   if (!flags_error_seen) begin
@@ -701,7 +701,7 @@ task automatic flags_truncate_pass(int pass);
              DOF_STATUS_NEXT_FRAME_MASK | DOF_STATUS_FRONT_BUSY_MASK | FLAGS_REFERENCE, field(
              2, DOF_STATUS_NEXT_FRAME_SHIFT) | DOF_STATUS_FRONT_BUSY_MASK | earlier,
              "frame 1 in the front end");
-  ready = cycle;
+  ready = flags_last_cycle[int'(DOF_STATUS_OFFSET)];
   events_wait_stream();
   input_end = u_stream.last_accept[stream];
   flags_wait_idle("frame 2 ended");
