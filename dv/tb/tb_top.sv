@@ -416,6 +416,7 @@ module tb;
   `include "tb_abort_beat.svh"
   `include "tb_status_events.svh"
   `include "tb_drop_race.svh"
+  `include "tb_status_front.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -537,6 +538,7 @@ module tb;
       "abort_beat": test_abort_beat();
       "status_events": test_status_events();
       "drop_race": test_drop_race();
+      "status_front": test_status_front();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
