@@ -633,7 +633,8 @@ task automatic front_memory(int pass);
   front_wait_status(DOF_STATUS_NEXT_FRAME_MASK, field(1, DOF_STATUS_NEXT_FRAME_SHIFT),
                     "frame 0 counted", seen);
   event_check.first = written + 1;
-  event_check.last  = seen + 24;
+  event_check.last  = seen + 12;
+  repeat (12) @(posedge clk);
 
   // frame 1 behind frame 0's front end
   front_load(1, 1);
