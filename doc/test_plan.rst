@@ -229,6 +229,27 @@ only part of the row.
        top_status_events_errors and param_width320_status_events_errors fail
        (dv/known_issues.txt)
      -
+   * - top_status_front
+     - STATUS read every fourth cycle, with FRAMES_STARTED and FRAMES_DROPPED
+       or FRAMES_REJECTED between, around stream starts on an idle engine and
+       behind a busy back end, a start that drops a pending frame, the take of
+       a pending frame when the back end ends on its own schedule and when
+       held flow responses are let go, stream starts rejected for LEVELS 0
+       with the front end idle and busy (beats one a cycle and with gaps), and
+       memory-source STARTs idle, behind a busy front end, behind a pending
+       frame and rejected. Eight passes from reset, each with the reads one
+       cycle later
+     - Every read shows the state before or after each event, never a mix,
+       and never the state before once a read has shown the state after. The
+       fields of a start change in the read that first shows it counted,
+       START_HELD reads 1 until then, DROPPING rises with the rejected start
+       while its beats arrive one a cycle, and no read shows PENDING 1 with
+       BACK_BUSY 0. DROPPING is left free after a rejection whose beats have
+       gaps, because the interface does not say whether a gap inside a dropped
+       line holds a discarded beat
+     - top_status_front_take, top_status_front_reject,
+       top_status_front_memory and their param_width320_status_front_* forms
+     -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after
        idle, and against a mid-row beat, a row end, the frame end, the padding

@@ -62,6 +62,7 @@ front_write_t front_writes[$];
 logic [11:0] front_poll_list[$];
 bit front_polling = 1'b0;
 int front_writes_done = 0;
+longint unsigned front_round_cycle = 0;
 longint unsigned front_write_cycle = 0;
 string front_part = "take";
 int front_pass = 0;
@@ -87,6 +88,7 @@ task automatic front_poll(int delay);
     end else begin
       u_apb.access(front_poll_list[index], 1'b0, '0, 4'h0, 1'b1, data, error);
       if (error) events_fail($sformatf("read of 0x%03h returned pslverr", front_poll_list[index]));
+      if (index == 0) front_round_cycle = u_apb.done_cycle;
       index = (index + 1) % front_poll_list.size();
     end
   end
@@ -119,6 +121,17 @@ task automatic front_write(logic [31:0] offset, logic [31:0] data, int delay = 0
   front_writes.push_back('{offset: offset[11:0], data: data, delay: delay});
   while (front_writes_done == count) @(posedge clk);
   done = front_write_cycle;
+endtask
+
+// A wait that ends on a read leaves the testbench in step with the reads. Events started after
+// it are first moved to the pass's own offset in the read round, so that the passes together
+// place them at every offset.
+task automatic front_align();
+  @(posedge clk);
+  while ((cycle - front_round_cycle) % longint'(2 * front_poll_list.size()) !=
+         longint'(front_phase % (2 * front_poll_list.size()))) begin
+    @(posedge clk);
+  end
 endtask
 
 task automatic front_set(logic [31:0] offset, logic [31:0] data);
@@ -164,7 +177,9 @@ endtask
 task automatic front_wait_accept(int stream, output longint unsigned accepted);
   longint unsigned deadline;
   deadline = cycle + FRONT_LIMIT;
-  while (!u_stream.first_accept.exists(stream)) begin
+  while (!u_stream.first_accept.exists(
+      stream
+  )) begin
     if (cycle > deadline) begin
       events_fail($sformatf("the start beat of stream frame %0d was never accepted", stream));
       finish_test();
@@ -203,10 +218,12 @@ function automatic string front_status_fields(logic [31:0] value, logic [31:0] m
   text = "";
   for (int bit_index = 0; bit_index < 9; bit_index++) begin
     if (!mask[bit_index]) continue;
-    text = {text, $sformatf("%s%s %0d", (text == "") ? "" : " ", names[bit_index], value[bit_index])};
+    if (text != "") text = {text, " "};
+    text = {text, $sformatf("%s %0d", names[bit_index], value[bit_index])};
   end
   if ((mask & DOF_STATUS_NEXT_FRAME_MASK) != 0) begin
-    text = {text, $sformatf("%sNEXT_FRAME %0d", (text == "") ? "" : " ", value[31:16])};
+    if (text != "") text = {text, " "};
+    text = {text, $sformatf("NEXT_FRAME %0d", value[31:16])};
   end
   return text;
 endfunction
@@ -242,13 +259,13 @@ function automatic int front_view(front_event event_check, events_read_t read);
   bit later;
   if (read.offset == DOF_STATUS_OFFSET[11:0]) begin
     earlier = (read.data & event_check.mask) == event_check.earlier;
-    later  = (read.data & event_check.later_mask) == event_check.later;
+    later   = (read.data & event_check.later_mask) == event_check.later;
     return int'(earlier) + 2 * int'(later);
   end
   foreach (event_check.counter_offsets[index]) begin
     if (read.offset != event_check.counter_offsets[index]) continue;
     earlier = read.data == 32'(event_check.counters_earlier[index]);
-    later  = read.data == 32'(event_check.counters_later[index]);
+    later   = read.data == 32'(event_check.counters_later[index]);
     return int'(earlier) + 2 * int'(later);
   end
   return -1;
@@ -274,8 +291,11 @@ function automatic string front_expected(front_event event_check, events_read_t 
     if (event_check.counters_earlier[index] == event_check.counters_later[index]) begin
       return $sformatf("%0d", event_check.counters_earlier[index]);
     end
-    return $sformatf("%0d before or %0d after", event_check.counters_earlier[index],
-                     event_check.counters_later[index]);
+    return $sformatf(
+        "%0d before or %0d after",
+        event_check.counters_earlier[index],
+        event_check.counters_later[index]
+    );
   end
   return "";
 endfunction
@@ -371,8 +391,8 @@ function automatic void front_check_rules();
         (data & (DOF_STATUS_FRONT_BUSY_MASK | DOF_STATUS_BACK_BUSY_MASK |
                  DOF_STATUS_PENDING_MASK | DOF_STATUS_DRAINING_MASK)) != 0) begin
       front_report("every read", events_reads[index],
-                   "BUSY 1 with a frame in flight or pending, or a drain",
-                   front_status_fields(data, FRONT_LOW_MASK));
+                   "BUSY 1 with a frame in flight or pending, or a drain", front_status_fields(
+                   data, FRONT_LOW_MASK));
     end
   end
 endfunction
@@ -385,9 +405,8 @@ function automatic front_event front_add(string name, logic [31:0] mask, logic [
   return event_check;
 endfunction
 
-function automatic logic [31:0] front_status(int next, bit busy, bit front, bit back,
-                                             bit pending, bit held, bit reference,
-                                             bit dropping = 1'b0);
+function automatic logic [31:0] front_status(int next, bit busy, bit front, bit back, bit pending,
+                                             bit held, bit reference, bit dropping = 1'b0);
   return field(next, DOF_STATUS_NEXT_FRAME_SHIFT) | (busy ? DOF_STATUS_BUSY_MASK : 0) |
       (front ? DOF_STATUS_FRONT_BUSY_MASK : 0) | (back ? DOF_STATUS_BACK_BUSY_MASK : 0) |
       (pending ? DOF_STATUS_PENDING_MASK : 0) | (held ? DOF_STATUS_START_HELD_MASK : 0) |
@@ -438,33 +457,54 @@ task automatic front_take(int pass);
   line_period = test_case.width + FRONT_SHORT_BLANK;
   stream = queue_case_frame(0, 2);
   scoreboard.expect_rows(stream, 0, test_case.width, test_case.height);
-  event_check = front_add("frame 0 starts on an idle engine", all, front_status(
-                          0, 0, 0, 0, 0, 0, 0), front_status(1, 1, 1, 0, 0, 0, 0));
+  event_check = front_add(
+      "frame 0 starts on an idle engine",
+      all,
+      front_status(
+          0, 0, 0, 0, 0, 0, 0
+      ),
+      front_status(
+          1, 1, 1, 0, 0, 0, 0)
+  );
   event_check.loosen(32'h0, DOF_STATUS_BACK_BUSY_MASK);
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 0, 1);
   event_check.counter(DOF_FRAMES_DROPPED_OFFSET, 0, 0);
   front_wait_accept(stream, accepted);
   event_check.first = accepted - 16;
-  event_check.last  = accepted + 12;
+  event_check.last = accepted + 12;
 
   // frame 1 at once behind it
   stream = queue_case_frame(1, 0);
   scoreboard.expect_rows(stream, 1, test_case.width, test_case.height);
-  event_check = front_add("frame 1 starts behind frame 0", all, front_status(
-                          1, 1, 0, 1, 0, 0, 0), front_status(2, 1, 1, 1, 0, 0, 0));
+  event_check = front_add(
+      "frame 1 starts behind frame 0",
+      all,
+      front_status(
+          1, 1, 0, 1, 0, 0, 0
+      ),
+      front_status(
+          2, 1, 1, 1, 0, 0, 0)
+  );
   event_check.loosen(DOF_STATUS_FRONT_BUSY_MASK | DOF_STATUS_REF_VALID_MASK,
                      DOF_STATUS_REF_VALID_MASK);
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 1, 2);
   event_check.counter(DOF_FRAMES_DROPPED_OFFSET, 0, 0);
   front_wait_accept(stream, accepted);
   event_check.first = accepted - 16;
-  event_check.last  = accepted + 12;
+  event_check.last = accepted + 12;
   line_period = period;
   events_wait_stream();
 
   // the back end ends frame 0 and takes frame 1
-  event_check = front_add("the back end ends frame 0 and takes pending frame 1", all,
-                          front_status(2, 1, 0, 1, 1, 0, 1), front_status(2, 1, 0, 1, 0, 0, 1));
+  event_check = front_add(
+      "the back end ends frame 0 and takes pending frame 1",
+      all,
+      front_status(
+          2, 1, 0, 1, 1, 0, 1
+      ),
+      front_status(
+          2, 1, 0, 1, 0, 0, 1)
+  );
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 2, 2);
   event_check.counter(DOF_FRAMES_DROPPED_OFFSET, 0, 0);
   event_check.need_earlier = 1'b1;
@@ -476,11 +516,19 @@ task automatic front_take(int pass);
 
   // frame 2 held in the back end by its flow responses, frame 3 behind it
   u_dram.hold[int'(DOF_AXI_ID_FLOW)] = 1'b1;
+  front_align();
   stream = queue_case_frame(2, 2);
   scoreboard.expect_rows(stream, 2, test_case.width, test_case.height);
   stream = queue_case_frame(3, 3);
-  event_check = front_add("frame 3 starts with frame 2 in the back end", all, front_status(
-                          3, 1, 0, 1, 0, 0, 1), front_status(4, 1, 1, 1, 0, 0, 1));
+  event_check = front_add(
+      "frame 3 starts with frame 2 in the back end",
+      all,
+      front_status(
+          3, 1, 0, 1, 0, 0, 1
+      ),
+      front_status(
+          4, 1, 1, 1, 0, 0, 1)
+  );
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 3, 4);
   event_check.counter(DOF_FRAMES_DROPPED_OFFSET, 0, 0);
   front_wait_accept(stream, accepted);
@@ -490,11 +538,19 @@ task automatic front_take(int pass);
   front_wait_status(DOF_STATUS_PENDING_MASK, DOF_STATUS_PENDING_MASK, "frame 3 pending", seen);
 
   // frame 4 drops it
+  front_align();
   queued = cycle;
   stream = queue_case_frame(4, 1);
   scoreboard.expect_rows(stream, 4, test_case.width, test_case.height);
-  event_check = front_add("frame 4 starts and drops pending frame 3", all, front_status(
-                          4, 1, 0, 1, 1, 0, 1), front_status(5, 1, 1, 1, 0, 0, 0));
+  event_check = front_add(
+      "frame 4 starts and drops pending frame 3",
+      all,
+      front_status(
+          4, 1, 0, 1, 1, 0, 1
+      ),
+      front_status(
+          5, 1, 1, 1, 0, 0, 0)
+  );
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 4, 5);
   event_check.counter(DOF_FRAMES_DROPPED_OFFSET, 0, 1);
   front_wait_accept(stream, accepted);
@@ -505,18 +561,26 @@ task automatic front_take(int pass);
 
   // the back end ends frame 2 and takes frame 4
   repeat (16 + shift) @(posedge clk);
+  front_align();
   released = cycle;
   u_dram.hold[int'(DOF_AXI_ID_FLOW)] = 1'b0;
-  event_check = front_add("the back end ends frame 2 and takes pending frame 4", all,
-                          front_status(5, 1, 0, 1, 1, 0, 1), front_status(5, 1, 0, 1, 0, 0, 1));
+  event_check = front_add(
+      "the back end ends frame 2 and takes pending frame 4",
+      all,
+      front_status(
+          5, 1, 0, 1, 1, 0, 1
+      ),
+      front_status(
+          5, 1, 0, 1, 0, 0, 1)
+  );
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 5, 5);
   event_check.counter(DOF_FRAMES_DROPPED_OFFSET, 1, 1);
   event_check.need_earlier = 1'b1;
   front_wait_status(DOF_STATUS_PENDING_MASK, 32'h0, "frame 4 taken", seen);
   event_check.first = released;
   event_check.last  = seen + 24;
-  $display("pass %0d: flow responses let go at cycle %0d, first read without PENDING at %0d",
-           pass, released, seen);
+  $display("pass %0d: flow responses let go at cycle %0d, first read without PENDING at %0d", pass,
+           released, seen);
 
   front_wait_idle("after frame 4");
   front_end_pass();
@@ -540,7 +604,7 @@ task automatic front_reject(int pass);
   longint unsigned queued;
   string kind;
   group = '{DOF_FRAMES_REJECTED_OFFSET, DOF_FRAMES_STARTED_OFFSET};
-  all = FRONT_LOW_MASK | DOF_STATUS_NEXT_FRAME_MASK;
+  all   = FRONT_LOW_MASK | DOF_STATUS_NEXT_FRAME_MASK;
   front_begin_pass(pass, group);
 
   for (int round = 0; round < 2; round++) begin
@@ -553,6 +617,7 @@ task automatic front_reject(int pass);
     dropping_free = (round == 0) ? 32'h0 : DOF_STATUS_DROPPING_MASK;
 
     // a frame that leaves the reference flag set
+    front_align();
     stream = queue_case_frame(number, 1);
     scoreboard.expect_rows(stream, number, test_case.width, test_case.height);
     events_wait_stream();
@@ -560,11 +625,20 @@ task automatic front_reject(int pass);
 
     // rejected with the front end idle
     front_set(DOF_FLOW_CFG_OFFSET, flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK);
+    front_align();
     queued = cycle;
     rejected = front_queue_rejected(24, 64, gap);
-    event_check = front_add($sformatf("start rejected on an idle front end, %s", kind), all,
-                            front_status(number + 1, 0, 0, 0, 0, 0, 1), front_status(
-                            number + 1, 0, 0, 0, 0, 0, 0, 1));
+    event_check = front_add(
+        $sformatf(
+            "start rejected on an idle front end, %s", kind
+        ),
+        all,
+        front_status(
+            number + 1, 0, 0, 0, 0, 0, 1
+        ),
+        front_status(
+            number + 1, 0, 0, 0, 0, 0, 0, 1)
+    );
     event_check.loosen(32'h0, dropping_free);
     event_check.counter(DOF_FRAMES_REJECTED_OFFSET, number, number + 1);
     event_check.counter(DOF_FRAMES_STARTED_OFFSET, number + 1, number + 1);
@@ -578,17 +652,27 @@ task automatic front_reject(int pass);
     faults = clean();
     faults.cut_rows = 3;
     faults.cut_pixels = 5;
+    front_align();
     stream = queue_stream(test_case, number + 1, 1, faults);
     scoreboard.expect_rows(stream, number + 1, test_case.width, 4);
     front_wait_accept(stream, accepted);
     front_set(DOF_FLOW_CFG_OFFSET, flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK);
     rejected = front_queue_rejected(0, 64, gap);
-    event_check = front_add($sformatf("start rejected behind a busy front end, %s", kind), all,
-                            front_status(number + 2, 0, 0, 0, 0, 0, 0), front_status(
-                            number + 2, 0, 0, 0, 0, 0, 0, 1));
-    event_check.loosen(DOF_STATUS_BUSY_MASK | DOF_STATUS_FRONT_BUSY_MASK |
+    event_check = front_add(
+        $sformatf(
+            "start rejected behind a busy front end, %s", kind
+        ),
+        all,
+        front_status(
+            number + 2, 0, 0, 0, 0, 0, 0
+        ),
+        front_status(
+            number + 2, 0, 0, 0, 0, 0, 0, 1)
+    );
+    event_check.loosen(
+        DOF_STATUS_BUSY_MASK | DOF_STATUS_FRONT_BUSY_MASK |
                            DOF_STATUS_BACK_BUSY_MASK | DOF_STATUS_REF_VALID_MASK,
-                       DOF_STATUS_BUSY_MASK | DOF_STATUS_BACK_BUSY_MASK | dropping_free);
+        DOF_STATUS_BUSY_MASK | DOF_STATUS_BACK_BUSY_MASK | dropping_free);
     event_check.counter(DOF_FRAMES_REJECTED_OFFSET, number + 1, number + 2);
     event_check.counter(DOF_FRAMES_STARTED_OFFSET, number + 2, number + 2);
     events_wait_stream();
@@ -615,7 +699,7 @@ task automatic front_memory(int pass);
   longint unsigned seen;
   longint unsigned released;
   group = '{DOF_FRAMES_STARTED_OFFSET, DOF_FRAMES_REJECTED_OFFSET};
-  all = FRONT_LOW_MASK | DOF_STATUS_NEXT_FRAME_MASK;
+  all   = FRONT_LOW_MASK | DOF_STATUS_NEXT_FRAME_MASK;
   front_begin_pass(pass, group);
   front_set(DOF_CTRL_OFFSET, ctrl_value(1'b1, 1'b1));
   repeat (4) @(posedge clk);
@@ -626,8 +710,15 @@ task automatic front_memory(int pass);
   front_load(0, 0);
   scoreboard.expect_rows(-1, 0, test_case.width, test_case.height);
   front_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK, front_phase, written);
-  event_check = front_add("START on an idle engine", all & ~DOF_STATUS_BUSY_MASK, front_status(
-                          0, 0, 0, 0, 0, 1, 0), front_status(1, 1, 1, 0, 0, 0, 0));
+  event_check = front_add(
+      "START on an idle engine",
+      all & ~DOF_STATUS_BUSY_MASK,
+      front_status(
+          0, 0, 0, 0, 0, 1, 0
+      ),
+      front_status(
+          1, 1, 1, 0, 0, 0, 0)
+  );
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 0, 1);
   event_check.counter(DOF_FRAMES_REJECTED_OFFSET, 0, 0);
   front_wait_status(DOF_STATUS_NEXT_FRAME_MASK, field(1, DOF_STATUS_NEXT_FRAME_SHIFT),
@@ -640,11 +731,17 @@ task automatic front_memory(int pass);
   front_load(1, 1);
   scoreboard.expect_rows(-1, 1, test_case.width, test_case.height);
   front_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK, front_phase, written);
-  event_check = front_add("START behind a busy front end",
-                          DOF_STATUS_NEXT_FRAME_MASK | DOF_STATUS_START_HELD_MASK |
+  event_check = front_add(
+      "START behind a busy front end",
+      DOF_STATUS_NEXT_FRAME_MASK | DOF_STATUS_START_HELD_MASK |
                               DOF_STATUS_FRONT_BUSY_MASK | DOF_STATUS_PENDING_MASK |
                               DOF_STATUS_DROPPING_MASK | DOF_STATUS_DRAINING_MASK,
-                          front_status(1, 0, 1, 0, 0, 1, 0), front_status(2, 0, 1, 0, 0, 0, 0));
+      front_status(
+          1, 0, 1, 0, 0, 1, 0
+      ),
+      front_status(
+          2, 0, 1, 0, 0, 0, 0)
+  );
   event_check.loosen(DOF_STATUS_FRONT_BUSY_MASK, 32'h0);
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 1, 2);
   event_check.counter(DOF_FRAMES_REJECTED_OFFSET, 0, 0);
@@ -667,11 +764,17 @@ task automatic front_memory(int pass);
   front_load(2, 2);
   scoreboard.expect_rows(-1, 2, test_case.width, test_case.height);
   front_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK, front_phase, written);
-  event_check = front_add("START behind pending frame 1",
-                          DOF_STATUS_NEXT_FRAME_MASK | DOF_STATUS_START_HELD_MASK |
+  event_check = front_add(
+      "START behind pending frame 1",
+      DOF_STATUS_NEXT_FRAME_MASK | DOF_STATUS_START_HELD_MASK |
                               DOF_STATUS_FRONT_BUSY_MASK | DOF_STATUS_DROPPING_MASK |
                               DOF_STATUS_DRAINING_MASK | DOF_STATUS_REF_VALID_MASK,
-                          front_status(2, 0, 0, 0, 0, 1, 1), front_status(3, 0, 1, 0, 0, 0, 1));
+      front_status(
+          2, 0, 0, 0, 0, 1, 1
+      ),
+      front_status(
+          3, 0, 1, 0, 0, 0, 1)
+  );
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 2, 3);
   event_check.counter(DOF_FRAMES_REJECTED_OFFSET, 0, 0);
   event_check.first = written + 1;
@@ -681,19 +784,32 @@ task automatic front_memory(int pass);
   front_wait_status(DOF_STATUS_NEXT_FRAME_MASK, field(3, DOF_STATUS_NEXT_FRAME_SHIFT),
                     "frame 2 counted", seen);
   event_check.last = seen + 24;
-  event_check = front_add("the back end ends frame 0 and takes pending frame 1",
-                          DOF_STATUS_BACK_BUSY_MASK | DOF_STATUS_PENDING_MASK |
+  event_check = front_add(
+      "the back end ends frame 0 and takes pending frame 1",
+      DOF_STATUS_BACK_BUSY_MASK | DOF_STATUS_PENDING_MASK |
                               DOF_STATUS_BUSY_MASK | DOF_STATUS_DRAINING_MASK,
-                          front_status(0, 1, 0, 1, 1, 0, 0), front_status(0, 1, 0, 1, 0, 0, 0));
+      front_status(
+          0, 1, 0, 1, 1, 0, 0
+      ),
+      front_status(
+          0, 1, 0, 1, 0, 0, 0)
+  );
   event_check.first = released;
-  event_check.last  = seen + 24;
+  event_check.last = seen + 24;
   front_wait_idle("after frame 2");
 
   // rejected on an idle engine
   front_set(DOF_FLOW_CFG_OFFSET, flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK);
   front_write(DOF_CMD_OFFSET, DOF_CMD_START_MASK, front_phase, written);
-  event_check = front_add("START rejected on an idle engine", all & ~DOF_STATUS_BUSY_MASK,
-                          front_status(3, 0, 0, 0, 0, 1, 1), front_status(3, 0, 0, 0, 0, 0, 0));
+  event_check = front_add(
+      "START rejected on an idle engine",
+      all & ~DOF_STATUS_BUSY_MASK,
+      front_status(
+          3, 0, 0, 0, 0, 1, 1
+      ),
+      front_status(
+          3, 0, 0, 0, 0, 0, 0)
+  );
   event_check.counter(DOF_FRAMES_STARTED_OFFSET, 3, 3);
   event_check.counter(DOF_FRAMES_REJECTED_OFFSET, 0, 1);
   front_wait_status(DOF_STATUS_START_HELD_MASK | DOF_STATUS_REF_VALID_MASK, 32'h0,
@@ -744,7 +860,7 @@ task automatic test_status_front();
   void'($value$plusargs("passes=%d", passes));
   for (int pass = 0; pass < passes; pass++) begin
     case (front_part)
-      "take": front_take(pass);
+      "take":   front_take(pass);
       "reject": front_reject(pass);
       "memory": front_memory(pass);
       default: begin
