@@ -600,8 +600,10 @@ task automatic front_reject(int pass);
   int rejected;
   int number;
   int unsigned gap;
+  int unsigned period;
   longint unsigned accepted;
   longint unsigned queued;
+  longint unsigned seen;
   string kind;
   group = '{DOF_FRAMES_REJECTED_OFFSET, DOF_FRAMES_STARTED_OFFSET};
   all   = FRONT_LOW_MASK | DOF_STATUS_NEXT_FRAME_MASK;
@@ -645,17 +647,40 @@ task automatic front_reject(int pass);
     front_wait_accept(rejected, accepted);
     event_check.first = queued;
     event_check.last  = accepted + ((round == 0) ? 56 : 24);
-    events_wait_stream();
     front_set(DOF_FLOW_CFG_OFFSET, flow_cfg_value());
 
-    // rejected behind a frame that its start beat cuts after three rows and five pixels
+    // The next start beat follows the rejected line at once and ends the drop. That frame is
+    // cut after three rows and five pixels by the next rejected start.
     faults = clean();
     faults.cut_rows = 3;
     faults.cut_pixels = 5;
-    front_align();
-    stream = queue_stream(test_case, number + 1, 1, faults);
+    period = line_period;
+    line_period = test_case.width;
+    stream = queue_stream(test_case, number + 1, 0, faults);
+    line_period = period;
     scoreboard.expect_rows(stream, number + 1, test_case.width, 4);
+    event_check = front_add(
+        $sformatf(
+            "start that ends the drop, %s", kind
+        ),
+        all,
+        front_status(
+            number + 1, 0, 0, 0, 0, 0, 0
+        ),
+        front_status(
+            number + 2, 1, 1, 0, 0, 0, 0)
+    );
+    event_check.loosen(DOF_STATUS_DROPPING_MASK, DOF_STATUS_BACK_BUSY_MASK);
+    event_check.counter(DOF_FRAMES_REJECTED_OFFSET, number + 1, number + 1);
+    event_check.counter(DOF_FRAMES_STARTED_OFFSET, number + 1, number + 2);
+    event_check.need_earlier = 1'b1;
     front_wait_accept(stream, accepted);
+    event_check.first = accepted - 12;
+    event_check.last  = accepted + 12;
+
+    // rejected behind that frame, once its start is counted
+    front_wait_status(DOF_STATUS_NEXT_FRAME_MASK, field(number + 2, DOF_STATUS_NEXT_FRAME_SHIFT),
+                      "the start after the drop counted", seen);
     front_set(DOF_FLOW_CFG_OFFSET, flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK);
     rejected = front_queue_rejected(0, 64, gap);
     event_check = front_add(
