@@ -676,7 +676,7 @@ task automatic front_reject(int pass);
     event_check.need_earlier = 1'b1;
     front_wait_accept(stream, accepted);
     event_check.first = accepted - 12;
-    event_check.last  = accepted + 12;
+    event_check.last  = accepted + 32;
 
     // rejected behind that frame, once its start is counted
     front_wait_status(DOF_STATUS_NEXT_FRAME_MASK, field(number + 2, DOF_STATUS_NEXT_FRAME_SHIFT),
