@@ -248,7 +248,8 @@ only part of the row.
        gaps, because the interface does not say whether a gap inside a dropped
        line holds a discarded beat
      - top_status_front_take, top_status_front_reject,
-       top_status_front_memory and their param_width320_status_front_* forms
+       top_status_front_memory and their param_width320_status_front_* forms,
+       all six failing on the present register file (dv/known_issues.txt)
      -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after
