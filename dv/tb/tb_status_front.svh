@@ -849,6 +849,83 @@ task automatic front_memory(int pass);
   check_counters_all(3, 2, 0, 0, 0, 1, 1, $sformatf("after memory pass %0d", pass));
 endtask
 
+// With PRIOR_ENABLE set, frame 1 starts with a usable reference and sets the prior flag, and
+// a stream start rejected on an idle front end then clears it with the reference flag.
+task automatic front_prior(int pass);
+  front_event event_check;
+  logic [31:0] group[$];
+  logic [31:0] all;
+  int stream;
+  int rejected;
+  longint unsigned accepted;
+  longint unsigned queued;
+  group = '{DOF_FRAMES_REJECTED_OFFSET, DOF_FRAMES_STARTED_OFFSET};
+  all   = FRONT_LOW_MASK | DOF_STATUS_NEXT_FRAME_MASK;
+  front_begin_pass(pass, group);
+  if (test_case.prior_enable == 0) begin
+    fail($sformatf("status_front part=prior needs a case with prior_enable set, not %s", case_name
+         ));
+    finish_test();
+  end
+  void'(scoreboard.add_prior_map(layout));
+
+  // frame 0 without a reference
+  stream = queue_case_frame(0, 1);
+  scoreboard.expect_rows(stream, 0, test_case.width, test_case.height);
+  events_wait_stream();
+  front_wait_idle("after frame 0");
+
+  // frame 1 sets the prior flag
+  front_align();
+  stream = queue_case_frame(1, 1);
+  scoreboard.expect_rows(stream, 1, test_case.width, test_case.height);
+  event_check = front_add(
+      "frame 1 starts with a reference and PRIOR_ENABLE",
+      all,
+      front_status(
+          1, 0, 0, 0, 0, 0, 1
+      ),
+      front_status(
+          2, 1, 1, 0, 0, 0, 1) | DOF_STATUS_PRIOR_VALID_MASK
+  );
+  event_check.loosen(32'h0, DOF_STATUS_BACK_BUSY_MASK);
+  event_check.counter(DOF_FRAMES_STARTED_OFFSET, 1, 2);
+  event_check.counter(DOF_FRAMES_REJECTED_OFFSET, 0, 0);
+  event_check.need_earlier = 1'b1;
+  front_wait_accept(stream, accepted);
+  event_check.first = accepted - 16;
+  event_check.last  = accepted + 12;
+  events_wait_stream();
+  front_wait_idle("after frame 1");
+
+  // rejected with the front end idle
+  front_set(DOF_FLOW_CFG_OFFSET, flow_cfg_value() & ~DOF_FLOW_CFG_LEVELS_MASK);
+  front_align();
+  queued = cycle;
+  rejected = front_queue_rejected(24, 64, 0);
+  event_check = front_add(
+      "start rejected with the prior flag set",
+      all,
+      front_status(
+          2, 0, 0, 0, 0, 0, 1
+      ) | DOF_STATUS_PRIOR_VALID_MASK,
+      front_status(
+          2, 0, 0, 0, 0, 0, 0, 1)
+  );
+  event_check.counter(DOF_FRAMES_REJECTED_OFFSET, 0, 1);
+  event_check.counter(DOF_FRAMES_STARTED_OFFSET, 2, 2);
+  event_check.need_earlier = 1'b1;
+  front_wait_accept(rejected, accepted);
+  event_check.first = queued;
+  event_check.last  = accepted + 56;
+  events_wait_stream();
+  front_set(DOF_FLOW_CFG_OFFSET, flow_cfg_value());
+  repeat (16) @(posedge clk);
+
+  front_end_pass();
+  check_counters_all(2, 1, 0, 0, 0, 1, 1, $sformatf("after prior pass %0d", pass));
+endtask
+
 // a memory-source frame in the source slot of its number, with SRC_BASE written between reads
 task automatic front_load(int case_frame, int number);
   addr_t base;
@@ -888,6 +965,7 @@ task automatic test_status_front();
       "take":   front_take(pass);
       "reject": front_reject(pass);
       "memory": front_memory(pass);
+      "prior":  front_prior(pass);
       default: begin
         fail($sformatf("status_front has no part %s", front_part));
         finish_test();
