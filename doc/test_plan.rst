@@ -237,8 +237,10 @@ only part of the row.
        held flow responses are let go, stream starts rejected for LEVELS 0
        with the front end idle and busy (beats one a cycle and with gaps), and
        memory-source STARTs idle, behind a busy front end, behind a pending
-       frame and rejected. Eight passes from reset, each with the reads one
-       cycle later
+       frame and rejected, the start beat that ends a drop, and with
+       PRIOR_ENABLE set an accepted start that sets the prior flag and a
+       rejected one that clears it. Eight passes from reset, each with the
+       reads one cycle later
      - Every read shows the state before or after each event, never a mix,
        and never the state before once a read has shown the state after. The
        fields of a start change in the read that first shows it counted,
@@ -248,8 +250,9 @@ only part of the row.
        gaps, because the interface does not say whether a gap inside a dropped
        line holds a discarded beat
      - top_status_front_take, top_status_front_reject,
-       top_status_front_memory and their param_width320_status_front_* forms,
-       all six failing on the present register file (dv/known_issues.txt)
+       top_status_front_memory, top_status_front_prior and their
+       param_width320_status_front_* forms. The take, reject and memory tests
+       fail (dv/known_issues.txt)
      -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after
