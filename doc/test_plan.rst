@@ -251,8 +251,7 @@ only part of the row.
        line holds a discarded beat
      - top_status_front_take, top_status_front_reject,
        top_status_front_memory, top_status_front_prior and their
-       param_width320_status_front_* forms. All but
-       param_width320_status_front_prior fail (dv/known_issues.txt)
+       param_width320_status_front_* forms
      -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after
