@@ -225,9 +225,8 @@ only part of the row.
      - Records change one cycle before their interrupt output rises, every
        STATUS read is a state of the scenario in order, and the fields of one
        event change in one read
-     - top_status_events_frames, param_width320_status_events_frames.
-       top_status_events_errors and param_width320_status_events_errors fail
-       (dv/known_issues.txt)
+     - top_status_events_frames, top_status_events_errors and their
+       param_width320_status_events_* forms
      -
    * - top_status_ref
      - STATUS read back to back around an ABORT (frame in the front end, in
@@ -248,6 +247,30 @@ only part of the row.
        no stream backpressure, so BP_CYCLES reads 0 before the fall as well
        and is checked only for staying 0
      - top_status_ref_* (6), param_width320_status_ref_* (6)
+     -
+   * - top_status_front
+     - STATUS read every fourth cycle, with FRAMES_STARTED and FRAMES_DROPPED
+       or FRAMES_REJECTED between, around stream starts on an idle engine and
+       behind a busy back end, a start that drops a pending frame, the take of
+       a pending frame when the back end ends on its own schedule and when
+       held flow responses are let go, stream starts rejected for LEVELS 0
+       with the front end idle and busy (beats one a cycle and with gaps), and
+       memory-source STARTs idle, behind a busy front end, behind a pending
+       frame and rejected, the start beat that ends a drop, and with
+       PRIOR_ENABLE set an accepted start that sets the prior flag and a
+       rejected one that clears it. Eight passes from reset, each with the
+       reads one cycle later
+     - Every read shows the state before or after each event, never a mix,
+       and never the state before once a read has shown the state after. The
+       fields of a start change in the read that first shows it counted,
+       START_HELD reads 1 until then, DROPPING rises with the rejected start
+       while its beats arrive one a cycle, and no read shows PENDING 1 with
+       BACK_BUSY 0. DROPPING is left free after a rejection whose beats have
+       gaps, because the interface does not say whether a gap inside a dropped
+       line holds a discarded beat
+     - top_status_front_take, top_status_front_reject,
+       top_status_front_memory, top_status_front_prior and their
+       param_width320_status_front_* forms
      -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after
@@ -1521,7 +1544,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        locked bursts, the RAM wrapper and its macro choice, the reset
        synchronizer at every phase of the pin edge (``dv/README.rst``)
    * - dof_csr
-     - csr_* (17 tests)
+     - csr_* (25 tests)
      - reset values and access types, W1C, frame-start copy and rejection,
        CFG_HOLD, row progress, frame-end records, error capture, commands,
        each reset around a frame start and a frame-end event, accesses in the
@@ -1530,7 +1553,14 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        configuration check and frame records. csr_status_events reads STATUS
        and the records around a start, a drop, a drain end, an error response,
        an ABORT write, a cut and a row, and every field of one event must
-       change in one read. csr_stats_across_reset lets
+       change in one read. csr_status_take, csr_status_abort,
+       csr_status_enable, csr_status_reject_drop, csr_status_reset,
+       csr_status_error, csr_status_late_record and csr_status_abort_error
+       hold STATUS and ROW_PROGRESS to the rules of Status (engine state) at
+       the take of a pending frame, an ABORT write, a CTRL write that clears
+       ENABLE, a rejected stream start, ``rst_n``, an error drain, a frame
+       recorded after its drain and an error response in the cycle of an
+       ABORT write. csr_stats_across_reset lets
        ``rst_n`` fall between the stage edge and the record edge of a
        statistics event, and every TILE_MEAN register must still hold the
        frame's tiles

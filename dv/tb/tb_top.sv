@@ -417,6 +417,7 @@ module tb;
   `include "tb_status_events.svh"
   `include "tb_drop_race.svh"
   `include "tb_status_ref.svh"
+  `include "tb_status_front.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -539,6 +540,7 @@ module tb;
       "status_events": test_status_events();
       "drop_race": test_drop_race();
       "status_ref": test_status_ref();
+      "status_front": test_status_front();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
