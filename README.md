@@ -213,9 +213,9 @@ dof_band, dof_grad and dof_pyr are repaired with a hold margin of 40 ps, which
 Cells count the standard cells after layout (hold buffers included, fill and
 tap cells not). Run time and peak memory cover synthesis and the flow
 together, and the peak is the largest resident set of one process. dof_csr
-and dof_sched were laid out on fdc2bae, whose RTL of every unit is that of
-main, and dof_ingest on 4351ca6, whose RTL of dof_ingest is that of main, each
-on three processors beside CI runs and the 1080p measurements. The rows of
+and dof_ingest were laid out on a380cff, each on two processors beside other
+jobs, and dof_sched on fdc2bae, whose RTL of dof_sched is that of main, on
+three processors beside CI runs and the 1080p measurements. The rows of
 3c226fd were laid out two at a time at a lower priority on six processors, and
 dof_grad again alone on a quiet machine with its final settings. The rows of
 dof_axi, dof_warp and dof_pyr come from earlier runs at three processors
@@ -224,8 +224,8 @@ is zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
-| dof_ingest | 4351ca6 | 4,033 | 4 | +71.9 / +185.0 | +25.3 / +9.4 | passed | 35 s | 0.42 GB |
-| dof_csr | fdc2bae | 40,121 | 0 | -233.2 (TNS -233.2) / -192.5 (TNS -192.5) | +37.3 / +0.3 | failed setup | 3 min | 0.72 GB |
+| dof_ingest | a380cff | 4,088 | 4 | +49.9 / +194.7 | +21.6 / +9.2 | passed | 42 s | 0.42 GB |
+| dof_csr | a380cff | 39,959 | 0 | -234.4 (TNS -234.4) / -190.8 (TNS -190.8) | +37.8 / -1.0 (TNS -1.9) | failed setup, and hold at BC | 1 min | 0.71 GB |
 | dof_sched | fdc2bae | 58,702 | 7 | -78.5 (TNS -78.5) / +360.0 | +37.7 / +6.1 | failed setup at WC | 2 min | 0.99 GB |
 | dof_solve | 3c226fd | 42,454 | 0 | +57.0 / +445.0 | +34.3 / +7.9 | passed | 2 min | 0.71 GB |
 | dof_post | 3c226fd | 66,302 | 8 | -212.4 (TNS -212.4) / -180.8 (TNS -180.8) | +40.9 / +6.4 | failed setup | 17 min | 1.11 GB |
@@ -235,7 +235,7 @@ is zero where it is not given.
 | dof_pyr | 45ff1f0 | 154,928 | 80 | -73.6 (TNS -5,760.2) / +342.6 | +96.1 / +23.7 | failed setup at WC, hold margin 40 ps | 10 min | 3.7 GB |
 | dof_grad | 3c226fd | 283,531 | 122 | -139.2 (TNS -14,123.2) / +290.3 | +80.7 / +8.2 | failed setup at WC, hold margin 40 ps, detailed routing without the timing model on one thread | 18 min | 3.97 GB |
 
-Six units miss setup. dof_csr and dof_post still have a path from an input to an output of the unit: in dof_csr from `apb_enable` to `cmd[0]` (-233.2 ps), because a command reaches the engine in the cycle of its APB access (`doc/architecture.rst`, Ports between units), and in dof_post from `frame_end` to `stats_valid` (-212.4 ps). The others miss on registered paths at WC only: dof_grad from the read pointer of its tensor FIFO to the output `tensor` (-139.2 ps), dof_sched from its record of aborted frames to `report_valid` (-78.5 ps), dof_band from a warp window request to the row address of a J bank (-38.7 ps), and dof_pyr, laid out before these changes, on outputs from registers (`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by 53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid` into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a clock tree insertion of 441 ps at WC that its outputs pay in full. dof_grad is routed in detail without the router's timing model and on one thread (`syn/pnr/config.mk`), which keeps its layout within 4 GB (4.36 GB with both), at a cost of about 3 ps of setup at WC on main's RTL.
+Six units miss setup. dof_csr and dof_post still have a path from an input to an output of the unit: in dof_csr from `engine_enable` to `cmd[0]` (-234.4 ps), because a command reaches the engine in the cycle of its APB access (`doc/architecture.rst`, Ports between units), and in dof_post from `frame_end` to `stats_valid` (-212.4 ps). The others miss on registered paths at WC only: dof_grad from the read pointer of its tensor FIFO to the output `tensor` (-139.2 ps), dof_sched from its record of aborted frames to `report_valid` (-78.5 ps), dof_band from a warp window request to the row address of a J bank (-38.7 ps), and dof_pyr, laid out before these changes, on outputs from registers (`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by 53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid` into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a clock tree insertion of 441 ps at WC that its outputs pay in full. dof_grad is routed in detail without the router's timing model and on one thread (`syn/pnr/config.mk`), which keeps its layout within 4 GB (4.36 GB with both), at a cost of about 3 ps of setup at WC on main's RTL. dof_csr also misses hold at BC by 1.0 ps (TNS -1.9 ps), at the hold margin of 10 ps, on the path from `front_copy[60]` to the output `cfg_front[60]`, which carries one hold buffer.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -268,8 +268,8 @@ memory are those of the check alone, as its report gives them.
 
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
-| dof_ingest | 4351ca6 | 143 | 80 | proved | 1 s | 3 s | 0.28 GB |
-| dof_csr | fdc2bae | 1,012 | 0 | proved | 8 s | 12 s | 0.98 GB |
+| dof_ingest | a380cff | 143 | 80 | proved | 1 s | 3 s | 0.28 GB |
+| dof_csr | a380cff | 1,012 | 0 | proved | 4 s | 9 s | 1.07 GB |
 | dof_sched | fdc2bae | 686 | 711 | proved | 24 s | 36 s | 1.84 GB |
 | dof_solve | 3c226fd | 73 | 0 | proved | 9 s | 26 s | 1.23 GB |
 | dof_post | 3c226fd | 2,282 | 659 | proved | 12 s | 35 s | 1.73 GB |
@@ -281,11 +281,12 @@ memory are those of the check alone, as its report gives them.
 
 ## Measured results
 
-Every figure below names the target that measured it. The `make synth`,
-`make gate-sim`, `make measure-1080p` and `make measure-1080p-prior` rows were
-measured on the RTL of fdc2bae, which is that of main. The store table below
-comes from the same run, and the per-unit synthesis rows from the commits that
-its text names. The accuracy rows without the prior map come from an earlier run of the
+Every figure below names the target that measured it. The `make synth` and
+`make gate-sim` rows were measured on the RTL of a380cff. The `make
+measure-1080p` and `make measure-1080p-prior` rows were measured on the RTL of
+fdc2bae, which differs from a380cff in dof_csr and dof_ingest only, and were
+not run again. The store table below comes from the `make synth` run, and the
+per-unit synthesis rows from the commits that its text names. The accuracy rows without the prior map come from an earlier run of the
 reference model, which is unchanged for frames with PRIOR_ENABLE clear. The
 run of two images of two frames at a fixed latency runs one image per
 simulator process (`measure_1080p_schedule_image0` and `_image1`), and
@@ -309,12 +310,12 @@ logs.
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of fdc2bae | 427,537 um2 (macros 345,705, cells 81,832), 105,912 flops, no latches, 408 macros, 1,029,120 bytes of macros, the estimate missing the clock by 0.9 ps (dof_warp adder tree, Known issues) | `make synth` |
+| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of a380cff | 427,594 um2 (macros 345,705, cells 81,889), 105,935 flops, no latches, 408 macros, 1,029,120 bytes of macros, the estimate meeting the clock by 1.0 ps | `make synth` |
 | SRAM macros of the default build | 408 (fakeram_256x128 x 117, fakeram_256x64 x 117, fakeram7_128x64 x 117, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,029,120 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
-| Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of fdc2bae | -0.9 ps at 1,739 ps (`u_warp.u_tree_y` level 3 to level 4 sum, RTL of dof_warp unchanged since the +0.6 ps of 3c226fd); worst path of each unit in the table below | `make synth` |
-| Worst setup slack before buffering, RTL of fdc2bae | -220.3 ps (`u_grad.u_column.s3_iy[1]` to `s4_enter_yy[26]`), 3,569 end points failing | `make synth` |
-| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of fdc2bae | 566,686 cells, 222,001 um2, the estimate meeting the clock by 29 ps | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main for every unit (commits in the unit table under Layout) | every net routed and no router DRC violation in every unit; dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_csr and dof_post miss setup at both corners on paths from an input to an output (-233.2 and -212.4 ps at WC); dof_grad, dof_pyr, dof_sched and dof_band miss setup at WC by 139.2, 73.6, 78.5 and 38.7 ps on registered paths (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of a380cff | +1.0 ps at 1,739 ps (`u_warp.meta[9][30]` to `u_warp.u_bilinear.bottom_product[215]`, RTL of dof_warp unchanged since fdc2bae, where the estimate missed by 0.9 ps on `u_warp.u_tree_y`); worst path of each unit in the table below | `make synth` |
+| Worst setup slack before buffering, RTL of a380cff | -233.3 ps (`u_grad.u_conf.s1_magnitude[26]` to `s2_high[143]`), 3,266 end points failing | `make synth` |
+| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of a380cff | 567,264 cells, 222,052 um2, the estimate meeting the clock by 1 ps | `make pnr-synth` (run by `make gate-sim`) |
+| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main for every unit (commits in the unit table under Layout) | every net routed and no router DRC violation in every unit; dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_csr and dof_post miss setup at both corners on paths from an input to an output (-234.4 and -212.4 ps at WC), and dof_csr misses hold at BC by 1.0 ps on two outputs; dof_grad, dof_pyr, dof_sched and dof_band miss setup at WC by 139.2, 73.6, 78.5 and 38.7 ps on registered paths (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
 | Equivalence of the routed unit netlists with their RTL | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, same netlist | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
@@ -439,9 +440,9 @@ of the store, and the fill is the data over the capacity.
 The layout estimate of a whole-design run names only the latest paths of the
 top module, so the worst path of each unit comes from a run of that unit alone
 at the default build (`make synth TOP=<unit>`). Its ports are timed against
-the port delays of `syn/dof.sdc`. dof_csr, dof_ingest and dof_sched ran on
-fdc2bae, whose RTL is that of main. dof_post and dof_band ran on d89a304,
-whose RTL of dof_post is that of main. The other units ran on 144714a. The RTL
+the port delays of `syn/dof.sdc`. dof_csr and dof_ingest ran on a380cff, and
+dof_sched on fdc2bae, whose RTL of dof_sched is that of main. dof_post and
+dof_band ran on d89a304, whose RTL of dof_post is that of main. The other units ran on 144714a. The RTL
 of dof_warp, dof_solve and dof_axi reads the same there as on main but for
 `dof_pkg`, which has gained the prior definitions, the configuration fields
 among them, since then, and dof_grad and dof_pyr have changed as well, so
@@ -454,8 +455,8 @@ that fails in its layout (see Layout).
 
 | Unit | Slack (ps) | From | To | Area (um2) | Flops |
 |---|---|---|---|---|---|
-| dof_ingest | +52.6 | `u_source.addr_low[0]` | `u_source.addr_low[31]` | 1,736 | 498 |
-| dof_csr | +4.4 | `ctrl[2]` | `candidate_taken_ok` | 4,161 | 7,138 |
+| dof_ingest | +4.4 | `drain` | `bp_saved[17]` | 1,736 | 498 |
+| dof_csr | +0.3 | `paddr[4]` | `prdata[2]` | 4,180 | 7,164 |
 | dof_sched | +1.6 | `u_issue.prepared[2]` | `u_coarse.guess_ready[3]` | 17,164 | 9,835 |
 | dof_solve | -1.5 | `u_bside.s5_b_bx[0]` | `u_bside.s6_nv[31]` | 4,599 | 7,159 |
 | dof_post | +36.1 | `u_median.out_valid` | `u_stats.row_sums[614]` | 17,878 | 10,540 |
