@@ -26,9 +26,10 @@ export MACRO_PLACE_HALO = 2 2
 export TNS_END_PERCENT = 100
 
 # Routing takes up to 19 ps at BC from a few hold paths into the write data of
-# the RAM banks of dof_band, dof_grad and dof_pyr, so these units are repaired
-# with a wider hold margin.
-HOLD_WIDE_UNITS = dof_band dof_grad dof_pyr
+# the RAM banks of dof_band, dof_grad and dof_pyr, and the outputs of dof_csr
+# missed hold at BC by 1 ps under the margin of 10 ps, so these units are
+# repaired with a wider hold margin.
+HOLD_WIDE_UNITS = dof_band dof_csr dof_grad dof_pyr
 export HOLD_SLACK_MARGIN ?= $(if $(filter $(HOLD_WIDE_UNITS),$(DESIGN_NAME)),40,10)
 
 # hooks
