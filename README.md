@@ -206,9 +206,10 @@ constraints hold no other exception.
 Each row is one run of `make pnr PNR_TOP=<unit>` from the same settings, and
 the RTL column gives the commit that the unit was synthesized from. The files
 of every unit, the common blocks and `dof_pkg` are the same at that commit as
-on main, and so are the constraints and `syn/pnr/config.mk` (`git diff`).
-dof_band, dof_csr, dof_grad and dof_pyr are repaired with a hold margin of 40
-ps, which `syn/pnr/config.mk` sets for these four units.
+on main, and so are the constraints and `syn/pnr/config.mk` (`git diff`), but
+for the hold margin of dof_csr, which was laid out with the margin of 40 ps
+that `syn/pnr/config.mk` now sets. dof_band, dof_csr, dof_grad and dof_pyr are
+repaired with that margin.
 
 Cells count the standard cells after layout (hold buffers included, fill and
 tap cells not). Run time and peak memory cover synthesis and the flow
