@@ -482,7 +482,7 @@ there. Beyond the failing tests:
 - On 60 px per frame at 960x540, L=3, W=7, K=1 (a level-2 motion of 15 px), the motion is not tracked after 19 frames (28.6 degrees with the map), and from frame 5 on fewer than 95 % of the fixed-point vectors lie within 1/8 px of the float64 model (80.6 % at the lowest), while the mean angular error stays within 0.03 degrees of it (`make accuracy-prior`).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Two attempts were made at the layout.
-- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), six of the ten units miss setup. The handshakes between units were registered on one side for these budgets, and dof_ingest and dof_solve now pass, but two paths from an input to an output remain: in dof_csr from `engine_enable` to `cmd[0]` (-231.8 ps at WC, -191.7 at BC), because a command reaches the engine in the cycle of its APB access, and in dof_post from `frame_end` to `stats_valid` (-212.4 ps at WC, -180.8 at BC), which would move the statistics event a cycle after LAST_FRAME if registered. dof_grad (-139.2 ps, the read pointer of its tensor FIFO to the output `tensor`), dof_sched (-76.5 ps, the queue head to `report_valid`), dof_pyr (-73.6 ps, registered ports with a clock tree insertion of 441 ps) and dof_band (-38.7 ps, a warp window request to a J bank address) miss at WC only, on registered paths. This is the fourth layout of these units. Until these paths close, only synthesis of the whole design (`make synth`) times the paths between units, and the budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks.
+- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), six of the ten units miss setup. The handshakes between units were registered on one side for these budgets, and dof_ingest and dof_solve now pass, but two paths from an input to an output remain: in dof_csr from `engine_enable` to `cmd[0]` (-234.4 ps at WC, -190.7 at BC), because a command reaches the engine in the cycle of its APB access, and in dof_post from `frame_end` to `stats_valid` (-212.4 ps at WC, -180.8 at BC), which would move the statistics event a cycle after LAST_FRAME if registered. dof_grad (-139.2 ps, the read pointer of its tensor FIFO to the output `tensor`), dof_sched (-76.5 ps, the queue head to `report_valid`), dof_pyr (-73.6 ps, registered ports with a clock tree insertion of 441 ps) and dof_band (-38.7 ps, a warp window request to a J bank address) miss at WC only, on registered paths. This is the fourth layout of these units. Until these paths close, only synthesis of the whole design (`make synth`) times the paths between units, and the budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks.
 - dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps in earlier layouts). dof_csr meets it at BC only with the same margin, because routing otherwise takes its outputs 1.0 ps short (a380cff). The margin added 40,496 cells to dof_grad in its earlier layouts, 21,507 cells to dof_pyr and 11,980 cells to dof_csr. The layout of dof_grad peaks at 3.97 GB only because its detailed routing runs without the router's timing model and on one thread, and its equivalence check at 3.56 GB only under a memory budget of 3.7 GB that drops the stage guide, so both are within 0.5 GB of the 4 GB allowed for a build, and a check under that budget on a busy machine can end without an answer. Both run outside CI.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
