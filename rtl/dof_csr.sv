@@ -876,43 +876,18 @@ module dof_csr
   logic drain_waiting;
   logic drain_hidden;
 
-  // Frames that the drain aborted can be recorded after it ends. Every
-  // accepted frame gets one record, in the order of the starts, so the drain
-  // is shown until the frames unrecorded in its last cycle have their records.
-  localparam int unsigned OWED_W = 3;
-
-  logic [OWED_W-1:0] unrecorded;
-  logic [OWED_W-1:0] unrecorded_next;
-  logic [OWED_W-1:0] drain_owed;
-  logic              records_due;
-
-  always_comb begin
-    unrecorded_next = unrecorded;
-    if (start_accept && unrecorded != '1) unrecorded_next = unrecorded_next + 1'b1;
-    if (record_valid && unrecorded_next != '0) unrecorded_next = unrecorded_next - 1'b1;
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       draining_seen <= 1'b0;
       drain_waiting <= 1'b0;
-      unrecorded    <= '0;
-      drain_owed    <= '0;
     end else begin
       draining_seen <= draining;
       drain_waiting <= drain_rise && !axi_error_valid;
-      unrecorded    <= unrecorded_next;
-      if (draining) begin
-        drain_owed <= unrecorded_next;
-      end else if (record_valid && drain_owed != '0) begin
-        drain_owed <= drain_owed - 1'b1;
-      end
     end
   end
 
   assign drain_rise   = draining && !draining_seen && !abort_command && !abort_seen;
   assign drain_hidden = draining && (drain_rise || drain_waiting);
-  assign records_due  = !draining && drain_owed != '0;
   assign status_hold  = answer_late || draining && drain_waiting;
 
   // The scheduler clears both flags one cycle after ENABLE falls. ENABLE of
@@ -937,7 +912,7 @@ module dof_csr
     end else begin
       status.truncating <= truncating;
       status.back_busy <= back_busy;
-      status.draining <= draining && !drain_hidden || abort_count != '0 || records_due;
+      status.draining <= draining && !drain_hidden || abort_count != '0;
       status.line_cycles <= line_cycles;
       status.bp_cycles <= bp_cycles;
       status.dropping <= dropping;
@@ -1264,9 +1239,6 @@ module dof_csr
   a_drain_hidden_two_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) drain_hidden ##1 drain_hidden |=> !drain_hidden);
 
-  a_drain_shown_for_records :
-  assert property (@(posedge clk) disable iff (!rst_n) records_due |=> status.draining);
-
   a_drain_shown_without_gap :
   assert property (@(posedge clk) disable iff (!link_rst_n)
       draining_shown && draining |=> draining_shown);
@@ -1274,7 +1246,7 @@ module dof_csr
   a_drain_ends_recorded :
   assert property (@(posedge clk) disable iff (!rst_n) $fell(
       status.draining
-  ) |-> abort_count == '0 && drain_owed == '0);
+  ) |-> abort_count == '0);
 
   a_copy_reset :
   assert property (@(posedge clk) !rst_n |-> status == '0);
