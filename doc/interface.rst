@@ -547,9 +547,7 @@ before it show the state before the event. In particular:
      - 6
      - DRAINING
      - After an abort or AXI error, outstanding AXI transactions are
-       draining, or frames that were accepted before the end of the drain
-       are not yet all recorded. DRAINING falls in the read that shows the
-       last of these records.
+       draining, or frames that the drain aborted are not yet all recorded.
    * - STATUS
      - 7
      - DROPPING
