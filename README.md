@@ -282,10 +282,10 @@ memory are those of the check alone, as its report gives them.
 ## Measured results
 
 Every figure below names the target that measured it. The `make synth` and
-`make gate-sim` rows were measured on the RTL of a380cff. The `make
-measure-1080p` and `make measure-1080p-prior` rows were measured on the RTL of
-fdc2bae, which differs from a380cff in dof_csr and dof_ingest only, and were
-not run again. The store table below comes from the `make synth` run, and the
+`make gate-sim` rows were measured on the RTL of 872090c, which is that of
+main. The `make measure-1080p` and `make measure-1080p-prior` rows were
+measured on the RTL of fdc2bae, which differs from main in dof_csr and
+dof_ingest only, and were not run again. The store table below comes from the `make synth` run, and the
 per-unit synthesis rows from the commits that its text names. The accuracy rows without the prior map come from an earlier run of the
 reference model, which is unchanged for frames with PRIOR_ENABLE clear. The
 run of two images of two frames at a fixed latency runs one image per
@@ -310,11 +310,11 @@ logs.
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of a380cff | 427,594 um2 (macros 345,705, cells 81,889), 105,935 flops, no latches, 408 macros, 1,029,120 bytes of macros, the estimate meeting the clock by 1.0 ps | `make synth` |
+| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 872090c | 427,787 um2 (macros 345,705, cells 82,081), 105,930 flops, no latches, 408 macros, 1,029,120 bytes of macros, the estimate meeting the clock by 3.1 ps | `make synth` |
 | SRAM macros of the default build | 408 (fakeram_256x128 x 117, fakeram_256x64 x 117, fakeram7_128x64 x 117, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,029,120 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
-| Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of a380cff | +1.0 ps at 1,739 ps (`u_warp.meta[9][30]` to `u_warp.u_bilinear.bottom_product[215]`, RTL of dof_warp unchanged since fdc2bae, where the estimate missed by 0.9 ps on `u_warp.u_tree_y`); worst path of each unit in the table below | `make synth` |
-| Worst setup slack before buffering, RTL of a380cff | -233.3 ps (`u_grad.u_conf.s1_magnitude[26]` to `s2_high[143]`), 3,266 end points failing | `make synth` |
-| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of a380cff | 567,264 cells, 222,052 um2, the estimate meeting the clock by 1 ps | `make pnr-synth` (run by `make gate-sim`) |
+| Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of 872090c | +3.1 ps at 1,739 ps (`u_warp.meta[7][36]` to `u_warp.u_bilinear.right_product[233]`, RTL of dof_warp unchanged since fdc2bae, where the estimate missed by 0.9 ps on `u_warp.u_tree_y`); worst path of each unit in the table below | `make synth` |
+| Worst setup slack before buffering, RTL of 872090c | -241.4 ps (`u_warp.temporal[324]` to `high_partial_y[473]`), 2,374 end points failing | `make synth` |
+| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 872090c | 569,095 cells, 222,190 um2, the estimate meeting the clock by 32 ps | `make pnr-synth` (run by `make gate-sim`) |
 | Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main for every unit (commits in the unit table under Layout) | every net routed and no router DRC violation in every unit; dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_csr and dof_post miss setup at both corners on paths from an input to an output (-230.9 and -212.4 ps at WC); dof_grad, dof_pyr, dof_sched and dof_band miss setup at WC by 139.2, 73.6, 78.5 and 38.7 ps on registered paths (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
 | Equivalence of the routed unit netlists with their RTL | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, same netlist | every control output known from reset | `make gate-sim` (`gate-reset`) |
@@ -440,7 +440,8 @@ of the store, and the fill is the data over the capacity.
 The layout estimate of a whole-design run names only the latest paths of the
 top module, so the worst path of each unit comes from a run of that unit alone
 at the default build (`make synth TOP=<unit>`). Its ports are timed against
-the port delays of `syn/dof.sdc`. dof_csr and dof_ingest ran on a380cff, and
+the port delays of `syn/dof.sdc`. dof_csr ran on 872090c, dof_ingest on
+a380cff, whose RTL of dof_ingest is that of main, and
 dof_sched on fdc2bae, whose RTL of dof_sched is that of main. dof_post and
 dof_band ran on d89a304, whose RTL of dof_post is that of main. The other units ran on 144714a. The RTL
 of dof_warp, dof_solve and dof_axi reads the same there as on main but for
@@ -456,7 +457,7 @@ that fails in its layout (see Layout).
 | Unit | Slack (ps) | From | To | Area (um2) | Flops |
 |---|---|---|---|---|---|
 | dof_ingest | +4.4 | `drain` | `bp_saved[17]` | 1,736 | 498 |
-| dof_csr | +0.3 | `paddr[4]` | `prdata[2]` | 4,180 | 7,164 |
+| dof_csr | +2.9 | `paddr[5]` | `prdata[16]` | 4,181 | 7,158 |
 | dof_sched | +1.6 | `u_issue.prepared[2]` | `u_coarse.guess_ready[3]` | 17,164 | 9,835 |
 | dof_solve | -1.5 | `u_bside.s5_b_bx[0]` | `u_bside.s6_nv[31]` | 4,599 | 7,159 |
 | dof_post | +36.1 | `u_median.out_valid` | `u_stats.row_sums[614]` | 17,878 | 10,540 |
