@@ -138,36 +138,30 @@ only in their own step and in the total, and `.ci/run` adds its own total and
 the number of processors it was given.
 
 Two runs of `.ci/run` were made on clean clones with an empty HOME on this
-machine (8 processors, 23 GB), side by side. The 2-processor run was held to
-processors 0 and 1 (`taskset -c 0,1`), every other process of the machine kept
-off them, and took its job count from them. It ran on fdc2bae, which has the
-RTL of main and every test of main but `top_drop_race` and
-`param_width320_drop_race`, and which lists neither the two failures of
-`top_status_events_errors` and `param_width320_status_events_errors` (listed
-since in ee59d13) nor the change of `top_stats_keep_23x13_l3`, whose ABORT
-came after the last flow write response of its frame on that RTL and which
-aborts at eight rows instead of nine since 5c85cc4. The 6-processor run was
-held to processors 2 to 7, beside the 2-processor run's end and the layout and
-synthesis runs, on 5c85cc4, whose code and tests are those of main. The
-2-processor run on 0290f0d took 104 min 13 s on the machine of that time,
-which was not measured again here, so the difference is not a measure of the
-code alone.
+machine (8 processors, 23 GB). The 2-processor run was held to processors 0
+and 1 (`taskset -c 0,1`), every other process of the machine kept off them,
+and took its job count from them. It ran on 85f1039, whose tests are those of
+main and whose dof_csr still held DRAINING until the records of frames aborted
+after a drain. That failed `top_abort_sweep_before`, and 872090c took the hold
+out again and listed the tests of that rule. The 6-processor run was held to
+processors 2 to 7, beside the 2-processor run's end, layouts and synthesis, on
+51cc9d4, whose code and tests are those of main.
 
 | Run | lint | elab | mutants | test | coverage | formal | Whole run | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
-| 2 processors, fdc2bae | 44 s | 1 s | 2 min 35 s | 55 min 16 s | 1 min 10 s | 43 min 30 s | 59 min 46 s | 118.4 min | 1.83 GB |
-| 6 processors, 5c85cc4 | 19 s | 0 s | 1 min 7 s | 16 min 58 s | 38 s | 14 min 27 s | 19 min 2 s | 111.7 min | 1.83 GB |
+| 2 processors, 85f1039 | 51 s | 0 s | 2 min 23 s | 66 min 56 s | 1 min 35 s | 51 min 35 s | 71 min 45 s | 142.2 min | 2.21 GB |
+| 6 processors, 51cc9d4 | 24 s | 1 s | 58 s | 21 min 8 s | 46 s | 25 min 2 s | 25 min 2 s | 132.8 min | 2.21 GB |
 
 The formal column is the wall-clock time of the proofs, which run beside the
 other steps from the start. The peak is the largest resident set of one
 process, as the time command reports it for the run.
 
-| Step | 2 processors, fdc2bae | 6 processors, 5c85cc4 |
+| Step | 2 processors, 85f1039 | 6 processors, 51cc9d4 |
 |---|---|---|
 | `make lint`, `make elab` | 8 builds clean, rtl/ formatted; elaboration clean | 8 builds clean, rtl/ formatted; elaboration clean |
 | `make mutants-ci` | 32 killed, 2 proved equivalent, 1 waived, of 35 | 32 killed, 2 proved equivalent, 1 waived, of 35 |
-| `make test` | 797 passed, 3 failed (the two `status_events_errors` runs, listed since, and `top_stats_keep_23x13_l3`, changed since), 6 known failures | 800 passed, 0 failed, 8 known failures |
-| `make coverage` | 693 runs merged, 99.1 % of lines, 99.1 % of branches | 695 runs merged, 99.1 % of lines, 99.1 % of branches |
+| `make test` | 830 passed, 1 failed (`top_abort_sweep_before`, mended since), 6 known failures | 824 passed, 0 failed, 13 known failures |
+| `make coverage` | 713 runs merged, 99.1 % of lines, 99.1 % of branches | 710 runs merged, 99.1 % of lines, 99.1 % of branches |
 | `make formal-ci` | 49 tasks PASS | 49 tasks PASS |
 
 ### Layout
