@@ -313,10 +313,10 @@ logs.
 | Equivalence of the routed unit netlists with their RTL | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, same netlist | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
-| Proofs, `make formal-ci`, `.ci/run` on fdc2bae and 5c85cc4 (2 and 6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal` | `make formal-ci` |
-| Deliberate test bugs, `.ci/run` on fdc2bae and 5c85cc4 (2 and 6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 | `make mutants-ci` |
-| Registered tests, `.ci/run` on 5c85cc4 (6 processors) | 800 runs passed, 0 failed, 8 runs of tests known to fail (`dv/known_issues.txt`) | `make test` |
-| Line and branch coverage of `rtl/`, `.ci/run` on 5c85cc4, 695 unit and top-level runs under Verilator | 99.1 % of lines, 99.1 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+| Proofs, `make formal-ci`, `.ci/run` on 85f1039 and 51cc9d4 (2 and 6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal` | `make formal-ci` |
+| Deliberate test bugs, `.ci/run` on 85f1039 and 51cc9d4 (2 and 6 processors) | 32 killed, 2 proved equivalent, 1 waived, of 35 | `make mutants-ci` |
+| Registered tests, `.ci/run` on 51cc9d4 (6 processors) | 824 runs passed, 0 failed, 13 runs of tests known to fail (`dv/known_issues.txt`) | `make test` |
+| Line and branch coverage of `rtl/`, `.ci/run` on 51cc9d4, 710 unit and top-level runs under Verilator | 99.1 % of lines, 99.1 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
 | Prior flow in the models, 1920x1080, L=4, W=11, K=1, 60 px per frame, frames 2 to 20 with the map | within 0.002 degrees of float64 in every frame; 91.3 % to 94.2 % within 1/8 px in frames 3 to 7 (limit 95 %), 95.0 % to 99.7 % in the others; against the known motion 35.3 degrees in frame 2 falling below 1 degree from frame 10, 50 to 53 degrees without the map | `make accuracy-prior-1080p` (stopped after frame 20) |
 | Three 1920x1080 frames with PRIOR_ENABLE set, the third using the map, DRAM latency random from 20 to 1,150 cycles, RTL of fdc2bae | 0 backpressure cycles in every frame, worst row latency 71.71, 71.68 and 71.70 line periods (target 96), every flow word, prior word and pyramid equal to the model, 135 prior rows read in frame 2 | `make measure-1080p-prior` (`measure_1080p_prior_random`) |
 | Row completion cycles of two images with PRIOR_ENABLE set at a fixed DRAM latency, RTL of fdc2bae | equal for every row (3,240 over three frames), 0 backpressure cycles, worst row latency 71.49 line periods in each frame | `make measure-1080p-prior` |
