@@ -499,7 +499,7 @@ before it show the state before the event. In particular:
   in the read in which ROW_PROGRESS first shows the new frame with 0 rows.
   A pending frame that a stream start drops as the back end becomes free
   reads as pending, with BACK_BUSY 1, until the read that shows the drop.
-- The first read that completes after an ABORT write shows DRAINING 1,
+- A read that follows an ABORT write back to back shows DRAINING 1,
   REF_VALID 0 and PRIOR_VALID 0. It shows START_HELD 0 unless the same
   access wrote START or a START taken before the ABORT is not yet counted.
 - A drain that an AXI error response starts shows DRAINING 1, REF_VALID 0
@@ -547,7 +547,9 @@ before it show the state before the event. In particular:
      - 6
      - DRAINING
      - After an abort or AXI error, outstanding AXI transactions are
-       draining, or frames that the drain aborted are not yet all recorded.
+       draining, or frames that ended aborted during the drain are not yet
+       all recorded. A frame that the back end still holds when the drain
+       ends is recorded after DRAINING falls, while BUSY is still 1.
    * - STATUS
      - 7
      - DROPPING
@@ -1097,9 +1099,10 @@ aborted. Its outcome is recorded in LAST_FRAME and in one outcome counter. For
 complete, truncated and no-reference frames the statistics are then replaced
 and INT_STATUS.FRAME is set, in the same cycle, no later than 8,192 cycles
 after the last write response. For an aborted frame INT_STATUS.FRAME is set
-when the drain ends, and frames aborted together are recorded one per cycle in
-the order of their numbers, so LAST_FRAME ends with the newest. A frame that
-ends complete during the drain is recorded before them. A back-end
+when the drain ends, or, for a frame that the back end still holds then, once
+the back end has discarded it. Frames aborted together are recorded one per
+cycle in the order of their numbers, so LAST_FRAME ends with the newest. A
+frame that ends complete during the drain is recorded before them. A back-end
 frame that is still waiting for the end of its interrupted input row when the
 drain ends is recorded when that row has ended, and the frames behind it
 follow. A dropped frame is recorded in the cycle in which it is dropped, unless
@@ -1459,7 +1462,8 @@ reset. Every record (INT_STATUS, the counters, LAST_FRAME, error capture and
 the statistics) changes one cycle after the engine's event, from that stage.
 The records of a frame start (FRAMES_STARTED, FRAMES_REJECTED, a frame dropped
 at that start, INT_STATUS.INVALID_CONFIG and DROPPED) change one cycle later
-still, with the STATUS fields of the start.
+still, with the STATUS fields of the start. A dropped frame whose record meets
+the back end's frame end is recorded one cycle after them (Frame end).
 An event in the cycle in which ``rst_n`` falls is either recorded or lost.
 When it is recorded, each counter and status bit takes it exactly once, but a
 frame number, error address or statistics word recorded with it may hold zeros
