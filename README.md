@@ -476,12 +476,12 @@ there. Beyond the failing tests:
 - On 60 px per frame at 960x540, L=3, W=7, K=1 (a level-2 motion of 15 px), the motion is not tracked after 19 frames (28.6 degrees with the map), and from frame 5 on fewer than 95 % of the fixed-point vectors lie within 1/8 px of the float64 model (80.6 % at the lowest), while the mean angular error stays within 0.03 degrees of it (`make accuracy-prior`).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Two attempts were made at the layout.
-- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), six of the ten units miss setup. The handshakes between units were registered on one side for these budgets, and dof_ingest and dof_solve now pass, but two paths from an input to an output remain: in dof_csr from `engine_enable` to `cmd[0]` (-230.9 ps at WC, -191.3 at BC), because a command reaches the engine in the cycle of its APB access, and in dof_post from `frame_end` to `stats_valid` (-212.4 ps at WC, -180.8 at BC), which would move the statistics event a cycle after LAST_FRAME if registered. dof_grad (-139.2 ps, the read pointer of its tensor FIFO to the output `tensor`), dof_sched (-76.5 ps, the queue head to `report_valid`), dof_pyr (-73.6 ps, registered ports with a clock tree insertion of 441 ps) and dof_band (-38.7 ps, a warp window request to a J bank address) miss at WC only, on registered paths. This is the fourth layout of these units. Until these paths close, only synthesis of the whole design (`make synth`) times the paths between units, and the budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks.
+- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), six of the ten units miss setup. The handshakes between units were registered on one side for these budgets, and dof_ingest and dof_solve now pass, but two paths from an input to an output remain: in dof_csr from `engine_enable` to `cmd[0]` (-230.9 ps at WC, -191.3 at BC), because a command reaches the engine in the cycle of its APB access, and in dof_post from `frame_end` to `stats_valid` (-212.4 ps at WC, -180.8 at BC), which would move the statistics event a cycle after LAST_FRAME if registered. dof_grad (-139.2 ps, the read pointer of its tensor FIFO to the output `tensor`), dof_sched (-78.5 ps, its record of aborted frames to `report_valid`), dof_pyr (-73.6 ps, registered ports with a clock tree insertion of 441 ps) and dof_band (-38.7 ps, a warp window request to a J bank address) miss at WC only, on registered paths. Until these paths close, only synthesis of the whole design (`make synth`) times the paths between units, and the budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks.
 - dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps in earlier layouts). dof_csr meets it at BC only with the same margin, because routing otherwise takes its outputs 1.0 ps short (a380cff). The margin added 40,496 cells to dof_grad in its earlier layouts, 21,507 cells to dof_pyr and 11,980 cells to dof_csr. The layout of dof_grad peaks at 3.97 GB only because its detailed routing runs without the router's timing model and on one thread, and its equivalence check at 3.56 GB only under a memory budget of 3.7 GB that drops the stage guide, so both are within 0.5 GB of the 4 GB allowed for a build, and a check under that budget on a busy machine can end without an answer. Both run outside CI.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames keep pace with the stream only where the 16 line periods of vertical blanking absorb the idle slots of each frame, and `doc/interface.rst` (Schedule rate) states that narrow frames can take more cycles per line than LINE_CYCLES. With the issue queue of eight groups, early rows and the statistics passed on 20 cycles after the last word, 17x96 and 32x96 frames at L=4, W=11, K=1 in the default build see no backpressure and keep their worst row latency (82.89 and 81.64, 76.83 and 76.32 line periods in frames 1 and 2, `top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`, `.ci/run` on 0290f0d), and so do 24, 32, 48 and 100 pixels wide in the MAX_WIDTH 320 build (`param_width320_rate_rule_*`). At 17 pixels wide a frame takes the back end within about 0.5 % of the time between frame starts, and in the MAX_WIDTH 320 build the worst row latency grows by about one line period a frame (84.49 to 85.38 line periods in `param_width320_stream_rate_17x96`, 6,145 to 6,303 cycles between frames 4 and 5 in `param_width320_rate_rule_17x96_l4`, both listed), with no backpressure yet. Taller narrow frames fall behind inside the frame: at LINE_CYCLES plus 1 % a 17x400 frame runs at about 86 cycles per input line against 71 and a 24x300 frame at about 113 against 98 (measured in the simulator on 5e41ec4, from cases generated outside the repository, so no committed test covers them), and at one and two levels 16x48 (W=5) and 17x48 (W=11) frames complete a level-0 row every 41 to 46 and 87 to 90 cycles against LINE_CYCLES of 33 and 66 (`param_levels2_rate_rule_16x48_l1_w5`, `param_levels2_rate_rule_17x48_l2`, listed). Most of the idle slots are early rows that wait at the head of the issue queue for their coarse rows to complete, and at one level rows also wait for the two flow row buffers. Four attempts were made. The fourth removed the statistics wait and most of the per-group wait, and eight coarse rows per level and lower keys for coarse rows were tried and not kept. A LINE_CYCLES that bounds these costs was not derived. The 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
-- The registered handshakes between units move some internal cycles, and the register file holds its copy of the engine's state so that a read shows each engine event whole (`doc/interface.rst`, Status (engine state)), as the `top_status_front_*`, `top_status_ref_*`, `top_status_events_*` and `csr_status_*` tests check. After the drain of an ABORT or an AXI error, a frame that the drain aborted can be recorded after the AXI master's drain has ended, and DRAINING then reads 0 before FRAMES_ABORTED counts it, against the DRAINING row of `doc/interface.rst` (`top_status_ref_abort`, `_abort_prior`, `_error_prior`, their `param_width320_` forms and `csr_status_late_record`, listed). Holding DRAINING until that record was tried and not kept, because the stream port takes the next frame as soon as the AXI drain has ended, so DRAINING then read 1 while a new frame started (`top_abort_sweep_before`). Recording those frames within the drain was not attempted. Some related reads are still out of step, found by reading the RTL or by probing it in simulation, and not covered by a test. A stream start that ends a drop clears DROPPING about four reads before FRAMES_STARTED counts it, and the interface ties DROPPING to the count of rejected starts only. When a start drops a pending frame in the cycle before the back end's frame ends, FRAMES_DROPPED, INT_STATUS.DROPPED and LAST_FRAME show the drop one read after FRAMES_STARTED and the start's STATUS fields, against `doc/interface.rst` (Crossings between the two domains). After an ABORT with input held, DROPPING rises only after the padding of the interrupted row. A start beat accepted up to two cycles before an ABORT write is counted in a read later than the first one that shows the ABORT. The start beat of a rejected stream start is counted in STRAY_PIXELS one read (MAX_WIDTH 320) or two reads (default build) after FRAMES_REJECTED. If a drain starts in the idle cycle before the back end takes a pending frame, ROW_PROGRESS can show the pending frame with 0 rows for one read and then the old frame again. The back end takes no frame in the cycle of a stream start request, so that a frame pending at the start beat is dropped at the accept, two cycles later. A start in the cycle before `presetn` falls is accepted one cycle into that reset, with the registers it found. Several status assertions of dof_csr restate its RTL, and none checks that its count of frames not yet recorded, which keeps DRAINING up after a drain, stays below its limit of 7. The top-level cover of the drain follows STATUS.DRAINING as read, which shows an error drain only with the error's records. Faults planted by hand in copies of dof_csr and run against the status tests in the simulator showed two gaps: a DROPPING held one cycle longer at every frame-start answer is caught by no test, and a take that is held by a start request but not by its accept is caught only by the csr unit tests, not at the top level.
+- The registered handshakes between units move some internal cycles, and the register file holds its copy of the engine's state so that a read shows each engine event whole (`doc/interface.rst`, Status (engine state)), as the `top_status_front_*`, `top_status_ref_*`, `top_status_events_*` and `csr_status_*` tests check. Some related reads are still out of step, found by reading the RTL or by probing it in simulation, and not covered by a test. A stream start that ends a drop clears DROPPING about four reads before FRAMES_STARTED counts it, and the interface ties DROPPING to the count of rejected starts only. After an ABORT with input held, DROPPING rises only after the padding of the interrupted row. A start beat accepted up to two cycles before an ABORT write is counted in a read later than the first one that shows the ABORT. The start beat of a rejected stream start is counted in STRAY_PIXELS one read (MAX_WIDTH 320) or two reads (default build) after FRAMES_REJECTED. If a drain starts in the idle cycle before the back end takes a pending frame, ROW_PROGRESS can show the pending frame with 0 rows for one read and then the old frame again. The back end takes no frame in the cycle of a stream start request, so that a frame pending at the start beat is dropped at the accept, two cycles later. A start in the cycle before `presetn` falls is accepted one cycle into that reset, with the registers it found. Several status assertions of dof_csr restate its RTL, and none checks that its count of frames not yet recorded, which keeps DRAINING up after a drain, stays below its limit of 7. The top-level cover of the drain follows STATUS.DRAINING as read, which shows an error drain only with the error's records. Faults planted by hand in copies of dof_csr and run against the status tests in the simulator showed two gaps: a DROPPING held one cycle longer at every frame-start answer is caught by no test, and a take that is held by a start request but not by its accept is caught only by the csr unit tests, not at the top level.
 - An ABORT reaches dof_ingest's state machine one cycle after its write, while the stream port drops a start beat accepted in the write cycle itself. A beat that is at the head of the input line buffer in the write cycle is still handled as before the abort, so a start beat accepted one cycle before the write can cut the frame in flight (INT_STATUS.TRUNCATED) in the MAX_WIDTH 320 build, whose buffer is of flops, where the deeper buffer of the other builds still holds it and drops it as stray. Both follow `doc/interface.rst` (Commands, beats still in the input buffer), and `top_abort_beat_*` and `param_width320_abort_beat_*` accept either. A start beat that has been taken as a frame start when the ABORT arrives counts that frame as started and aborted, and its pixels, start beat included, as stray.
 - The statistics are passed on within 20 cycles of the frame's last word because words reach `dof_post_stats` at least two cycles apart and a tile row ends at least 17 cycles after the one before it in every accepted geometry (`doc/architecture.rst`, Statistics). No assertion checks the two-cycle spacing at its input.
 - The concurrent form `a_group_gap` allows a queued group 48 plus 40 cycles, the 40 for an early row that waits for the last update of its coarse rows. The 40 is derived from the loop latency, not proved, and the row bound's composition in `formal/` does not count that wait.
