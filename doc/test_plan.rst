@@ -235,12 +235,16 @@ only part of the row.
        ``rst_n`` (mid-frame and in a drain), each event at every offset of the
        read round, with and without the prior map in use
      - The first STATUS read after an ABORT write shows START_HELD,
-       REF_VALID and PRIOR_VALID 0 and DRAINING 1, and earlier reads the
-       state before. After an error response the first read that shows any
-       of these does so for all, within 16 cycles (a testbench bound), and
-       AXI_ERR_INFO.VALID and INT_STATUS.AXI_ERROR change in that read. The
-       read that ends a drain in STATUS and the one that counts its last frame
-       in FRAMES_ABORTED agree. No read after the CTRL write that clears
+       REF_VALID and PRIOR_VALID 0, and DRAINING 1 if it follows the write
+       back to back, and earlier reads the state before. After an error
+       response the first STATUS read that shows any of these shows REF_VALID
+       and PRIOR_VALID 0 within 16 cycles (a testbench bound), and DRAINING 1
+       unless an AXI_ERR_INFO or INT_STATUS read before it showed the error.
+       AXI_ERR_INFO.VALID and INT_STATUS.AXI_ERROR change in that read. From
+       the first STATUS read with DRAINING 0, FRAMES_ABORTED counts every
+       aborted frame but at most one, and that one is counted before the
+       first STATUS read with BUSY 0. No STATUS read after FRAMES_ABORTED
+       counts them all shows DRAINING. No read after the CTRL write that clears
        ENABLE shows either flag. Both flags read 0 from the read that shows
        INT_STATUS.TRUNCATED. Every read after ``rst_n`` falls shows STATUS,
        LINE_CYCLES and BP_CYCLES at 0. The 16x8 frames of the reset test meet

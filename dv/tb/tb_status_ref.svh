@@ -266,13 +266,15 @@ endfunction
 
 // Every STATUS read from ready up to the event shows the earlier state. The first read after
 // it that shows any field of the event changed shows every field of the later state, and comes
-// within the limit, or with first_read set, is the first read after the event. Returns the cycle
-// of that read, or 0.
+// within the limit, or with first_read set, is the first read after the event. A read that
+// shows the event after whole_until may also show the drain already ended, so its DRAINING is
+// left to flags_check_drain_end. Returns the cycle of that read, or 0.
 function automatic longint unsigned flags_check_event(
     string name, longint unsigned ready, longint unsigned event_cycle, logic [31:0] fields,
-    logic [31:0] earlier, logic [31:0] later, bit first_read);
+    logic [31:0] earlier, logic [31:0] later, bit first_read, longint unsigned whole_until);
   events_read_t reads[$];
   logic [31:0] changed;
+  logic [31:0] compared;
   flags_reads(DOF_STATUS_OFFSET, ready, event_cycle, reads);
   if (reads.size() == 0) begin
     flags_fail_plain(
@@ -296,20 +298,22 @@ function automatic longint unsigned flags_check_event(
       end
       continue;
     end
-    if ((reads[index].data & fields) != (later & fields)) begin
+    compared = fields;
+    if (reads[index].cycle > whole_until) compared &= ~DOF_STATUS_DRAINING_MASK;
+    if ((reads[index].data & compared) != (later & compared)) begin
       flags_fail(reads[index], $sformatf(
                  "first read that shows the %s at cycle %0d (%0d cycles later)",
                  name,
                  event_cycle,
                  reads[index].cycle - event_cycle
-                 ), flags_fields(later, fields), flags_fields(reads[index].data, fields));
+                 ), flags_fields(later, compared), flags_fields(reads[index].data, compared));
     end else if (reads[index].cycle > event_cycle + FLAGS_EFFECT_LIMIT) begin
       flags_fail(reads[index], $sformatf(
                  "first read that shows the %s at cycle %0d, later than %0d cycles",
                  name,
                  event_cycle,
                  FLAGS_EFFECT_LIMIT
-                 ), flags_fields(later, fields), flags_fields(reads[index].data, fields));
+                 ), flags_fields(later, compared), flags_fields(reads[index].data, compared));
     end
     if (events_trace) begin
       $display("%s: %s at %0d first shown at %0d", flags_where, name, event_cycle,
@@ -319,6 +323,14 @@ function automatic longint unsigned flags_check_event(
   end
   flags_fail_plain($sformatf("no STATUS read after the %s at cycle %0d shows it", name, event_cycle
                    ));
+  return 0;
+endfunction
+
+// the read of any register that follows cycle back to back, or 0
+function automatic longint unsigned flags_next_read(longint unsigned after);
+  foreach (events_reads[index]) begin
+    if (events_reads[index].cycle > after) return events_reads[index].cycle;
+  end
   return 0;
 endfunction
 
@@ -341,19 +353,26 @@ function automatic void flags_check_steady(logic [31:0] offset, longint unsigned
   end
 endfunction
 
-// The end of a drain records its last aborted frame and clears DRAINING in one read: no
-// FRAMES_ABORTED read from the first STATUS read without DRAINING on shows fewer frames, and
-// no STATUS read from the first FRAMES_ABORTED read with every frame on shows DRAINING.
+// The drain ends in the first STATUS read without DRAINING, and every aborted frame is counted
+// in FRAMES_ABORTED by then, except the one that the back end may still hold. That frame is
+// counted later, but before the first STATUS read without BUSY, so every FRAMES_ABORTED read
+// from that one on counts every frame. No STATUS read from the first FRAMES_ABORTED read with
+// every frame on shows DRAINING.
 function automatic void flags_check_drain_end(longint unsigned shown, int aborted);
   events_read_t reads[$];
   longint unsigned drain_end;
+  longint unsigned idle;
   longint unsigned counted;
   drain_end = 0;
-  counted   = 0;
+  idle = 0;
+  counted = 0;
   flags_reads(DOF_STATUS_OFFSET, shown, cycle, reads);
   foreach (reads[index]) begin
-    if (!reads[index].data[DOF_STATUS_DRAINING_SHIFT]) begin
+    if (drain_end == 0 && !reads[index].data[DOF_STATUS_DRAINING_SHIFT]) begin
       drain_end = reads[index].cycle;
+    end
+    if (drain_end != 0 && !reads[index].data[DOF_STATUS_BUSY_SHIFT]) begin
+      idle = reads[index].cycle;
       break;
     end
   end
@@ -368,13 +387,28 @@ function automatic void flags_check_drain_end(longint unsigned shown, int aborte
     flags_fail_plain("no STATUS read after the drain shows DRAINING 0");
     return;
   end
+  if (idle == 0) begin
+    flags_fail_plain($sformatf(
+                     "no STATUS read after the drain end at cycle %0d shows BUSY 0", drain_end));
+    return;
+  end
   if (counted == 0) begin
     flags_fail_plain($sformatf("no FRAMES_ABORTED read after the drain shows %0d", aborted));
     return;
   end
+
+  // one frame at most left to the back end
+  if (counted > drain_end) begin
+    flags_check_steady(
+        DOF_FRAMES_ABORTED_OFFSET, drain_end, counted - 1, 32'h0000_ffff, aborted - 1, $sformatf(
+        "FRAMES_ABORTED read after STATUS showed the drain ended at cycle %0d", drain_end));
+  end
   flags_check_steady(
-      DOF_FRAMES_ABORTED_OFFSET, drain_end, cycle, 32'h0000_ffff, aborted, $sformatf(
-      "FRAMES_ABORTED read after STATUS showed the drain ended at cycle %0d", drain_end));
+      DOF_FRAMES_ABORTED_OFFSET, counted, cycle, 32'h0000_ffff, aborted, $sformatf(
+      "FRAMES_ABORTED read after it first counted every aborted frame at cycle %0d", counted));
+  flags_check_steady(
+      DOF_FRAMES_ABORTED_OFFSET, idle, cycle, 32'h0000_ffff, aborted, $sformatf(
+      "FRAMES_ABORTED read after STATUS first showed BUSY 0 after the drain at cycle %0d", idle));
   flags_check_steady(
       DOF_STATUS_OFFSET, counted, cycle, DOF_STATUS_DRAINING_MASK, 32'h0, $sformatf(
       "STATUS read after FRAMES_ABORTED counted every aborted frame at cycle %0d", counted));
@@ -413,6 +447,7 @@ task automatic flags_abort_pass(int pass, int state);
   longint unsigned ready;
   longint unsigned done;
   longint unsigned shown;
+  longint unsigned back_to_back;
   logic [31:0] earlier;
   logic [31:0] later;
   int stream;
@@ -489,7 +524,10 @@ task automatic flags_abort_pass(int pass, int state);
 
   flags_end_pass(first);
   later = DOF_STATUS_DRAINING_MASK;
-  shown = flags_check_event("ABORT", ready, done, FLAGS_ABORT_FIELDS, earlier, later, 1'b1);
+  back_to_back = flags_next_read(done);
+  if (back_to_back == 0) flags_fail_plain($sformatf("no read after the ABORT at cycle %0d", done));
+  shown = flags_check_event("ABORT", ready, done, FLAGS_ABORT_FIELDS, earlier, later, 1'b1,
+                            back_to_back);
   if (shown != 0) begin
     flags_check_steady(DOF_STATUS_OFFSET, shown, cycle,
                        FLAGS_REFERENCE | DOF_STATUS_START_HELD_MASK, 32'h0,
@@ -506,6 +544,7 @@ task automatic flags_error_pass(int pass, int state);
   longint unsigned first;
   longint unsigned ready;
   longint unsigned shown;
+  longint unsigned captured;
   logic [31:0] earlier;
   int stream;
   flags_where = $sformatf(
@@ -555,6 +594,9 @@ task automatic flags_error_pass(int pass, int state);
   repeat (24) @(posedge clk);
 
   flags_end_pass(first);
+
+  // a STATUS read after a capture read that shows the error may find the drain ended
+  captured = flags_first_capture(ready);
   shown = flags_check_event(
       "error response",
       ready,
@@ -562,43 +604,53 @@ task automatic flags_error_pass(int pass, int state);
       FLAGS_ERROR_FIELDS,
       earlier,
       DOF_STATUS_DRAINING_MASK,
-      1'b0
+      1'b0,
+      (captured == 0) ? cycle : captured
   );
   if (shown != 0) begin
     flags_check_steady(DOF_STATUS_OFFSET, shown, cycle, FLAGS_REFERENCE, 32'h0,
                        "read after the error response with no frame started since");
     flags_check_drain_end(shown, 1);
-    flags_check_capture(ready, shown);
+    flags_check_capture(shown, captured);
   end
 endtask
 
-// The error capture and its interrupt bit change in the read that first shows the drain:
-// AXI_ERR_INFO.VALID and INT_STATUS.AXI_ERROR read 1 from that read on, and no STATUS read
-// before it comes after a read that shows either of them.
-function automatic void flags_check_capture(longint unsigned ready, longint unsigned shown);
+// first read from ready on of AXI_ERR_INFO.VALID or INT_STATUS.AXI_ERROR at 1, or 0
+function automatic longint unsigned flags_first_capture(longint unsigned ready);
   events_read_t reads[$];
-  longint unsigned recorded;
+  longint unsigned captured;
   logic [31:0] offsets[2];
   logic [31:0] masks[2];
   offsets = '{DOF_AXI_ERR_INFO_OFFSET, DOF_INT_STATUS_OFFSET};
   masks = '{DOF_AXI_ERR_INFO_VALID_MASK, DOF_INT_AXI_ERROR_MASK};
-  recorded = 0;
+  captured = 0;
   for (int index = 0; index < 2; index++) begin
-    flags_check_steady(offsets[index], shown, cycle, masks[index], masks[index], $sformatf(
-                       "read after STATUS first showed the error at cycle %0d", shown));
     flags_reads(offsets[index], ready, cycle, reads);
     foreach (reads[read_index]) begin
       if ((reads[read_index].data & masks[index]) == 0) continue;
-      if (recorded == 0 || reads[read_index].cycle < recorded) recorded = reads[read_index].cycle;
+      if (captured == 0 || reads[read_index].cycle < captured) captured = reads[read_index].cycle;
       break;
     end
   end
-  if (recorded == 0) begin
+  return captured;
+endfunction
+
+// The error capture and its interrupt bit change in the STATUS read that first shows the error:
+// AXI_ERR_INFO.VALID and INT_STATUS.AXI_ERROR read 1 from that read on, and no STATUS read
+// before it comes after a read that shows either of them.
+function automatic void flags_check_capture(longint unsigned shown, longint unsigned captured);
+  flags_check_steady(DOF_AXI_ERR_INFO_OFFSET, shown, cycle, DOF_AXI_ERR_INFO_VALID_MASK,
+                     DOF_AXI_ERR_INFO_VALID_MASK, $sformatf(
+                     "read after STATUS first showed the error at cycle %0d", shown));
+  flags_check_steady(DOF_INT_STATUS_OFFSET, shown, cycle, DOF_INT_AXI_ERROR_MASK,
+                     DOF_INT_AXI_ERROR_MASK, $sformatf(
+                     "read after STATUS first showed the error at cycle %0d", shown));
+  if (captured == 0) begin
     flags_fail_plain("no read shows the error captured");
-  end else if (recorded < shown) begin
-    flags_check_steady(DOF_STATUS_OFFSET, recorded, shown - 1, FLAGS_ERROR_FIELDS,
+  end else if (captured < shown) begin
+    flags_check_steady(DOF_STATUS_OFFSET, captured, shown - 1, FLAGS_ERROR_FIELDS,
                        DOF_STATUS_DRAINING_MASK, $sformatf(
-                       "read after the error capture first showed at cycle %0d", recorded));
+                       "read after the error capture first showed at cycle %0d", captured));
   end
 endfunction
 
