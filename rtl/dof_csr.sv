@@ -817,9 +817,11 @@ module dof_csr
   end
 
   // Engine state as the status registers show it, one cycle late, so that no
-  // path runs from another unit to prdata. Aborted frames are recorded after the
-  // drain, so DRAINING stays set until the last of them is. BP_CYCLES goes
-  // through the copy as well, so that it changes with FRONT_BUSY.
+  // path runs from another unit to prdata. DRAINING stays set until the frames
+  // that ended aborted during the drain are recorded. A frame that the back end
+  // still holds when the drain ends is recorded after DRAINING falls, while BUSY
+  // still reads 1. BP_CYCLES goes through the copy as well, so that it changes
+  // with FRONT_BUSY.
   typedef struct packed {
     logic                   front_busy;
     logic                   truncating;
@@ -830,7 +832,8 @@ module dof_csr
     logic                   dropping;
     logic                   prior_valid;
     logic                   enable_before;
-    logic                   take_held;
+    logic                   leaving;
+    logic                   taking;
     logic [FRAME_CNT_W-1:0] head_frame;
     logic [FRAME_CNT_W-1:0] next_frame;
     logic [23:0]            line_cycles;
@@ -906,12 +909,24 @@ module dof_csr
 
   assign flags_stale = !ctrl[0] && status.enable_before;
 
+  // The scheduler's own rule for leaving BACK_IDLE: a drain moves the head
+  // frame to BACK_ABORT, otherwise it is taken unless a start request or its
+  // accept holds it. A drain that is still hidden does not yet show the frame
+  // leaving, so it stays pending until the drain shows.
+  logic back_taking;
+  logic back_leaving;
+
+  assign back_taking  = pending && !back_busy && !draining && !start_request && !start_accept;
+  assign back_leaving = back_taking || pending && !back_busy && draining && !drain_hidden;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status <= '0;
     end else begin
       status.truncating <= truncating;
       status.back_busy <= back_busy;
+      status.taking <= back_taking;
+      status.head_frame <= back_frame;
       status.draining <= draining && !drain_hidden || abort_count != '0;
       status.line_cycles <= line_cycles;
       status.bp_cycles <= bp_cycles;
@@ -922,8 +937,7 @@ module dof_csr
         status.ref_valid     <= ref_valid;
         status.prior_valid   <= prior_valid;
         status.enable_before <= enable_before;
-        status.take_held     <= start_request || start_accept;
-        status.head_frame    <= back_frame;
+        status.leaving       <= back_leaving;
         status.next_frame    <= next_frame;
       end
     end
@@ -933,8 +947,11 @@ module dof_csr
   // frame and the take of the pending one, so that cycle is shown as the
   // take. A start request or its accept holds the take, and the accept then
   // drops the frame, so in those cycles the frame is shown still pending
-  // behind a busy back end. The drain of an ABORT is shown from the first
-  // read after the write, with the cleared flags.
+  // behind a busy back end. A drain in the idle cycle sends the frame to the
+  // back end's abort instead, so it shows as held but not taken. The leave is
+  // copied with the start fields and the take is not, so that a held copy
+  // shows a take of either cycle. The drain of an ABORT is shown from the
+  // first read after the write, with the cleared flags.
   logic pending_shown;
   logic back_busy_shown;
   logic draining_shown;
@@ -943,16 +960,17 @@ module dof_csr
 
   // the scheduler queues a frame at its first pixel, so a queued frame reads
   // as pending only once its front end has ended
-  assign pending_shown = status.pending && !status.front_busy
-      && (status.back_busy || status.take_held);
+  assign pending_shown = status.pending && !status.front_busy && !status.leaving && !status.taking;
   assign back_busy_shown = status.back_busy || status.pending && !status.front_busy;
   assign draining_shown = status.draining || abort_command || abort_seen;
 
   // ROW_PROGRESS shows the take in the same read, from the head of the queue
-  logic take_shown_early;
+  logic  take_shown_early;
+  word_t row_progress;
 
-  assign take_shown_early = status.pending && !status.front_busy && !status.back_busy
-      && !status.take_held;
+  assign take_shown_early = status.taking && status.pending && !status.front_busy;
+  assign row_progress = take_shown_early ? {16'(status.head_frame), 16'd0}
+      : {16'(rows_frame), 4'd0, 12'(rows_done)};
   assign ref_valid_shown = status.ref_valid && !flags_clearing && !flags_stale;
   assign prior_valid_shown = status.prior_valid && !flags_clearing && !flags_stale;
 
@@ -977,10 +995,7 @@ module dof_csr
         read_data[8] = prior_valid_shown;
         read_data[31:16] = 16'(status.next_frame);
       end
-      ROW_PROGRESS: begin
-        if (take_shown_early) read_data = {16'(status.head_frame), 16'd0};
-        else read_data = {16'(rows_frame), 4'd0, 12'(rows_done)};
-      end
+      ROW_PROGRESS: read_data = row_progress;
       LINE_CYCLES: read_data = {8'd0, status.line_cycles};
       BP_CYCLES: read_data = status.bp_cycles;
       LAST_FRAME: read_data = {16'(last_number), 11'd0, last_prior, 1'b0, last_outcome};
@@ -1212,11 +1227,6 @@ module dof_csr
   a_pending_in_back :
   assert property (@(posedge clk) pending_shown |-> back_busy_shown);
 
-  a_take_held_copied :
-  assert property (@(posedge clk) disable iff (!rst_n) !status_hold |=> status.take_held == $past(
-      start_request || start_accept
-  ));
-
   a_abort_shown_whole :
   assert property (@(posedge clk) disable iff (!link_rst_n)
       abort_seen |-> draining_shown && !ref_valid_shown && !prior_valid_shown);
@@ -1250,6 +1260,46 @@ module dof_csr
 
   a_copy_reset :
   assert property (@(posedge clk) !rst_n |-> status == '0);
+
+  // ROW_PROGRESS shows only the back end's own takes, and never an older frame
+  a_take_shown_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) take_shown_early |-> back_take);
+
+  a_take_shown_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) take_shown_early |=> row_progress == $past(
+      row_progress
+  ));
+
+  a_frame_shown_at_take :
+  assert property (@(posedge clk) disable iff (!rst_n) row_progress[31:16] != $past(
+      row_progress[31:16]
+  ) |-> back_take || $past(
+      back_take
+  ));
+
+  a_take_shown_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take_shown_early |-> back_busy_shown && !pending_shown);
+
+  // a frame shown in the back end is not shown waiting again
+  a_pending_rises_with_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      pending_shown
+  ) |-> $rose(
+      status.pending
+  ) || $fell(
+      status.front_busy
+  ));
+
+  // a waiting frame leaves only through a take, a drop or a drain that the same read shows
+  a_pending_falls_with_cause :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      pending_shown
+  ) |-> $fell(
+      status.pending
+  ) || $rose(
+      status.front_busy
+  ) || take_shown_early || draining_shown);
 
   // ROW_PROGRESS counts a row in the cycle in which its ROW event is recorded
   a_row_with_event :
