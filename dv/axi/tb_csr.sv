@@ -1394,6 +1394,7 @@ module tb;
   task automatic status_event(status_run_e kind);
     case (kind)
       RUN_DROP: begin
+        back_busy     = 1'b0;
         start_request = 1'b1;
         @(negedge clk);
         start_request = 1'b0;
@@ -1454,9 +1455,15 @@ module tb;
       RUN_ABORT: write_reg(12'h00C, 32'd2);
       RUN_DROP: begin
         write_reg(12'h008, 32'd1);
+        // the pending frame waits behind a busy back end of the same layout
         accept_start("pending frame");
-        model_on = 1'b1;
-        pending  = 1'b1;
+        back_take  = 1'b1;
+        back_frame = 16'h0123;
+        @(negedge clk);
+        back_take = 1'b0;
+        model_on  = 1'b1;
+        pending   = 1'b1;
+        back_busy = 1'b1;
         @(negedge clk);
       end
       RUN_DRAIN: begin
@@ -1500,6 +1507,7 @@ module tb;
     prior_valid = 1'b0;
     pending = 1'b0;
     front_busy = 1'b0;
+    back_busy = 1'b0;
     draining = 1'b0;
     bp_count = '0;
   endtask
@@ -1670,9 +1678,10 @@ module tb;
 
   task automatic whole_event(whole_run_e kind, int unsigned variant);
     case (kind)
-      // The back end ends its frame, stays idle for variant cycles and takes the
-      // pending frame. With variant 0 a stream start request meets the end, holds
-      // the take, and its accept drops the pending frame.
+      // The back end ends its frame, stays idle for one cycle and takes the
+      // pending frame, as the scheduler does. With variant 0 a stream start
+      // request meets the end, holds the take, and its accept drops the pending
+      // frame.
       WHOLE_TAKE: begin
         back_busy = 1'b0;
         if (variant == 0) begin
@@ -1683,7 +1692,7 @@ module tb;
           pending    = 1'b0;
           front_busy = 1'b1;
         end else begin
-          repeat (variant) @(negedge clk);
+          @(negedge clk);
           back_busy = 1'b1;
           pending   = 1'b0;
           back_take = 1'b1;
@@ -1713,7 +1722,9 @@ module tb;
         @(negedge clk);
         axi_error_valid = 1'b0;
       end
-      // an error drain that ends before the frame it aborted is recorded
+      // An error drain that ends while the back end still holds the frame it
+      // aborted. As the scheduler does, the back end reports the frame in its
+      // last busy cycle.
       WHOLE_LATE_RECORD: begin
         draining = 1'b1;
         @(negedge clk);
@@ -1729,6 +1740,7 @@ module tb;
         frame_end_number  = 16'h0123;
         @(negedge clk);
         frame_end_valid = 1'b0;
+        back_busy       = 1'b0;
       end
       default: ;
     endcase
@@ -1779,7 +1791,11 @@ module tb;
       WHOLE_REJECT, WHOLE_ERROR: model_on = 1'b1;
       WHOLE_LATE_RECORD: begin
         accept_start("frame in flight");
-        front_busy = 1'b1;
+        back_take  = 1'b1;
+        back_frame = 16'h0123;
+        @(negedge clk);
+        back_take = 1'b0;
+        back_busy = 1'b1;
         repeat (2) @(negedge clk);
       end
       WHOLE_RESET: begin
@@ -1870,8 +1886,8 @@ module tb;
                  value[0] || (value[3:1] == 3'b000 && !value[6]));
   endfunction
 
-  // the take of a pending frame, after one idle cycle and after three, and a pending
-  // frame dropped by a start that holds the take
+  // the take of a pending frame after one idle cycle, and a pending frame dropped by a
+  // start that holds the take
   task automatic test_status_take();
     whole_reads_t status;
     whole_reads_t rows;
@@ -1884,19 +1900,214 @@ module tb;
                    delay, status[delay][2] || status[delay][1]);
     end
     if (status[STATUS_DELAYS-1][3:1] != 3'b001) fail("drop not shown");
-    for (int unsigned idle = 1; idle <= 3; idle += 2) begin
-      whole_reads(WHOLE_TAKE, idle, 12'h010, status);
-      whole_reads(WHOLE_TAKE, idle, 12'h014, rows);
+    whole_reads(WHOLE_TAKE, 1, 12'h010, status);
+    whole_reads(WHOLE_TAKE, 1, 12'h014, rows);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      whole_check_status("take", delay, status[delay]);
+      status_check($sformatf("take: ROW_PROGRESS 0x%08h apart from PENDING", rows[delay]), delay,
+                   rows[delay] == (status[delay][3] ? {16'h0123, 16'd2} : {16'h0123, 16'd0}));
+      status_check("take: back end shown free", delay, status[delay][2]);
+      if (delay > 0 && status[delay-1][3] == 1'b0) begin
+        status_check("take: PENDING shown again", delay, !status[delay][3]);
+      end
+    end
+    if (status[STATUS_DELAYS-1][3:2] != 2'b01) fail("take not shown");
+  endtask
+
+  // The back end ends frame 0x0123 after two rows while frame 0x0124 waits, and an
+  // event around the idle cycle that follows decides whether the scheduler takes it.
+  typedef enum {
+    TAKE_ABORT,
+    TAKE_ERROR,
+    TAKE_HELD_REJECT,
+    TAKE_END_REJECT
+  } take_run_e;
+
+  take_run_e take_drains[2] = '{TAKE_ABORT, TAKE_ERROR};
+  take_run_e take_rejects[2] = '{TAKE_HELD_REJECT, TAKE_END_REJECT};
+  logic take_idle = 1'b0;
+
+  task automatic take_setup(take_run_e kind);
+    reset_both();
+    write_setup(first_setup());
+    write_reg(12'h008, 32'd1);
+    accept_start("frame in the back end");
+    back_take  = 1'b1;
+    back_frame = 16'h0123;
+    @(negedge clk);
+    back_take = 1'b0;
+    back_busy = 1'b1;
+    for (int unsigned row = 0; row < 2; row++) begin
+      flow_row_done = 1'b1;
+      @(negedge clk);
+      flow_row_done = 1'b0;
+      @(negedge clk);
+    end
+    next_frame = 16'h0124;
+    accept_start("pending frame");
+    next_frame = 16'h0125;
+    pending    = 1'b1;
+
+    // no levels, so that the next start is rejected, once the check has taken them
+    if (kind inside {TAKE_HELD_REJECT, TAKE_END_REJECT}) begin
+      write_reg(12'h084, 32'd0);
+      @(negedge clk);
+    end
+  endtask
+
+  // last busy cycle of 0x0123, with its record, then the idle cycle
+  task automatic take_frame_end();
+    frame_end_valid   = 1'b1;
+    frame_end_outcome = OUTCOME_COMPLETE;
+    frame_end_number  = 16'h0123;
+    @(negedge clk);
+    frame_end_valid = 1'b0;
+    back_busy       = 1'b0;
+    back_frame      = 16'h0124;
+    take_idle       = 1'b1;
+  endtask
+
+  task automatic take_event(take_run_e kind);
+    case (kind)
+      // The AXI master halts one cycle after the ABORT command, here in the idle
+      // cycle, and the scheduler sends 0x0124 to its abort instead of taking it.
+      TAKE_ABORT: begin
+        fork
+          write_reg(12'h00C, 32'd2);
+          begin
+            do @(negedge clk); while (!cmd.abort_frame);
+            take_frame_end();
+            draining = 1'b1;
+            @(negedge clk);
+            back_busy = 1'b1;
+            pending   = 1'b0;
+          end
+        join
+      end
+      // an error response halts the AXI master in the idle cycle, and the error
+      // follows one cycle later
+      TAKE_ERROR: begin
+        take_frame_end();
+        draining = 1'b1;
+        @(negedge clk);
+        back_busy       = 1'b1;
+        pending         = 1'b0;
+        axi_error_valid = 1'b1;
+        axi_error_count = 2'd1;
+        @(negedge clk);
+        axi_error_valid = 1'b0;
+      end
+      // a start request in the idle cycle holds the take, and the take follows its reject
+      TAKE_HELD_REJECT: begin
+        take_frame_end();
+        start_request = 1'b1;
+        @(negedge clk);
+        start_request = 1'b0;
+        @(negedge clk);
+        back_take = 1'b1;
+        back_busy = 1'b1;
+        pending   = 1'b0;
+        @(negedge clk);
+        back_take = 1'b0;
+      end
+      // a start rejected in the last busy cycle, and the take after the idle cycle
+      TAKE_END_REJECT: begin
+        start_request = 1'b1;
+        @(negedge clk);
+        start_request = 1'b0;
+        take_frame_end();
+        @(negedge clk);
+        back_take = 1'b1;
+        back_busy = 1'b1;
+        pending   = 1'b0;
+        @(negedge clk);
+        back_take = 1'b0;
+      end
+      default: ;
+    endcase
+  endtask
+
+  // one read, a given number of cycles after the start of the idle cycle
+  task automatic take_run(take_run_e kind, int unsigned delay, logic [11:0] addr,
+                          output logic [31:0] value);
+    take_setup(kind);
+    fork
+      take_event(kind);
+      begin
+        wait (take_idle);
+        repeat (delay) @(negedge clk);
+        read_reg(addr, value);
+      end
+    join
+    take_idle  = 1'b0;
+    back_busy  = 1'b0;
+    pending    = 1'b0;
+    draining   = 1'b0;
+    back_frame = '0;
+    next_frame = 16'h0123;
+  endtask
+
+  typedef logic [31:0] take_reads_t[STATUS_DELAYS];
+
+  // STATUS and ROW_PROGRESS of one run at every delay, with the rules of every take:
+  // the back end is shown busy throughout, and PENDING, once 0, stays 0
+  task automatic take_reads(take_run_e kind, string what, output take_reads_t status,
+                            output take_reads_t rows);
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      take_run(kind, delay, 12'h010, status[delay]);
+      take_run(kind, delay, 12'h014, rows[delay]);
+    end
+    for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+      whole_check_status(what, delay, status[delay]);
+      status_check($sformatf("%s: back end shown free in 0x%08h", what, status[delay]), delay,
+                   status[delay][2]);
+      if (delay > 0 && !status[delay-1][3]) begin
+        status_check($sformatf("%s: PENDING shown again in 0x%08h", what, status[delay]), delay,
+                     !status[delay][3]);
+      end
+    end
+    if (status[STATUS_DELAYS-1][3:2] != 2'b01) begin
+      fail($sformatf("%s: STATUS 0x%08h at the end", what, status[STATUS_DELAYS-1]));
+    end
+  endtask
+
+  // A drain that reaches the idle cycle aborts the pending frame, which the back end
+  // never takes, so ROW_PROGRESS keeps showing the frame before it. The frame reads
+  // as pending until the drain shows.
+  task automatic test_status_take_drain();
+    take_reads_t status;
+    take_reads_t rows;
+    foreach (take_drains[index]) begin
+      take_reads(take_drains[index], take_drains[index].name(), status, rows);
       for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
-        whole_check_status("take", delay, status[delay]);
-        status_check($sformatf("take: ROW_PROGRESS 0x%08h apart from PENDING", rows[delay]), delay,
-                     rows[delay] == (status[delay][3] ? {16'h0123, 16'd2} : {16'h0123, 16'd0}));
-        status_check("take: back end shown free", delay, status[delay][2]);
-        if (delay > 0 && status[delay-1][3] == 1'b0) begin
-          status_check("take: PENDING shown again", delay, !status[delay][3]);
+        status_check($sformatf("%s: ROW_PROGRESS 0x%08h", take_drains[index].name(), rows[delay]),
+                     delay, rows[delay] == {16'h0123, 16'd2});
+        status_check($sformatf("%s: frame gone before the drain shows in 0x%08h",
+                               take_drains[index].name(), status[delay]), delay,
+                     status[delay][3] || status[delay][6]);
+      end
+    end
+  endtask
+
+  // A rejected start lets the take through one cycle later. ROW_PROGRESS shows the
+  // new frame with 0 rows in the read in which PENDING falls, and never goes back.
+  task automatic test_status_take_reject();
+    take_reads_t status;
+    take_reads_t rows;
+    foreach (take_rejects[index]) begin
+      take_reads(take_rejects[index], take_rejects[index].name(), status, rows);
+      for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+        status_check($sformatf("%s: ROW_PROGRESS 0x%08h apart from PENDING in 0x%08h",
+                               take_rejects[index].name(), rows[delay], status[delay]), delay,
+                     rows[delay] == (status[delay][3] ? {16'h0123, 16'd2} : {16'h0124, 16'd0}));
+        if (delay > 0 && rows[delay-1] == {16'h0124, 16'd0}) begin
+          status_check($sformatf("%s: ROW_PROGRESS back to 0x%08h", take_rejects[index].name(),
+                                 rows[delay]), delay, rows[delay] == {16'h0124, 16'd0});
         end
       end
-      if (status[STATUS_DELAYS-1][3:2] != 2'b01) fail("take not shown");
+      if (rows[STATUS_DELAYS-1] != {16'h0124, 16'd0}) begin
+        fail($sformatf("%s: take not shown", take_rejects[index].name()));
+      end
     end
   endtask
 
@@ -1976,18 +2187,31 @@ module tb;
     if (!info[STATUS_DELAYS-1][0]) fail("error not captured");
   endtask
 
-  // DRAINING stays until the frame in flight at the drain is recorded
+  // A frame that the back end still holds when the drain ends is recorded after
+  // DRAINING falls, and BUSY stays 1 up to the record
+  localparam int unsigned LATE_DELAYS = 10;
+
   task automatic test_status_late_record();
-    whole_reads_t status;
-    whole_reads_t aborted;
-    whole_reads(WHOLE_LATE_RECORD, 0, 12'h010, status);
-    whole_reads(WHOLE_LATE_RECORD, 0, 12'h03C, aborted);
-    for (int unsigned delay = 1; delay < STATUS_DELAYS; delay++) begin
-      if (!status[delay-1][6] && aborted[delay-1] == 32'd0) continue;
-      status_check("DRAINING apart from FRAMES_ABORTED", delay,
-                   status[delay][6] == (aborted[delay] == 32'd0));
+    logic [31:0] status [LATE_DELAYS];
+    logic [31:0] aborted[LATE_DELAYS];
+    logic        drain_shown;
+    for (int unsigned delay = 0; delay < LATE_DELAYS; delay++) begin
+      whole_run(WHOLE_LATE_RECORD, 0, delay, 12'h010, status[delay]);
+      whole_run(WHOLE_LATE_RECORD, 0, delay, 12'h03C, aborted[delay]);
     end
-    if (aborted[STATUS_DELAYS-1] != 32'd1) fail("aborted frame not recorded");
+    drain_shown = 1'b0;
+    for (int unsigned delay = 0; delay < LATE_DELAYS; delay++) begin
+      drain_shown = drain_shown || status[delay][6];
+      status_check($sformatf("frame recorded while DRAINING reads 1 in 0x%08h", status[delay]),
+                   delay, !status[delay][6] || aborted[delay] == 32'd0);
+      status_check($sformatf("BUSY 0 before the record in 0x%08h", status[delay]), delay,
+                   status[delay][0] || aborted[delay] == 32'd1);
+    end
+    if (!drain_shown) fail("drain not shown");
+    if (aborted[LATE_DELAYS-1] != 32'd1) fail("aborted frame not recorded");
+    if (status[LATE_DELAYS-1][6] || status[LATE_DELAYS-1][0]) begin
+      fail($sformatf("STATUS 0x%08h after the record", status[LATE_DELAYS-1]));
+    end
   endtask
 
   // the first read after rst_n shows the engine's reset state
@@ -2207,14 +2431,29 @@ module tb;
           back_take  = 1'b0;
           front_busy = busy == 0;
           pending    = busy == 1;
-          back_busy  = busy == 2;
+          back_busy  = busy != 0;
           write_setup(moved);
-          expect_start($sformatf(
-                       "prior %s changed in flight (%0d, PRIOR_ENABLE %0d)",
-                       which == 0 ? "offset" : "pitch",
-                       busy,
-                       enable
-                       ), 1'b0);
+
+          // The scheduler takes a pending frame in the cycle after the back end
+          // becomes free, so the check sees the pending frame alone only in the
+          // cycle before a request that meets the take.
+          if (busy == 1) back_busy = 1'b0;
+          fork
+            expect_start($sformatf(
+                         "prior %s changed in flight (%0d, PRIOR_ENABLE %0d)",
+                         which == 0 ? "offset" : "pitch",
+                         busy,
+                         enable
+                         ), 1'b0);
+            if (busy == 1) begin
+              @(negedge clk);
+              back_take = 1'b1;
+              back_busy = 1'b1;
+              pending   = 1'b0;
+              @(negedge clk);
+              back_take = 1'b0;
+            end
+          join
           if (cfg_front !== expected_cfg(value)) fail("rejected layout change reached the copy");
 
           // PRIOR_ENABLE alone is not part of the layout
@@ -2427,6 +2666,8 @@ module tb;
       "prior_records": test_prior_records();
       "status_events": test_status_events();
       "status_take": test_status_take();
+      "status_take_drain": test_status_take_drain();
+      "status_take_reject": test_status_take_reject();
       "status_abort": test_status_abort();
       "status_enable": test_status_enable();
       "status_reject_drop": test_status_reject_drop();
