@@ -1277,9 +1277,11 @@ module dof_csr
       back_take
   ));
 
-  a_take_shown_whole :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      take_shown_early |-> back_busy_shown && !pending_shown);
+  // a frame that read as pending is shown taken in the read of its take
+  a_pending_take_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) back_take && $past(
+      pending_shown
+  ) |-> take_shown_early);
 
   // a frame shown in the back end is not shown waiting again
   a_pending_rises_with_cause :
@@ -1291,15 +1293,14 @@ module dof_csr
       status.front_busy
   ));
 
-  // a waiting frame leaves only through a take, a drop or a drain that the same read shows
+  // a waiting frame leaves only through a take, the start that drops it or a drain,
+  // each shown in the same read
   a_pending_falls_with_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !presetn) $fell(
       pending_shown
-  ) |-> $fell(
-      status.pending
-  ) || $rose(
-      status.front_busy
-  ) || take_shown_early || draining_shown);
+  ) |-> take_shown_early || draining_shown || frames_started != $past(
+      frames_started
+  ));
 
   // ROW_PROGRESS counts a row in the cycle in which its ROW event is recorded
   a_row_with_event :
