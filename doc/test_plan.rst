@@ -272,6 +272,30 @@ only part of the row.
        top_status_front_memory, top_status_front_prior and their
        param_width320_status_front_* forms
      -
+   * - top_status_take
+     - ROW_PROGRESS and STATUS read in turn back to back while frame 0 ends
+       with frame 1 pending behind it. The last flow write response of frame
+       0 is held and let go at a chosen cycle N, and an ABORT write completes
+       from N-4 to N+7, an SLVERR on frame 1's last pyramid write is accepted
+       from N-6 to N+6 (never at N, as both use the B channel), or the start
+       beat of frame 2 is accepted from N-4 to N+7. Each offset runs four
+       passes from reset, the reads moved one cycle each. A directed run
+       ends frame 45 at N with frame 46 pending, completes an ABORT at N+3
+       and reads ROW_PROGRESS at N+6 and N+8
+     - ROW_PROGRESS never goes back and shows 0 rows in the first read of a
+       new frame. It never shows frame 1 where the records show that the back
+       end did not take it: frame 0 aborted by a drain that began before N,
+       or frame 1 dropped. No STATUS read shows frame 1 pending after a
+       ROW_PROGRESS read has shown it, and once STATUS has shown its take
+       (BACK_BUSY 1, PENDING 0, no drain) ROW_PROGRESS shows it. Counters,
+       LAST_FRAME, INT_STATUS, AXI_ERR_INFO, STATUS and ROW_PROGRESS after
+       the pass agree with the outcome, and an aborted frame keeps the rows
+       that completed before the abort. In the directed run every
+       ROW_PROGRESS read from N on returns frame 45 with 8 rows
+     - top_status_take_pending_abort, top_status_take_abort,
+       top_status_take_error, top_status_take_start and their
+       param_width320_status_take_* forms
+     -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after
        idle, and against a mid-row beat, a row end, the frame end, the padding

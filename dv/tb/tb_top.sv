@@ -418,6 +418,7 @@ module tb;
   `include "tb_drop_race.svh"
   `include "tb_status_ref.svh"
   `include "tb_status_front.svh"
+  `include "tb_status_take.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -541,6 +542,7 @@ module tb;
       "drop_race": test_drop_race();
       "status_ref": test_status_ref();
       "status_front": test_status_front();
+      "status_take": test_status_take();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
