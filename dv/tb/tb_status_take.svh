@@ -9,7 +9,6 @@ localparam int TAKE_PENDING = 1;
 localparam int TAKE_STARTING = 2;
 
 localparam int TAKE_LIMIT = 20000;
-localparam int TAKE_OFFSETS = 12;
 localparam int TAKE_PHASES = 4;
 
 // idle cycles between the ending frame's last beat and the pending frame's start beat
@@ -698,18 +697,14 @@ task automatic take_pending_abort();
   take_expect(DOF_LAST_FRAME_OFFSET, record(pending, DOF_OUTCOME_ABORTED), "LAST_FRAME");
 endtask
 
-// offsets from the last flow response: the error response cannot share its cycle
-function automatic int take_offset(int index);
-  if (take_part == "sweep_error") begin
-    return (index < TAKE_OFFSETS / 2) ? index - TAKE_OFFSETS / 2 : index - TAKE_OFFSETS / 2 + 1;
-  end
-  return index - 4;
-endfunction
-
+// Each offset from the last flow response runs one pass per read phase. The error response
+// cannot share that response's cycle, so the error sweep skips offset 0.
 task automatic test_status_take();
   int phases;
   int pass;
   int only;
+  int first_offset;
+  int last_offset;
   void'($value$plusargs("part=%s", take_part));
   only = -1;
   void'($value$plusargs("pass=%d", only));
@@ -717,6 +712,10 @@ task automatic test_status_take();
   void'($value$plusargs("events_print=%d", events_print));
   phases = TAKE_PHASES;
   void'($value$plusargs("phases=%d", phases));
+  first_offset = (take_part == "sweep_error") ? -6 : -4;
+  last_offset  = (take_part == "sweep_error") ? 6 : 7;
+  void'($value$plusargs("first_offset=%d", first_offset));
+  void'($value$plusargs("last_offset=%d", last_offset));
   row_irq = 4;
   setup_case();
   line_period = test_case.width + 32;
@@ -725,16 +724,17 @@ task automatic test_status_take();
     return;
   end
   pass = 0;
-  for (int index = 0; index < TAKE_OFFSETS; index++) begin
+  for (int offset = first_offset; offset <= last_offset; offset++) begin
+    if (take_part == "sweep_error" && offset == 0) continue;
     for (int phase = 0; phase < phases; phase++) begin
       if (only >= 0 && pass != only) begin
         pass++;
         continue;
       end
       case (take_part)
-        "sweep_abort": take_abort_pass(pass, take_offset(index), phase);
-        "sweep_error": take_error_pass(pass, take_offset(index), phase);
-        "sweep_start": take_start_pass(pass, take_offset(index), phase);
+        "sweep_abort": take_abort_pass(pass, offset, phase);
+        "sweep_error": take_error_pass(pass, offset, phase);
+        "sweep_start": take_start_pass(pass, offset, phase);
         default: begin
           fail($sformatf("status_take has no part %s", take_part));
           return;
