@@ -30,13 +30,18 @@ logic [11:0] take_round[$];
 string take_part = "sweep_abort";
 string take_where = "";
 
-// responses of the pass
+// responses of the pass, and the frames that write flow rows in their order
 longint unsigned take_flow_seen = 0;
 longint unsigned take_error_seen = 0;
+longint unsigned take_flow_cycles[$];
+int take_writers[$];
 
 always @(posedge clk) begin
   if (rst_n && m_axi_bvalid && m_axi_bready) begin
-    if (m_axi_bid == 2'(DOF_AXI_ID_FLOW)) take_flow_seen = cycle;
+    if (m_axi_bid == 2'(DOF_AXI_ID_FLOW)) begin
+      take_flow_seen = cycle;
+      take_flow_cycles.push_back(cycle);
+    end
     if (m_axi_bresp[1] && take_error_seen == 0) take_error_seen = cycle;
   end
 end
@@ -227,6 +232,7 @@ endtask
 // ROW_PROGRESS shows it. Only the first read that breaks each rule is reported. Returns whether
 // ROW_PROGRESS showed the pending frame.
 typedef enum int {
+  TAKE_RULE_AHEAD,
   TAKE_RULE_BACK,
   TAKE_RULE_NEW_ROWS,
   TAKE_RULE_NEVER_TAKEN,
@@ -238,6 +244,23 @@ typedef enum int {
   TAKE_RULES
 } take_rule_e;
 
+// Rows of a frame whose write response was accepted before a read's cycle. Every row is one
+// burst, and the frames that write take their responses in turn.
+function automatic int take_rows_done(int number, longint unsigned read_cycle);
+  int first;
+  int count;
+  first = -1;
+  foreach (take_writers[index]) begin
+    if (take_writers[index] == number) first = index * test_case.height;
+  end
+  if (first < 0) return 0;
+  count = 0;
+  for (int index = first; index < first + test_case.height; index++) begin
+    if (index < take_flow_cycles.size() && take_flow_cycles[index] < read_cycle) count++;
+  end
+  return count;
+endfunction
+
 function automatic bit take_check_reads(int pending, bit taken_allowed, bit pending_aborted);
   logic [15:0] number;
   logic [31:0] data;
@@ -248,6 +271,7 @@ function automatic bit take_check_reads(int pending, bit taken_allowed, bit pend
   longint unsigned read_cycle;
   bit seen_progress;
   bit seen_pending;
+  int done;
   int broken[TAKE_RULES];
   string message[TAKE_RULES];
   number = 16'(pending);
@@ -261,6 +285,16 @@ function automatic bit take_check_reads(int pending, bit taken_allowed, bit pend
     data = events_reads[index].data;
     read_cycle = events_reads[index].cycle;
     if (events_reads[index].offset == DOF_ROW_PROGRESS_OFFSET[11:0]) begin
+      done = take_rows_done(int'(data[31:16]), read_cycle);
+      if (int'(data[11:0]) > done && broken[TAKE_RULE_AHEAD]++ == 0) begin
+        message[TAKE_RULE_AHEAD] = $sformatf(
+            "ROW_PROGRESS 0x%08h at cycle %0d, with %0d rows of frame %0d acknowledged before it",
+            data,
+            read_cycle,
+            done,
+            data[31:16]
+        );
+      end
       if (seen_progress) begin
         if (!events_newer(
                 data[31:16], previous[31:16]
@@ -392,6 +426,8 @@ task automatic take_begin_pass(int pass, bit error, output addr_t error_address)
   events_begin_pass(pass);
   rows_paused = 1'b1;
   take_error_seen = 0;
+  take_flow_cycles.delete();
+  take_writers = '{TAKE_ENDING};
   take_start_poll();
   ending_stream = queue_case_frame(TAKE_ENDING, 2);
   pending_stream = drop_queue(test_case, TAKE_PENDING, TAKE_GAP, line_period - test_case.width,
@@ -578,6 +614,8 @@ task automatic take_start_pass(int pass, int offset, int phase);
   $display("%s: last flow response at cycle %0d, start beat at %0d", take_where, response,
            accepted);
   reg_read(DOF_FRAMES_DROPPED_OFFSET, dropped);
+  if (dropped == 0) take_writers = '{TAKE_ENDING, TAKE_PENDING, TAKE_STARTING};
+  else take_writers = '{TAKE_ENDING, TAKE_STARTING};
   taken = take_check_reads(TAKE_PENDING, dropped == 0, 1'b0);
   if (dropped == 0) begin
     take_expect_counters(3, 2, 0, 0, 1);
@@ -634,6 +672,8 @@ task automatic take_pending_abort();
   wait_stream_done();
   wait_idle();
   take_expect_counters(ending, ending - 1, 0, 0, 1);
+  take_flow_cycles.delete();
+  take_writers = '{ending};
 
   ending_stream = queue_case_frame(ending % test_case.frames, 2);
   pending_stream = drop_queue(
