@@ -292,9 +292,9 @@ only part of the row.
        the pass agree with the outcome, and an aborted frame keeps the rows
        that completed before the abort. In the directed run every
        ROW_PROGRESS read from N on returns frame 45 with 8 rows
-     - top_status_take_pending_abort, top_status_take_abort,
-       top_status_take_error, top_status_take_start and their
-       param_width320_status_take_* forms
+     - top_status_take_pending_abort, top_status_take_abort_before (ABORT
+       before N), top_status_take_abort (from N), top_status_take_error,
+       top_status_take_start and their param_width320_status_take_* forms
      -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after
