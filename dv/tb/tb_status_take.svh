@@ -397,6 +397,36 @@ function automatic bit take_check_reads(int pending, bit taken_allowed, bit pend
   return shown != 0;
 endfunction
 
+// The first STATUS read after an ABORT write shows DRAINING 1 and REF_VALID 0, however short
+// the drain. After an error response, the first read that shows the reference flag cleared
+// shows DRAINING 1, or the engine idle when the drain has already ended, which ends every
+// frame in flight.
+function automatic void take_check_drain(longint unsigned event_cycle, bit written);
+  logic [31:0] data;
+  logic [31:0] engine;
+  engine = DOF_STATUS_BUSY_MASK | DOF_STATUS_FRONT_BUSY_MASK | DOF_STATUS_BACK_BUSY_MASK |
+      DOF_STATUS_PENDING_MASK | DOF_STATUS_DRAINING_MASK;
+  foreach (events_reads[index]) begin
+    if (events_reads[index].offset != DOF_STATUS_OFFSET[11:0]) continue;
+    if (events_reads[index].cycle <= event_cycle) continue;
+    data = events_reads[index].data;
+    if (!written && data[DOF_STATUS_REF_VALID_SHIFT]) continue;
+    if (data[DOF_STATUS_REF_VALID_SHIFT] ||
+        !(data[DOF_STATUS_DRAINING_SHIFT] || (!written && (data & engine) == 0))) begin
+      take_fail($sformatf(
+                "STATUS 0x%08h at cycle %0d, the first read that shows the %s at cycle %0d, expected REF_VALID 0 and %s",
+                data,
+                events_reads[index].cycle,
+                written ? "ABORT" : "error response",
+                event_cycle,
+                written ? "DRAINING 1" : "DRAINING 1 or no frame in flight"
+                ));
+    end
+    return;
+  end
+  take_fail($sformatf("no STATUS read after cycle %0d shows the drain", event_cycle));
+endfunction
+
 task automatic take_expect(logic [31:0] offset, logic [31:0] expected, string what,
                            logic [31:0] mask = 32'hffff_ffff);
   logic [31:0] data;
@@ -498,6 +528,7 @@ task automatic take_abort_pass(int pass, int offset, int phase);
            take_write_done);
   ended = (response <= take_write_done) ? 1 : 0;
   taken = take_check_reads(TAKE_PENDING, ended != 0, 1'b1);
+  take_check_drain(take_write_done, 1'b1);
   take_expect_counters(2, 0, 2 - ended, 0, ended);
   take_expect(DOF_LAST_FRAME_OFFSET, record(TAKE_PENDING, DOF_OUTCOME_ABORTED), "LAST_FRAME");
   take_expect(DOF_STATUS_OFFSET, field(TAKE_STARTING, DOF_STATUS_NEXT_FRAME_SHIFT), "STATUS");
@@ -550,6 +581,7 @@ task automatic take_error_pass(int pass, int offset, int phase);
            take_error_seen);
   ended = (response < take_error_seen) ? 1 : 0;
   taken = take_check_reads(TAKE_PENDING, ended != 0, 1'b1);
+  take_check_drain(take_error_seen, 1'b0);
   take_expect_counters(2, 0, 2 - ended, 0, ended);
   take_expect(DOF_LAST_FRAME_OFFSET, record(TAKE_PENDING, DOF_OUTCOME_ABORTED), "LAST_FRAME");
   take_expect(DOF_STATUS_OFFSET, field(TAKE_STARTING, DOF_STATUS_NEXT_FRAME_SHIFT), "STATUS");
