@@ -282,12 +282,16 @@ only part of the row.
        passes from reset, the reads moved one cycle each. A directed run
        ends frame 45 at N with frame 46 pending, completes an ABORT at N+3
        and reads ROW_PROGRESS at N+6 and N+8
-     - ROW_PROGRESS never goes back and shows 0 rows in the first read of a
+     - ROW_PROGRESS never goes back, never counts a row before its write
+       response has been accepted, and shows 0 rows in the first read of a
        new frame. It never shows frame 1 where the records show that the back
        end did not take it: frame 0 aborted by a drain that began before N,
        or frame 1 dropped. No STATUS read shows frame 1 pending after a
        ROW_PROGRESS read has shown it, and once STATUS has shown its take
-       (BACK_BUSY 1, PENDING 0, no drain) ROW_PROGRESS shows it. Counters,
+       (BACK_BUSY 1, PENDING 0, no drain) ROW_PROGRESS shows it. The first
+       STATUS read after the ABORT shows DRAINING 1 and REF_VALID 0, and the
+       first that shows REF_VALID cleared by the error shows DRAINING 1 or no
+       frame in flight. Counters,
        LAST_FRAME, INT_STATUS, AXI_ERR_INFO, STATUS and ROW_PROGRESS after
        the pass agree with the outcome, and an aborted frame keeps the rows
        that completed before the abort. In the directed run every
