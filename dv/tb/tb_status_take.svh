@@ -244,8 +244,9 @@ typedef enum int {
   TAKE_RULES
 } take_rule_e;
 
-// Rows of a frame whose write response was accepted before a read's cycle. Every row is one
-// burst, and the frames that write take their responses in turn.
+// Rows of a frame whose write response was accepted before a read's cycle, or -1 for a frame
+// that is not one of the pass's writers. Every row is one burst, and the frames that write take
+// their responses in turn.
 function automatic int take_rows_done(int number, longint unsigned read_cycle);
   int first;
   int count;
@@ -253,7 +254,7 @@ function automatic int take_rows_done(int number, longint unsigned read_cycle);
   foreach (take_writers[index]) begin
     if (take_writers[index] == number) first = index * test_case.height;
   end
-  if (first < 0) return 0;
+  if (first < 0) return -1;
   count = 0;
   for (int index = first; index < first + test_case.height; index++) begin
     if (index < take_flow_cycles.size() && take_flow_cycles[index] < read_cycle) count++;
@@ -286,7 +287,7 @@ function automatic bit take_check_reads(int pending, bit taken_allowed, bit pend
     read_cycle = events_reads[index].cycle;
     if (events_reads[index].offset == DOF_ROW_PROGRESS_OFFSET[11:0]) begin
       done = take_rows_done(int'(data[31:16]), read_cycle);
-      if (int'(data[11:0]) > done && broken[TAKE_RULE_AHEAD]++ == 0) begin
+      if (done >= 0 && int'(data[11:0]) > done && broken[TAKE_RULE_AHEAD]++ == 0) begin
         message[TAKE_RULE_AHEAD] = $sformatf(
             "ROW_PROGRESS 0x%08h at cycle %0d, with %0d rows of frame %0d acknowledged before it",
             data,
