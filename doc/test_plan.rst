@@ -298,6 +298,7 @@ only part of the row.
        ROW_PROGRESS read from N on returns frame 45 with 8 rows
      - top_status_take_pending_abort, top_status_take_abort_before (ABORT
        before N), top_status_take_abort (from N), top_status_take_error,
+       top_status_take_error_drain (the drain check, SLVERR from N+1 to N+6),
        top_status_take_start and their param_width320_status_take_* forms
      -
    * - top_abort_beat

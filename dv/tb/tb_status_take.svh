@@ -228,8 +228,9 @@ endtask
 
 // Rules over every read of the pass. ROW_PROGRESS never goes back, shows 0 rows with every new
 // frame and shows the pending frame only if the back end may have taken it. STATUS never shows
-// the pending frame pending once ROW_PROGRESS has shown it, and once STATUS has shown its take,
-// ROW_PROGRESS shows it. Only the first read that breaks each rule is reported. Returns whether
+// the pending frame pending once ROW_PROGRESS has shown it, and once STATUS has shown its take
+// (BACK_BUSY 1, PENDING 0, and REF_VALID 1 and DRAINING 0, so neither an abort nor an error
+// shown), ROW_PROGRESS shows it. Only the first read that breaks each rule is reported. Returns whether
 // ROW_PROGRESS showed the pending frame.
 typedef enum int {
   TAKE_RULE_AHEAD,
@@ -375,7 +376,7 @@ function automatic bit take_check_reads(int pending, bit taken_allowed, bit pend
           );
         end
       end else if (seen_pending && taken == 0 && data[DOF_STATUS_BACK_BUSY_SHIFT] &&
-                   !data[DOF_STATUS_DRAINING_SHIFT]) begin
+                   data[DOF_STATUS_REF_VALID_SHIFT] && !data[DOF_STATUS_DRAINING_SHIFT]) begin
         taken = read_cycle;
         taken_status = data;
         if (!taken_allowed && broken[TAKE_RULE_TAKE_SHOWN]++ == 0) begin
@@ -582,7 +583,7 @@ task automatic take_error_pass(int pass, int offset, int phase);
            take_error_seen);
   ended = (response < take_error_seen) ? 1 : 0;
   taken = take_check_reads(TAKE_PENDING, ended != 0, 1'b1);
-  take_check_drain(take_error_seen, 1'b0);
+  if (take_part == "sweep_error_drain") take_check_drain(take_error_seen, 1'b0);
   take_expect_counters(2, 0, 2 - ended, 0, ended);
   take_expect(DOF_LAST_FRAME_OFFSET, record(TAKE_PENDING, DOF_OUTCOME_ABORTED), "LAST_FRAME");
   take_expect(DOF_STATUS_OFFSET, field(TAKE_STARTING, DOF_STATUS_NEXT_FRAME_SHIFT), "STATUS");
@@ -771,7 +772,8 @@ task automatic take_pending_abort();
 endtask
 
 // Each offset from the last flow response runs one pass per read phase. The error response
-// cannot share that response's cycle, so the error sweep skips offset 0.
+// cannot share that response's cycle, so the error sweeps skip offset 0. The drain check of the
+// error sweep is a part of its own, sweep_error_drain, which runs every other check as well.
 task automatic test_status_take();
   int phases;
   int pass;
@@ -785,8 +787,8 @@ task automatic test_status_take();
   void'($value$plusargs("events_print=%d", events_print));
   phases = TAKE_PHASES;
   void'($value$plusargs("phases=%d", phases));
-  first_offset = (take_part == "sweep_error") ? -6 : -4;
-  last_offset  = (take_part == "sweep_error") ? 6 : 7;
+  first_offset = (take_part == "sweep_abort" || take_part == "sweep_start") ? -4 : -6;
+  last_offset  = (take_part == "sweep_abort" || take_part == "sweep_start") ? 7 : 6;
   void'($value$plusargs("first_offset=%d", first_offset));
   void'($value$plusargs("last_offset=%d", last_offset));
   row_irq = 4;
@@ -798,7 +800,7 @@ task automatic test_status_take();
   end
   pass = 0;
   for (int offset = first_offset; offset <= last_offset; offset++) begin
-    if (take_part == "sweep_error" && offset == 0) continue;
+    if (take_part != "sweep_abort" && take_part != "sweep_start" && offset == 0) continue;
     for (int phase = 0; phase < phases; phase++) begin
       if (only >= 0 && pass != only) begin
         pass++;
@@ -806,7 +808,7 @@ task automatic test_status_take();
       end
       case (take_part)
         "sweep_abort": take_abort_pass(pass, offset, phase);
-        "sweep_error": take_error_pass(pass, offset, phase);
+        "sweep_error", "sweep_error_drain": take_error_pass(pass, offset, phase);
         "sweep_start": take_start_pass(pass, offset, phase);
         default: begin
           fail($sformatf("status_take has no part %s", take_part));
