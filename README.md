@@ -208,7 +208,7 @@ repaired with that margin.
 Cells count the standard cells after layout (hold buffers included, fill and
 tap cells not). Run time and peak memory cover synthesis and the flow
 together, and the peak is the largest resident set of one process. dof_ingest was laid out on a380cff, whose RTL of dof_ingest is that of main,
-and dof_csr on 872090c, each on two processors beside other jobs, and dof_sched on fdc2bae, whose RTL of dof_sched is that of main, on
+and dof_csr on 981789f, whose RTL of dof_csr is that of main, each on two processors beside other jobs, and dof_sched on fdc2bae, whose RTL of dof_sched is that of main, on
 three processors beside CI runs and the 1080p measurements. The rows of
 3c226fd were laid out two at a time at a lower priority on six processors, and
 dof_grad again alone on a quiet machine with its final settings. The rows of
@@ -219,7 +219,7 @@ is zero where it is not given.
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
 | dof_ingest | a380cff | 4,088 | 4 | +49.9 / +194.7 | +21.6 / +9.2 | passed | 42 s | 0.42 GB |
-| dof_csr | 872090c | 54,436 | 0 | -230.9 (TNS -230.9) / -191.3 (TNS -191.3) | +66.4 / +25.5 | failed setup, hold margin 40 ps | 1 min | 0.77 GB |
+| dof_csr | 981789f | 53,577 | 0 | -238.2 (TNS -238.2) / -195.0 (TNS -195.0) | +69.2 / +22.7 | failed setup, hold margin 40 ps | 1 min 31 s | 0.77 GB |
 | dof_sched | fdc2bae | 58,702 | 7 | -78.5 (TNS -78.5) / +360.0 | +37.7 / +6.1 | failed setup at WC | 2 min | 0.99 GB |
 | dof_solve | 3c226fd | 42,454 | 0 | +57.0 / +445.0 | +34.3 / +7.9 | passed | 2 min | 0.71 GB |
 | dof_post | 3c226fd | 66,302 | 8 | -212.4 (TNS -212.4) / -180.8 (TNS -180.8) | +40.9 / +6.4 | failed setup | 17 min | 1.11 GB |
@@ -229,7 +229,7 @@ is zero where it is not given.
 | dof_pyr | 45ff1f0 | 154,928 | 80 | -73.6 (TNS -5,760.2) / +342.6 | +96.1 / +23.7 | failed setup at WC, hold margin 40 ps | 10 min | 3.7 GB |
 | dof_grad | 3c226fd | 283,531 | 122 | -139.2 (TNS -14,123.2) / +290.3 | +80.7 / +8.2 | failed setup at WC, hold margin 40 ps, detailed routing without the timing model on one thread | 18 min | 3.97 GB |
 
-Six units miss setup. dof_csr and dof_post still have a path from an input to an output of the unit: in dof_csr from `engine_enable` to `cmd[0]` (-230.9 ps), because a command reaches the engine in the cycle of its APB access (`doc/architecture.rst`, Ports between units), and in dof_post from `frame_end` to `stats_valid` (-212.4 ps). The others miss on registered paths at WC only: dof_grad from the read pointer of its tensor FIFO to the output `tensor` (-139.2 ps), dof_sched from its record of aborted frames to `report_valid` (-78.5 ps), dof_band from a warp window request to the row address of a J bank (-38.7 ps), and dof_pyr, laid out before these changes, on outputs from registers (`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by 53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid` into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a clock tree insertion of 441 ps at WC that its outputs pay in full. dof_grad is routed in detail without the router's timing model and on one thread (`syn/pnr/config.mk`), which keeps its layout within 4 GB (4.36 GB with both), at a cost of about 3 ps of setup at WC on main's RTL. At the hold margin of 10 ps, dof_csr on a380cff missed hold at BC by 1.0 ps (39,959 cells) on the path from `front_copy[60]` to the output `cfg_front[60]`, and at 20 ps it met hold by 2.0 ps (44,442 cells). It therefore takes the margin of 40 ps, which adds about 12,000 hold buffers and leaves its setup unchanged.
+Six units miss setup. dof_csr and dof_post still have a path from an input to an output of the unit: in dof_csr from `apb_enable` to `cmd[0]` (-238.2 ps), because a command reaches the engine in the cycle of its APB access (`doc/architecture.rst`, Ports between units), and in dof_post from `frame_end` to `stats_valid` (-212.4 ps). The others miss on registered paths at WC only: dof_grad from the read pointer of its tensor FIFO to the output `tensor` (-139.2 ps), dof_sched from its record of aborted frames to `report_valid` (-78.5 ps), dof_band from a warp window request to the row address of a J bank (-38.7 ps), and dof_pyr, laid out before these changes, on outputs from registers (`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by 53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid` into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a clock tree insertion of 441 ps at WC that its outputs pay in full. dof_grad is routed in detail without the router's timing model and on one thread (`syn/pnr/config.mk`), which keeps its layout within 4 GB (4.36 GB with both), at a cost of about 3 ps of setup at WC on main's RTL. At the hold margin of 10 ps, dof_csr on a380cff missed hold at BC by 1.0 ps (39,959 cells) on the path from `front_copy[60]` to the output `cfg_front[60]`, and at 20 ps it met hold by 2.0 ps (44,442 cells). It therefore takes the margin of 40 ps, which adds about 12,000 hold buffers and leaves its setup unchanged.
 
 `syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
 only when every signal net is routed, the router reports no DRC violation (in
@@ -263,7 +263,7 @@ memory are those of the check alone, as its report gives them.
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
 | dof_ingest | a380cff | 143 | 80 | proved | 1 s | 3 s | 0.28 GB |
-| dof_csr | 872090c | 1,012 | 0 | proved | 5 s | 11 s | 0.94 GB |
+| dof_csr | 981789f | 1,012 | 0 | proved | 14 s | 11 s | 1.01 GB |
 | dof_sched | fdc2bae | 686 | 711 | proved | 24 s | 36 s | 1.84 GB |
 | dof_solve | 3c226fd | 73 | 0 | proved | 9 s | 26 s | 1.23 GB |
 | dof_post | 3c226fd | 2,282 | 659 | proved | 12 s | 35 s | 1.73 GB |
@@ -276,7 +276,7 @@ memory are those of the check alone, as its report gives them.
 ## Measured results
 
 Every figure below names the target that measured it. The `make synth` and
-`make gate-sim` rows were measured on the RTL of 872090c, which is that of
+`make gate-sim` rows were measured on the RTL of 981789f, which is that of
 main. The `make measure-1080p` and `make measure-1080p-prior` rows were
 measured on the RTL of fdc2bae, which differs from main in dof_csr and
 dof_ingest only, and were not run again. The store table below comes from the `make synth` run, and the
@@ -304,12 +304,12 @@ logs.
 | LINE_CYCLES at 1920 wide, L=4, W=11, K=1 | 7,810 (line period 8,500) | `make test` (sched tests) |
 | Tensor rate of dof_grad at W=11, a 320-pixel row | 640 cycles (limit 648, one pixel per 2 cycles) | `make test` (`grad_rate_w11`) |
 | Warp latency, WARP_ROWS 4, 2, 1 | 21, 20, 19 cycles | `make test` (`warp_rows4`, `warp_rows2`, `warp_rows1`) |
-| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 872090c | 427,787 um2 (macros 345,705, cells 82,081), 105,930 flops, no latches, 408 macros, 1,029,120 bytes of macros, the estimate meeting the clock by 3.1 ps | `make synth` |
+| Synthesis of the default build, ASAP7 slow corner, 575 MHz, RTL of 981789f | 427,588 um2 (macros 345,705, cells 81,882), 105,941 flops, no latches, 408 macros, 1,029,120 bytes of macros, the estimate meeting the clock by 3.1 ps | `make synth` |
 | SRAM macros of the default build | 408 (fakeram_256x128 x 117, fakeram_256x64 x 117, fakeram7_128x64 x 117, fakeram7_256x32 x 30, fakeram7_256x256 x 19, fakeram_512x8 x 8), 1,029,120 bytes (budget 1,048,576, checked by the summary); capacity of each store in the table below | `make synth` |
-| Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of 872090c | +3.1 ps at 1,739 ps (`u_warp.meta[7][36]` to `u_warp.u_bilinear.right_product[233]`, RTL of dof_warp unchanged since fdc2bae, where the estimate missed by 0.9 ps on `u_warp.u_tree_y`); worst path of each unit in the table below | `make synth` |
-| Worst setup slack before buffering, RTL of 872090c | -241.4 ps (`u_warp.temporal[324]` to `high_partial_y[473]`), 2,374 end points failing | `make synth` |
-| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 872090c | 569,095 cells, 222,190 um2, the estimate meeting the clock by 32 ps | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main for every unit (commits in the unit table under Layout) | every net routed and no router DRC violation in every unit; dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_csr and dof_post miss setup at both corners on paths from an input to an output (-230.9 and -212.4 ps at WC); dof_grad, dof_pyr, dof_sched and dof_band miss setup at WC by 139.2, 73.6, 78.5 and 38.7 ps on registered paths (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of 981789f | +2.6 ps at 1,739 ps (`u_warp.u_bilinear.y_top[1]` to `u_warp.u_bilinear.top_product[671]`); worst path of each unit in the table below | `make synth` |
+| Worst setup slack before buffering, RTL of 981789f | -228.0 ps (`u_pyr.level_seq[4]` to `u_pyr.source_slot_q[103]`), 2,605 end points failing | `make synth` |
+| Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 981789f | 567,171 cells, 222,036 um2, the estimate meeting the clock by 12 ps | `make pnr-synth` (run by `make gate-sim`) |
+| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main for every unit (commits in the unit table under Layout) | every net routed and no router DRC violation in every unit; dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_csr and dof_post miss setup at both corners on paths from an input to an output (-238.2 and -212.4 ps at WC); dof_grad, dof_pyr, dof_sched and dof_band miss setup at WC by 139.2, 73.6, 78.5 and 38.7 ps on registered paths (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
 | Equivalence of the routed unit netlists with their RTL | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, same netlist | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
@@ -434,7 +434,7 @@ of the store, and the fill is the data over the capacity.
 The layout estimate of a whole-design run names only the latest paths of the
 top module, so the worst path of each unit comes from a run of that unit alone
 at the default build (`make synth TOP=<unit>`). Its ports are timed against
-the port delays of `syn/dof.sdc`. dof_csr ran on 872090c, dof_ingest on
+the port delays of `syn/dof.sdc`. dof_csr ran on 981789f, dof_ingest on
 a380cff, whose RTL of dof_ingest is that of main, and
 dof_sched on fdc2bae, whose RTL of dof_sched is that of main. dof_post and
 dof_band ran on d89a304, whose RTL of dof_post is that of main. The other units ran on 144714a. The RTL
@@ -451,7 +451,7 @@ that fails in its layout (see Layout).
 | Unit | Slack (ps) | From | To | Area (um2) | Flops |
 |---|---|---|---|---|---|
 | dof_ingest | +4.4 | `drain` | `bp_saved[17]` | 1,736 | 498 |
-| dof_csr | +2.9 | `paddr[5]` | `prdata[16]` | 4,181 | 7,158 |
+| dof_csr | +7.2 | `paddr[7]` | `prdata[13]` | 4,175 | 7,160 |
 | dof_sched | +1.6 | `u_issue.prepared[2]` | `u_coarse.guess_ready[3]` | 17,164 | 9,835 |
 | dof_solve | -1.5 | `u_bside.s5_b_bx[0]` | `u_bside.s6_nv[31]` | 4,599 | 7,159 |
 | dof_post | +36.1 | `u_median.out_valid` | `u_stats.row_sums[614]` | 17,878 | 10,540 |
@@ -476,12 +476,12 @@ there. Beyond the failing tests:
 - On 60 px per frame at 960x540, L=3, W=7, K=1 (a level-2 motion of 15 px), the motion is not tracked after 19 frames (28.6 degrees with the map), and from frame 5 on fewer than 95 % of the fixed-point vectors lie within 1/8 px of the float64 model (80.6 % at the lowest), while the mean angular error stays within 0.03 degrees of it (`make accuracy-prior`).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Two attempts were made at the layout.
-- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), six of the ten units miss setup. The handshakes between units were registered on one side for these budgets, and dof_ingest and dof_solve now pass, but two paths from an input to an output remain: in dof_csr from `engine_enable` to `cmd[0]` (-230.9 ps at WC, -191.3 at BC), because a command reaches the engine in the cycle of its APB access, and in dof_post from `frame_end` to `stats_valid` (-212.4 ps at WC, -180.8 at BC), which would move the statistics event a cycle after LAST_FRAME if registered. dof_grad (-139.2 ps, the read pointer of its tensor FIFO to the output `tensor`), dof_sched (-78.5 ps, its record of aborted frames to `report_valid`), dof_pyr (-73.6 ps, registered ports with a clock tree insertion of 441 ps) and dof_band (-38.7 ps, a warp window request to a J bank address) miss at WC only, on registered paths. Until these paths close, only synthesis of the whole design (`make synth`) times the paths between units, and the budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks.
+- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), six of the ten units miss setup. The handshakes between units were registered on one side for these budgets, and dof_ingest and dof_solve now pass, but two paths from an input to an output remain: in dof_csr from `apb_enable` to `cmd[0]` (-238.2 ps at WC, -195.0 at BC), because a command reaches the engine in the cycle of its APB access, and in dof_post from `frame_end` to `stats_valid` (-212.4 ps at WC, -180.8 at BC), which would move the statistics event a cycle after LAST_FRAME if registered. dof_grad (-139.2 ps, the read pointer of its tensor FIFO to the output `tensor`), dof_sched (-78.5 ps, its record of aborted frames to `report_valid`), dof_pyr (-73.6 ps, registered ports with a clock tree insertion of 441 ps) and dof_band (-38.7 ps, a warp window request to a J bank address) miss at WC only, on registered paths. Until these paths close, only synthesis of the whole design (`make synth`) times the paths between units, and the budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks.
 - dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps in earlier layouts). dof_csr meets it at BC only with the same margin, because routing otherwise takes its outputs 1.0 ps short (a380cff). The margin added 40,496 cells to dof_grad in its earlier layouts, 21,507 cells to dof_pyr and 11,980 cells to dof_csr. The layout of dof_grad peaks at 3.97 GB only because its detailed routing runs without the router's timing model and on one thread, and its equivalence check at 3.56 GB only under a memory budget of 3.7 GB that drops the stage guide, so both are within 0.5 GB of the 4 GB allowed for a build, and a check under that budget on a busy machine can end without an answer. Both run outside CI.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames keep pace with the stream only where the 16 line periods of vertical blanking absorb the idle slots of each frame, and `doc/interface.rst` (Schedule rate) states that narrow frames can take more cycles per line than LINE_CYCLES. With the issue queue of eight groups, early rows and the statistics passed on 20 cycles after the last word, 17x96 and 32x96 frames at L=4, W=11, K=1 in the default build see no backpressure and keep their worst row latency (82.89 and 81.64, 76.83 and 76.32 line periods in frames 1 and 2, `top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`, `.ci/run` on 0290f0d), and so do 24, 32, 48 and 100 pixels wide in the MAX_WIDTH 320 build (`param_width320_rate_rule_*`). At 17 pixels wide a frame takes the back end within about 0.5 % of the time between frame starts, and in the MAX_WIDTH 320 build the worst row latency grows by about one line period a frame (84.49 to 85.38 line periods in `param_width320_stream_rate_17x96`, 6,145 to 6,303 cycles between frames 4 and 5 in `param_width320_rate_rule_17x96_l4`, both listed), with no backpressure yet. Taller narrow frames fall behind inside the frame: at LINE_CYCLES plus 1 % a 17x400 frame runs at about 86 cycles per input line against 71 and a 24x300 frame at about 113 against 98 (measured in the simulator on 5e41ec4, from cases generated outside the repository, so no committed test covers them), and at one and two levels 16x48 (W=5) and 17x48 (W=11) frames complete a level-0 row every 41 to 46 and 87 to 90 cycles against LINE_CYCLES of 33 and 66 (`param_levels2_rate_rule_16x48_l1_w5`, `param_levels2_rate_rule_17x48_l2`, listed). Most of the idle slots are early rows that wait at the head of the issue queue for their coarse rows to complete, and at one level rows also wait for the two flow row buffers. Four attempts were made. The fourth removed the statistics wait and most of the per-group wait, and eight coarse rows per level and lower keys for coarse rows were tried and not kept. A LINE_CYCLES that bounds these costs was not derived. The 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
-- The registered handshakes between units move some internal cycles, and the register file holds its copy of the engine's state so that a read shows each engine event whole (`doc/interface.rst`, Status (engine state)), as the `top_status_front_*`, `top_status_ref_*`, `top_status_events_*` and `csr_status_*` tests check. Some related reads are still out of step, found by reading the RTL or by probing it in simulation, and not covered by a test. A stream start that ends a drop clears DROPPING about four reads before FRAMES_STARTED counts it, and the interface ties DROPPING to the count of rejected starts only. After an ABORT with input held, DROPPING rises only after the padding of the interrupted row. A start beat accepted up to two cycles before an ABORT write is counted in a read later than the first one that shows the ABORT. The start beat of a rejected stream start is counted in STRAY_PIXELS one read (MAX_WIDTH 320) or two reads (default build) after FRAMES_REJECTED. If a drain starts in the idle cycle before the back end takes a pending frame, ROW_PROGRESS can show the pending frame with 0 rows for one read and then the old frame again. The back end takes no frame in the cycle of a stream start request, so that a frame pending at the start beat is dropped at the accept, two cycles later. A start in the cycle before `presetn` falls is accepted one cycle into that reset, with the registers it found. Several status assertions of dof_csr restate its RTL, and none checks that its count of frames not yet recorded, which keeps DRAINING up after a drain, stays below its limit of 7. The top-level cover of the drain follows STATUS.DRAINING as read, which shows an error drain only with the error's records. Faults planted by hand in copies of dof_csr and run against the status tests in the simulator showed two gaps: a DROPPING held one cycle longer at every frame-start answer is caught by no test, and a take that is held by a start request but not by its accept is caught only by the csr unit tests, not at the top level.
+- The registered handshakes between units move some internal cycles, and the register file holds its copy of the engine's state so that a read shows each engine event whole (`doc/interface.rst`, Status (engine state)), as the `top_status_front_*`, `top_status_ref_*`, `top_status_take_*`, `top_status_events_*` and `csr_status_*` tests check. A drain that an AXI error starts can end before the first read that shows the error, when that response was the last one outstanding, and that read then shows DRAINING 0, against the sentence of `doc/interface.rst`, Status (engine state), that the read that first shows the error shows DRAINING 1 (`top_status_ref_error_prior` and its `param_width320_` form, listed). When an ABORT write completes one cycle before a frame's last flow write response, the frame ends aborted, but ROW_PROGRESS still counts that last row, because the AXI master reports a row for a response accepted in the cycle after the ABORT write (`top_status_take_abort_before` and its `param_width320_` form, listed). Some related reads are still out of step, found by reading the RTL or by probing it in simulation, and not covered by a test. A stream start that ends a drop clears DROPPING about four reads before FRAMES_STARTED counts it, and the interface ties DROPPING to the count of rejected starts only. After an ABORT with input held, DROPPING rises only after the padding of the interrupted row. A start beat accepted up to two cycles before an ABORT write is counted in a read later than the first one that shows the ABORT. The start beat of a rejected stream start is counted in STRAY_PIXELS one read (MAX_WIDTH 320) or two reads (default build) after FRAMES_REJECTED. The back end takes no frame in the cycle of a stream start request, so that a frame pending at the start beat is dropped at the accept, two cycles later. A start in the cycle before `presetn` falls is accepted one cycle into that reset, with the registers it found. A stream start that is rejected in the first cycle of an error drain holds the status copy for a second cycle, so a pending frame that the drain removed reads as pending one read after the read that first shows DRAINING (seen in a model of the scheduler around dof_csr, not at the top level). The top-level take tests use accepted stream starts only, and the take around a rejected start is checked only by the csr unit tests. Several status assertions of dof_csr restate its RTL, and none checks that its count of frames not yet recorded, which keeps DRAINING up after a drain, stays below its limit of 7. The top-level cover of the drain follows STATUS.DRAINING as read, which shows an error drain only with the error's records. Faults planted by hand in copies of dof_csr and run against the status tests in the simulator showed a gap: a DROPPING held one cycle longer at every frame-start answer is caught by no test.
 - An ABORT reaches dof_ingest's state machine one cycle after its write, while the stream port drops a start beat accepted in the write cycle itself. A beat that is at the head of the input line buffer in the write cycle is still handled as before the abort, so a start beat accepted one cycle before the write can cut the frame in flight (INT_STATUS.TRUNCATED) in the MAX_WIDTH 320 build, whose buffer is of flops, where the deeper buffer of the other builds still holds it and drops it as stray. Both follow `doc/interface.rst` (Commands, beats still in the input buffer), and `top_abort_beat_*` and `param_width320_abort_beat_*` accept either. A start beat that has been taken as a frame start when the ABORT arrives counts that frame as started and aborted, and its pixels, start beat included, as stray.
 - The statistics are passed on within 20 cycles of the frame's last word because words reach `dof_post_stats` at least two cycles apart and a tile row ends at least 17 cycles after the one before it in every accepted geometry (`doc/architecture.rst`, Statistics). No assertion checks the two-cycle spacing at its input.
 - The concurrent form `a_group_gap` allows a queued group 48 plus 40 cycles, the 40 for an early row that waits for the last update of its coarse rows. The 40 is derived from the loop latency, not proved, and the row bound's composition in `formal/` does not count that wait.
