@@ -1920,10 +1920,11 @@ module tb;
     TAKE_ABORT,
     TAKE_ERROR,
     TAKE_HELD_REJECT,
-    TAKE_END_REJECT
+    TAKE_END_REJECT,
+    TAKE_END_ERROR
   } take_run_e;
 
-  take_run_e take_drains[2] = '{TAKE_ABORT, TAKE_ERROR};
+  take_run_e take_drains[3] = '{TAKE_ABORT, TAKE_ERROR, TAKE_END_ERROR};
   take_run_e take_rejects[2] = '{TAKE_HELD_REJECT, TAKE_END_REJECT};
   logic take_idle = 1'b0;
 
@@ -1997,6 +1998,17 @@ module tb;
         @(negedge clk);
         axi_error_valid = 1'b0;
       end
+      // An error drain that starts in the back end's last cycle removes 0x0124 from the
+      // queue there, so the back end stays idle after 0x0123.
+      TAKE_END_ERROR: begin
+        draining = 1'b1;
+        take_frame_end();
+        pending         = 1'b0;
+        axi_error_valid = 1'b1;
+        axi_error_count = 2'd1;
+        @(negedge clk);
+        axi_error_valid = 1'b0;
+      end
       // a start request in the idle cycle holds the take, and the take follows its reject
       TAKE_HELD_REJECT: begin
         take_frame_end();
@@ -2050,9 +2062,11 @@ module tb;
   typedef logic [31:0] take_reads_t[STATUS_DELAYS];
 
   // STATUS and ROW_PROGRESS of one run at every delay, with the rules of every take:
-  // the back end is shown busy throughout, and PENDING, once 0, stays 0
+  // the back end is shown busy throughout unless the drain removed the pending frame,
+  // and PENDING, once 0, stays 0
   task automatic take_reads(take_run_e kind, string what, output take_reads_t status,
                             output take_reads_t rows);
+    logic [1:0] last_busy;
     for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
       take_run(kind, delay, 12'h010, status[delay]);
       take_run(kind, delay, 12'h014, rows[delay]);
@@ -2060,13 +2074,14 @@ module tb;
     for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
       whole_check_status(what, delay, status[delay]);
       status_check($sformatf("%s: back end shown free in 0x%08h", what, status[delay]), delay,
-                   status[delay][2]);
+                   status[delay][2] || kind == TAKE_END_ERROR && status[delay][6]);
       if (delay > 0 && !status[delay-1][3]) begin
         status_check($sformatf("%s: PENDING shown again in 0x%08h", what, status[delay]), delay,
                      !status[delay][3]);
       end
     end
-    if (status[STATUS_DELAYS-1][3:2] != 2'b01) begin
+    last_busy = (kind == TAKE_END_ERROR) ? 2'b00 : 2'b01;
+    if (status[STATUS_DELAYS-1][3:2] != last_busy) begin
       fail($sformatf("%s: STATUS 0x%08h at the end", what, status[STATUS_DELAYS-1]));
     end
   endtask
