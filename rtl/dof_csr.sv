@@ -873,25 +873,32 @@ module dof_csr
   // The AXI master halts at the edge after an error response and reports the
   // error one cycle later, so a drain that no ABORT started is hidden for up
   // to two cycles, until the error arrives. The scheduler clears its flags
-  // then, so the copy holds them, and both show with the error's records.
+  // then, so the copy holds them, and both show with the error's records. A
+  // drain that ends within those cycles still shows DRAINING once, with the
+  // error.
   logic draining_seen;
   logic drain_rise;
   logic drain_waiting;
+  logic drain_cover;
+  logic drain_covered;
   logic drain_hidden;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       draining_seen <= 1'b0;
       drain_waiting <= 1'b0;
+      drain_covered <= 1'b0;
     end else begin
       draining_seen <= draining;
       drain_waiting <= drain_rise && !axi_error_valid;
+      drain_covered <= drain_cover;
     end
   end
 
   assign drain_rise   = draining && !draining_seen && !abort_command && !abort_seen;
-  assign drain_hidden = draining && (drain_rise || drain_waiting);
-  assign status_hold  = answer_late || draining && drain_waiting;
+  assign drain_cover  = drain_rise || drain_waiting;
+  assign drain_hidden = draining && drain_cover;
+  assign status_hold  = answer_late || drain_waiting;
 
   // The scheduler clears both flags one cycle after ENABLE falls. ENABLE of
   // the cycle before goes into the copy with the flags, and while ENABLE is 0
@@ -927,7 +934,8 @@ module dof_csr
       status.back_busy <= back_busy;
       status.taking <= back_taking;
       status.head_frame <= back_frame;
-      status.draining <= draining && !drain_hidden || abort_count != '0;
+      status.draining <= draining && !drain_hidden || abort_count != '0
+          || drain_covered && !drain_cover;
       status.line_cycles <= line_cycles;
       status.bp_cycles <= bp_cycles;
       status.dropping <= dropping;
@@ -1248,6 +1256,12 @@ module dof_csr
 
   a_drain_hidden_two_cycles :
   assert property (@(posedge clk) disable iff (!rst_n) drain_hidden ##1 drain_hidden |=> !drain_hidden);
+
+  // an error drain that the copy hid shows in the read that first shows the error
+  a_hidden_drain_shown :
+  assert property (@(posedge clk) disable iff (!rst_n) event_stage.error && $past(
+      drain_cover
+  ) |=> status.draining);
 
   a_drain_shown_without_gap :
   assert property (@(posedge clk) disable iff (!link_rst_n)
