@@ -1673,7 +1673,8 @@ module tb;
     WHOLE_RESET,
     WHOLE_ERROR,
     WHOLE_LATE_RECORD,
-    WHOLE_ABORT_ERROR
+    WHOLE_ABORT_ERROR,
+    WHOLE_ERROR_SHORT
   } whole_run_e;
 
   task automatic whole_event(whole_run_e kind, int unsigned variant);
@@ -1721,6 +1722,20 @@ module tb;
         axi_error.resp   = 2'b10;
         @(negedge clk);
         axi_error_valid = 1'b0;
+      end
+      // an error drain of variant cycles, over before the error shows
+      WHOLE_ERROR_SHORT: begin
+        draining = 1'b1;
+        @(negedge clk);
+        axi_error_valid  = 1'b1;
+        axi_error_count  = 2'd1;
+        axi_error.addr   = 40'h12_3456_7800;
+        axi_error.client = 2'd2;
+        axi_error.resp   = 2'b10;
+        if (variant == 1) draining = 1'b0;
+        @(negedge clk);
+        axi_error_valid = 1'b0;
+        draining        = 1'b0;
       end
       // An error drain that ends while the back end still holds the frame it
       // aborted. As the scheduler does, the back end reports the frame in its
@@ -1788,7 +1803,7 @@ module tb;
         enable_model = 1'b1;
         expect_reg(12'h010, 32'h0123_0120);
       end
-      WHOLE_REJECT, WHOLE_ERROR: model_on = 1'b1;
+      WHOLE_REJECT, WHOLE_ERROR, WHOLE_ERROR_SHORT: model_on = 1'b1;
       WHOLE_LATE_RECORD: begin
         accept_start("frame in flight");
         back_take  = 1'b1;
@@ -1921,10 +1936,11 @@ module tb;
     TAKE_ERROR,
     TAKE_HELD_REJECT,
     TAKE_END_REJECT,
+    TAKE_SHORT_ERROR,
     TAKE_END_ERROR
   } take_run_e;
 
-  take_run_e take_drains[3] = '{TAKE_ABORT, TAKE_ERROR, TAKE_END_ERROR};
+  take_run_e take_drains[4] = '{TAKE_ABORT, TAKE_ERROR, TAKE_SHORT_ERROR, TAKE_END_ERROR};
   take_run_e take_rejects[2] = '{TAKE_HELD_REJECT, TAKE_END_REJECT};
   logic take_idle = 1'b0;
 
@@ -1991,6 +2007,19 @@ module tb;
         take_frame_end();
         draining = 1'b1;
         @(negedge clk);
+        back_busy       = 1'b1;
+        pending         = 1'b0;
+        axi_error_valid = 1'b1;
+        axi_error_count = 2'd1;
+        @(negedge clk);
+        axi_error_valid = 1'b0;
+      end
+      // the same with a drain of one cycle, over before the error shows
+      TAKE_SHORT_ERROR: begin
+        take_frame_end();
+        draining = 1'b1;
+        @(negedge clk);
+        draining        = 1'b0;
         back_busy       = 1'b1;
         pending         = 1'b0;
         axi_error_valid = 1'b1;
@@ -2087,8 +2116,8 @@ module tb;
   endtask
 
   // A drain that reaches the idle cycle aborts the pending frame, which the back end
-  // never takes, so ROW_PROGRESS keeps showing the frame before it. The frame reads
-  // as pending until the drain shows.
+  // never takes, so ROW_PROGRESS keeps showing the frame before it. PENDING falls
+  // in the read that first shows the drain.
   task automatic test_status_take_drain();
     take_reads_t status;
     take_reads_t rows;
@@ -2097,9 +2126,11 @@ module tb;
       for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
         status_check($sformatf("%s: ROW_PROGRESS 0x%08h", take_drains[index].name(), rows[delay]),
                      delay, rows[delay] == {16'h0123, 16'd2});
-        status_check($sformatf("%s: frame gone before the drain shows in 0x%08h",
-                               take_drains[index].name(), status[delay]), delay,
-                     status[delay][3] || status[delay][6]);
+        if (delay == 0 || status[delay-1][3]) begin
+          status_check($sformatf("%s: PENDING falls without the drain in 0x%08h",
+                                 take_drains[index].name(), status[delay]), delay,
+                       status[delay][3] || status[delay][6]);
+        end
       end
     end
   endtask
@@ -2200,6 +2231,34 @@ module tb;
                    status[delay][8] == !info[delay][0]);
     end
     if (!info[STATUS_DELAYS-1][0]) fail("error not captured");
+  endtask
+
+  // An error drain of one or two cycles ends before the error shows. The read that
+  // first shows the error shows DRAINING 1 and both flags cleared, and the reads
+  // before it show neither.
+  task automatic test_status_error_short();
+    whole_reads_t status;
+    whole_reads_t info;
+    for (int unsigned cycles = 1; cycles <= 2; cycles++) begin
+      logic shown;
+      whole_reads(WHOLE_ERROR_SHORT, cycles, 12'h010, status);
+      whole_reads(WHOLE_ERROR_SHORT, cycles, 12'h060, info);
+      shown = 1'b0;
+      for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
+        if (!shown && info[delay][0]) begin
+          status_check($sformatf("%0d-cycle drain: first read of the error gave STATUS 0x%08h",
+                                 cycles, status[delay]), delay, status[delay][8:5] == 4'b0010);
+        end else if (!shown) begin
+          status_check($sformatf("%0d-cycle drain: STATUS 0x%08h before the error shows",
+                                 cycles, status[delay]), delay, status[delay][8:5] == 4'b1001);
+        end else begin
+          status_check($sformatf("%0d-cycle drain: flags back in 0x%08h", cycles, status[delay]),
+                       delay, status[delay][5] == 1'b0 && status[delay][8] == 1'b0);
+        end
+        shown = shown || info[delay][0];
+      end
+      if (!shown) fail($sformatf("%0d-cycle drain: error not captured", cycles));
+    end
   endtask
 
   // A frame that the back end still holds when the drain ends is recorded after
@@ -2683,6 +2742,7 @@ module tb;
       "status_take": test_status_take();
       "status_take_drain": test_status_take_drain();
       "status_take_reject": test_status_take_reject();
+      "status_error_short": test_status_error_short();
       "status_abort": test_status_abort();
       "status_enable": test_status_enable();
       "status_reject_drop": test_status_reject_drop();
