@@ -75,7 +75,7 @@ calls `make ci`.
 |---|---|
 | `make lint` | Verilator and slang on the default build (MAX_WIDTH 1920, MAX_LEVELS 4, V_RANGE 31, WARP_ROWS 4) and on the corners MAX_WIDTH 320 and 3840, MAX_LEVELS 2 and 5, V_RANGE 7, WARP_ROWS 1 and 2, and the formatter's check of every RTL file |
 | `make elab` | Synthesis reads the whole design and refuses latches, combinational loops and undriven or multiply driven nets |
-| `make mutants-ci` | The 35 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
+| `make mutants-ci` | The 37 deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL against its test |
 | `make test` | Every test of `dv/*/tests.list` and `formal/tests.list` (unit, top-level, reference-model and property-checker tests), closing with `N passed, N failed` |
 | `make formal` | The bounded and unbounded SymbiYosys proofs of the scheduler (sched, rate, row, coarse), the band, frames without a reference (noref), the rings across frames (ring), the AXI master and the line store (`formal/README.rst`); `make formal-ci` runs them in CI and fails unless every task ends in PASS |
 | `make coverage` | Line and branch coverage of `rtl/` under Verilator by the unit tests and the passing top-level tests; fails below 90 % of the lines or of the branches, or when a cover point of the test plan is neither hit nor excluded with a reason |
