@@ -1577,7 +1577,7 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        locked bursts, the RAM wrapper and its macro choice, the reset
        synchronizer at every phase of the pin edge (``dv/README.rst``)
    * - dof_csr
-     - csr_* (25 tests)
+     - csr_* (28 tests)
      - reset values and access types, W1C, frame-start copy and rejection,
        CFG_HOLD, row progress, frame-end records, error capture, commands,
        each reset around a frame start and a frame-end event, accesses in the
@@ -1588,12 +1588,16 @@ assertions enabled. The tests are registered in ``dv/*/tests.list``.
        an ABORT write, a cut and a row, and every field of one event must
        change in one read. csr_status_take, csr_status_abort,
        csr_status_enable, csr_status_reject_drop, csr_status_reset,
-       csr_status_error, csr_status_late_record and csr_status_abort_error
-       hold STATUS and ROW_PROGRESS to the rules of Status (engine state) at
-       the take of a pending frame, an ABORT write, a CTRL write that clears
-       ENABLE, a rejected stream start, ``rst_n``, an error drain, a frame
-       recorded after its drain and an error response in the cycle of an
-       ABORT write. csr_stats_across_reset lets
+       csr_status_error, csr_status_late_record, csr_status_abort_error,
+       csr_status_take_drain, csr_status_take_reject and
+       csr_status_error_short hold STATUS and ROW_PROGRESS to the rules of
+       Status (engine state) at the take of a pending frame, an ABORT write, a
+       CTRL write that clears ENABLE, a rejected stream start, ``rst_n``, an
+       error drain, a frame recorded after its drain (BUSY 1 until its
+       record), an error response in the cycle of an ABORT write, a drain in
+       the idle cycle before a take or in the back end's last cycle, a start
+       rejected as the back end ends a frame, and an error drain that ends
+       before the error is recorded. csr_stats_across_reset lets
        ``rst_n`` fall between the stage edge and the record edge of a
        statistics event, and every TILE_MEAN register must still hold the
        frame's tiles
