@@ -570,7 +570,8 @@ before it show the state before the event. In particular:
      - 11:0
      - ROWS
      - Flow rows completed in the back end's current frame, or in its last
-       frame while idle. Set to 0 when the back end takes a frame.
+       frame while idle. Set to 0 when the back end takes a frame. A pending
+       frame that an abort or AXI error ends before its take is never shown.
    * - ROW_PROGRESS
      - 31:16
      - FRAME
