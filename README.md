@@ -139,7 +139,7 @@ the number of processors it was given.
 
 Two runs of `.ci/run` were made side by side on clean clones of 215c2e0 with
 an empty HOME on this machine (8 processors, 23 GB). 215c2e0 has the code and
-tests of main, and only the README changed after it. The 2-processor run was
+tests of main, and only documents changed after it. The 2-processor run was
 held to processors 0 and 1 (`taskset -c 0,1`), every other process of the
 machine kept off them, and took its job count from them. The 6-processor run
 was held to processors 2 to 7.
