@@ -137,8 +137,8 @@ log closes with the wall-clock and processor time of every step
 only in their own step and in the total, and `.ci/run` adds its own total and
 the number of processors it was given.
 
-Two runs of `.ci/run` were made side by side on clean clones of 215c2e0 with
-an empty HOME on this machine (8 processors, 23 GB). 215c2e0 has the code and
+Two runs of `.ci/run` were made side by side on clean clones of 9b404b5 with
+an empty HOME on this machine (8 processors, 23 GB). 9b404b5 has the code and
 tests of main, and only documents changed after it. The 2-processor run was
 held to processors 0 and 1 (`taskset -c 0,1`), every other process of the
 machine kept off them, and took its job count from them. The 6-processor run
@@ -146,14 +146,14 @@ was held to processors 2 to 7.
 
 | Run | lint | elab | mutants | test | coverage | formal | Whole run | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|---|---|
-| 2 processors, 215c2e0 | 44 s | 0 s | 2 min 0 s | 59 min 54 s | 1 min 20 s | 37 min 57 s | 64 min 4 s | 127.0 min | 2.46 GB |
-| 6 processors, 215c2e0 | 21 s | 0 s | 1 min 16 s | 22 min 10 s | 52 s | 24 min 51 s | 24 min 58 s | 142.8 min | 2.46 GB |
+| 2 processors, 9b404b5 | 44 s | 0 s | 2 min 0 s | 59 min 54 s | 1 min 20 s | 37 min 57 s | 64 min 4 s | 127.0 min | 2.46 GB |
+| 6 processors, 9b404b5 | 21 s | 0 s | 1 min 16 s | 22 min 10 s | 52 s | 24 min 51 s | 24 min 58 s | 142.8 min | 2.46 GB |
 
 The formal column is the wall-clock time of the proofs, which run beside the
 other steps from the start. The peak is the largest resident set of one
 process, as the time command reports it for the run.
 
-| Step | 2 processors, 215c2e0 | 6 processors, 215c2e0 |
+| Step | 2 processors, 9b404b5 | 6 processors, 9b404b5 |
 |---|---|---|
 | `make lint`, `make elab` | 8 builds clean, rtl/ formatted; elaboration clean | 8 builds clean, rtl/ formatted; elaboration clean |
 | `make mutants-ci` | 34 killed, 2 proved equivalent, 1 waived, of 37 | 34 killed, 2 proved equivalent, 1 waived, of 37 |
@@ -310,10 +310,10 @@ logs.
 | Equivalence of the routed unit netlists with their RTL | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, same netlist | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
-| Proofs, `make formal-ci`, `.ci/run` on 215c2e0 (2 and 6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal` | `make formal-ci` |
-| Deliberate test bugs, `.ci/run` on 215c2e0 (2 and 6 processors) | 34 killed, 2 proved equivalent, 1 waived, of 37 | `make mutants-ci` |
-| Registered tests, `.ci/run` on 215c2e0 (2 and 6 processors) | 842 runs passed, 0 failed, 10 runs of tests known to fail (`dv/known_issues.txt`) | `make test` |
-| Line and branch coverage of `rtl/`, `.ci/run` on 215c2e0, 721 unit and top-level runs under Verilator | 99.1 % of lines, 99.1 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
+| Proofs, `make formal-ci`, `.ci/run` on 9b404b5 (2 and 6 processors) | all 49 tasks of make formal-ci pass: unbounded (the AXI burst counts, limits, page and length rules, readiness terms 6 and 7 at the ready unit and the coarse prior store among them), bounded at depths 10 to 42, and covers; the `sched` `prior`, `sched` `prior_reach`, `post` `prior` and `band` `prior` tasks run only in `make formal` | `make formal-ci` |
+| Deliberate test bugs, `.ci/run` on 9b404b5 (2 and 6 processors) | 34 killed, 2 proved equivalent, 1 waived, of 37 | `make mutants-ci` |
+| Registered tests, `.ci/run` on 9b404b5 (2 and 6 processors) | 842 runs passed, 0 failed, 10 runs of tests known to fail (`dv/known_issues.txt`) | `make test` |
+| Line and branch coverage of `rtl/`, `.ci/run` on 9b404b5, 721 unit and top-level runs under Verilator | 99.1 % of lines, 99.1 % of branches; every cover point of the test plan hit but `cp_ring_wrap`, excluded with its reason | `make coverage` |
 | Prior flow in the models, 1920x1080, L=4, W=11, K=1, 60 px per frame, frames 2 to 20 with the map | within 0.002 degrees of float64 in every frame; 91.3 % to 94.2 % within 1/8 px in frames 3 to 7 (limit 95 %), 95.0 % to 99.7 % in the others; against the known motion 35.3 degrees in frame 2 falling below 1 degree from frame 10, 50 to 53 degrees without the map | `make accuracy-prior-1080p` (stopped after frame 20) |
 | Three 1920x1080 frames with PRIOR_ENABLE set, the third using the map, DRAM latency random from 20 to 1,150 cycles, RTL of fdc2bae | 0 backpressure cycles in every frame, worst row latency 71.71, 71.68 and 71.70 line periods (target 96), every flow word, prior word and pyramid equal to the model, 135 prior rows read in frame 2 | `make measure-1080p-prior` (`measure_1080p_prior_random`) |
 | Row completion cycles of two images with PRIOR_ENABLE set at a fixed DRAM latency, RTL of fdc2bae | equal for every row (3,240 over three frames), 0 backpressure cycles, worst row latency 71.49 line periods in each frame | `make measure-1080p-prior` |
