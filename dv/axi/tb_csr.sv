@@ -1391,6 +1391,24 @@ module tb;
 
   localparam int unsigned STATUS_DELAYS = 8;
 
+  // the back end takes a frame and stays busy with it
+  task automatic back_takes(logic [FRAME_CNT_W-1:0] frame);
+    back_take  = 1'b1;
+    back_frame = frame;
+    @(negedge clk);
+    back_take = 1'b0;
+    back_busy = 1'b1;
+  endtask
+
+  task automatic back_rows(int unsigned rows);
+    repeat (rows) begin
+      flow_row_done = 1'b1;
+      @(negedge clk);
+      flow_row_done = 1'b0;
+      @(negedge clk);
+    end
+  endtask
+
   task automatic status_event(status_run_e kind);
     case (kind)
       RUN_DROP: begin
@@ -1457,13 +1475,9 @@ module tb;
         write_reg(12'h008, 32'd1);
         // the pending frame waits behind a busy back end of the same layout
         accept_start("pending frame");
-        back_take  = 1'b1;
-        back_frame = 16'h0123;
-        @(negedge clk);
-        back_take = 1'b0;
-        model_on  = 1'b1;
-        pending   = 1'b1;
-        back_busy = 1'b1;
+        back_takes(16'h0123);
+        model_on = 1'b1;
+        pending  = 1'b1;
         @(negedge clk);
       end
       RUN_DRAIN: begin
@@ -1776,17 +1790,8 @@ module tb;
       WHOLE_TAKE: begin
         // the frame in the back end and the pending one have the same layout
         accept_start("frame in the back end");
-        back_take  = 1'b1;
-        back_frame = 16'h0123;
-        @(negedge clk);
-        back_take = 1'b0;
-        back_busy = 1'b1;
-        for (int unsigned row = 0; row < 2; row++) begin
-          flow_row_done = 1'b1;
-          @(negedge clk);
-          flow_row_done = 1'b0;
-          @(negedge clk);
-        end
+        back_takes(16'h0123);
+        back_rows(2);
         pending   = 1'b1;
         repeat (2) @(negedge clk);
       end
@@ -1806,11 +1811,7 @@ module tb;
       WHOLE_REJECT, WHOLE_ERROR, WHOLE_ERROR_SHORT: model_on = 1'b1;
       WHOLE_LATE_RECORD: begin
         accept_start("frame in flight");
-        back_take  = 1'b1;
-        back_frame = 16'h0123;
-        @(negedge clk);
-        back_take = 1'b0;
-        back_busy = 1'b1;
+        back_takes(16'h0123);
         repeat (2) @(negedge clk);
       end
       WHOLE_RESET: begin
@@ -1949,17 +1950,8 @@ module tb;
     write_setup(first_setup());
     write_reg(12'h008, 32'd1);
     accept_start("frame in the back end");
-    back_take  = 1'b1;
-    back_frame = 16'h0123;
-    @(negedge clk);
-    back_take = 1'b0;
-    back_busy = 1'b1;
-    for (int unsigned row = 0; row < 2; row++) begin
-      flow_row_done = 1'b1;
-      @(negedge clk);
-      flow_row_done = 1'b0;
-      @(negedge clk);
-    end
+    back_takes(16'h0123);
+    back_rows(2);
     next_frame = 16'h0124;
     accept_start("pending frame");
     next_frame = 16'h0125;
