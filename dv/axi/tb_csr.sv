@@ -1993,25 +1993,14 @@ module tb;
           end
         join
       end
-      // an error response halts the AXI master in the idle cycle, and the error
-      // follows one cycle later
-      TAKE_ERROR: begin
+      // An error response halts the AXI master in the idle cycle, and the error
+      // follows one cycle later. The short form drains for one cycle, over before
+      // the error shows.
+      TAKE_ERROR, TAKE_SHORT_ERROR: begin
         take_frame_end();
         draining = 1'b1;
         @(negedge clk);
-        back_busy       = 1'b1;
-        pending         = 1'b0;
-        axi_error_valid = 1'b1;
-        axi_error_count = 2'd1;
-        @(negedge clk);
-        axi_error_valid = 1'b0;
-      end
-      // the same with a drain of one cycle, over before the error shows
-      TAKE_SHORT_ERROR: begin
-        take_frame_end();
-        draining = 1'b1;
-        @(negedge clk);
-        draining        = 1'b0;
+        if (kind == TAKE_SHORT_ERROR) draining = 1'b0;
         back_busy       = 1'b1;
         pending         = 1'b0;
         axi_error_valid = 1'b1;
