@@ -139,8 +139,9 @@ the number of processors it was given.
 
 Two runs of `.ci/run` were made side by side on clean clones of 9b404b5 with
 an empty HOME on this machine (8 processors, 23 GB). 9b404b5 has the code and
-tests of main, and only documents changed after it. The 2-processor run was
-held to processors 0 and 1 (`taskset -c 0,1`), every other process of the
+tests of main but for documents and two changes to `dv/axi/tb_csr.sv` that
+merge tasks of the same steps, after which `make test TESTS=csr_` passed (34
+runs). The 2-processor run was held to processors 0 and 1 (`taskset -c 0,1`), every other process of the
 machine kept off them, and took its job count from them. The 6-processor run
 was held to processors 2 to 7.
 
