@@ -16,6 +16,9 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# settings of one unit, where it has its own, ahead of the defaults below
+-include $(DOF_PNR_DIR)/units/$(DESIGN_NAME).mk
+
 # floorplan and placement
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
