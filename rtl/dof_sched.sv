@@ -153,6 +153,16 @@ module dof_sched
   logic         [FRAME_CNT_W-1:0] newest_frame;
   logic                           newest_final;
   logic                           newest_prior;
+  dof_front_t                     entry;
+  dof_front_t                     next_head;
+  dof_front_t                     next_tail;
+  logic                           next_head_final;
+  logic                           next_tail_final;
+  logic                           next_head_cut;
+  logic                           next_tail_cut;
+  logic                           next_head_prior;
+  logic                           next_tail_prior;
+  logic         [            1:0] next_queued;
 
   typedef enum logic [2:0] {
     BACK_IDLE,
@@ -295,46 +305,61 @@ module dof_sched
   logic                     abort_tail;
   logic                     abort_release;
   logic                     head_ahead;
-  logic [  FRAME_CNT_W-1:0] abort_age;
+  logic                     abort_after_head;
+  logic [  FRAME_CNT_W-1:0] abort_age_next;
   logic [              1:0] abort_count;
-  logic [  FRAME_CNT_W-1:0] abort_frames  [ABORT_RECORDS];
+  logic [              1:0] abort_count_next;
+  logic [  FRAME_CNT_W-1:0] abort_frames      [ABORT_RECORDS];
+  logic [  FRAME_CNT_W-1:0] abort_frames_next [ABORT_RECORDS];
   logic [ABORT_RECORDS-1:0] abort_priors;
+  logic [ABORT_RECORDS-1:0] abort_priors_next;
 
   assign abort_tail = drop_newest && !drop_now;
-  assign abort_age = abort_frames[0] - head.frame.frame;
   // A record made at an abort is seen one cycle later, when its head is
   // already in BACK_ABORT or committed, so the abort itself is not needed here.
-  assign head_ahead = queued != '0 && (state == BACK_ABORT || committed)
-      && !abort_age[FRAME_CNT_W-1] && abort_age != '0;
+  assign head_ahead = queued != '0 && (state == BACK_ABORT || committed) && abort_after_head;
   assign abort_release = abort_count != '0 && !back_end && !drop_held && !head_ahead;
+
+  always_comb begin
+    abort_count_next  = abort_count;
+    abort_frames_next = abort_frames;
+    abort_priors_next = abort_priors;
+    if (abort_release) begin
+      abort_frames_next[0] = abort_frames[1];
+      abort_priors_next[0] = abort_priors[1];
+      abort_count_next     = abort_count - 1'b1;
+    end
+    if (abort_tail) begin
+      abort_frames_next[1'(abort_count_next)] = newest_frame;
+      abort_priors_next[1'(abort_count_next)] = newest_prior;
+      abort_count_next                        = abort_count_next + 1'b1;
+    end else if (abort_push) begin
+      abort_frames_next[1'(abort_count_next)] = front.frame.frame;
+      abort_priors_next[1'(abort_count_next)] = front_prior;
+      abort_count_next                        = abort_count_next + 1'b1;
+    end else if (front_lost) begin
+      abort_frames_next[1'(abort_count_next)] = front_tag.frame;
+      abort_priors_next[1'(abort_count_next)] = front_prior;
+      abort_count_next                        = abort_count_next + 1'b1;
+    end
+  end
+
+  // The order of the first record against the head is taken from their next
+  // values and registered, which keeps the subtraction off the path to
+  // report_valid.
+  assign abort_age_next = abort_frames_next[0] - next_head.frame.frame;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      abort_count  <= '0;
-      abort_frames <= '{default: '0};
-      abort_priors <= '0;
+      abort_count      <= '0;
+      abort_frames     <= '{default: '0};
+      abort_priors     <= '0;
+      abort_after_head <= 1'b0;
     end else begin
-      logic [1:0] count;
-      count = abort_count;
-      if (abort_release) begin
-        abort_frames[0] <= abort_frames[1];
-        abort_priors[0] <= abort_priors[1];
-        count = count - 1'b1;
-      end
-      if (abort_tail) begin
-        abort_frames[1'(count)] <= newest_frame;
-        abort_priors[1'(count)] <= newest_prior;
-        count = count + 1'b1;
-      end else if (abort_push) begin
-        abort_frames[1'(count)] <= front.frame.frame;
-        abort_priors[1'(count)] <= front_prior;
-        count = count + 1'b1;
-      end else if (front_lost) begin
-        abort_frames[1'(count)] <= front_tag.frame;
-        abort_priors[1'(count)] <= front_prior;
-        count = count + 1'b1;
-      end
-      abort_count <= count;
+      abort_count      <= abort_count_next;
+      abort_frames     <= abort_frames_next;
+      abort_priors     <= abort_priors_next;
+      abort_after_head <= !abort_age_next[FRAME_CNT_W-1] && abort_age_next != '0;
     end
   end
 
@@ -356,6 +381,65 @@ module dof_sched
 
   assign report_valid = back_end || drop_held || abort_release;
 
+  always_comb begin
+    entry = front;
+    if (rows_queued) begin
+      entry.rows = front_rows;
+    end
+  end
+
+  always_comb begin
+    next_head       = head;
+    next_tail       = tail;
+    next_head_final = head_final;
+    next_tail_final = tail_final;
+    next_head_cut   = head_cut;
+    next_tail_cut   = tail_cut;
+    next_head_prior = head_prior;
+    next_tail_prior = tail_prior;
+    next_queued     = queued;
+
+    // final row count of the newest frame
+    if (rows_queued && !push) begin
+      if (queued == 2'd2) begin
+        next_tail.rows  = front_rows;
+        next_tail_final = 1'b1;
+        next_tail_cut   = front_cut;
+      end else begin
+        next_head.rows  = front_rows;
+        next_head_final = 1'b1;
+        next_head_cut   = front_cut;
+      end
+    end
+
+    if (drop_newest) begin
+      next_queued = queued - 1'b1;
+    end
+
+    if (pop) begin
+      next_head       = next_tail;
+      next_head_final = next_tail_final;
+      next_head_cut   = next_tail_cut;
+      next_head_prior = next_tail_prior;
+      next_queued     = next_queued - 1'b1;
+    end
+
+    if (push && !frame_abort) begin
+      if (next_queued == '0) begin
+        next_head       = entry;
+        next_head_final = rows_queued;
+        next_head_cut   = rows_queued && front_cut;
+        next_head_prior = front_prior;
+      end else begin
+        next_tail       = entry;
+        next_tail_final = rows_queued;
+        next_tail_cut   = rows_queued && front_cut;
+        next_tail_prior = front_prior;
+      end
+      next_queued = next_queued + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head       <= '0;
@@ -368,70 +452,6 @@ module dof_sched
       tail_prior <= 1'b0;
       queued     <= '0;
     end else begin
-      dof_front_t next_head;
-      dof_front_t next_tail;
-      logic next_head_final;
-      logic next_tail_final;
-      logic next_head_cut;
-      logic next_tail_cut;
-      logic next_head_prior;
-      logic next_tail_prior;
-      logic [1:0] next_queued;
-      next_head       = head;
-      next_tail       = tail;
-      next_head_final = head_final;
-      next_tail_final = tail_final;
-      next_head_cut   = head_cut;
-      next_tail_cut   = tail_cut;
-      next_head_prior = head_prior;
-      next_tail_prior = tail_prior;
-      next_queued     = queued;
-
-      // final row count of the newest frame
-      if (rows_queued && !push) begin
-        if (queued == 2'd2) begin
-          next_tail.rows  = front_rows;
-          next_tail_final = 1'b1;
-          next_tail_cut   = front_cut;
-        end else begin
-          next_head.rows  = front_rows;
-          next_head_final = 1'b1;
-          next_head_cut   = front_cut;
-        end
-      end
-
-      if (drop_newest) begin
-        next_queued = queued - 1'b1;
-      end
-
-      if (pop) begin
-        next_head       = next_tail;
-        next_head_final = next_tail_final;
-        next_head_cut   = next_tail_cut;
-        next_head_prior = next_tail_prior;
-        next_queued     = next_queued - 1'b1;
-      end
-
-      if (push && !frame_abort) begin
-        dof_front_t entry;
-        entry = front;
-        if (rows_queued) begin
-          entry.rows = front_rows;
-        end
-        if (next_queued == '0) begin
-          next_head       = entry;
-          next_head_final = rows_queued;
-          next_head_cut   = rows_queued && front_cut;
-          next_head_prior = front_prior;
-        end else begin
-          next_tail       = entry;
-          next_tail_final = rows_queued;
-          next_tail_cut   = rows_queued && front_cut;
-          next_tail_prior = front_prior;
-        end
-        next_queued = next_queued + 1'b1;
-      end
-
       head       <= next_head;
       tail       <= next_tail;
       head_final <= next_head_final;
@@ -1077,6 +1097,13 @@ module dof_sched
   a_abort_tail_behind_head :
   assert property (@(posedge clk) disable iff (!rst_n)
       abort_release |-> report_valid && report_outcome == OUTCOME_ABORTED && !head_ahead);
+
+  logic [FRAME_CNT_W-1:0] abort_age;
+  assign abort_age = abort_frames[0] - head.frame.frame;
+
+  a_abort_after_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_after_head == (!abort_age[FRAME_CNT_W-1] && abort_age != '0));
 
   a_abort_ends_head :
   assert property (@(posedge clk) disable iff (!rst_n)
