@@ -62,7 +62,8 @@ module dof_csr
     input  logic                                   axi_error_valid,
     input  logic           [            1:0]       axi_error_count,
     input  axi_error_t                             axi_error,
-    input  logic                                   stats_valid,
+    input  logic                                   back_end,
+    input  logic                                   back_aborted,
     input  logic           [           31:0]       stats_count,
     input  logic           [FRAME_CNT_W-1:0]       stats_frame,
     input  logic           [      TILES-1:0][31:0] stats_tiles,
@@ -160,6 +161,7 @@ module dof_csr
   word_t                   byte_mask;
   logic                    ports_open;
   logic                    link_rst_n;
+  logic                    stats_valid;
 
   // register file
   word_t                   ctrl;
@@ -646,6 +648,9 @@ module dof_csr
   assign record_outcome = abort_replay ? OUTCOME_ABORTED : frame_end_outcome;
   assign record_number  = abort_replay ? abort_number[0] : frame_end_number;
   assign record_prior   = abort_replay ? abort_prior[0] : frame_end_prior;
+
+  // statistics close with a frame end that is not aborted
+  assign stats_valid    = back_end && !back_aborted;
 
   // Engine events enter the register file through one stage of its own
   // domain. An engine reset changes them between edges, so only this stage

@@ -12,8 +12,6 @@ module dof_post
     input  dof_cfg_t                     cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         frame_abort,
-    input  logic                         frame_end,
-    input  logic                         frame_aborted,
     input  logic                         frame_written,
     input  logic                         frame_buffer,
     input  logic                         result_valid,
@@ -29,7 +27,6 @@ module dof_post
     input  logic                         flow_beat_ready,
     output beat_t                        flow_beat,
     output logic                         stats_done,
-    output logic                         stats_valid,
     output logic       [     31:0]       stats_count,
     output logic       [TILES-1:0][31:0] stats_tiles
 );
@@ -207,8 +204,6 @@ module dof_post
       .count     (stats_count),
       .tiles     (stats_tiles)
   );
-
-  assign stats_valid = frame_end && !frame_aborted;
 
   // row assembly into the row buffers
   typedef struct packed {

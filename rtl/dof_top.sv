@@ -184,7 +184,6 @@ module dof_top
 
   // flow rows and statistics
   logic                                                     stats_done;
-  logic                                                     stats_valid;
   logic               [              31:0]                  stats_count;
   logic               [         TILES-1:0][           31:0] stats_tiles;
   logic                                                     flow_credit;
@@ -311,7 +310,8 @@ module dof_top
       .axi_error_valid  (axi_error_valid),
       .axi_error_count  (axi_error_count),
       .axi_error        (axi_error),
-      .stats_valid      (stats_valid),
+      .back_end         (back_end),
+      .back_aborted     (back_aborted),
       .stats_count      (stats_count),
       .stats_frame      (back_frame.frame),
       .stats_tiles      (stats_tiles),
@@ -581,8 +581,6 @@ module dof_top
       .rst_n             (engine_rst_n),
       .cfg               (cfg_back),
       .frame_abort       (axi_halted),
-      .frame_end         (back_end),
-      .frame_aborted     (back_aborted),
       .frame_written     (back_written),
       .frame_buffer      (back_frame.buffer),
       .result_valid      (result_valid),
@@ -598,7 +596,6 @@ module dof_top
       .flow_beat_ready   (flow_beat_ready),
       .flow_beat         (flow_beat),
       .stats_done        (stats_done),
-      .stats_valid       (stats_valid),
       .stats_count       (stats_count),
       .stats_tiles       (stats_tiles)
   );

@@ -54,8 +54,6 @@ module tb_post;
       .rst_n             (rst_n),
       .cfg               (cfg),
       .frame_abort       (frame_abort),
-      .frame_end         (1'b0),
-      .frame_aborted     (1'b0),
       .frame_written     (1'b0),
       .frame_buffer      (frame_buffer),
       .result_valid      (result_valid),
@@ -71,7 +69,6 @@ module tb_post;
       .flow_beat_ready   (flow_beat_ready),
       .flow_beat         (flow_beat),
       .stats_done        (stats_done),
-      .stats_valid       (),
       .stats_count       (stats_count),
       .stats_tiles       (stats_tiles)
   );

@@ -37,7 +37,6 @@ module dof_formal_post_prior
   logic                             flow_beat_valid;
   dof_beat_t                        flow_beat;
   logic                             stats_done;
-  logic                             stats_valid;
   logic           [     31:0]       stats_count;
   logic           [TILES-1:0][31:0] stats_tiles;
   logic                             result_valid;
@@ -198,8 +197,6 @@ module dof_formal_post_prior
       .rst_n             (rst_n),
       .cfg               (cfg),
       .frame_abort       (frame_abort),
-      .frame_end         (frame_end),
-      .frame_aborted     (frame_end && aborted),
       .frame_written     (frame_end && !aborted),
       .frame_buffer      (frame_buffer),
       .result_valid      (result_valid),
@@ -215,7 +212,6 @@ module dof_formal_post_prior
       .flow_beat_ready   (flow_beat_ready),
       .flow_beat         (flow_beat),
       .stats_done        (stats_done),
-      .stats_valid       (stats_valid),
       .stats_count       (stats_count),
       .stats_tiles       (stats_tiles)
   );
