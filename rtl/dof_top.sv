@@ -244,8 +244,6 @@ module dof_top
   // reset synchronizers
   logic engine_rst_n;
   logic engine_enable;
-  logic apb_rst_n;
-  logic apb_enable;
 
   dof_reset_sync #(
       .STAGES(3)
@@ -256,21 +254,11 @@ module dof_top
       .port_enable(engine_enable)
   );
 
-  dof_reset_sync #(
-      .STAGES(3)
-  ) u_apb_reset (
-      .clk        (clk),
-      .rst_n_in   (presetn),
-      .rst_n_out  (apb_rst_n),
-      .port_enable(apb_enable)
-  );
-
   dof_csr u_csr (
       .clk              (clk),
       .rst_n            (engine_rst_n),
       .engine_enable    (engine_enable),
-      .presetn          (apb_rst_n),
-      .apb_enable       (apb_enable),
+      .presetn          (presetn),
       .paddr            (paddr),
       .psel             (psel),
       .penable          (penable),

@@ -11,7 +11,6 @@ module tb;
   logic rst_n;
   logic presetn;
   logic engine_enable;
-  logic apb_enable;
 
   logic [11:0] paddr;
   logic psel;
@@ -111,21 +110,14 @@ module tb;
       .port_enable(engine_enable)
   );
 
-  dof_reset_sync #(
-      .STAGES(STAGES)
-  ) u_apb_reset (
-      .clk        (clk),
-      .rst_n_in   (presetn_pin),
-      .rst_n_out  (presetn),
-      .port_enable(apb_enable)
-  );
+  // the register file synchronizes its own reset
+  assign presetn = u_dut.apb_rst_n;
 
   dof_csr u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .engine_enable    (engine_enable),
-      .presetn          (presetn),
-      .apb_enable       (apb_enable),
+      .presetn          (presetn_pin),
       .paddr            (paddr),
       .psel             (psel),
       .penable          (penable),
