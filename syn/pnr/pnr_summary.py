@@ -15,9 +15,12 @@ FLOP_MAX_BITS = 4096
 SLACK_LINE = re.compile(
     r"^slack (\S+) (setup|hold) wns (-?[0-9.]+|inf|-inf) tns (-?[0-9.]+|inf|-inf)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
+CONSTRAINTS_LINE = re.compile(r"^constraints findings (\d+)$")
 INSTANCES_LINE = re.compile(r"^instances cells (\d+) macros (\d+)$")
 UNROUTED_LINE = re.compile(r"^unrouted_net \S+$")
 DRC_VIOLATION = re.compile(r"^\s*violation type:", re.IGNORECASE)
+# worst slack where no path is timed
+UNTIMED_SLACK = 1e20
 STEP_TIME = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):([\d.]+)\[h:\]min:sec\..*"
                        r"Peak memory: (\d+)KB\.$")
 
@@ -36,6 +39,7 @@ def read_signoff(path):
     slack = {}
     nets = None
     instances = None
+    constraints = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if match := SLACK_LINE.match(line):
@@ -43,6 +47,8 @@ def read_signoff(path):
             slack[(corner, check)] = (float(wns), float(tns))
         elif match := NETS_LINE.match(line):
             nets = tuple(int(value) for value in match.groups())
+        elif match := CONSTRAINTS_LINE.match(line):
+            constraints = int(match.group(1))
         elif match := INSTANCES_LINE.match(line):
             instances = tuple(int(value) for value in match.groups())
         elif line and not UNROUTED_LINE.match(line):
@@ -54,23 +60,42 @@ def read_signoff(path):
         missing.append("nets")
     if instances is None:
         missing.append("instances")
+    if constraints is None:
+        missing.append("constraints")
     if missing:
         raise ValueError(f"{path}: missing sections: {', '.join(missing)}")
-    return slack, nets, instances
+    return slack, nets, instances, constraints
+
+
+def constraint_findings(path):
+    # each finding with its first pins
+    findings = []
+    for line in path.read_text().splitlines():
+        if not line.strip():
+            continue
+        if not line[0].isspace():
+            findings.append([line.strip()])
+        elif findings and len(findings[-1]) < 6:
+            findings[-1].append(line.strip())
+    return findings
 
 
 def count_drc(path):
     return sum(1 for line in path.read_text().splitlines() if DRC_VIOLATION.match(line))
 
 
-def route_metric_drc(path):
-    # the router's own count, to cross-check the report
+def route_metrics(path):
+    # the router's own DRC count, to cross-check the report, and its antenna
+    # violations
     metrics = json.loads(path.read_text())
     counts = [value for name, value in metrics.items()
               if name.startswith("detailedroute__route__drc_errors") and "__iter" not in name]
     if not counts:
         raise ValueError(f"{path}: no DRC count")
-    return sum(counts)
+    antenna = metrics.get("detailedroute__antenna__violating__nets")
+    if antenna is None:
+        raise ValueError(f"{path}: no antenna count")
+    return sum(counts), antenna
 
 
 def step_figures(logs):
@@ -94,27 +119,31 @@ def layout(args):
     seconds, peak_kb, last_step = step_figures(args.logs)
     if last_step is None:
         print(f"missing logs: {args.logs}")
+        print("layout: FAILED (no step logged)")
         return 1
     print(f"flow_minutes {seconds / 60:.1f}")
     print(f"flow_peak_memory_mb {peak_kb // 1024}")
     print(f"last_step {last_step.replace(' ', '_')}")
 
     signoff = args.reports / "dof_signoff.rpt"
+    constraints = args.reports / "dof_constraints.rpt"
     drc = args.reports / "5_route_drc.rpt"
     metrics = args.logs / "5_2_route.json"
-    for path in (signoff, drc, metrics):
+    for path in (signoff, constraints, drc, metrics):
         if not path.is_file():
             print(f"missing report: {path}")
             print(f"layout: FAILED (last step logged: {last_step})")
             return 1
 
     try:
-        slack, nets, instances = read_signoff(signoff)
-        metric_violations = route_metric_drc(metrics)
+        slack, nets, instances, constraint_count = read_signoff(signoff)
+        metric_violations, antenna_nets = route_metrics(metrics)
     except ValueError as error:
         print(error)
+        print("layout: FAILED (a report is incomplete)")
         return 1
     violations = count_drc(drc)
+    findings = constraint_findings(constraints)
 
     failures = []
     print(f"cells {instances[0]}")
@@ -122,12 +151,18 @@ def layout(args):
     print(f"signal_nets {nets[0]}")
     print(f"unrouted_nets {nets[1]}")
     print(f"drc_violations {violations}")
+    print(f"antenna_violating_nets {antenna_nets}")
+    print(f"constraint_findings {constraint_count}")
+    for finding in findings:
+        print(f"  {' '.join(finding)}")
     for corner in CORNERS:
         for check in CHECKS:
             wns, tns = slack[(corner, check)]
             print(f"{check}_wns_ps {corner} {wns:.1f}")
             print(f"{check}_tns_ps {corner} {tns:.1f}")
-            if wns < 0:
+            if abs(wns) >= UNTIMED_SLACK:
+                failures.append(f"no {check} path timed at {corner}")
+            elif wns < 0:
                 failures.append(f"{check} slack at {corner}")
     if nets[1]:
         failures.append("unrouted nets")
@@ -136,6 +171,10 @@ def layout(args):
     if metric_violations != violations:
         failures.append(f"router counted {metric_violations} DRC violations, the report "
                         f"lists {violations}")
+    if antenna_nets:
+        failures.append("antenna violations")
+    if constraint_count or findings:
+        failures.append("constraint findings")
 
     if failures:
         print(f"layout: FAILED ({', '.join(failures)})")

@@ -9,6 +9,20 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# ports without both delays, untimed end points and other gaps, one finding
+# a line with its pins indented below it
+set constraints $::env(REPORTS_DIR)/dof_constraints.rpt
+check_setup -verbose > $constraints
+set findings 0
+set input [open $constraints]
+while {[gets $input line] >= 0} {
+  if {[string trim $line] ne "" && ![string is space [string index $line 0]]} {
+    incr findings
+  }
+}
+close $input
+puts $report "constraints findings $findings"
+
 # signal nets without wires
 set signal_nets 0
 set unrouted 0
