@@ -1,5 +1,7 @@
 #!/usr/bin/env python3
-"""Figures of one layout run, or the stores of its netlist, failing on a miss or a missing report."""
+"""Figures of one layout run, the table of a run over every unit, or the stores of a netlist.
+
+Each fails on a miss or a missing report."""
 
 import argparse
 import json
@@ -183,6 +185,143 @@ def layout(args):
     return 0
 
 
+def read_figures(path):
+    # "name value" lines of a summary or of a run's figures; other lines are
+    # left out
+    figures = {}
+    if not path.is_file():
+        return None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2:
+            figures[words[0]] = words[1]
+        elif len(words) == 3 and words[1] in CORNERS:
+            figures[f"{words[0]} {words[1]}"] = words[2]
+    return figures
+
+
+def verdict(path, prefix):
+    # last line of a summary, such as "layout: FAILED (setup slack at WC)"
+    if not path.is_file():
+        return None
+    lines = path.read_text().splitlines()
+    if not lines or not lines[-1].startswith(prefix):
+        return None
+    return lines[-1][len(prefix):].strip()
+
+
+def exit_code(figures, name):
+    if figures is None or name not in figures:
+        return None
+    try:
+        return int(figures[name])
+    except ValueError:
+        return None
+
+
+def duration(seconds):
+    minutes, secs = divmod(round(float(seconds)), 60)
+    return f"{minutes} min {secs:02d} s" if minutes else f"{secs} s"
+
+
+def unit_row(folder, unit, equivalence_only):
+    # the cells of one unit's row and its failures
+    summary = read_figures(folder / unit / "summary.txt") or {}
+    run = read_figures(folder / unit / "run.txt")
+    check = read_figures(folder / unit / "equivalence.txt")
+    failures = []
+
+    layout_result = None
+    if not equivalence_only:
+        found = verdict(folder / unit / "summary.txt", "layout:")
+        code = exit_code(run, "layout_exit")
+        if code is None:
+            layout_result = "not run"
+            failures.append("layout not run")
+        elif found is None:
+            layout_result = "FAILED"
+            failures.append("layout left no summary")
+        elif found == "passed" and code == 0:
+            layout_result = "passed"
+        else:
+            layout_result = "FAILED"
+            failures.append(f"layout {found}" if found != "passed" else f"layout exit {code}")
+
+    code = exit_code(check, "equivalence_exit")
+    if code is None:
+        check_result = "not run"
+        failures.append("equivalence not run")
+    elif code == 0:
+        check_result = "proved"
+    else:
+        check_result = "FAILED"
+        failures.append(f"equivalence exit {code}")
+
+    if equivalence_only:
+        row = [unit, check_result]
+        if check and "equivalence_seconds" in check and "equivalence_peak_kb" in check:
+            row.append(duration(check["equivalence_seconds"]))
+            row.append(f"{int(check['equivalence_peak_kb']) * 1024 / 1e9:.2f} GB")
+        else:
+            row += ["-", "-"]
+        return row, failures
+
+    row = [unit, layout_result, check_result]
+    for check_name in CHECKS:
+        for corner in CORNERS:
+            value = summary.get(f"{check_name}_wns_ps {corner}")
+            row.append(f"{float(value):+.1f}" if value else "-")
+    cells = summary.get("cells")
+    row.append(f"{int(cells):,}" if cells else "-")
+    if run and "layout_seconds" in run and "layout_peak_kb" in run:
+        row.append(duration(run["layout_seconds"]))
+        row.append(f"{int(run['layout_peak_kb']) * 1024 / 1e9:.2f} GB")
+    else:
+        row += ["-", "-"]
+    return row, failures
+
+
+def table(args):
+    if args.equivalence_only:
+        header = ["unit", "equivalence", "run time", "peak memory"]
+        note = "run time and peak memory of the check"
+    else:
+        header = ["unit", "layout", "equivalence", "setup WC", "setup BC", "hold WC", "hold BC",
+                  "cells", "run time", "peak memory"]
+        note = "worst slack in ps; run time and peak memory of synthesis and layout"
+    rows = []
+    failed = []
+    for unit in args.units:
+        row, failures = unit_row(args.folder, unit, args.equivalence_only)
+        rows.append(row)
+        failed += [f"{unit} {failure}" for failure in failures]
+
+    widths = [max(len(row[column]) for row in [header] + rows) for column in range(len(header))]
+    for row in [header] + rows:
+        cells = [row[0].ljust(widths[0])] + [cell.rjust(width)
+                                             for cell, width in zip(row[1:], widths[1:])]
+        print("  ".join(cells).rstrip())
+    print(note)
+
+    if args.gate:
+        code = exit_code(read_figures(args.gate), "gate_exit")
+        if code == 0:
+            print("gate-sim: passed")
+        else:
+            print("gate-sim: " + ("not run" if code is None else f"FAILED (exit {code})"))
+            failed.append("gate-sim " + ("not run" if code is None else "failed"))
+
+    name = "equivalence" if args.equivalence_only else "pnr"
+    if failed:
+        print(f"{name}: FAILED ({len(failed)} misses)")
+        for failure in failed:
+            print(f"  {failure}")
+        return 1
+    count = len(args.units)
+    print(f"{name}: passed ({count} unit{'' if count == 1 else 's'})")
+    return 0
+
+
 def flops(args):
     # bits of every store that synthesis kept in registers
     bits = defaultdict(int)
@@ -217,11 +356,19 @@ def main():
     layout_command = commands.add_parser("layout", help="slack, routing and DRC of a run")
     layout_command.add_argument("reports", type=Path, help="report folder of the run")
     layout_command.add_argument("logs", type=Path, help="log folder of the run")
+    table_command = commands.add_parser("table", help="one row per unit of a run")
+    table_command.add_argument("folder", type=Path, help="layout folder with one folder a unit")
+    table_command.add_argument("units", nargs="+", help="units of the run")
+    table_command.add_argument("--gate", type=Path, help="figures of the gate-level run")
+    table_command.add_argument("--equivalence-only", action="store_true",
+                               help="judge the equivalence checks alone")
     flops_command = commands.add_parser("flops", help="stores kept in registers")
     flops_command.add_argument("netlist", type=Path, help="synthesized netlist")
     args = parser.parse_args()
     if args.command == "layout":
         return layout(args)
+    if args.command == "table":
+        return table(args)
     return flops(args)
 
 
