@@ -23,12 +23,14 @@ PNR_ROUTE_ARGS = $(if $(filter $(PNR_TOP),$(PNR_UNTIMED_ROUTE_UNITS)), \
   DETAILED_ROUTE_ARGS='-droute_end_iter 64 -verbose 1 -drc_report_iter_step 5 -no_timing')
 
 # the stock flow with the router in place of openroad; the netlist and
-# constraints above stand for its own synthesis
+# constraints above stand for its own synthesis, and the sign-off hook counts
+# the faults of the routed metal with the router's own check
 PNR_FLOW_COMMAND = MAKEFLAGS= make -C $(PNR_FLOW_DIR) -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(abspath $(PNR_FLOW_DIR)) \
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES) \
   DOF_TOP=$(PNR_TOP) DOF_NETLIST=$(abspath $(PNR_NETLIST)) DOF_SDC=$(abspath $(PNR_SDC)) \
   DOF_MACROS='$(MACRO_NAMES)' DOF_PNR_DIR=$(abspath syn/pnr) $(PNR_ROUTE_ARGS) \
+  DOF_WIRING_CHECK=$(abspath tools/pnr_wiring.tcl) \
   -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish
 
 # reference of the RTL with the macros as boxes, and the job for the routed
