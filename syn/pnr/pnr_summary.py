@@ -18,6 +18,7 @@ SLACK_LINE = re.compile(
     r"^slack (\S+) (setup|hold) wns (-?[0-9.]+|inf|-inf) tns (-?[0-9.]+|inf|-inf)$")
 NETS_LINE = re.compile(r"^nets signal (\d+) unrouted (\d+)$")
 CONSTRAINTS_LINE = re.compile(r"^constraints findings (\d+)$")
+WIRING_LINE = re.compile(r"^wiring faults (\d+)$")
 INSTANCES_LINE = re.compile(r"^instances cells (\d+) macros (\d+)$")
 UNROUTED_LINE = re.compile(r"^unrouted_net \S+$")
 DRC_VIOLATION = re.compile(r"^\s*violation type:", re.IGNORECASE)
@@ -42,6 +43,7 @@ def read_signoff(path):
     nets = None
     instances = None
     constraints = None
+    wiring = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if match := SLACK_LINE.match(line):
@@ -51,6 +53,8 @@ def read_signoff(path):
             nets = tuple(int(value) for value in match.groups())
         elif match := CONSTRAINTS_LINE.match(line):
             constraints = int(match.group(1))
+        elif match := WIRING_LINE.match(line):
+            wiring = int(match.group(1))
         elif match := INSTANCES_LINE.match(line):
             instances = tuple(int(value) for value in match.groups())
         elif line and not UNROUTED_LINE.match(line):
@@ -64,9 +68,11 @@ def read_signoff(path):
         missing.append("instances")
     if constraints is None:
         missing.append("constraints")
+    if wiring is None:
+        missing.append("wiring")
     if missing:
         raise ValueError(f"{path}: missing sections: {', '.join(missing)}")
-    return slack, nets, instances, constraints
+    return slack, nets, instances, constraints, wiring
 
 
 def constraint_findings(path):
@@ -138,7 +144,7 @@ def layout(args):
             return 1
 
     try:
-        slack, nets, instances, constraint_count = read_signoff(signoff)
+        slack, nets, instances, constraint_count, wiring_faults = read_signoff(signoff)
         metric_violations, antenna_nets = route_metrics(metrics)
     except ValueError as error:
         print(error)
@@ -152,6 +158,7 @@ def layout(args):
     print(f"macros {instances[1]}")
     print(f"signal_nets {nets[0]}")
     print(f"unrouted_nets {nets[1]}")
+    print(f"wiring_faults {wiring_faults}")
     print(f"drc_violations {violations}")
     print(f"antenna_violating_nets {antenna_nets}")
     print(f"constraint_findings {constraint_count}")
@@ -168,6 +175,8 @@ def layout(args):
                 failures.append(f"{check} slack at {corner}")
     if nets[1]:
         failures.append("unrouted nets")
+    if wiring_faults:
+        failures.append("wiring faults")
     if violations:
         failures.append("router DRC violations")
     if metric_violations != violations:
@@ -313,7 +322,7 @@ def table(args):
 
     name = "equivalence" if args.equivalence_only else "pnr"
     if failed:
-        print(f"{name}: FAILED ({len(failed)} misses)")
+        print(f"{name}: FAILED ({len(failed)} miss{'' if len(failed) == 1 else 'es'})")
         for failure in failed:
             print(f"  {failure}")
         return 1

@@ -42,6 +42,9 @@ foreach net [[ord::get_db_block] getNets] {
 }
 puts $report "nets signal $signal_nets unrouted $unrouted"
 
+# opens and dead ends of the routed metal, by a check that the flow names
+puts $report "wiring faults [source $::env(DOF_WIRING_CHECK)]"
+
 # instance counts
 set cells 0
 set macros 0
