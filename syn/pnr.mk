@@ -5,13 +5,22 @@ PNR_DEFINES := +define+DOF_MAX_WIDTH=640 +define+DOF_V_RANGE=15
 # Without PNR_TOP, make pnr and make equivalence take every unit of dof_top,
 # each in its own folder as PNR_TOP=<unit> does, because the layout build is
 # far past the size of one run of the flow. The units are listed by the size
-# of their layout, largest first, so that the run ends sooner.
+# of their layout, largest first, so that a run with PNR_JOBS above 1 ends
+# sooner.
 PNR_UNITS ?= dof_grad dof_pyr dof_warp dof_band dof_post dof_axi dof_sched dof_csr dof_solve dof_ingest
-PNR_JOBS ?= 2
 PNR_EACH_UNIT := $(filter undefined,$(origin PNR_TOP))
 
+# units of dof_top: the modules it instantiates that have their own file in rtl/
+pnr_open := (
+PNR_TOP_UNITS := $(filter $(basename $(notdir $(wildcard rtl/dof_*.sv))), $(shell sed -nE \
+  's/^\s*(dof_[a-z0-9_]+)\s+(\#|[a-z0-9_]+\s*[$(pnr_open)]).*/\1/p' rtl/dof_top.sv))
+
+# One unit at a time with every core by default, because dof_grad takes 3.98 GB
+# to lay out and 3.56 GB to check, and two builds at once would pass the 4 GB
+# allowed for a run.
+PNR_JOBS ?= 1
 PNR_TOP ?= $(TOP)
-PNR_CORES ?= 4
+PNR_CORES ?= $(shell nproc)
 PNR_ROOT := $(BUILD)/pnr
 PNR_BUILD := $(PNR_ROOT)/$(PNR_TOP)
 PNR_SDC := syn/dof_pnr.sdc
@@ -34,15 +43,25 @@ PNR_TABLE = $(PYTHON) syn/pnr/pnr_summary.py table $(PNR_ROOT)
 include tools/pnr.mk
 
 .PHONY: pnr-synth pnr-flops pnr pnr-flow pnr-summary equivalence gate-sim gate-reset gate-flow \
-  pnr-jobs pnr-gate
+  pnr-jobs pnr-gate pnr-units
 
 ifneq ($(PNR_EACH_UNIT),)
 
 # every unit, then one table that fails on any miss or missing figure
-pnr:
+pnr: pnr-units
 	@mkdir -p $(PNR_ROOT)
 	@$(MAKE) --no-print-directory -j$(PNR_JOBS) pnr-jobs
 	@$(PNR_TABLE) --gate $(PNR_ROOT)/$(TOP)/gate-sim.txt $(PNR_UNITS) | tee $(PNR_ROOT)/table.txt
+
+# A name that is no unit of dof_top fails, and so does a default list that
+# leaves a unit out. PNR_UNITS given on the command line may take a few units.
+pnr-units:
+	@if [ -z "$(PNR_TOP_UNITS)" ]; then echo "pnr: no units found in rtl/dof_top.sv"; exit 1; fi
+	@if [ -n "$(filter-out $(PNR_TOP_UNITS),$(PNR_UNITS))" ]; then \
+	  echo "pnr: not units of $(TOP): $(filter-out $(PNR_TOP_UNITS),$(PNR_UNITS))"; exit 1; fi
+	@if [ -n "$(filter-out $(PNR_UNITS),$(PNR_TOP_UNITS))" ]; then \
+	  echo "pnr: units of $(TOP) left out: $(filter-out $(PNR_UNITS),$(PNR_TOP_UNITS))"; \
+	  test "$(origin PNR_UNITS)" != file; fi
 
 # units with a routed netlist, one check at a time
 PNR_ROUTED_UNITS := $(foreach unit,$(PNR_UNITS),$(if $(wildcard $(call pnr_routed,$(unit))),$(unit)))
