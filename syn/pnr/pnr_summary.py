@@ -280,6 +280,15 @@ def unit_row(folder, unit, equivalence_only):
         for corner in CORNERS:
             value = summary.get(f"{check_name}_wns_ps {corner}")
             row.append(f"{float(value):+.1f}" if value else "-")
+            # the figures must bear out a passing verdict
+            if layout_result != "passed":
+                continue
+            if not value:
+                failures.append(f"layout has no {check_name} slack at {corner}")
+                row[1] = "FAILED"
+            elif float(value) < 0:
+                failures.append(f"layout {check_name} slack at {corner}")
+                row[1] = "FAILED"
     cells = summary.get("cells")
     row.append(f"{int(cells):,}" if cells else "-")
     if run and "layout_seconds" in run and "layout_peak_kb" in run:
