@@ -419,6 +419,7 @@ module tb;
   `include "tb_status_ref.svh"
   `include "tb_status_front.svh"
   `include "tb_status_take.svh"
+  `include "tb_record_cycle.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -543,6 +544,8 @@ module tb;
       "status_ref": test_status_ref();
       "status_front": test_status_front();
       "status_take": test_status_take();
+      "start_cycle": test_start_cycle();
+      "abort_records": test_abort_records();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
