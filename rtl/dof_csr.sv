@@ -7,14 +7,17 @@ module dof_csr
     parameter type stream_events_t = dof_stream_events_t
 ) (
     input  logic                                   clk,
-    // the engine reset is also sampled by the assertions' disable clauses
+    // both resets are also sampled by the assertions' disable clauses
     /* verilator lint_off SYNCASYNCNET */
     // synchronized engine reset and its port enable
     input  logic                                   rst_n,
-    /* verilator lint_on SYNCASYNCNET */
     input  logic                                   engine_enable,
-    // register-file reset pin
+    // synchronized register-file reset and its port enable
     input  logic                                   presetn,
+    /* verilator lint_on SYNCASYNCNET */
+    // register-file reset pin and the synchronizer stage before the port enable
+    input  logic                                   presetn_pin,
+    input  logic                                   apb_enable_next,
     // APB
     input  logic           [           11:0]       paddr,
     input  logic                                   psel,
@@ -159,10 +162,9 @@ module dof_csr
   word_t                   read_data;
   word_t                   byte_mask;
   logic                    ports_open;
-  logic                    link_rst_n;
-  logic                    apb_rst_n;
   logic                    apb_enable;
   logic                    abort_access;
+  logic                    link_rst_n;
   logic                    stats_valid;
 
   // register file
@@ -275,21 +277,21 @@ module dof_csr
   event_t event_stage;
   word_t [TILES-1:0] tile_stage;
 
-  // The register-file reset is synchronized here rather than in dof_top,
-  // because the ABORT write reaches the stream port in its own cycle and its
-  // port enable would otherwise arrive as a neighbour's input.
-  dof_reset_sync #(
-      .STAGES(3)
-  ) u_apb_reset (
-      .clk        (clk),
-      .rst_n_in   (presetn),
-      .rst_n_out  (apb_rst_n),
-      .port_enable(apb_enable)
-  );
-
   // Flops of one domain that capture a command of the other are cleared by
   // either reset, because the other reset changes their inputs between edges.
-  assign link_rst_n = rst_n && apb_rst_n;
+  assign link_rst_n = rst_n && presetn;
+
+  // The APB port enable is a copy of the last flop of the register-file
+  // reset synchronizer, cleared by the same pin, so it equals that flop in
+  // every cycle. The ABORT write reaches the stream port in its access cycle,
+  // and the copy keeps the enable of a neighbour's flop off that path.
+  always_ff @(posedge clk or negedge presetn_pin) begin
+    if (!presetn_pin) begin
+      apb_enable <= 1'b0;
+    end else begin
+      apb_enable <= apb_enable_next;
+    end
+  end
 
   assign ports_open = engine_enable && apb_enable;
 
@@ -314,8 +316,8 @@ module dof_csr
   endfunction
 
   // configuration and control registers
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
       ctrl         <= '0;
       int_enable   <= '0;
       frame_size   <= '0;
@@ -575,11 +577,10 @@ module dof_csr
     end
   end
 
+  assign cmd.abort_frame = abort_command;
   // The engine enable is left out of the stream port's copy, because it falls
   // with the engine reset, which holds dof_ingest cleared meanwhile.
   assign abort_access = access && pwrite && word == CMD && pstrb[0] && pwdata[1];
-
-  assign cmd.abort_frame = abort_command;
   assign cmd.abort_write = abort_access && apb_enable;
 
   // Row progress of the back end's frame. The count takes each row one cycle
@@ -694,8 +695,8 @@ module dof_csr
     end
   end
 
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
       event_stage <= '0;
     end else begin
       event_stage <= event_live;
@@ -705,8 +706,8 @@ module dof_csr
   // The tiles load in every cycle like the rest of the stage, so that an
   // engine reset at the edge leaves each bit new or zero, never old. They hold
   // zero between events, so the flops still toggle only around an event.
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
       tile_stage <= '0;
     end else begin
       tile_stage <= event_live.stats ? stats_tiles : '0;
@@ -733,8 +734,8 @@ module dof_csr
 
   assign int_clear = (command_write && word == INT_STATUS) ? (pwdata & byte_mask & INT_MASK) : '0;
 
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
       int_status     <= '0;
       irq_frame_flop <= 1'b0;
       irq_row_flop   <= 1'b0;
@@ -753,8 +754,8 @@ module dof_csr
   assign irq_error = irq_error_flop;
 
   // frame records and counters
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
       last_outcome     <= '0;
       last_number      <= '0;
       last_prior       <= 1'b0;
@@ -798,8 +799,8 @@ module dof_csr
   end
 
   // first memory error; a clear in the cycle of a new error re-arms at once
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
       error_held   <= 1'b0;
       error_client <= '0;
       error_resp   <= '0;
@@ -825,8 +826,8 @@ module dof_csr
   endfunction
 
   // statistics, replaced together
-  always_ff @(posedge clk or negedge apb_rst_n) begin
-    if (!apb_rst_n) begin
+  always_ff @(posedge clk or negedge presetn) begin
+    if (!presetn) begin
       stats_held   <= 1'b0;
       stats_number <= '0;
       valid_count  <= '0;
@@ -1090,10 +1091,10 @@ module dof_csr
 
 `ifndef SYNTHESIS
   a_setup_before_access :
-  assume property (@(posedge clk) disable iff (!apb_rst_n) psel && penable |-> $past(psel));
+  assume property (@(posedge clk) disable iff (!presetn) psel && penable |-> $past(psel));
 
   a_access_held :
-  assume property (@(posedge clk) disable iff (!apb_rst_n) psel && !pready |=> psel && $stable(
+  assume property (@(posedge clk) disable iff (!presetn) psel && !pready |=> psel && $stable(
       paddr
   ) && $stable(
       pwrite
@@ -1107,13 +1108,16 @@ module dof_csr
   assert property (@(posedge clk) pready |-> psel && penable && apb_enable && engine_enable);
 
   a_ready_outside_reset :
-  assert property (@(posedge clk) pready |-> rst_n && apb_rst_n);
-
-  a_error_with_ready :
-  assert property (@(posedge clk) pslverr |-> pready);
+  assert property (@(posedge clk) pready |-> rst_n && presetn);
 
   a_abort_port_with_write :
   assert property (@(posedge clk) engine_enable |-> cmd.abort_write == abort_write);
+
+  a_port_copy_with_reset :
+  assert property (@(posedge clk) apb_enable == presetn);
+
+  a_error_with_ready :
+  assert property (@(posedge clk) pslverr |-> pready);
 
   a_start_answered_once :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1134,14 +1138,14 @@ module dof_csr
   end
 
   a_irq_low_in_reset :
-  assert property (@(posedge clk) !apb_rst_n || !apb_enable |-> !irq_frame && !irq_row && !irq_error);
+  assert property (@(posedge clk) !presetn || !apb_enable |-> !irq_frame && !irq_row && !irq_error);
 
   // crossings in either reset
   a_no_accept_in_register_reset :
-  assert property (@(posedge clk) disable iff (!rst_n) !apb_rst_n ##1 start_request |=> start_reject);
+  assert property (@(posedge clk) disable iff (!rst_n) !presetn ##1 start_request |=> start_reject);
 
   a_no_control_in_register_reset :
-  assert property (@(posedge clk) !apb_rst_n |-> !cmd.enable && !cmd.source_memory);
+  assert property (@(posedge clk) !presetn |-> !cmd.enable && !cmd.source_memory);
 
   a_commands_cleared_in_reset :
   assert property (@(posedge clk) !link_rst_n |-> !cmd.start && !cmd.abort_frame);
@@ -1150,10 +1154,10 @@ module dof_csr
   assert property (@(posedge clk) !link_rst_n |-> !command_write && int_clear == '0);
 
   a_stage_empty_in_engine_reset :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) !rst_n |=> event_stage == '0);
+  assert property (@(posedge clk) disable iff (!presetn) !rst_n |=> event_stage == '0);
 
   a_records_kept_in_engine_reset :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) !rst_n ##1 !rst_n |=> $stable(
+  assert property (@(posedge clk) disable iff (!presetn) !rst_n ##1 !rst_n |=> $stable(
       {int_status, last_outcome, last_number, frames_started, frames_complete, frames_truncated}
   ) && $stable(
       {frames_aborted, frames_dropped, frames_no_ref, frames_rejected, short_lines, long_lines}
@@ -1167,14 +1171,14 @@ module dof_csr
 
   // the tiles recorded are those of the statistics event, whatever rst_n does after it
   a_tiles_of_event :
-  assert property (@(posedge clk) disable iff (!apb_rst_n)
+  assert property (@(posedge clk) disable iff (!presetn)
       rst_n && stats_valid ##1 event_stage.stats |=> tile_mean == $past(
       stats_tiles, 2
   ));
 
   // disable iff reads current values, so the release edge is excluded through the antecedent
   a_record_one_cycle_late :
-  assert property (@(posedge clk) disable iff (!apb_rst_n || !rst_n)
+  assert property (@(posedge clk) disable iff (!presetn || !rst_n)
       record_valid && rst_n |=> event_stage.record && event_stage.number == $past(
       record_number
   ));
@@ -1201,14 +1205,14 @@ module dof_csr
 
   // FRAMES_PRIOR counts in the cycle of the outcome counter
   a_prior_counted :
-  assert property (@(posedge clk) disable iff (!apb_rst_n)
+  assert property (@(posedge clk) disable iff (!presetn)
       outcome_valid && event_stage.prior && (event_stage.outcome == OUTCOME_COMPLETE
       || event_stage.outcome == OUTCOME_TRUNCATED) |=> frames_prior == $past(
       frames_prior
   ) + 1'b1);
 
   a_prior_counted_with_outcome :
-  assert property (@(posedge clk) disable iff (!apb_rst_n) frames_prior != $past(
+  assert property (@(posedge clk) disable iff (!presetn) frames_prior != $past(
       frames_prior
   ) |-> $past(
       outcome_valid && event_stage.prior
@@ -1223,7 +1227,7 @@ module dof_csr
       abort_replay |-> !frame_end_valid && !abort_defer);
 
   a_drop_event :
-  assert property (@(posedge clk) disable iff (!rst_n || !apb_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !presetn)
       rst_n && record_valid && record_outcome == OUTCOME_DROPPED |=> int_events[INT_DROPPED] && !frame_event);
 
   // a taken START reads as held until a read shows it counted
@@ -1336,7 +1340,7 @@ module dof_csr
   // a waiting frame leaves only through a take, the start that drops it or a drain,
   // each shown in the same read
   a_pending_falls_with_cause :
-  assert property (@(posedge clk) disable iff (!rst_n || !apb_rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!rst_n || !presetn) $fell(
       pending_shown
   ) |-> take_shown_early || draining_shown || frames_started != $past(
       frames_started

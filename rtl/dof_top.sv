@@ -244,21 +244,39 @@ module dof_top
   // reset synchronizers
   logic engine_rst_n;
   logic engine_enable;
+  logic apb_rst_n;
+  logic apb_enable_next;
 
+  // each domain takes only the synchronizer outputs that it uses
+  /* verilator lint_off PINCONNECTEMPTY */
   dof_reset_sync #(
       .STAGES(3)
   ) u_engine_reset (
-      .clk        (clk),
-      .rst_n_in   (rst_n),
-      .rst_n_out  (engine_rst_n),
-      .port_enable(engine_enable)
+      .clk             (clk),
+      .rst_n_in        (rst_n),
+      .rst_n_out       (engine_rst_n),
+      .port_enable     (engine_enable),
+      .port_enable_next()
   );
+
+  dof_reset_sync #(
+      .STAGES(3)
+  ) u_apb_reset (
+      .clk             (clk),
+      .rst_n_in        (presetn),
+      .rst_n_out       (apb_rst_n),
+      .port_enable     (),
+      .port_enable_next(apb_enable_next)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   dof_csr u_csr (
       .clk              (clk),
       .rst_n            (engine_rst_n),
       .engine_enable    (engine_enable),
-      .presetn          (presetn),
+      .presetn          (apb_rst_n),
+      .presetn_pin      (presetn),
+      .apb_enable_next  (apb_enable_next),
       .paddr            (paddr),
       .psel             (psel),
       .penable          (penable),

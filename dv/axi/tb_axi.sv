@@ -132,10 +132,11 @@ module tb;
   // closed, so the clients, the checks and the unit's assertions are held
   // off until the synchronized reset has asserted once.
   dof_reset_sync u_reset (
-      .clk        (clk),
-      .rst_n_in   (rst_pin),
-      .rst_n_out  (rst_n),
-      .port_enable(port_enable)
+      .clk             (clk),
+      .rst_n_in        (rst_pin),
+      .rst_n_out       (rst_n),
+      .port_enable     (port_enable),
+      .port_enable_next()
   );
 
   dof_axi u_dut (

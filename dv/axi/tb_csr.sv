@@ -11,6 +11,8 @@ module tb;
   logic rst_n;
   logic presetn;
   logic engine_enable;
+  logic apb_enable;
+  logic apb_enable_next;
 
   logic [11:0] paddr;
   logic psel;
@@ -104,20 +106,30 @@ module tb;
   dof_reset_sync #(
       .STAGES(STAGES)
   ) u_engine_reset (
-      .clk        (clk),
-      .rst_n_in   (rst_pin),
-      .rst_n_out  (rst_n),
-      .port_enable(engine_enable)
+      .clk             (clk),
+      .rst_n_in        (rst_pin),
+      .rst_n_out       (rst_n),
+      .port_enable     (engine_enable),
+      .port_enable_next()
   );
 
-  // the register file synchronizes its own reset
-  assign presetn = u_dut.apb_rst_n;
+  dof_reset_sync #(
+      .STAGES(STAGES)
+  ) u_apb_reset (
+      .clk             (clk),
+      .rst_n_in        (presetn_pin),
+      .rst_n_out       (presetn),
+      .port_enable     (apb_enable),
+      .port_enable_next(apb_enable_next)
+  );
 
   dof_csr u_dut (
       .clk              (clk),
       .rst_n            (rst_n),
       .engine_enable    (engine_enable),
-      .presetn          (presetn_pin),
+      .presetn          (presetn),
+      .presetn_pin      (presetn_pin),
+      .apb_enable_next  (apb_enable_next),
       .paddr            (paddr),
       .psel             (psel),
       .penable          (penable),
@@ -876,7 +888,7 @@ module tb;
     for (int unsigned phase = 0; phase < 4; phase++) begin
       real fall;
       logic [15:0] number;
-      fall = 0.2 + 0.5 * real'(phase);
+      fall   = 0.2 + 0.5 * real'(phase);
       number = 16'(40 + phase);
       @(negedge clk);
       stats_valid = 1'b1;
@@ -906,8 +918,9 @@ module tb;
       for (int tile = 0; tile < TILES; tile++) begin
         read_reg(12'h100 + 12'(4 * tile), value);
         if (value !== {8'(phase), 8'h5A, 16'(tile)}) begin
-          fail($sformatf("rst_n falling %0.2f after the stage edge: TILE_MEAN %0d reads %h", fall,
-                         tile, value));
+          fail($sformatf(
+               "rst_n falling %0.2f after the stage edge: TILE_MEAN %0d reads %h", fall, tile, value
+               ));
           break;
         end
       end
@@ -1442,7 +1455,7 @@ module tb;
         front_end  = 1'b0;
         front_busy = 1'b0;
       end
-      default: ;
+      default:   ;
     endcase
   endtask
 
@@ -1499,7 +1512,7 @@ module tb;
         end
         @(negedge clk);
       end
-      default: ;
+      default:   ;
     endcase
 
     fork
@@ -1550,8 +1563,8 @@ module tb;
                    (status[delay][31:16] == 16'd1) == (first[delay] == 32'd1));
       status_check("PRIOR_VALID apart from FRAMES_STARTED", delay,
                    status[delay][8] == (first[delay] == 32'd1));
-      status_check("accepted START not busy", delay, status[delay][1:0] == 2'b11
-                   || status[delay][4]);
+      status_check("accepted START not busy", delay,
+                   status[delay][1:0] == 2'b11 || status[delay][4]);
     end
     if (first[STATUS_DELAYS-1] != 32'd1) fail("accepted START not counted");
 
@@ -1785,7 +1798,7 @@ module tb;
         accept_start("frame in the back end");
         back_takes(16'h0123);
         back_rows(2);
-        pending   = 1'b1;
+        pending = 1'b1;
         repeat (2) @(negedge clk);
       end
       WHOLE_ABORT, WHOLE_ABORT_ERROR: begin
@@ -2101,9 +2114,11 @@ module tb;
         status_check($sformatf("%s: ROW_PROGRESS 0x%08h", take_drains[index].name(), rows[delay]),
                      delay, rows[delay] == {16'h0123, 16'd2});
         if (delay == 0 || status[delay-1][3]) begin
-          status_check($sformatf("%s: PENDING falls without the drain in 0x%08h",
-                                 take_drains[index].name(), status[delay]), delay,
-                       status[delay][3] || status[delay][6]);
+          status_check($sformatf(
+                       "%s: PENDING falls without the drain in 0x%08h",
+                       take_drains[index].name(),
+                       status[delay]
+                       ), delay, status[delay][3] || status[delay][6]);
         end
       end
     end
@@ -2117,12 +2132,17 @@ module tb;
     foreach (take_rejects[index]) begin
       take_reads(take_rejects[index], take_rejects[index].name(), status, rows);
       for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
-        status_check($sformatf("%s: ROW_PROGRESS 0x%08h apart from PENDING in 0x%08h",
-                               take_rejects[index].name(), rows[delay], status[delay]), delay,
+        status_check($sformatf(
+                     "%s: ROW_PROGRESS 0x%08h apart from PENDING in 0x%08h",
+                     take_rejects[index].name(),
+                     rows[delay],
+                     status[delay]
+                     ), delay,
                      rows[delay] == (status[delay][3] ? {16'h0123, 16'd2} : {16'h0124, 16'd0}));
         if (delay > 0 && rows[delay-1] == {16'h0124, 16'd0}) begin
-          status_check($sformatf("%s: ROW_PROGRESS back to 0x%08h", take_rejects[index].name(),
-                                 rows[delay]), delay, rows[delay] == {16'h0124, 16'd0});
+          status_check($sformatf(
+                       "%s: ROW_PROGRESS back to 0x%08h", take_rejects[index].name(), rows[delay]),
+                       delay, rows[delay] == {16'h0124, 16'd0});
         end
       end
       if (rows[STATUS_DELAYS-1] != {16'h0124, 16'd0}) begin
@@ -2168,8 +2188,8 @@ module tb;
       for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
         status_check($sformatf("DROPPING apart from FRAMES_REJECTED, drop after %0d", lag), delay,
                      status[delay][7] == (count[delay] == 32'd1));
-        status_check($sformatf("REF_VALID apart from FRAMES_REJECTED, drop after %0d", lag),
-                     delay, status[delay][5] == (count[delay] != 32'd1));
+        status_check($sformatf("REF_VALID apart from FRAMES_REJECTED, drop after %0d", lag), delay,
+                     status[delay][5] == (count[delay] != 32'd1));
         status_check($sformatf("PRIOR_VALID apart from FRAMES_REJECTED, drop after %0d", lag),
                      delay, status[delay][8] == (count[delay] != 32'd1));
       end
@@ -2220,11 +2240,15 @@ module tb;
       shown = 1'b0;
       for (int unsigned delay = 0; delay < STATUS_DELAYS; delay++) begin
         if (!shown && info[delay][0]) begin
-          status_check($sformatf("%0d-cycle drain: first read of the error gave STATUS 0x%08h",
-                                 cycles, status[delay]), delay, status[delay][8:5] == 4'b0010);
+          status_check(
+              $sformatf(
+              "%0d-cycle drain: first read of the error gave STATUS 0x%08h", cycles, status[delay]),
+              delay, status[delay][8:5] == 4'b0010);
         end else if (!shown) begin
-          status_check($sformatf("%0d-cycle drain: STATUS 0x%08h before the error shows",
-                                 cycles, status[delay]), delay, status[delay][8:5] == 4'b1001);
+          status_check(
+              $sformatf(
+              "%0d-cycle drain: STATUS 0x%08h before the error shows", cycles, status[delay]),
+              delay, status[delay][8:5] == 4'b1001);
         end else begin
           status_check($sformatf("%0d-cycle drain: flags back in 0x%08h", cycles, status[delay]),
                        delay, status[delay][5] == 1'b0 && status[delay][8] == 1'b0);
@@ -2240,8 +2264,8 @@ module tb;
   localparam int unsigned LATE_DELAYS = 10;
 
   task automatic test_status_late_record();
-    logic [31:0] status [LATE_DELAYS];
-    logic [31:0] aborted[LATE_DELAYS];
+    logic [31:0] status      [LATE_DELAYS];
+    logic [31:0] aborted     [LATE_DELAYS];
     logic        drain_shown;
     for (int unsigned delay = 0; delay < LATE_DELAYS; delay++) begin
       whole_run(WHOLE_LATE_RECORD, 0, delay, 12'h010, status[delay]);
@@ -2265,7 +2289,7 @@ module tb;
   // the first read after rst_n shows the engine's reset state
   task automatic test_status_reset();
     logic [31:0] value;
-    logic [11:0] addrs[3];
+    logic [11:0] addrs [3];
     addrs = '{12'h010, 12'h018, 12'h01C};
     foreach (addrs[index]) begin
       whole_run(WHOLE_RESET, 0, 0, addrs[index], value);

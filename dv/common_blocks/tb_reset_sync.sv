@@ -35,10 +35,11 @@ module tb_reset_sync #(
   dof_reset_sync #(
       .STAGES(STAGES)
   ) dut (
-      .clk        (clk),
-      .rst_n_in   (rst_n_in),
-      .rst_n_out  (rst_n_out),
-      .port_enable(port_enable)
+      .clk             (clk),
+      .rst_n_in        (rst_n_in),
+      .rst_n_out       (rst_n_out),
+      .port_enable     (port_enable),
+      .port_enable_next()
   );
 
   function automatic void fail(string message);

@@ -4,7 +4,8 @@ module dof_reset_sync #(
     input  logic clk,
     input  logic rst_n_in,
     output logic rst_n_out,
-    output logic port_enable
+    output logic port_enable,
+    output logic port_enable_next
 );
 
   // The pin clears every stage at once, so the domain resets without a clock.
@@ -20,10 +21,14 @@ module dof_reset_sync #(
     end
   end
 
-  assign rst_n_out   = stages[STAGES-1];
+  assign rst_n_out = stages[STAGES-1];
 
   // ports close on the same flop, so they fall with the pin and open with the release
   assign port_enable = stages[STAGES-1];
+
+  // the value that the port enable takes at the next edge, for a copy of the
+  // last stage in a unit whose output it gates
+  assign port_enable_next = stages[STAGES-2];
 
 `ifndef SYNTHESIS
   a_assert_with_pin :
