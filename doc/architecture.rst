@@ -79,7 +79,10 @@ parameters.
 Resets
 ------
 
-Each reset pin has its own ``dof_reset_sync``. The pin clears the
+Each reset pin has its own ``dof_reset_sync`` in dof_top. dof_csr keeps a copy
+of the last stage of the ``presetn`` synchronizer, cleared by the pin and
+loaded from the stage before it, so that the APB port enable that gates the
+ABORT write to dof_ingest comes from a flop of that unit. The pin clears the
 synchronizer's three flops at once, so the internal reset asserts as the pin
 falls, with or without the clock, and releases at the third edge that samples
 the pin high. The stream and AXI handshakes are gated by the last flop of the
@@ -163,6 +166,9 @@ timing is part of the design.
    * - Written flag (dof_sched to dof_post)
      - One cycle late. dof_post flushes the statistics of an aborted frame from
        the cycle after the abort.
+   * - Frame end (dof_sched to dof_csr)
+     - dof_csr forms the statistics event from the scheduler's frame end and
+       its aborted flag, so the event keeps the cycle of the frame end record.
    * - Engine state (STATUS, LINE_CYCLES)
      - dof_csr shows the engine state one cycle late, and DROPPING two cycles
        late, because dof_ingest registers it as well.
