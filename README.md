@@ -166,10 +166,19 @@ process, as the time command reports it for the run.
 
 The layout build sets MAX_WIDTH to 640 and V_RANGE to 15 and leaves the other
 parameters at their defaults. At 543,491 cells it is far over the 40,000 cells
-that one run of the flow is sized for, so it is laid out unit by unit:
-`make pnr PNR_TOP=<unit>` synthesizes one of the ten units of `dof_top` at the
-slow corner and runs the stock OpenROAD flow scripts on ASAP7 from the same
-`syn/pnr/config.mk` and `syn/dof_pnr.sdc`. The clock is 575 MHz (1,739 ps)
+that one run of the flow is sized for, so plain `make pnr` lays it out unit
+by unit. Each of the ten units of `dof_top` is synthesized at the slow corner
+in its own folder `build/pnr/<unit>` and laid out by the stock OpenROAD flow
+scripts on ASAP7, from the same `syn/pnr/config.mk` and `syn/dof_pnr.sdc`.
+The list of units is checked against the instances of `dof_top`. The routed
+netlist of each unit is then proved equal to its RTL (Equivalence), and the
+whole layout build is synthesized once and run from unknown values through
+reset and the flow test `translate15_64x16` (`make gate-sim`). The run ends
+with one table in `build/pnr/table.txt`. One unit is laid out at a time on
+every processor (PNR_JOBS=1, PNR_CORES from `nproc`), which keeps the run
+within 4 GB. `make pnr PNR_TOP=<unit>` lays out one unit and
+`PNR_UNITS=<units>` a subset. Settings of one unit would go in
+`syn/pnr/units/<unit>.mk`, and no unit has one. The clock is 575 MHz (1,739 ps)
 with 50 ps of uncertainty. Each path between two units is split into port
 budgets that add up to one period. Every input from another unit has a
 maximum delay of 50 % of the period, counted from a virtual clock with a
@@ -182,8 +191,7 @@ sides of a boundary. The virtual clock carries no uncertainty, because the
 receiving unit charges that of the clock to the whole path. Ports that are
 pins of `dof_top` keep the maximum delays of 25 % that `syn/dof.sdc` gives the
 block, with the same minimum delays. A combinational path from an input to an
-output of one unit cannot meet these budgets, and two units still have such paths
-(Known issues). The fakeram macros come from the platform and are listed in ADDITIONAL_LEFS and
+output of one unit cannot meet these budgets. The fakeram macros come from the platform and are listed in ADDITIONAL_LEFS and
 ADDITIONAL_LIBS. Timing is optimized at the slow corner (WC) and reported at
 both WC and the fast corner (BC).
 
@@ -198,44 +206,52 @@ constraints hold no other exception.
 Each row is one run of `make pnr PNR_TOP=<unit>` from the same settings, and
 the RTL column gives the commit that the unit was synthesized from. The files
 of every unit, the common blocks and `dof_pkg` are the same at that commit as
-on main, and so are the constraints and `syn/pnr/config.mk` (`git diff`), but
-for the hold margin of dof_csr, which was laid out with the margin of 40 ps
-that `syn/pnr/config.mk` now sets. dof_band, dof_csr, dof_grad and dof_pyr are
-repaired with that margin.
+on main for that unit, and so are the constraints and `syn/pnr/config.mk`. No
+run of plain `make pnr` over all ten units has completed on the RTL of main:
+the one started on the merged tree stopped when the disk filled. dof_band,
+dof_csr, dof_grad and dof_pyr are repaired with a hold margin of 40 ps.
 
 Cells count the standard cells after layout (hold buffers included, fill and
 tap cells not). Run time and peak memory cover synthesis and the flow
-together, and the peak is the largest resident set of one process. dof_ingest was laid out on a380cff, whose RTL of dof_ingest is that of main,
-and dof_csr on 981789f, whose RTL of dof_csr is that of main, each on two processors beside other jobs, and dof_sched on fdc2bae, whose RTL of dof_sched is that of main, on
-three processors beside CI runs and the 1080p measurements. The rows of
-3c226fd were laid out two at a time at a lower priority on six processors, and
-dof_grad again alone on a quiet machine with its final settings. The rows of
-dof_axi, dof_warp and dof_pyr come from earlier runs at three processors
-each. Every unit has every signal net routed and no router DRC violation. TNS
-is zero where it is not given.
+together, and the peak is the largest resident set of one process. The rows
+of dof_csr, dof_post and dof_sched ran beside other layouts and tests on two
+to three processors, so their run times are not comparable. Every unit has every signal net routed
+and no router DRC violation. TNS is zero where it is not given.
 
 | Unit | RTL | Cells | Macros | Setup WNS WC / BC (ps) | Hold WNS WC / BC (ps) | Result | Run time | Peak memory |
 |---|---|---|---|---|---|---|---|---|
 | dof_ingest | a380cff | 4,088 | 4 | +49.9 / +194.7 | +21.6 / +9.2 | passed | 42 s | 0.42 GB |
-| dof_csr | 981789f | 53,577 | 0 | -238.2 (TNS -238.2) / -195.0 (TNS -195.0) | +69.2 / +22.7 | failed setup, hold margin 40 ps | 1 min 31 s | 0.77 GB |
-| dof_sched | fdc2bae | 58,702 | 7 | -78.5 (TNS -78.5) / +360.0 | +37.7 / +6.1 | failed setup at WC | 2 min | 0.99 GB |
+| dof_csr | c07a4fe | 53,633 | 0 | +69.8 / +174.9 | +63.1 / +27.6 | passed, hold margin 40 ps | under 10 min | not measured |
+| dof_sched | 964f897 | 58,781 | 7 | +21.3 / +411.9 | +43.3 / +4.9 | passed | 3 min 18 s | 0.94 GB |
 | dof_solve | 3c226fd | 42,454 | 0 | +57.0 / +445.0 | +34.3 / +7.9 | passed | 2 min | 0.71 GB |
-| dof_post | 3c226fd | 66,302 | 8 | -212.4 (TNS -212.4) / -180.8 (TNS -180.8) | +40.9 / +6.4 | failed setup | 17 min | 1.11 GB |
+| dof_post | 00fe219 | 67,106 | 8 | +44.2 / +410.8 | +52.4 / +7.1 | passed | not measured | not measured |
 | dof_axi | 796ef25 | 63,243 | 12 | +135.9 / +212.2 | +44.7 / +2.2 | passed | 3 min | 1.0 GB |
 | dof_band | 3c226fd | 114,204 | 32 | -38.7 (TNS -325.2) / +381.4 | +87.4 / +15.6 | failed setup at WC, hold margin 40 ps | 53 min | 2.33 GB |
 | dof_warp | 2f19a85 | 144,844 | 0 | +5.8 / +395.1 | +43.7 / +4.5 | passed | 10 min | 2.0 GB |
 | dof_pyr | 45ff1f0 | 154,928 | 80 | -73.6 (TNS -5,760.2) / +342.6 | +96.1 / +23.7 | failed setup at WC, hold margin 40 ps | 10 min | 3.7 GB |
 | dof_grad | 3c226fd | 283,531 | 122 | -139.2 (TNS -14,123.2) / +290.3 | +80.7 / +8.2 | failed setup at WC, hold margin 40 ps, detailed routing without the timing model on one thread | 18 min | 3.97 GB |
 
-Six units miss setup. dof_csr and dof_post still have a path from an input to an output of the unit: in dof_csr from `apb_enable` to `cmd[0]` (-238.2 ps), because a command reaches the engine in the cycle of its APB access (`doc/architecture.rst`, Ports between units), and in dof_post from `frame_end` to `stats_valid` (-212.4 ps). The others miss on registered paths at WC only: dof_grad from the read pointer of its tensor FIFO to the output `tensor` (-139.2 ps), dof_sched from its record of aborted frames to `report_valid` (-78.5 ps), dof_band from a warp window request to the row address of a J bank (-38.7 ps), and dof_pyr, laid out before these changes, on outputs from registers (`row_done_frame` to dof_band by 73.5 ps, the pyramid write beat to dof_axi by 53.3 ps) and on inputs into registers (`abort` by 64.4 ps, `grad_word_valid` into the queue of I word reads by 60.2 ps, `beat_ready` by 50.1 ps), with a clock tree insertion of 441 ps at WC that its outputs pay in full. dof_grad is routed in detail without the router's timing model and on one thread (`syn/pnr/config.mk`), which keeps its layout within 4 GB (4.36 GB with both), at a cost of about 3 ps of setup at WC on main's RTL. At the hold margin of 10 ps, dof_csr on a380cff missed hold at BC by 1.0 ps (39,959 cells) on the path from `front_copy[60]` to the output `cfg_front[60]`, and at 20 ps it met hold by 2.0 ps (44,442 cells). It therefore takes the margin of 40 ps, which adds about 12,000 hold buffers and leaves its setup unchanged.
+Three units miss setup at WC, on the RTL of main: dof_grad from the read
+pointer of its tensor FIFO to the output `tensor` (-139.2 ps), dof_pyr on
+outputs from registers and inputs into registers with a clock tree insertion
+of 441 ps (-73.6 ps), and dof_band from a warp window request to the row
+address of a J bank (-38.7 ps) (Known issues). dof_csr, dof_post and dof_sched
+now pass: the ABORT write to dof_ingest is gated by a copy of the APB port
+enable inside dof_csr, dof_csr forms the statistics event from the
+scheduler's frame end, and dof_sched registers the order of its first abort
+record against the queue head. dof_grad is routed in detail without the
+router's timing model and on one thread (`syn/pnr/config.mk`), which keeps its
+layout within 4 GB.
 
-`syn/pnr/pnr_summary.py layout` reads the flow's reports and passes the run
-only when every signal net is routed, the router reports no DRC violation (in
-its report and in its own metrics, which must agree) and neither corner has
-negative setup or hold slack. A missing report or section fails it, and the
-last step that left a log is printed. `make pnr-flops` fails when a RAM wrapper
-array or a FIFO of the synthesized netlist is kept in more than 4,096 register
-bits.
+A layout fails on negative setup or hold slack at WC or BC, a corner that is
+missing or has no timed path, a signal net that is not routed, routed metal
+with an open or a dead end, a DRC or antenna violation of the router (or a
+count of its own that differs from its report), a port without both a minimum
+and a maximum delay, an unconstrained end point, or a missing report, figure
+or section. `make pnr` goes on past a failing unit and exits non-zero on any
+of them, on an equivalence check that fails or does not run, and on a failed
+gate-level run. `make pnr-flops` fails when a RAM wrapper array or a FIFO of
+the synthesized netlist is kept in more than 4,096 register bits.
 
 ### Equivalence
 
@@ -261,10 +277,10 @@ memory are those of the check alone, as its report gives them.
 | Unit | RTL | Output bits | Macro pin bits | Result | Run time | Processor time | Peak memory |
 |---|---|---|---|---|---|---|---|
 | dof_ingest | a380cff | 143 | 80 | proved | 1 s | 3 s | 0.28 GB |
-| dof_csr | 981789f | 1,012 | 0 | proved | 14 s | 11 s | 1.01 GB |
-| dof_sched | fdc2bae | 686 | 711 | proved | 24 s | 36 s | 1.84 GB |
+| dof_csr | c07a4fe | 1,012 | 0 | proved | 20 s | 17 s | 1.01 GB |
+| dof_sched | 964f897 | 686 | 711 | proved | 27 s | not measured | 1.58 GB |
 | dof_solve | 3c226fd | 73 | 0 | proved | 9 s | 26 s | 1.23 GB |
-| dof_post | 3c226fd | 2,282 | 659 | proved | 12 s | 35 s | 1.73 GB |
+| dof_post | 00fe219 | 2,282 | 659 | proved | not measured | not measured | not measured |
 | dof_axi | 796ef25 | 655 | 888 | proved | 17 s | 39 s | 1.5 GB |
 | dof_band | 3c226fd | 1,141 | 3,424 | proved | 50 s | 129 s | 2.79 GB |
 | dof_warp | 2f19a85 | 250 | 0 | proved | 121 s | 125 s | 3.2 GB |
@@ -274,8 +290,9 @@ memory are those of the check alone, as its report gives them.
 ## Measured results
 
 Every figure below names the target that measured it. The `make synth` and
-`make gate-sim` rows were measured on the RTL of 981789f, which is that of
-main. The `make measure-1080p` and `make measure-1080p-prior` rows were
+`make gate-sim` rows were measured on the RTL of 981789f, which differs from
+main in dof_csr, dof_post, dof_sched, dof_top and the reset synchronizer, and
+were not run again. The `make measure-1080p` and `make measure-1080p-prior` rows were
 measured on the RTL of fdc2bae, which differs from main in dof_csr and
 dof_ingest only, and were not run again. The store table below comes from the `make synth` run, and the
 per-unit synthesis rows from the commits that its text names. The accuracy rows without the prior map come from an earlier run of the
@@ -307,7 +324,7 @@ logs.
 | Worst setup slack by the synthesis tool's layout estimate, whole design, RTL of 981789f | +2.6 ps at 1,739 ps (`u_warp.u_bilinear.y_top[1]` to `u_warp.u_bilinear.top_product[671]`); worst path of each unit in the table below | `make synth` |
 | Worst setup slack before buffering, RTL of 981789f | -228.0 ps (`u_pyr.level_seq[4]` to `u_pyr.source_slot_q[103]`), 2,605 end points failing | `make synth` |
 | Synthesis of the layout build (MAX_WIDTH 640, V_RANGE 15), RTL of 981789f | 567,171 cells, 222,036 um2, the estimate meeting the clock by 12 ps | `make pnr-synth` (run by `make gate-sim`) |
-| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main for every unit (commits in the unit table under Layout) | every net routed and no router DRC violation in every unit; dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_csr and dof_post miss setup at both corners on paths from an input to an output (-238.2 and -212.4 ps at WC); dof_grad, dof_pyr, dof_sched and dof_band miss setup at WC by 139.2, 73.6, 78.5 and 38.7 ps on registered paths (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
+| Layout unit by unit, same config.mk and SDC, port budgets that add up to one period between units, RTL of main for every unit (commits in the unit table under Layout) | every net routed and no router DRC violation in every unit; dof_csr, dof_post, dof_sched, dof_ingest, dof_solve, dof_axi and dof_warp meet setup and hold at both corners; dof_grad, dof_pyr and dof_band miss setup at WC by 139.2, 73.6 and 38.7 ps (unit table under Layout) | `make pnr PNR_TOP=<unit>` |
 | Equivalence of the routed unit netlists with their RTL | every routed netlist proved equal to its RTL (unit table under Equivalence) | `make equivalence PNR_TOP=<unit>` |
 | Synthesized layout build from unknown values, same netlist | every control output known from reset | `make gate-sim` (`gate-reset`) |
 | Same netlist, flow test on translate15_64x16 | passed, every word equal to the model | `make gate-sim` (`gate-flow`) |
@@ -474,7 +491,7 @@ there. Beyond the failing tests:
 - On 60 px per frame at 960x540, L=3, W=7, K=1 (a level-2 motion of 15 px), the motion is not tracked after 19 frames (28.6 degrees with the map), and from frame 5 on fewer than 95 % of the fixed-point vectors lie within 1/8 px of the float64 model (80.6 % at the lowest), while the mean angular error stays within 0.03 degrees of it (`make accuracy-prior`).
 
 - No layout of the whole MAX_WIDTH 640 build has completed. At 543,491 cells it is laid out unit by unit, and the one whole run of the first attempt was stopped in the clock tree step. Two attempts were made at the layout.
-- The unit layouts do not show that `dof_top` closes at 575 MHz. Under port budgets that add up to one period across every boundary (Layout), six of the ten units miss setup. The handshakes between units were registered on one side for these budgets, and dof_ingest and dof_solve now pass, but two paths from an input to an output remain: in dof_csr from `apb_enable` to `cmd[0]` (-238.2 ps at WC, -195.0 at BC), because a command reaches the engine in the cycle of its APB access, and in dof_post from `frame_end` to `stats_valid` (-212.4 ps at WC, -180.8 at BC), which would move the statistics event a cycle after LAST_FRAME if registered. dof_grad (-139.2 ps, the read pointer of its tensor FIFO to the output `tensor`), dof_sched (-78.5 ps, its record of aborted frames to `report_valid`), dof_pyr (-73.6 ps, registered ports with a clock tree insertion of 441 ps) and dof_band (-38.7 ps, a warp window request to a J bank address) miss at WC only, on registered paths. Until these paths close, only synthesis of the whole design (`make synth`) times the paths between units, and the budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks.
+- `make pnr` fails on the RTL of main. dof_grad (-139.2 ps at WC, the read pointer of its tensor FIFO to the output `tensor`), dof_pyr (-73.6 ps, registered ports with a clock tree insertion of 441 ps) and dof_band (-38.7 ps, a warp window request to a J bank address) miss setup at WC on registered paths. Changes to these three units were laid out but not merged: registering the J window request in dof_band passed its layout (+92.4 ps), an output stage for the pyramid beats and the row completions of dof_pyr passed (+2.6 ps), and a registered head for the tensor queue of dof_grad reached -83.3 ps, its remaining misses being the `abort` input into that head, the I word request and valid of its fetch and `cfg.width` into its level widths. With all three, `top_rate_rule_17x96_l4` failed its row latency growth check (6,182 to 6,373 cycles between frames 4 and 5), so none of them was merged. No run of plain `make pnr` over all ten units has completed on the RTL of main, because the one started stopped when the disk filled. The port budgets give a neighbouring unit's clock 100 ps of insertion while the unit layouts insert 380 to 500 ps, so hold repair puts several hundred picoseconds of buffers on most inputs. Until every unit closes, only synthesis of the whole design (`make synth`) times the paths between units, and the budgets also assume that the clock tree of `dof_top` reaches each unit as it does in the unit's own layout, which no run checks.
 - dof_band, dof_grad and dof_pyr meet hold at BC only with a hold margin of 40 ps, which routing otherwise eats on paths into the write data of their RAM banks (8.7 ps, 0.4 ps and 5.7 ps short at a margin of 10 ps in earlier layouts). dof_csr meets it at BC only with the same margin, because routing otherwise takes its outputs 1.0 ps short (a380cff). The margin added 40,496 cells to dof_grad in its earlier layouts, 21,507 cells to dof_pyr and 11,980 cells to dof_csr. The layout of dof_grad peaks at 3.97 GB only because its detailed routing runs without the router's timing model and on one thread, and its equivalence check at 3.56 GB only under a memory budget of 3.7 GB that drops the stage guide, so both are within 0.5 GB of the 4 GB allowed for a build, and a check under that budget on a busy machine can end without an answer. Both run outside CI.
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
