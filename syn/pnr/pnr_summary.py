@@ -268,11 +268,7 @@ def unit_row(folder, unit, equivalence_only):
 
     if equivalence_only:
         row = [unit, check_result]
-        if check and "equivalence_seconds" in check and "equivalence_peak_kb" in check:
-            row.append(duration(check["equivalence_seconds"]))
-            row.append(f"{int(check['equivalence_peak_kb']) * 1024 / 1e9:.2f} GB")
-        else:
-            row += ["-", "-"]
+        row += time_and_peak(check, "equivalence")
         return row, failures
 
     row = [unit, layout_result, check_result]
@@ -291,12 +287,15 @@ def unit_row(folder, unit, equivalence_only):
                 row[1] = "FAILED"
     cells = summary.get("cells")
     row.append(f"{int(cells):,}" if cells else "-")
-    if run and "layout_seconds" in run and "layout_peak_kb" in run:
-        row.append(duration(run["layout_seconds"]))
-        row.append(f"{int(run['layout_peak_kb']) * 1024 / 1e9:.2f} GB")
-    else:
-        row += ["-", "-"]
+    row += time_and_peak(run, "layout")
     return row, failures
+
+
+def time_and_peak(record, step):
+    if record and f"{step}_seconds" in record and f"{step}_peak_kb" in record:
+        peak = int(record[f"{step}_peak_kb"]) * 1024 / 1e9
+        return [duration(record[f"{step}_seconds"]), f"{peak:.2f} GB"]
+    return ["-", "-"]
 
 
 def table(args):
