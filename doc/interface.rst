@@ -502,9 +502,9 @@ before it show the state before the event. In particular:
 - A read that follows an ABORT write back to back shows DRAINING 1,
   REF_VALID 0 and PRIOR_VALID 0. It shows START_HELD 0 unless the same
   access wrote START or a START taken before the ABORT is not yet counted.
-- A drain that an AXI error response starts shows DRAINING 1, REF_VALID 0
-  and PRIOR_VALID 0 in the read that first shows the error in AXI_ERR_INFO
-  and INT_STATUS.AXI_ERROR.
+- The read that first shows an AXI error in AXI_ERR_INFO and
+  INT_STATUS.AXI_ERROR shows REF_VALID 0 and PRIOR_VALID 0, and DRAINING 1
+  unless the drain that the error started has already ended.
 - While ENABLE stays 0, no read that completes after the CTRL write that
   cleared it shows REF_VALID or PRIOR_VALID 1.
 - The first read after ``rst_n`` shows every field at its reset value,
