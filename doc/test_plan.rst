@@ -239,7 +239,11 @@ only part of the row.
        back to back, and earlier reads the state before. After an error
        response the first STATUS read that shows any of these shows REF_VALID
        and PRIOR_VALID 0 within 16 cycles (a testbench bound), and DRAINING 1
-       unless an AXI_ERR_INFO or INT_STATUS read before it showed the error.
+       unless the drain has ended. DRAINING 0 there fails if a transaction
+       was open at the memory port in the cycle before the read, or if the
+       next FRAMES_ABORTED read does not count frame 1. Frame 1 may be counted
+       later when the back end has issued a flow write of it and the read
+       shows BACK_BUSY 1.
        AXI_ERR_INFO.VALID and INT_STATUS.AXI_ERROR change in that read. From
        the first STATUS read with DRAINING 0, FRAMES_ABORTED counts every
        aborted frame but at most one, and that one is counted before the

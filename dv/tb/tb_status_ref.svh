@@ -47,6 +47,47 @@ always @(posedge clk) begin
   end
 end
 
+// Transactions open at the memory port, counted from the handshakes there. Changes are kept
+// only while an error pass watches for its response, and a flow write request in that time
+// shows that the back end has taken frame 1.
+int flags_open = 0;
+int flags_open_base = 0;
+longint unsigned flags_open_cycles[$];
+int flags_open_counts[$];
+bit flags_flow_seen = 1'b0;
+
+always @(posedge clk) begin
+  int open;
+  open = flags_open;
+  if (!rst_n) begin
+    open = 0;
+  end else begin
+    if (m_axi_awvalid && m_axi_awready) open++;
+    if (m_axi_arvalid && m_axi_arready) open++;
+    if (m_axi_bvalid && m_axi_bready) open--;
+    if (m_axi_rvalid && m_axi_rready && m_axi_rlast) open--;
+  end
+  if (flags_error_watch && m_axi_awvalid && m_axi_awready &&
+      m_axi_awid == 2'(DOF_AXI_ID_FLOW)) begin
+    flags_flow_seen = 1'b1;
+  end
+  if (open != flags_open && flags_error_watch) begin
+    flags_open_cycles.push_back(cycle);
+    flags_open_counts.push_back(open);
+  end
+  flags_open = open;
+end
+
+function automatic int flags_open_at(longint unsigned at);
+  int open;
+  open = flags_open_base;
+  foreach (flags_open_cycles[index]) begin
+    if (flags_open_cycles[index] > at) break;
+    open = flags_open_counts[index];
+  end
+  return open;
+endfunction
+
 function automatic string flags_build();
   return $sformatf(
       "MAX_WIDTH %0d MAX_LEVELS %0d V_RANGE %0d WARP_ROWS %0d",
@@ -268,7 +309,7 @@ endfunction
 // it that shows any field of the event changed shows every field of the later state, and comes
 // within the limit, or with first_read set, is the first read after the event. A read that
 // shows the event after whole_until may also show the drain already ended, so its DRAINING is
-// left to flags_check_drain_end. Returns the cycle of that read, or 0.
+// left to the caller. Returns the cycle of that read, or 0.
 function automatic longint unsigned flags_check_event(
     string name, longint unsigned ready, longint unsigned event_cycle, logic [31:0] fields,
     logic [31:0] earlier, logic [31:0] later, bit first_read, longint unsigned whole_until);
@@ -545,6 +586,7 @@ task automatic flags_error_pass(int pass, int state);
   longint unsigned ready;
   longint unsigned shown;
   longint unsigned captured;
+  events_read_t reads[$];
   logic [31:0] earlier;
   int stream;
   flags_where = $sformatf(
@@ -577,6 +619,10 @@ task automatic flags_error_pass(int pass, int state);
   u_dram.error_resp = 2'b10;
   u_dram.error_addr_once = 1'b1;
   u_dram.error_addr_armed = 1'b1;
+  flags_open_base = flags_open;
+  flags_open_cycles.delete();
+  flags_open_counts.delete();
+  flags_flow_seen = 1'b0;
   flags_error_watch = 1'b1;
   stream = queue_case_frame(1, 2);
   flags_wait(DOF_STATUS_OFFSET, DOF_STATUS_NEXT_FRAME_MASK | FLAGS_ERROR_FIELDS, field(
@@ -595,7 +641,7 @@ task automatic flags_error_pass(int pass, int state);
 
   flags_end_pass(first);
 
-  // a STATUS read after a capture read that shows the error may find the drain ended
+  // the drain may end before the first read that shows the error
   captured = flags_first_capture(ready);
   shown = flags_check_event(
       "error response",
@@ -605,15 +651,49 @@ task automatic flags_error_pass(int pass, int state);
       earlier,
       DOF_STATUS_DRAINING_MASK,
       1'b0,
-      (captured == 0) ? cycle : captured
+      0
   );
   if (shown != 0) begin
+    flags_reads(DOF_STATUS_OFFSET, shown, shown, reads);
+    flags_check_error_drain(reads[0], 1);
     flags_check_steady(DOF_STATUS_OFFSET, shown, cycle, FLAGS_REFERENCE, 32'h0,
                        "read after the error response with no frame started since");
     flags_check_drain_end(shown, 1);
     flags_check_capture(shown, captured);
   end
 endtask
+
+// The read that first shows the error reads DRAINING 1 unless the drain has ended by then:
+// no transaction open at the memory port since the cycle before the read, and the aborted
+// frames counted in FRAMES_ABORTED by the next read of it. Frame 1 may be counted later if
+// the back end has taken it and the read shows BACK_BUSY.
+function automatic void flags_check_error_drain(events_read_t read, int aborted);
+  events_read_t reads[$];
+  int open;
+  int recorded;
+  if (read.data[DOF_STATUS_DRAINING_SHIFT]) return;
+  open = flags_open_at(read.cycle - 1);
+  if (open != 0) begin
+    flags_fail(read, $sformatf(
+               "first read that shows the error response at cycle %0d, %0d transactions open",
+               flags_error_cycle,
+               open
+               ), "DRAINING 1", "DRAINING 0");
+  end
+  recorded = aborted;
+  if (flags_flow_seen && read.data[DOF_STATUS_BACK_BUSY_SHIFT]) recorded--;
+  if (recorded == 0) return;
+  flags_reads(DOF_FRAMES_ABORTED_OFFSET, read.cycle + 1, cycle, reads);
+  if (reads.size() == 0) begin
+    flags_fail(read, "first read that shows the error response with DRAINING 0",
+               "a later FRAMES_ABORTED read", "none");
+  end else if (int'(reads[0].data[15:0]) < recorded) begin
+    flags_fail(
+        reads[0], $sformatf(
+        "FRAMES_ABORTED read after STATUS showed the error with DRAINING 0 at cycle %0d", read.cycle
+        ), $sformatf("%0d or more", recorded), $sformatf("%0d", reads[0].data[15:0]));
+  end
+endfunction
 
 // first read from ready on of AXI_ERR_INFO.VALID or INT_STATUS.AXI_ERROR at 1, or 0
 function automatic longint unsigned flags_first_capture(longint unsigned ready);
