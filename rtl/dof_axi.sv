@@ -137,6 +137,7 @@ module dof_axi
   // control
   logic                                           port_open;
   logic                                           halt;
+  logic                                           halting;
   logic                                           stop_issue;
   logic                                           port_error;
   logic                                           b_error;
@@ -408,6 +409,11 @@ module dof_axi
   assign m_axi_bready = port_open;
   assign b_fire = m_axi_bvalid && m_axi_bready;
 
+  // The abort input arrives one cycle after the ABORT write took effect, a
+  // cycle ahead of halt, so a response accepted with it is discarded too.
+  // Read beats reach their clients through the slice, after halt is set.
+  assign halting = halt || abort_frame;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       b_valid  <= 1'b0;
@@ -417,7 +423,7 @@ module dof_axi
     end else begin
       b_valid <= b_fire;
       if (b_fire) begin
-        b_halted <= halt;
+        b_halted <= halting;
         b_id     <= m_axi_bid;
         b_resp   <= m_axi_bresp;
       end
@@ -847,6 +853,49 @@ module dof_axi
   a_read_beats_once :
   assert property (@(posedge clk) disable iff (!rst_n) band_beats_kept >= 0 && source_beats_kept >= 0)
   else $error("more read beats delivered than arrived");
+
+  // A response accepted from the cycle of the abort input on completes no row
+  // and delivers no beat. Each read beat carries its flag through the slice
+  // and its client's response queue.
+  logic slice_halted[$];
+  logic band_halted[$];
+  logic source_halted[$];
+  logic band_head_halted;
+  logic source_head_halted;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_halted.delete();
+      band_halted.delete();
+      source_halted.delete();
+    end else begin
+      logic head;
+      if (u_band.response_pop && band_halted.size() != 0) void'(band_halted.pop_front());
+      if (u_source.response_pop && source_halted.size() != 0) void'(source_halted.pop_front());
+      if (r_head_valid && slice_halted.size() != 0) begin
+        head = slice_halted.pop_front();
+        if (beat_valid[BAND] && !u_band.discard) band_halted.push_back(head);
+        if (beat_valid[SOURCE] && !u_source.discard) source_halted.push_back(head);
+      end
+      if (r_fire) slice_halted.push_back(halting);
+    end
+  end
+
+  always_comb begin
+    band_head_halted   = band_halted.size() != 0 && band_halted[0];
+    source_head_halted = source_halted.size() != 0 && source_halted[0];
+  end
+
+  a_no_row_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_fire && halting |-> ##2 !pyr_done_valid && !flow_done_valid)
+  else $error("row completed by a write response accepted after the abort");
+
+  a_no_beat_after_abort :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(band_rsp_valid && band_rsp_ready && band_head_halted)
+      && !(source_rsp_valid && source_rsp_ready && source_head_halted))
+  else $error("read beat delivered from a response accepted after the abort");
 
   // Every granted burst is issued once, as granted, and retired from its
   // tracker once, after its own response has arrived at the port.
