@@ -106,6 +106,10 @@ module tb;
   int unsigned                      seed;
   int unsigned                      timeout;
   int unsigned                      abort_cycle;
+  int unsigned                      abort_response;
+  int unsigned                      abort_response_id;
+  int unsigned                      abort_delay;
+  int                               abort_row;
   int unsigned                      reset_cycle;
   int unsigned                      expect_peak;
   int unsigned                      error_write;
@@ -124,6 +128,10 @@ module tb;
   int unsigned                      ar_after_halt;
   int unsigned                      aw_allowed;
   int unsigned                      ar_allowed;
+  logic                             abort_taken;
+  bit                               late_ack          [logic [AXI_ADDR_W-1:0]];
+  int unsigned                      live_beats        [         4];
+  int unsigned                      delivered_beats   [         4];
 
   // The memory and its interconnect are reset by the pin, and the unit and
   // its clients by the synchronized reset. Until the pin has been sampled
@@ -444,6 +452,15 @@ module tb;
              ));
         break;
       end
+      if (late_ack.exists(addr)) begin
+        fail($sformatf(
+             "client %0d row %0d/%0d complete by a response accepted after the abort",
+             client,
+             row.level,
+             row.row
+             ));
+        break;
+      end
       if (u_memory.memory[addr] !== want) begin
         fail($sformatf("byte %h holds %h, expected %h", addr, u_memory.memory[addr], want));
         break;
@@ -470,6 +487,79 @@ module tb;
       end
     end
   end
+
+  // Responses accepted at the edge that ends a cycle of the abort input, or
+  // after the edge that accepts an error response, complete no row and deliver
+  // no beat. Every handshake is sampled at the edge that completes it.
+  always @(posedge clk) begin
+    if (!engine_rst_n) begin
+      abort_taken = 1'b0;
+      late_ack.delete();
+      live_beats = '{default: 0};
+      delivered_beats = '{default: 0};
+    end else begin
+      if (resume) abort_taken = 1'b0;
+      if (abort_frame) abort_taken = 1'b1;
+      if (bvalid && bready && abort_taken) begin
+        for (int unsigned offset = 0; offset < u_memory.b_current.beats * BEAT_BYTES; offset++) begin
+          late_ack[u_memory.b_current.addr+AXI_ADDR_W'(offset)] = 1'b1;
+        end
+      end
+      if (rvalid && rready && !abort_taken) live_beats[rid]++;
+      if (band_rsp_valid && band_rsp_ready) delivered_beats[AXI_ID_BAND]++;
+      if (source_rsp_valid && source_rsp_ready) delivered_beats[AXI_ID_SOURCE]++;
+      for (int id = 0; id < 4; id++) begin
+        if (delivered_beats[id] > live_beats[id]) begin
+          fail($sformatf("id %0d read beat delivered from a response accepted after the abort", id));
+          delivered_beats[id] = live_beats[id];
+        end
+      end
+      if (bvalid && bready && bresp[1] || rvalid && rready && rresp[1]) abort_taken = 1'b1;
+    end
+  end
+
+  // index of the row that the write response on offer ends, or -1
+  function automatic int row_ended(int unsigned client);
+    tb_request_t row;
+    logic [AXI_ADDR_W-1:0] first;
+    logic [AXI_ADDR_W-1:0] last;
+    int count;
+    first = u_memory.b_current.addr;
+    last  = first + AXI_ADDR_W'(u_memory.b_current.beats * BEAT_BYTES);
+    count = (client == PYRAMID) ? u_pyramid.rows.size() : u_flow.rows.size();
+    for (int index = count - 1; index >= 0; index--) begin
+      row = (client == PYRAMID) ? u_pyramid.rows[index] : u_flow.rows[index];
+      if (first >= row.addr && first < row.addr + AXI_ADDR_W'(row.bytes)) begin
+        return (last >= row.addr + AXI_ADDR_W'(row.bytes)) ? index : -1;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The abort input is raised in the cycle in which the chosen row's last
+  // write response is accepted, or abort_delay cycles later.
+  task automatic abort_on_response();
+    int unsigned found;
+    int index;
+    found = 0;
+    forever begin
+      @(negedge clk);
+      if (bvalid && bready && bid == AXI_ID_W'(abort_response_id)) begin
+        index = row_ended(abort_response_id);
+        if (index >= 0) begin
+          found++;
+          if (found == abort_response) break;
+        end
+      end
+    end
+    abort_row = index;
+    repeat (abort_delay) @(negedge clk);
+    abort_frame = 1'b1;
+    @(negedge clk);
+    abort_frame = 1'b0;
+    $display("tb: abort %0d cycles after the last response of client %0d row %0d", abort_delay,
+             abort_response_id, abort_row);
+  endtask
 
   // error capture
   always @(negedge clk) begin
@@ -583,6 +673,9 @@ module tb;
     if (!$value$plusargs("reads=%d", reads)) reads = 200;
     if (!$value$plusargs("timeout=%d", timeout)) timeout = 2000000;
     if (!$value$plusargs("abort_cycle=%d", abort_cycle)) abort_cycle = 0;
+    if (!$value$plusargs("abort_response=%d", abort_response)) abort_response = 0;
+    if (!$value$plusargs("abort_response_id=%d", abort_response_id)) abort_response_id = FLOW;
+    if (!$value$plusargs("abort_delay=%d", abort_delay)) abort_delay = 0;
     if (!$value$plusargs("reset_cycle=%d", reset_cycle)) reset_cycle = 0;
     if (!$value$plusargs("expect_peak=%d", expect_peak)) expect_peak = 0;
     if (!$value$plusargs("error_write=%d", error_write)) error_write = 0;
@@ -597,6 +690,7 @@ module tb;
     error_seen = 1'b0;
     error_expected = '0;
     halt_seen = 1'b0;
+    abort_row = -1;
     abort_frame = 1'b0;
     resume = 1'b0;
     run = 1'b0;
@@ -612,13 +706,15 @@ module tb;
 
     start_phase(0);
 
-    if (error_write != 0 || error_read != 0 || abort_cycle != 0) begin
+    if (error_write != 0 || error_read != 0 || abort_cycle != 0 || abort_response != 0) begin
       // halt, drain, resume, then a clean phase
       if (abort_cycle != 0) begin
         while (cycle < longint'(abort_cycle)) @(negedge clk);
         abort_frame = 1'b1;
         @(negedge clk);
         abort_frame = 1'b0;
+      end else if (abort_response != 0) begin
+        abort_on_response();
       end else begin
         while (!error_seen) @(negedge clk);
       end
@@ -627,7 +723,22 @@ module tb;
       while (!drained) @(negedge clk);
       $display("tb: drained at cycle %0d", cycle);
       if (!memory_quiet()) fail("drained with transactions outstanding");
-      if (abort_cycle == 0 && !error_seen) fail("expected error not reported");
+      if (abort_cycle == 0 && abort_response == 0 && !error_seen) begin
+        fail("expected error not reported");
+      end
+
+      // the row ends complete only if its last response came before the abort
+      if (abort_response != 0) begin
+        repeat (4) @(negedge clk);
+        if (abort_delay == 0 && int'(done_count[abort_response_id]) > abort_row) begin
+          fail($sformatf("client %0d row %0d completed by a response that came with the abort",
+                         abort_response_id, abort_row));
+        end
+        if (abort_delay != 0 && int'(done_count[abort_response_id]) <= abort_row) begin
+          fail($sformatf("client %0d row %0d not completed, its last response preceded the abort",
+                         abort_response_id, abort_row));
+        end
+      end
       settle_clients();
       resume = 1'b1;
       @(negedge clk);
