@@ -1075,6 +1075,14 @@ own limit of 8. No burst crosses a 4 KB boundary. A flow row completes when
 all its write responses have returned, and rows complete in order. The exact
 burst rules are in doc/interface.rst.
 
+dof_axi receives an ABORT one cycle after the write has taken effect and sets
+its halt at the next edge. A write response accepted in the cycle in which the
+abort arrives is therefore discarded, as every later one is, and completes no
+row. Read beats reach their clients through a register slice after the halt is
+set, and are dropped there. An error response sets the halt at the edge that
+accepts it, so errors have no such cycle. Error responses accepted during an
+abort are still reported to dof_csr.
+
 The prior map rows of a frame that uses the map share the band reads with the
 J rows, one row per request. dof_band issues them from ``prior_start`` in row
 order, at most PRIOR_STORE_ROWS rows ahead of the releases of dof_sched, and
