@@ -454,7 +454,7 @@ module tb;
       end
       if (late_ack.exists(addr)) begin
         fail($sformatf(
-             "client %0d row %0d/%0d complete by a response accepted after the abort",
+             "client %0d row %0d/%0d completed by a response accepted after the abort",
              client,
              row.level,
              row.row
