@@ -309,6 +309,32 @@ only part of the row.
        top_status_take_error_drain (the drain check, SLVERR from N+1 to N+6),
        top_status_take_start and their param_width320_status_take_* forms
      -
+   * - top_status_abort
+     - Frame 0 waits in the back end for its flow write responses while
+       frame 1, 8 idle cycles behind it, ends its input and waits as
+       pending. An ABORT write completes at once after a STATUS read of
+       0x0002002D with the responses fixed at 600 cycles, from 3 cycles
+       before to 6 after frame 0's last flow response (held and let go at a
+       chosen cycle), from that response to 3 cycles after it with frame 1
+       without a reference, so that nothing is outstanding and the drain ends
+       at once, or from 3 cycles before to 5 after frame 1's last pixel. An
+       SLVERR on frame 0's last flow write, with frame 1's last pyramid
+       response held, meets a start beat from 2 cycles before to 3 after it.
+       Every case runs two or four passes from reset, the reads moved one
+       cycle each
+     - From the first read after the ABORT, and from the first read that
+       shows the error (INT_STATUS.AXI_ERROR or DRAINING), no STATUS read
+       shows PENDING, REF_VALID, PRIOR_VALID or START_HELD 1. The first read
+       after the ABORT shows DRAINING 1, and after the read of 0x0002002D it
+       returns 0x00020045. DRAINING does not rise again, NEXT_FRAME does not
+       move, and no read shows PENDING with BACK_BUSY 0. ROW_PROGRESS never
+       shows frame 1 unless frame 0 ended before the ABORT, and then with 0
+       rows. Counters, LAST_FRAME and STATUS after the drain agree with the
+       outcomes
+     - top_status_abort_drain, top_status_abort_at_once,
+       top_status_abort_take, top_status_abort_front, top_status_abort_error
+       and their param_width320_status_abort_* forms
+     -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after
        idle, and against a mid-row beat, a row end, the frame end, the padding

@@ -420,6 +420,7 @@ module tb;
   `include "tb_status_front.svh"
   `include "tb_status_take.svh"
   `include "tb_record_cycle.svh"
+  `include "tb_status_abort.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -546,6 +547,7 @@ module tb;
       "status_take": test_status_take();
       "start_cycle": test_start_cycle();
       "abort_records": test_abort_records();
+      "status_abort": test_status_abort();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
