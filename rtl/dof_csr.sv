@@ -587,6 +587,7 @@ module dof_csr
   // late, so that it is read in the cycle in which its ROW interrupt is
   // recorded. The back end's take clears it at once, as BACK_BUSY shows it.
   logic row_done_late;
+  logic take_aborted;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -596,7 +597,7 @@ module dof_csr
     end else begin
       row_done_late <= flow_row_done && !back_take;
       if (back_take) begin
-        rows_frame  <= back_frame;
+        if (!take_aborted) rows_frame <= back_frame;
         rows_to_irq <= taken_copy.row_irq_interval;
       end else if (flow_row_done) begin
         if (rows_to_irq == HEIGHT_W'(1)) begin
@@ -611,7 +612,7 @@ module dof_csr
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rows_done <= '0;
-    end else if (back_take) begin
+    end else if (back_take && !take_aborted) begin
       rows_done <= '0;
     end else if (row_done_late) begin
       rows_done <= rows_done + 1'b1;
@@ -950,13 +951,25 @@ module dof_csr
   assign back_taking  = pending && !back_busy && !draining && !start_request && !start_accept;
   assign back_leaving = back_taking || pending && !back_busy && draining && !drain_hidden;
 
+  // The scheduler can still take the pending frame in the cycle after an ABORT
+  // write, because the AXI master halts one cycle after the command. That frame
+  // was pending when the abort took effect and ends aborted, so its take is
+  // shown neither in STATUS nor in ROW_PROGRESS.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      take_aborted <= 1'b0;
+    end else begin
+      take_aborted <= back_taking && abort_command;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status <= '0;
     end else begin
       status.truncating <= truncating;
       status.back_busy <= back_busy;
-      status.taking <= back_taking;
+      status.taking <= back_taking && !abort_command;
       status.head_frame <= back_frame;
       status.draining <= draining && !drain_hidden || abort_count != '0
           || drain_covered && !drain_cover;
@@ -983,7 +996,9 @@ module dof_csr
   // back end's abort instead, so it shows as held but not taken. The leave is
   // copied with the start fields and the take is not, so that a held copy
   // shows a take of either cycle. The drain of an ABORT is shown from the
-  // first read after the write, with the cleared flags.
+  // first read after the write, with the cleared flags. The scheduler removes
+  // the pending frame only once the halt reaches it, so PENDING is masked
+  // while DRAINING reads 1.
   logic pending_shown;
   logic back_busy_shown;
   logic draining_shown;
@@ -992,7 +1007,8 @@ module dof_csr
 
   // the scheduler queues a frame at its first pixel, so a queued frame reads
   // as pending only once its front end has ended
-  assign pending_shown = status.pending && !status.front_busy && !status.leaving && !status.taking;
+  assign pending_shown = status.pending && !status.front_busy && !status.leaving && !status.taking
+      && !draining_shown;
   assign back_busy_shown = status.back_busy || status.pending && !status.front_busy;
   assign draining_shown = status.draining || abort_command || abort_seen;
 
@@ -1345,6 +1361,17 @@ module dof_csr
   ) |-> take_shown_early || draining_shown || frames_started != $past(
       frames_started
   ));
+
+  // a drain ends every waiting frame, so no read shows both
+  a_no_pending_in_drain :
+  assert property (@(posedge clk) disable iff (!rst_n || !presetn) draining_shown |-> !pending_shown);
+
+  // a take after an ABORT write, before the halt, leaves ROW_PROGRESS on the frame before it
+  a_aborted_take_follows :
+  assert property (@(posedge clk) disable iff (!rst_n) take_aborted |-> back_take && !take_shown_early);
+
+  a_aborted_take_hidden :
+  assert property (@(posedge clk) disable iff (!rst_n) take_aborted |=> $stable(row_progress));
 
   // ROW_PROGRESS counts a row in the cycle in which its ROW event is recorded
   a_row_with_event :
