@@ -2151,6 +2151,178 @@ module tb;
     end
   endtask
 
+  // Frame 0x0124 waits behind 0x0123 in the back end when an ABORT write or an error
+  // drain ends it. As in the engine, the AXI master halts one cycle after the command
+  // and the scheduler removes the pending frame one cycle after the halt.
+  typedef enum {
+    PEND_ABORT,
+    PEND_ABORT_SHORT,
+    PEND_ABORT_TAKE,
+    PEND_ERROR_REJECT
+  } pend_run_e;
+
+  localparam int unsigned PEND_DELAYS = 20;
+
+  // the back end ends both frames aborted after the drain, in frame order
+  task automatic pend_records();
+    frame_end_valid   = 1'b1;
+    frame_end_outcome = OUTCOME_ABORTED;
+    frame_end_number  = 16'h0123;
+    @(negedge clk);
+    frame_end_number = 16'h0124;
+    back_busy        = 1'b0;
+    @(negedge clk);
+    frame_end_valid = 1'b0;
+  endtask
+
+  task automatic pend_event(pend_run_e kind);
+    case (kind)
+      // a drain of ten cycles, or of one
+      PEND_ABORT, PEND_ABORT_SHORT: begin
+        wait (psel && penable);
+        repeat (2) @(negedge clk);
+        draining = 1'b1;
+        @(negedge clk);
+        pending = 1'b0;
+        if (kind == PEND_ABORT) repeat (9) @(negedge clk);
+        draining = 1'b0;
+        @(negedge clk);
+        pend_records();
+      end
+      // 0x0123 ends at the edge of the write, and the scheduler takes 0x0124 in the
+      // idle cycle after it, before the halt reaches it
+      PEND_ABORT_TAKE: begin
+        wait (psel && penable);
+        frame_end_valid   = 1'b1;
+        frame_end_outcome = OUTCOME_COMPLETE;
+        frame_end_number  = 16'h0123;
+        @(negedge clk);
+        frame_end_valid = 1'b0;
+        back_busy       = 1'b0;
+        back_frame      = 16'h0124;
+        @(negedge clk);
+        back_take = 1'b1;
+        back_busy = 1'b1;
+        pending   = 1'b0;
+        draining  = 1'b1;
+        @(negedge clk);
+        back_take = 1'b0;
+        repeat (9) @(negedge clk);
+        draining = 1'b0;
+        @(negedge clk);
+        frame_end_valid   = 1'b1;
+        frame_end_outcome = OUTCOME_ABORTED;
+        frame_end_number  = 16'h0124;
+        @(negedge clk);
+        frame_end_valid = 1'b0;
+        back_busy       = 1'b0;
+      end
+      // a stream start requested in the first cycle of an error drain and rejected
+      PEND_ERROR_REJECT: begin
+        draining      = 1'b1;
+        start_request = 1'b1;
+        @(negedge clk);
+        start_request   = 1'b0;
+        pending         = 1'b0;
+        axi_error_valid = 1'b1;
+        axi_error_count = 2'd1;
+        @(negedge clk);
+        axi_error_valid = 1'b0;
+        repeat (8) @(negedge clk);
+        draining = 1'b0;
+        @(negedge clk);
+        pend_records();
+      end
+      default: ;
+    endcase
+  endtask
+
+  // one read, back to back after the ABORT write or from the start of the drain
+  task automatic pend_run(pend_run_e kind, int unsigned delay, logic [11:0] addr,
+                          output logic [31:0] value);
+    take_setup((kind == PEND_ERROR_REJECT) ? TAKE_HELD_REJECT : TAKE_ABORT);
+    fork
+      pend_event(kind);
+      begin
+        if (kind != PEND_ERROR_REJECT) write_reg(12'h00C, 32'd2);
+        repeat (delay) @(negedge clk);
+        read_reg(addr, value);
+      end
+    join
+    repeat (4) @(negedge clk);
+    back_busy  = 1'b0;
+    pending    = 1'b0;
+    draining   = 1'b0;
+    back_frame = '0;
+    next_frame = 16'h0123;
+  endtask
+
+  typedef logic [31:0] pend_reads_t[PEND_DELAYS];
+
+  // STATUS, ROW_PROGRESS and AXI_ERR_INFO at every delay. From the first read that
+  // shows the drain, no read shows the pending frame, neither waiting nor taken.
+  task automatic pend_reads(pend_run_e kind);
+    pend_reads_t status;
+    pend_reads_t rows;
+    pend_reads_t info;
+    string what;
+    logic drain_seen;
+    logic error_seen;
+    what = kind.name();
+    for (int unsigned delay = 0; delay < PEND_DELAYS; delay++) begin
+      pend_run(kind, delay, 12'h010, status[delay]);
+      pend_run(kind, delay, 12'h014, rows[delay]);
+      pend_run(kind, delay, 12'h060, info[delay]);
+    end
+    drain_seen = 1'b0;
+    error_seen = 1'b0;
+    for (int unsigned delay = 0; delay < PEND_DELAYS; delay++) begin
+      whole_check_status(what, delay, status[delay]);
+      drain_seen = drain_seen || status[delay][6];
+      status_check($sformatf("%s: PENDING with DRAINING in 0x%08h", what, status[delay]), delay,
+                   !(status[delay][3] && status[delay][6]));
+      status_check($sformatf("%s: PENDING after the drain showed in 0x%08h", what, status[delay]),
+                   delay, !(drain_seen && status[delay][3]));
+      status_check($sformatf("%s: ROW_PROGRESS 0x%08h", what, rows[delay]), delay,
+                   rows[delay] == {16'h0123, 16'd2});
+      if (kind == PEND_ERROR_REJECT) begin
+        // the reads before the error shows the frame pending, the first read of it the drain
+        if (!error_seen) begin
+          status_check(
+              $sformatf(
+              "%s: STATUS 0x%08h with AXI_ERR_INFO 0x%08h", what, status[delay], info[delay]),
+              delay,
+              info[delay][0] ? status[delay][6:3] == 4'b1000 : status[delay][6:3] == 4'b0001);
+        end
+        error_seen = error_seen || info[delay][0];
+      end else begin
+        status_check($sformatf("%s: PENDING after the ABORT write in 0x%08h", what, status[delay]),
+                     delay, !status[delay][3]);
+      end
+    end
+    if (!drain_seen) fail($sformatf("%s: drain not shown", what));
+    if (kind == PEND_ERROR_REJECT && !error_seen) fail($sformatf("%s: error not captured", what));
+    if (status[PEND_DELAYS-1][8:0] != '0) begin
+      fail($sformatf("%s: STATUS 0x%08h at the end", what, status[PEND_DELAYS-1]));
+    end
+  endtask
+
+  task automatic test_status_abort_pending();
+    pend_reads(PEND_ABORT);
+  endtask
+
+  task automatic test_status_abort_pending_short();
+    pend_reads(PEND_ABORT_SHORT);
+  endtask
+
+  task automatic test_status_abort_take();
+    pend_reads(PEND_ABORT_TAKE);
+  endtask
+
+  task automatic test_status_error_reject();
+    pend_reads(PEND_ERROR_REJECT);
+  endtask
+
   // ABORT with frames in flight and a START held: the first read after the write shows
   // the drain, the discarded START and both flags cleared
   task automatic test_status_abort();
@@ -2748,6 +2920,10 @@ module tb;
       "status_error": test_status_error();
       "status_abort_error": test_status_abort_error();
       "status_late_record": test_status_late_record();
+      "status_abort_pending": test_status_abort_pending();
+      "status_abort_pending_short": test_status_abort_pending_short();
+      "status_abort_take": test_status_abort_take();
+      "status_error_reject": test_status_error_reject();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 
