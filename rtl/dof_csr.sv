@@ -997,9 +997,11 @@ module dof_csr
   // copied with the start fields and the take is not, so that a held copy
   // shows a take of either cycle. The drain of an ABORT is shown from the
   // first read after the write, with the cleared flags. The scheduler removes
-  // the pending frame only once the halt reaches it, so PENDING is masked
-  // while DRAINING reads 1.
+  // the pending frame only once the halt reaches it, and an answer can hold
+  // the copy a cycle longer, so PENDING is masked from the first read that
+  // shows a drain until the copy has lost the frame.
   logic pending_shown;
+  logic pending_masked;
   logic back_busy_shown;
   logic draining_shown;
   logic ref_valid_shown;
@@ -1008,9 +1010,19 @@ module dof_csr
   // the scheduler queues a frame at its first pixel, so a queued frame reads
   // as pending only once its front end has ended
   assign pending_shown = status.pending && !status.front_busy && !status.leaving && !status.taking
-      && !draining_shown;
+      && !draining_shown && !pending_masked;
   assign back_busy_shown = status.back_busy || status.pending && !status.front_busy;
   assign draining_shown = status.draining || abort_command || abort_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_masked <= 1'b0;
+    end else if (draining_shown) begin
+      pending_masked <= 1'b1;
+    end else if (!status.pending) begin
+      pending_masked <= 1'b0;
+    end
+  end
 
   // ROW_PROGRESS shows the take in the same read, from the head of the queue
   logic  take_shown_early;
@@ -1365,6 +1377,12 @@ module dof_csr
   // a drain ends every waiting frame, so no read shows both
   a_no_pending_in_drain :
   assert property (@(posedge clk) disable iff (!rst_n || !presetn) draining_shown |-> !pending_shown);
+
+  // the mask outlasts the shown drain only by a held copy
+  a_pending_mask_ends :
+  assert property (@(posedge clk) disable iff (!link_rst_n) $fell(
+      draining_shown
+  ) ##1 !draining_shown ##1 !draining_shown |-> !pending_masked);
 
   // a take after an ABORT write, before the halt, leaves ROW_PROGRESS on the frame before it
   a_aborted_take_follows :
