@@ -2158,8 +2158,13 @@ module tb;
     PEND_ABORT,
     PEND_ABORT_SHORT,
     PEND_ABORT_TAKE,
-    PEND_ERROR_REJECT
+    PEND_ERROR_REJECT,
+    PEND_ABORT_START
   } pend_run_e;
+
+  // cycle of the stream start request, from the cycle of the ABORT write, and its answer
+  int unsigned pend_start_at = 0;
+  logic pend_start_accepted = 1'b0;
 
   localparam int unsigned PEND_DELAYS = 20;
 
@@ -2188,6 +2193,28 @@ module tb;
         draining = 1'b0;
         @(negedge clk);
         pend_records();
+      end
+      // a drain of one cycle and a stream start answered around it, which holds the
+      // status copy for a cycle
+      PEND_ABORT_START: begin
+        wait (psel && penable);
+        fork
+          begin
+            repeat (pend_start_at) @(negedge clk);
+            start_request = 1'b1;
+            @(negedge clk);
+            start_request = 1'b0;
+          end
+          begin
+            repeat (2) @(negedge clk);
+            draining = 1'b1;
+            @(negedge clk);
+            pending  = 1'b0;
+            draining = 1'b0;
+            @(negedge clk);
+            pend_records();
+          end
+        join
       end
       // 0x0123 ends at the edge of the write, and the scheduler takes 0x0124 in the
       // idle cycle after it, before the halt reaches it
@@ -2240,7 +2267,9 @@ module tb;
   // one read, back to back after the ABORT write or from the start of the drain
   task automatic pend_run(pend_run_e kind, int unsigned delay, logic [11:0] addr,
                           output logic [31:0] value);
-    take_setup((kind == PEND_ERROR_REJECT) ? TAKE_HELD_REJECT : TAKE_ABORT);
+    logic reject;
+    reject = kind == PEND_ERROR_REJECT || kind == PEND_ABORT_START && !pend_start_accepted;
+    take_setup(reject ? TAKE_HELD_REJECT : TAKE_ABORT);
     fork
       pend_event(kind);
       begin
@@ -2269,6 +2298,14 @@ module tb;
     logic drain_seen;
     logic error_seen;
     what = kind.name();
+    if (kind == PEND_ABORT_START) begin
+      what = $sformatf(
+          "%s, start %s in cycle %0d",
+          what,
+          pend_start_accepted ? "accepted" : "rejected",
+          pend_start_at
+      );
+    end
     for (int unsigned delay = 0; delay < PEND_DELAYS; delay++) begin
       pend_run(kind, delay, 12'h010, status[delay]);
       pend_run(kind, delay, 12'h014, rows[delay]);
@@ -2321,6 +2358,16 @@ module tb;
 
   task automatic test_status_error_reject();
     pend_reads(PEND_ERROR_REJECT);
+  endtask
+
+  task automatic test_status_abort_start();
+    for (int accepted = 0; accepted < 2; accepted++) begin
+      for (int unsigned start_at = 0; start_at < 4; start_at++) begin
+        pend_start_accepted = accepted != 0;
+        pend_start_at = start_at;
+        pend_reads(PEND_ABORT_START);
+      end
+    end
   endtask
 
   // ABORT with frames in flight and a START held: the first read after the write shows
@@ -2924,6 +2971,7 @@ module tb;
       "status_abort_pending_short": test_status_abort_pending_short();
       "status_abort_take": test_status_abort_take();
       "status_error_reject": test_status_error_reject();
+      "status_abort_start": test_status_abort_start();
       default: $fatal(1, "tb: unknown test %s", test);
     endcase
 
