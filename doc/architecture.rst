@@ -171,7 +171,12 @@ timing is part of the design.
        its aborted flag, so the event keeps the cycle of the frame end record.
    * - Engine state (STATUS, LINE_CYCLES)
      - dof_csr shows the engine state one cycle late, and DROPPING two cycles
-       late, because dof_ingest registers it as well.
+       late, because dof_ingest registers it as well. The drain of an ABORT
+       shows from the write, but the scheduler sees it only through the halt
+       of dof_axi, two cycles later. dof_csr therefore masks PENDING from
+       the first read that shows a drain until its copy of the scheduler's
+       pending flag has fallen, and a take that the scheduler makes in the
+       cycle after the write does not move ROW_PROGRESS.
 
 Frames and configuration
 ------------------------
