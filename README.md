@@ -496,7 +496,7 @@ there. Beyond the failing tests:
 - The equivalence of the whole layout build has not been checked, because no whole layout has completed, so the connections between the units inside `dof_top` are not proved on a netlist. The unit checks treat an unknown value of the RTL as any value, so a proof does not cover those bits.
 - Synthesis sizes every path down to the slack of its own layout estimate, so the figure before buffering counts the unbuffered fan-out rather than logic depth. The layouts, not that figure, decide whether a path closes.
 - Narrow frames keep pace with the stream only where the 16 line periods of vertical blanking absorb the idle slots of each frame, and `doc/interface.rst` (Schedule rate) states that narrow frames can take more cycles per line than LINE_CYCLES. With the issue queue of eight groups, early rows and the statistics passed on 20 cycles after the last word, 17x96 and 32x96 frames at L=4, W=11, K=1 in the default build see no backpressure and keep their worst row latency (82.89 and 81.64, 76.83 and 76.32 line periods in frames 1 and 2, `top_stream_rate_17x96_l4_w11_k1`, `top_stream_rate_32x96_l4_w11_k1`, `.ci/run` on 0290f0d), and so do 24, 32, 48 and 100 pixels wide in the MAX_WIDTH 320 build (`param_width320_rate_rule_*`). At 17 pixels wide a frame takes the back end within about 0.5 % of the time between frame starts, and in the MAX_WIDTH 320 build the worst row latency grows by about one line period a frame (84.49 to 85.38 line periods in `param_width320_stream_rate_17x96`, 6,145 to 6,303 cycles between frames 4 and 5 in `param_width320_rate_rule_17x96_l4`, both listed), with no backpressure yet. Taller narrow frames fall behind inside the frame: at LINE_CYCLES plus 1 % a 17x400 frame runs at about 86 cycles per input line against 71 and a 24x300 frame at about 113 against 98 (measured in the simulator on 5e41ec4, from cases generated outside the repository, so no committed test covers them), and at one and two levels 16x48 (W=5) and 17x48 (W=11) frames complete a level-0 row every 41 to 46 and 87 to 90 cycles against LINE_CYCLES of 33 and 66 (`param_levels2_rate_rule_16x48_l1_w5`, `param_levels2_rate_rule_17x48_l2`, listed). Most of the idle slots are early rows that wait at the head of the issue queue for their coarse rows to complete, and at one level rows also wait for the two flow row buffers. Four attempts were made. The fourth removed the statistics wait and most of the per-group wait, and eight coarse rows per level and lower keys for coarse rows were tried and not kept. A LINE_CYCLES that bounds these costs was not derived. The 1080p target, where LINE_CYCLES is 7,810 against a line period of 8,500, is not affected.
-- The registered handshakes between units move some internal cycles, and the register file holds its copy of the engine's state so that a read shows each engine event whole (`doc/interface.rst`, Status (engine state)), as the `top_status_front_*`, `top_status_ref_*`, `top_status_take_*`, `top_status_events_*` and `csr_status_*` tests check. A drain that an AXI error starts can end before the first read that shows the error, when that response was the last one outstanding, and that read then shows DRAINING 0, against the sentence of `doc/interface.rst`, Status (engine state), that the read that first shows the error shows DRAINING 1 (`top_status_ref_error_prior` and its `param_width320_` form, listed). When an ABORT write completes one cycle before a frame's last flow write response, the frame ends aborted, but ROW_PROGRESS still counts that last row, because the AXI master reports a row for a response accepted in the cycle after the ABORT write (`top_status_take_abort_before` and its `param_width320_` form, listed). Some related reads are still out of step, found by reading the RTL or by probing it in simulation, and not covered by a test. A stream start that ends a drop clears DROPPING about four reads before FRAMES_STARTED counts it, and the interface ties DROPPING to the count of rejected starts only. After an ABORT with input held, DROPPING rises only after the padding of the interrupted row. A start beat accepted up to two cycles before an ABORT write is counted in a read later than the first one that shows the ABORT. The start beat of a rejected stream start is counted in STRAY_PIXELS one read (MAX_WIDTH 320) or two reads (default build) after FRAMES_REJECTED. The back end takes no frame in the cycle of a stream start request, so that a frame pending at the start beat is dropped at the accept, two cycles later. A start in the cycle before `presetn` falls is accepted one cycle into that reset, with the registers it found. A stream start that is rejected in the first cycle of an error drain holds the status copy for a second cycle, so a pending frame that the drain removed reads as pending one read after the read that first shows DRAINING (seen in a model of the scheduler around dof_csr, not at the top level). The top-level take tests use accepted stream starts only, and the take around a rejected start is checked only by the csr unit tests. Several status assertions of dof_csr restate its RTL, and none checks that its count of frames not yet recorded, which keeps DRAINING up after a drain, stays below its limit of 7. The top-level cover of the drain follows STATUS.DRAINING as read, which shows an error drain only with the error's records. Faults planted by hand in copies of dof_csr and run against the status tests in the simulator showed a gap: a DROPPING held one cycle longer at every frame-start answer is caught by no test. Of the faults planted in the take logic, four survive every test. Each moves PENDING or ROW_PROGRESS by one cycle, which reads of one APB master, two cycles apart, cannot show, and one of them (the early take without its front-end term) is caught by no assertion either.
+- The registered handshakes between units move some internal cycles, and the register file holds its copy of the engine's state so that a read shows each engine event whole (`doc/interface.rst`, Status (engine state)), as the `top_status_front_*`, `top_status_ref_*`, `top_status_take_*`, `top_status_events_*` and `csr_status_*` tests check. Some related reads are still out of step, found by reading the RTL or by probing it in simulation, and not covered by a test. A stream start that ends a drop clears DROPPING about four reads before FRAMES_STARTED counts it, and the interface ties DROPPING to the count of rejected starts only. After an ABORT with input held, DROPPING rises only after the padding of the interrupted row. A start beat accepted up to two cycles before an ABORT write is counted in a read later than the first one that shows the ABORT. The start beat of a rejected stream start is counted in STRAY_PIXELS one read (MAX_WIDTH 320) or two reads (default build) after FRAMES_REJECTED. The back end takes no frame in the cycle of a stream start request, so that a frame pending at the start beat is dropped at the accept, two cycles later. A start in the cycle before `presetn` falls is accepted one cycle into that reset, with the registers it found. The top-level take tests use accepted stream starts only, and the take around a rejected start is checked only by the csr unit tests. Several status assertions of dof_csr restate its RTL, and none checks that its count of frames not yet recorded, which keeps DRAINING up after a drain, stays below its limit of 7. The top-level cover of the drain follows STATUS.DRAINING as read, which shows an error drain only with the error's records. Faults planted by hand in copies of dof_csr and run against the status tests in the simulator showed a gap: a DROPPING held one cycle longer at every frame-start answer is caught by no test. Of the faults planted in the take logic, four survive every test. Each moves PENDING or ROW_PROGRESS by one cycle, which reads of one APB master, two cycles apart, cannot show, and one of them (the early take without its front-end term) is caught by no assertion either.
 - An ABORT reaches dof_ingest's state machine one cycle after its write, while the stream port drops a start beat accepted in the write cycle itself. A beat that is at the head of the input line buffer in the write cycle is still handled as before the abort, so a start beat accepted one cycle before the write can cut the frame in flight (INT_STATUS.TRUNCATED) in the MAX_WIDTH 320 build, whose buffer is of flops, where the deeper buffer of the other builds still holds it and drops it as stray. Both follow `doc/interface.rst` (Commands, beats still in the input buffer), and `top_abort_beat_*` and `param_width320_abort_beat_*` accept either. A start beat that has been taken as a frame start when the ABORT arrives counts that frame as started and aborted, and its pixels, start beat included, as stray.
 - The statistics are passed on within 20 cycles of the frame's last word because words reach `dof_post_stats` at least two cycles apart and a tile row ends at least 17 cycles after the one before it in every accepted geometry (`doc/architecture.rst`, Statistics). No assertion checks the two-cycle spacing at its input.
 - The concurrent form `a_group_gap` allows a queued group 48 plus 40 cycles, the 40 for an early row that waits for the last update of its coarse rows. The 40 is derived from the loop latency, not proved, and the row bound's composition in `formal/` does not count that wait.
