@@ -334,6 +334,22 @@ only part of the row.
      - top_status_abort_drain, top_status_abort_at_once,
        top_status_abort_take, top_status_abort_front, top_status_abort_error
        and their param_width320_status_abort_* forms
+   * - top_abort_response
+     - ABORT write completing at edge N, with one marked AXI transaction
+       accepted from N-3 to N+3 at a memory latency of 200 cycles: a frame's
+       last flow write response, a pyramid write response (level 0 and
+       level 1), an SLVERR on a pyramid write, and the first or last beat of a
+       band read. The directed case has frame 18 of 16x8 frames at one level
+       with frame 19 behind it and the last response at N+1
+     - A response accepted at N ends its frame complete, and one accepted
+       later is discarded, so no ROW_PROGRESS read after the ABORT shows a row
+       whose response came after N, and the read after the drain shows every
+       row completed by N (0x00120007 in the directed case). The counters and
+       LAST_FRAME agree with the frames ended by N, an SLVERR accepted in the
+       drain is captured with a count of 1, the pyramid interlocks hold, and a
+       frame without a reference and a complete one after the drain match
+       the model
+     - top_abort_response_* (8) and param_width320_abort_response_* (2)
      -
    * - top_abort_beat
      - ABORT completing from 3 cycles before to 3 after a start beat after

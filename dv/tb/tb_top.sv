@@ -421,6 +421,7 @@ module tb;
   `include "tb_status_take.svh"
   `include "tb_record_cycle.svh"
   `include "tb_status_abort.svh"
+  `include "tb_abort_response.svh"
 
   // The design's own assertions start once both synchronized resets have
   // asserted. Before that its flops hold the random start state, and the
@@ -548,6 +549,7 @@ module tb;
       "start_cycle": test_start_cycle();
       "abort_records": test_abort_records();
       "status_abort": test_status_abort();
+      "abort_response": test_abort_response();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
